@@ -1,0 +1,49 @@
+# vetiver-dmc: lint, elaboration, simulation and model checks
+SHELL := /bin/bash
+BUILD ?= $(CURDIR)/build
+VENV ?= $(CURDIR)/.venv
+PYTHON := $(VENV)/bin/python
+BUILDS := large small
+VERILATOR ?= verilator
+YOSYS ?= yosys
+export TMPDIR ?= /tmp
+
+.PHONY: all lint elab test model venv clean
+
+all: lint elab test
+
+venv: $(VENV)/.installed
+
+$(VENV)/.installed: dv/requirements.txt
+	python3 -m venv $(VENV)
+	$(VENV)/bin/pip install -q -r dv/requirements.txt
+	touch $@
+
+lint:
+	@set -e; for b in $(BUILDS); do \
+	  echo "lint vt_dmc_$$b"; \
+	  $(VERILATOR) --lint-only -Wall -f rtl/vt_dmc_$$b.f --top-module vt_dmc_$$b; \
+	  slang --quiet -f rtl/vt_dmc_$$b.f --top vt_dmc_$$b; \
+	done
+
+# No latch, no combinational loop, no undriven or multiply driven net
+elab:
+	@mkdir -p $(BUILD)/elab
+	@set -e; for b in $(BUILDS); do \
+	  echo "elab vt_dmc_$$b"; \
+	  $(YOSYS) -q -l $(BUILD)/elab/vt_dmc_$$b.log -p " \
+	    read_slang -f rtl/vt_dmc_$$b.f --top vt_dmc_$$b; \
+	    hierarchy -check -top vt_dmc_$$b; \
+	    proc; \
+	    opt_clean; \
+	    check -assert; \
+	    select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr"; \
+	done
+
+test: venv
+	VT_BUILD=$(BUILD)/sim $(PYTHON) -m pytest -q -rA dv/tests
+
+clean:
+	rm -rf $(BUILD)
+
+-include dv/murphi/model.mk

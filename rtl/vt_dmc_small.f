@@ -1,0 +1,2 @@
+-f rtl/vt_dmc_common.f
+rtl/vt_dmc_small.sv

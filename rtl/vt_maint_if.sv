@@ -1,0 +1,57 @@
+// Maintenance owners and the scheduler's row and column slots
+interface vt_maint_if
+  import vt_pkg::*;
+#(
+    parameter int unsigned NUM_RANKS = 2
+);
+
+  // Requests, by priority: ABO recovery, urgent refresh, table, power, refresh
+  vt_maint_req_t         abo_req;
+  vt_maint_req_t         ref_req;
+  logic                  ref_urgent;
+  vt_maint_req_t         tbl_req;
+  vt_maint_req_t         pwr_req;
+
+  // Rank claims: no new ACT, then close every bank
+  logic [NUM_RANKS-1:0]  abo_block_act;
+  logic [NUM_RANKS-1:0]  abo_close;
+  logic [NUM_RANKS-1:0]  ref_block_act;
+  logic [NUM_RANKS-1:0]  ref_close;
+  logic [NUM_RANKS-1:0]  tbl_block_act;
+  logic [NUM_RANKS-1:0]  tbl_close;
+  logic [NUM_RANKS-1:0]  pwr_block_act;
+  logic [NUM_RANKS-1:0]  pwr_close;
+
+  // Column drain window after an alert, then column candidates of claimed ranks are masked
+  logic                  abo_col_allow;
+
+  // Scheduler state for the owners
+  vt_row_slot_t          row_issued;
+  vt_col_slot_t          col_issued;
+  logic [NUM_RANKS-1:0]  rank_closed;
+  logic [NUM_RANKS-1:0]  rank_demand;
+  logic [NUM_RANKS-1:0]  rank_busy;
+
+  modport refm(
+      output abo_req, ref_req, ref_urgent, abo_block_act, abo_close, ref_block_act, ref_close, abo_col_allow,
+      input row_issued, col_issued, rank_closed, rank_demand, rank_busy
+  );
+
+  modport init(output tbl_req, tbl_block_act, tbl_close, input row_issued, col_issued, rank_closed, rank_demand, rank_busy);
+
+  modport pwr(output pwr_req, pwr_block_act, pwr_close, input row_issued, col_issued, rank_closed, rank_demand, rank_busy);
+
+  modport sched(
+      input abo_req, ref_req, ref_urgent, tbl_req, pwr_req,
+      input abo_block_act, abo_close, ref_block_act, ref_close, tbl_block_act, tbl_close, pwr_block_act, pwr_close,
+      input abo_col_allow,
+      output row_issued, col_issued, rank_closed, rank_demand, rank_busy
+  );
+
+  modport mon(
+      input abo_req, ref_req, ref_urgent, tbl_req, pwr_req,
+      input abo_block_act, abo_close, ref_block_act, ref_close, tbl_block_act, tbl_close, pwr_block_act, pwr_close,
+      input abo_col_allow, row_issued, col_issued, rank_closed, rank_demand, rank_busy
+  );
+
+endinterface
