@@ -728,7 +728,10 @@ Refresh
    ``-REF_CFG.PULLIN``. While traffic for the rank waits, a due refresh is
    postponed. A refresh becomes urgent, blocking new ACTs to the rank and
    closing its banks, when the debt reaches ``REF_CFG.POSTPONE - U``, where
-   ``U`` is 1 in REFab mode and 4 in REFsb mode. The debt never exceeds
+   ``U`` is 1 in REFab mode and 4 in REFsb mode. In REFsb mode the urgent
+   level covers one full ABO recovery and its catch-up: after the RFMs, ACTs
+   are released to the banks outside the REFsb in progress, and waiting
+   latency-class reads are served before their banks are refreshed. The debt never exceeds
    ``REF_CFG.POSTPONE``. This holds only while one ABO recovery with its
    catch-up refreshes is shorter than ``U`` intervals, which is the condition
    ``T_RFM * RFM count * ranks + 180 ns < U * interval``. With the reset values
@@ -1112,6 +1115,42 @@ watermark, when no read is eligible, when a WQ entry is older than
 read. A WQ entry that waits on a read, directly or through its chain, neither
 starts nor sustains a drain and is not counted toward the watermarks, and the
 read it waits on is promoted.
+
+A WQ entry that is the chain predecessor of a waiting read takes that read's
+priority. It is exempt from its own port's ACT-token hold only while the
+waiting read's port has an ACT token, and its ACT is then debited to the
+waiting read's port. Without this a throttled port could escape its ACT
+limit by reading back its own held writes.
+
+A queued latency-class read reserves its bank: no other entry may PRE or ACT
+that bank until the read issues. The reservation applies only while the
+latency-class port has an ACT token for the read, and the entries of the
+read's own predecessor chain may use the reserved bank. An ordinary (not
+urgent) refresh does not start on a bank that a latency-class read waits for.
+
+Within the row-hit class the pick prefers the rank of the last column
+command and switches rank only when that rank has no eligible hit or after
+``RANK_SWITCH`` column commands.
+
+Timing-safe mode
+   The refresh and cadence-RFM schedule depends only on time: postpone and
+   pull-in are off and REFs and cadence RFMs go in fixed, non-overlapping
+   slots with the ACT block a fixed close time ahead of each. Fixed
+   maintenance slots alone do not hide a tenant's demand traffic (its ACTs
+   still turn a victim's row hits into misses, and ports still share the
+   slots, tFAW and the bus turnarounds), so in this mode demand traffic also
+   follows a time-driven schedule: closed-page policy, and fixed per-port
+   admission, row and column slots spaced by the full bank cycle. Timing-safe
+   mode is not built yet.
+
+ACT governor
+   Per subchannel the governor counts ACTs per port and bank in an epoch and
+   keeps a running hot-bank maximum per port, updated on each ACT. The
+   maximum of the previous complete epoch is kept too. An ABO's recovery
+   time is attributed to every port whose hot-bank count, taken as the larger
+   of the current and the previous epoch's maximum, is at least half of the
+   highest, so an alert just after an epoch boundary is charged to the port
+   that built it. Attribution and throttling are not built yet.
 
 Targets
 -------

@@ -1,5 +1,6 @@
 """Build and run cocotb tests on Verilator, one build folder per simulation."""
 
+import inspect
 import os
 from pathlib import Path
 
@@ -25,11 +26,14 @@ def read_filelist(path):
 
 
 def run(name, toplevel, sources, test_module, testcase=None, parameters=None,
-        defines=None, build_args=None, seed=None, extra_env=None):
+        defines=None, build_args=None, seed=None, extra_env=None, module_dir=None):
     """Build `toplevel` once under BUILD/name and run `test_module` on it.
 
-    Asserts that at least one test ran and none failed.
+    The cocotb module is looked up in `module_dir`, by default the folder of
+    the calling pytest file. Asserts that at least one test ran and none failed.
     """
+    if module_dir is None:
+        module_dir = Path(inspect.stack()[1].filename).resolve().parent
     runner = get_runner("verilator")
     build_dir = BUILD / name
     runner.build(
@@ -50,7 +54,8 @@ def run(name, toplevel, sources, test_module, testcase=None, parameters=None,
         ] + list(build_args or []),
         timescale=("1ns", "1ps"),
     )
-    env = {"PYTHONPATH": os.pathsep.join([str(REPO / "dv"), str(REPO), os.environ.get("PYTHONPATH", "")])}
+    search = [str(module_dir), str(REPO / "dv"), str(REPO), os.environ.get("PYTHONPATH", "")]
+    env = {"PYTHONPATH": os.pathsep.join(search)}
     env.update(extra_env or {})
     test_dir = build_dir / ("run_" + (testcase if isinstance(testcase, str) else test_module))
     results = runner.test(

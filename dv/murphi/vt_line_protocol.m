@@ -8,6 +8,8 @@ const
   -- Release a read-modify-write entry's successor at its RMW read instead of
   -- at its WR or retirement. This is the rejected rule; the run must fail.
   EARLY_RELEASE: false;
+  -- Check bus order directly. Off, the data checks must catch a wrong order.
+  CHECK_ORDER: true;
 
 type
   seq_t: 0..OPS;        -- admission number, 0 is none (and the initial data)
@@ -145,7 +147,7 @@ begin
   -- every earlier access of the line must have finished on the bus
   for t: op_t do
     if t < s then
-      assert entry[t].state = ENT_DONE "column command out of admission order";
+      assert !CHECK_ORDER | entry[t].state = ENT_DONE "column command out of admission order";
     endif;
   endfor;
   commands[command_count].command := c;

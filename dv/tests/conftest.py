@@ -1,0 +1,6 @@
+"""Puts dv/ on the import path of every pytest file."""
+
+import sys
+from pathlib import Path
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
