@@ -1,12 +1,8 @@
 """RAM wrapper: behavioral array and the ASAP7 tiled mapping against a Python model."""
 
-import sys
-from pathlib import Path
-
 import pytest
 
-sys.path.insert(0, str(Path(__file__).resolve().parents[2]))
-from common.vt_sim import REPO, run  # noqa: E402
+from common.vt_sim import REPO, run
 
 CONFIGS = [
     ("flops_72x40", 72, 40, False),

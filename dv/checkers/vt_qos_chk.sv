@@ -1,0 +1,136 @@
+// Admission checks on one subchannel arbiter, bound into every vt_qos_arb
+module vt_qos_chk
+  import vt_pkg::*;
+#(
+    parameter int unsigned NUM_PORTS = 8,
+    parameter int unsigned NUM_SUBCH = MAX_SUBCH
+) (
+    input logic                    clk,
+    input logic                    rst_n,
+    // verilator lint_off UNUSEDSIGNAL
+    // Only the latency and per-port QoS fields are read.
+    input vt_cfg_t                 cfg,
+    // verilator lint_on UNUSEDSIGNAL
+    input logic    [NUM_PORTS-1:0] eligible,
+    input logic    [NUM_PORTS-1:0] is_lat,
+    input logic    [NUM_PORTS-1:0] grant,
+    input logic    [NUM_PORTS-1:0] rq_grant,
+    input logic    [NUM_PORTS-1:0] wq_grant,
+    input logic                    lat_grant,
+    input logic                    scrub_pick,
+    input logic    [   RQ_IDX_W:0] rq_free_now,
+    input logic    [   WQ_IDX_W:0] wq_free_now
+);
+
+  localparam int unsigned COUNT_W = 16;
+  localparam int unsigned PRODUCT_W = 48;
+  localparam int unsigned RATE_ONE_LINE = LINE_BYTES << 8;
+  localparam int unsigned OVERDRAFT = (NUM_SUBCH - 1) * RATE_ONE_LINE;
+
+  // At most one admission per cycle, and never into a full queue
+  assert property (@(posedge clk) !rst_n || $countones({grant, scrub_pick}) <= 1);
+  assert property (@(posedge clk) !rst_n || rq_grant == '0 || rq_free_now != '0);
+  assert property (@(posedge clk) !rst_n || wq_grant == '0 && !scrub_pick || wq_free_now != '0);
+  assert property (@(posedge clk) !rst_n || !scrub_pick || grant == '0);
+
+  // Turn length of each port in grants: floor((quantum + 63) / 64)
+  logic [NUM_PORTS-1:0][COUNT_W-1:0] turn;
+
+  for (genvar n = 0; n < NUM_PORTS; n++) begin : g_turn
+    assign turn[n] = COUNT_W'(({1'b0, cfg.port[n].quantum} + 17'(LINE_BYTES - 1)) >> 6);
+  end
+
+  for (genvar n = 0; n < NUM_PORTS; n++) begin : g_wait
+    logic [COUNT_W-1:0] drr_bound;
+    logic [COUNT_W-1:0] lat_bound;
+    logic [COUNT_W-1:0] bound;
+    logic bounded;
+    logic waiting;
+    logic [COUNT_W-1:0] other_count;
+    logic [COUNT_W-1:0] lat_count;
+    logic [COUNT_W-1:0] cycle_count;
+    logic [PRODUCT_W-1:0] lat_spent;
+    logic [PRODUCT_W-1:0] lat_budget;
+    logic [PRODUCT_W-1:0] lat_rate;
+
+    // Grants to the other ports' turns, and the latency port's bucket over the wait
+    always_comb begin
+      drr_bound = '0;
+      lat_rate  = '0;
+      for (int m = 0; m < NUM_PORTS; m++) begin
+        if (m != n && !is_lat[m]) drr_bound += turn[m];
+        if (is_lat[m]) lat_rate = PRODUCT_W'(cfg.port[m].byte_rate);
+      end
+    end
+
+    always_comb begin
+      lat_budget = '0;
+      for (int m = 0; m < NUM_PORTS; m++) begin
+        if (is_lat[m]) begin
+          lat_budget = (PRODUCT_W'(cfg.port[m].byte_burst) << 8) + PRODUCT_W'(OVERDRAFT);
+        end
+      end
+    end
+
+    // Closed form of the latency term, for the simulation check only
+    always_comb begin
+      bounded   = 1'b1;
+      lat_bound = '0;
+      if (|is_lat) begin
+        if (lat_rate >= PRODUCT_W'(RATE_ONE_LINE)) bounded = 1'b0;
+        else
+          lat_bound = COUNT_W'((lat_budget + lat_rate * PRODUCT_W'(drr_bound + 1)) /
+                               (PRODUCT_W'(RATE_ONE_LINE) - lat_rate));
+      end
+      bound = drr_bound + lat_bound;
+    end
+
+    // Grants to other requesters since this port's request became eligible
+    assign waiting = eligible[n] && !is_lat[n] && cfg.port[n].quantum >= 16'(LINE_BYTES);
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || !waiting || grant[n]) begin
+        other_count <= '0;
+        lat_count   <= '0;
+        cycle_count <= '0;
+      end else begin
+        other_count <= other_count + COUNT_W'((|grant && !lat_grant) || scrub_pick);
+        lat_count   <= lat_count + COUNT_W'(lat_grant);
+        cycle_count <= cycle_count + 1'b1;
+      end
+    end
+
+    assign lat_spent = PRODUCT_W'(lat_count) * PRODUCT_W'(RATE_ONE_LINE);
+
+    // One-expression forms for the formal flow
+    assert property (@(posedge clk) !rst_n || !waiting || other_count <= drr_bound);
+    assert property (@(posedge clk) !rst_n || !waiting ||
+                     lat_spent <= lat_budget + lat_rate * PRODUCT_W'(cycle_count + 1));
+    assert property (@(posedge clk) !rst_n || !waiting || !bounded ||
+                     other_count + lat_count <= bound);
+
+`ifndef FORMAL
+    // The same bound as a concurrent property
+    assert property (@(posedge clk) disable iff (!rst_n)
+        waiting && !grant[n] && bounded |=> !waiting || other_count + lat_count <= bound);
+`endif
+  end
+
+endmodule
+
+bind vt_qos_arb vt_qos_chk #(
+    .NUM_PORTS(NUM_PORTS)
+) u_qos_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .cfg        (cfg),
+    .eligible   (eligible),
+    .is_lat     (is_lat),
+    .grant      (grant),
+    .rq_grant   (rq_grant),
+    .wq_grant   (wq_grant),
+    .lat_grant  (lat_grant),
+    .scrub_pick (scrub_pick),
+    .rq_free_now(rq_free_now),
+    .wq_free_now(wq_free_now)
+);

@@ -1,0 +1,389 @@
+"""vt_qos tests: admission integrity, queue space, occupancy caps, byte-rate and ACT
+buckets, weighted shares and latency-class priority, against models written from the
+admission section of the specification."""
+
+import random
+from collections import deque
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, ReadOnly, Timer
+
+REQ_W = 41
+LINE = 64
+
+
+def field(value, index, width):
+    return (value >> (index * width)) & ((1 << width) - 1)
+
+
+def put(value, index, width, x):
+    mask = ((1 << width) - 1) << (index * width)
+    return (value & ~mask) | ((x << (index * width)) & mask)
+
+
+def pack_req(port, write, partial, tag, addr):
+    return (port << 38) | (write << 37) | (partial << 36) | ((addr & ((1 << 28) - 1)) << 6) | tag
+
+
+def unpack_req(x):
+    return {"port": (x >> 38) & 7, "write": (x >> 37) & 1, "partial": (x >> 36) & 1,
+            "scrub": (x >> 35) & 1, "lat": (x >> 34) & 1,
+            "addr": (x >> 6) & ((1 << 28) - 1), "tag": x & 0x3F}
+
+
+class QosBench:
+    def __init__(self, dut, rng, cfg):
+        self.dut = dut
+        self.rng = rng
+        self.ports = int(dut.NUM_PORTS.value)
+        self.subch = int(dut.NUM_SUBCH.value)
+        self.rq_depth = 64 if self.ports > 2 else 32
+        self.wq_depth = 32 if self.ports > 2 else 16
+        self.cfg = cfg
+        self.seq = 0
+        # Per port, subchannel and direction: queued requests
+        self.heads = [[[deque(), deque()] for _ in range(self.subch)] for _ in range(self.ports)]
+        self.admit_expect = [deque() for _ in range(self.subch)]
+        self.rq = [[] for _ in range(self.subch)]
+        self.wq = [[] for _ in range(self.subch)]
+        self.grants = [0] * self.ports
+        self.bucket = [cfg["byte_burst"][n] for n in range(self.ports)]
+        # One clock edge passes between reset release and the first modelled cycle
+        self.act_level = [min(cfg["act_rate"][n] / 65536.0, cfg["act_burst"][n])
+                          for n in range(self.ports)]
+        self.act_hold_expect = None
+        self.act_total = [0] * self.ports
+        self.scrub_pending = [0] * self.subch
+        self.scrub_admits = 0
+        self.lat_checks = 0
+        self.release_prob = 0.5
+        self.act_prob = 0.0
+
+    def offer(self, port, subch, write):
+        self.seq += 1
+        tag = self.seq & 0x3F
+        addr = self.rng.getrandbits(28)
+        data = self.rng.getrandbits(512) if write else 0
+        strb = ((1 << 64) - 1) if self.rng.random() < 0.7 else self.rng.getrandbits(64)
+        partial = int(write and strb != (1 << 64) - 1)
+        self.heads[port][subch][write].append(
+            (pack_req(port, write, partial, tag, addr), data, strb if write else 0))
+
+    def drive_heads(self):
+        dut = self.dut
+        rd_valid = wr_valid = 0
+        rd_req = wr_req = wr_data = wr_strb = 0
+        for n in range(self.ports):
+            for k in range(self.subch):
+                i = n * self.subch + k
+                if self.heads[n][k][0]:
+                    rd_valid |= 1 << i
+                    rd_req = put(rd_req, i, REQ_W, self.heads[n][k][0][0][0])
+                if self.heads[n][k][1]:
+                    wr_valid |= 1 << i
+                    req, data, strb = self.heads[n][k][1][0]
+                    wr_req = put(wr_req, i, REQ_W, req)
+                    wr_data = put(wr_data, i, 512, data)
+                    wr_strb = put(wr_strb, i, 64, strb)
+        dut.rd_valid.value = rd_valid
+        dut.rd_req.value = rd_req
+        dut.wr_valid.value = wr_valid
+        dut.wr_req.value = wr_req
+        dut.wr_data.value = wr_data
+        dut.wr_strb.value = wr_strb
+        scrub_valid = 0
+        scrub_req = 0
+        for k in range(self.subch):
+            if self.scrub_pending[k]:
+                scrub_valid |= 1 << k
+                scrub_req = put(scrub_req, k, REQ_W, pack_req(0, 1, 1, 0, 0x123))
+        dut.scrub_valid.value = scrub_valid
+        dut.scrub_req.value = scrub_req
+
+    async def cycle(self):
+        dut = self.dut
+        rng = self.rng
+        await FallingEdge(dut.clk)
+
+        # Admission registered in the previous cycle goes into the queue model now
+        admit_valid = int(dut.admit_valid.value)
+        admit_req = int(dut.admit_req.value)
+        admit_data = int(dut.admit_data.value)
+        admit_strb = int(dut.admit_strb.value)
+        rq_free = wq_free = 0
+        rq_rel = rq_rel_port = wq_rel = wq_rel_port = wq_rel_scrub = 0
+        for k in range(self.subch):
+            rq_free = put(rq_free, k, 7, self.rq_depth - len(self.rq[k]))
+            wq_free = put(wq_free, k, 6, self.wq_depth - len(self.wq[k]))
+            if (admit_valid >> k) & 1:
+                assert self.admit_expect[k], f"subch {k}: admission without a grant"
+                exp_req, exp_data, exp_strb, scrub = self.admit_expect[k].popleft()
+                got = unpack_req(field(admit_req, k, REQ_W))
+                if scrub:
+                    assert got["scrub"] == 1 and got["write"] == 1
+                    self.wq[k].append(None)
+                else:
+                    exp = unpack_req(exp_req)
+                    for key in ("port", "write", "partial", "addr", "tag"):
+                        assert got[key] == exp[key], f"subch {k}: admitted {key} {got[key]} != {exp[key]}"
+                    assert got["lat"] == int(self.cfg["lat_en"] and exp["port"] == self.cfg["lat_port"])
+                    if exp["write"]:
+                        assert field(admit_data, k, 512) == exp_data
+                        assert field(admit_strb, k, 64) == exp_strb
+                        self.wq[k].append(exp["port"])
+                    else:
+                        self.rq[k].append(exp["port"])
+                assert len(self.rq[k]) <= self.rq_depth, f"subch {k}: RQ overfilled"
+                assert len(self.wq[k]) <= self.wq_depth, f"subch {k}: WQ overfilled"
+                for n in range(self.ports):
+                    assert self.rq[k].count(n) <= self.cfg["rq_cap"][n], f"port {n}: RQ cap exceeded"
+                    assert self.wq[k].count(n) <= self.cfg["wq_cap"][n], f"port {n}: WQ cap exceeded"
+            # Releases, one per queue, out of order
+            if self.rq[k] and rng.random() < self.release_prob:
+                port = self.rq[k].pop(rng.randrange(len(self.rq[k])))
+                rq_rel |= 1 << k
+                rq_rel_port = put(rq_rel_port, k, 3, port)
+            if self.wq[k] and rng.random() < self.release_prob:
+                port = self.wq[k].pop(rng.randrange(len(self.wq[k])))
+                wq_rel |= 1 << k
+                if port is None:
+                    wq_rel_scrub |= 1 << k
+                else:
+                    wq_rel_port = put(wq_rel_port, k, 3, port)
+        dut.rq_free.value = rq_free
+        dut.wq_free.value = wq_free
+        dut.rq_release.value = rq_rel
+        dut.rq_release_port.value = rq_rel_port
+        dut.wq_release.value = wq_rel
+        dut.wq_release_port.value = wq_rel_port
+        dut.wq_release_scrub.value = wq_rel_scrub
+
+        # ACT bucket model: hold follows the level after the previous cycle's ACTs
+        hold = int(dut.act_hold.value)
+        if self.act_hold_expect is not None:
+            assert hold == self.act_hold_expect, f"act_hold {hold:#x} != model {self.act_hold_expect:#x}"
+        acts = [0] * self.ports
+        act_valid = act_port = 0
+        for k in range(self.subch):
+            if rng.random() < self.act_prob:
+                n = rng.randrange(self.ports)
+                act_valid |= 1 << k
+                act_port = put(act_port, k, 3, n)
+                acts[n] += 1
+                self.act_total[n] += 1
+        dut.act_valid.value = act_valid
+        dut.act_port.value = act_port
+        expect = 0
+        for n in range(self.ports):
+            rate = self.cfg["act_rate"][n] / 65536.0
+            self.act_level[n] = min(self.act_level[n] + rate, self.cfg["act_burst"][n]) - acts[n]
+            self.act_level[n] = max(self.act_level[n], -256.0)
+            if self.act_level[n] < 1.0:
+                expect |= 1 << n
+        self.act_hold_expect = expect
+        counts = int(dut.act_count.value)
+        for n in range(self.ports):
+            assert field(counts, n, 32) == self.act_total[n] - acts[n], f"port {n}: act_count"
+
+        self.drive_heads()
+        await ReadOnly()
+
+        # Grants of this cycle
+        rd_ready = int(dut.rd_ready.value)
+        wr_ready = int(dut.wr_ready.value)
+        scrub_ready = int(dut.scrub_ready.value)
+        granted = [0] * self.ports
+        for k in range(self.subch):
+            count = 0
+            for n in range(self.ports):
+                i = n * self.subch + k
+                for write, ready in ((0, rd_ready), (1, wr_ready)):
+                    if (ready >> i) & 1:
+                        assert self.heads[n][k][write], f"port {n}: ready without valid"
+                        req, data, strb = self.heads[n][k][write].popleft()
+                        self.admit_expect[k].append((req, data, strb, False))
+                        count += 1
+                        granted[n] += 1
+                        self.grants[n] += 1
+            if (scrub_ready >> k) & 1:
+                assert self.scrub_pending[k]
+                assert count == 0, f"subch {k}: scrub granted beside a port"
+                self.scrub_pending[k] -= 1
+                self.admit_expect[k].append((0, 0, 0, True))
+                self.scrub_admits += 1
+                count += 1
+            assert count <= 1, f"subch {k}: {count} grants in one cycle"
+
+            # Latency-class port: granted whenever it asks with room, tokens ample
+            lat = self.cfg["lat_port"]
+            if self.cfg["lat_en"] and lat < self.ports and self.cfg["lat_check"]:
+                rq_room = (self.rq_depth - len(self.rq[k]) - self.pending_inserts(k, 0) > 0
+                           and self.rq[k].count(lat) + self.pending_port(k, lat, 0) < self.cfg["rq_cap"][lat])
+                asked = (rd_ready >> (lat * self.subch + k)) & 1 or (wr_ready >> (lat * self.subch + k)) & 1
+                lat_rd_waiting = bool(self.heads[lat][k][0]) and not asked
+                if lat_rd_waiting and rq_room:
+                    raise AssertionError(f"subch {k}: latency port read waited with RQ room")
+                self.lat_checks += int(asked)
+
+        # Byte bucket envelope: start full, allow the specified overdraft
+        for n in range(self.ports):
+            rate = self.cfg["byte_rate"][n] / 256.0
+            self.bucket[n] = min(self.bucket[n] + rate, self.cfg["byte_burst"][n]) - LINE * granted[n]
+            assert self.bucket[n] >= -LINE * (self.subch - 1) - 1e-6, f"port {n}: byte rate exceeded"
+
+    def pending_inserts(self, k, write):
+        return sum(1 for e in self.admit_expect[k] if (e[3] and write) or
+                   (not e[3] and unpack_req(e[0])["write"] == write))
+
+    def pending_port(self, k, port, write):
+        return sum(1 for e in self.admit_expect[k] if not e[3] and unpack_req(e[0])["port"] == port
+                   and unpack_req(e[0])["write"] == write)
+
+
+def base_cfg(ports, subch):
+    return {
+        "lat_en": 0, "lat_port": 0, "lat_reserve": 4, "lat_check": False,
+        "quantum": [256] * ports, "byte_rate": [0x2000] * ports, "byte_burst": [4096] * ports,
+        "act_rate": [0xFFFF] * ports, "act_burst": [32] * ports,
+        "rq_cap": [32 if ports > 2 else 16] * ports, "wq_cap": [16 if ports > 2 else 8] * ports,
+    }
+
+
+async def start(dut, cfg):
+    ports = int(dut.NUM_PORTS.value)
+    dut.rst_n.value = 0
+    dut.clk.value = 0
+    await Timer(1, unit="ns")
+    cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start(start_high=False))
+    dut.lat_en.value = cfg["lat_en"]
+    dut.lat_port.value = cfg["lat_port"]
+    dut.lat_reserve.value = cfg["lat_reserve"]
+    for name, width in (("quantum", 16), ("byte_rate", 16), ("byte_burst", 16),
+                        ("act_rate", 16), ("act_burst", 8), ("rq_cap", 7), ("wq_cap", 6)):
+        v = 0
+        for n in range(ports):
+            v = put(v, n, width, cfg[name][n])
+        getattr(dut, name).value = v
+    for name in ("rd_valid", "wr_valid", "rd_req", "wr_req", "wr_data", "wr_strb",
+                 "rq_release", "wq_release", "rq_release_port", "wq_release_port",
+                 "wq_release_scrub", "act_valid", "act_port", "scrub_valid", "scrub_req"):
+        getattr(dut, name).value = 0
+    dut.rq_free.value = 0
+    dut.wq_free.value = 0
+    for _ in range(4):
+        await FallingEdge(dut.clk)
+    dut.rst_n.value = 1
+
+
+async def drain(bench, limit=20000):
+    for _ in range(limit):
+        await bench.cycle()
+        if not any(q for p in bench.heads for s in p for q in s) and not any(bench.admit_expect) \
+                and not any(bench.scrub_pending):
+            return
+    raise AssertionError("requests were not all admitted")
+
+
+@cocotb.test()
+async def random_mix(dut):
+    """Random reads, writes and scrubs with random releases and ACT reports."""
+    ports = int(dut.NUM_PORTS.value)
+    subch = int(dut.NUM_SUBCH.value)
+    cfg = base_cfg(ports, subch)
+    cfg["act_rate"] = [0x0800 * (n + 1) for n in range(ports)]
+    cfg["act_burst"] = [2 + n for n in range(ports)]
+    cfg["byte_rate"] = [0x0C00 + 0x0400 * n for n in range(ports)]
+    cfg["byte_burst"] = [256 + 64 * n for n in range(ports)]
+    await start(dut, cfg)
+    rng = random.Random(3)
+    bench = QosBench(dut, rng, cfg)
+    bench.act_prob = 0.6
+    bench.release_prob = 0.3
+    for _ in range(3000):
+        for n in range(ports):
+            for k in range(subch):
+                if rng.random() < 0.25:
+                    bench.offer(n, k, int(rng.random() < 0.5))
+            if rng.random() < 0.02:
+                bench.scrub_pending[rng.randrange(subch)] += 1
+        await bench.cycle()
+    bench.release_prob = 0.6
+    await drain(bench, 60000)
+    dut._log.info("grants per port %s, scrubs %d", bench.grants, bench.scrub_admits)
+    assert bench.scrub_admits > 0
+
+
+@cocotb.test()
+async def weighted_shares(dut):
+    """Backlogged ports with ample tokens share admissions in proportion to their quanta."""
+    ports = int(dut.NUM_PORTS.value)
+    subch = int(dut.NUM_SUBCH.value)
+    cfg = base_cfg(ports, subch)
+    cfg["quantum"] = [64 * (1 + (n % 4)) for n in range(ports)]
+    cfg["byte_rate"] = [0xFFFF] * ports
+    cfg["byte_burst"] = [0xFFFF] * ports
+    cfg["rq_cap"] = [64] * ports
+    cfg["wq_cap"] = [32] * ports
+    await start(dut, cfg)
+    rng = random.Random(4)
+    bench = QosBench(dut, rng, cfg)
+    bench.release_prob = 1.0
+    for _ in range(4000):
+        for n in range(ports):
+            for k in range(subch):
+                while len(bench.heads[n][k][0]) < 2:
+                    bench.offer(n, k, 0)
+                while len(bench.heads[n][k][1]) < 2:
+                    bench.offer(n, k, 1)
+        await bench.cycle()
+    total = sum(bench.grants)
+    weights = [1 + (n % 4) for n in range(ports)]
+    for n in range(ports):
+        share = bench.grants[n] / total
+        want = weights[n] / sum(weights)
+        assert abs(share - want) < 0.1 * want + 0.005, f"port {n}: share {share:.3f}, expected {want:.3f}"
+    dut._log.info("grants per port %s", bench.grants)
+    bench.release_prob = 1.0
+    for n in range(ports):
+        for k in range(subch):
+            bench.heads[n][k][0].clear()
+            bench.heads[n][k][1].clear()
+    await drain(bench)
+
+
+@cocotb.test()
+async def latency_priority(dut):
+    """The latency-class port is admitted whenever it has a read and RQ room."""
+    ports = int(dut.NUM_PORTS.value)
+    subch = int(dut.NUM_SUBCH.value)
+    cfg = base_cfg(ports, subch)
+    cfg["lat_en"] = 1
+    cfg["lat_port"] = ports - 1
+    cfg["lat_check"] = True
+    cfg["byte_rate"] = [0x3000] * ports
+    cfg["byte_burst"] = [0xFFFF] * ports
+    await start(dut, cfg)
+    rng = random.Random(5)
+    bench = QosBench(dut, rng, cfg)
+    bench.release_prob = 0.45
+    for _ in range(3000):
+        for n in range(ports):
+            for k in range(subch):
+                if n == cfg["lat_port"]:
+                    if rng.random() < 0.1:
+                        bench.offer(n, k, 0)
+                else:
+                    while len(bench.heads[n][k][0]) < 2:
+                        bench.offer(n, k, 0)
+                    while len(bench.heads[n][k][1]) < 2:
+                        bench.offer(n, k, 1)
+        await bench.cycle()
+    dut._log.info("latency grants %d, grants per port %s", bench.lat_checks, bench.grants)
+    assert bench.lat_checks > 50
+    for n in range(ports):
+        for k in range(subch):
+            bench.heads[n][k][0].clear()
+            bench.heads[n][k][1].clear()
+    bench.release_prob = 1.0
+    await drain(bench)

@@ -1,0 +1,271 @@
+// Reorder buffer and R channel of one port. Slots are taken in AR order from a free vector,
+// and each slot links to the next slot of the same ID, so only the oldest slot of an ID can
+// be sent. A sendable slot (oldest of its ID, with its line or a DECERR descriptor) is picked
+// round-robin, its line and descriptor are read from RAM, and the held RAM outputs are
+// formatted into beats on a registered R channel, one whole line before the next pick.
+module vt_rdret_rob
+  import vt_pkg::*;
+#(
+    parameter int unsigned ROB_DEPTH = 64,
+    localparam int unsigned SLOT_W = $clog2(ROB_DEPTH)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    vt_rob_if.rdret rob,
+
+    // Line from a read queue
+    input logic              line_valid,
+    input logic [SLOT_W-1:0] line_slot,
+    input logic [LINE_W-1:0] line_data,
+    input logic              line_uncorr,
+
+    // AXI read data
+    output logic [  AXI_ID_W-1:0] rid,
+    output logic [AXI_DATA_W-1:0] rdata,
+    output logic [AXI_RESP_W-1:0] rresp,
+    output logic                  rlast,
+    output logic                  rvalid,
+    input  logic                  rready
+);
+
+  localparam int unsigned BEAT_W = LINE_OFFSET_W + 1;
+  localparam int unsigned HALF_BIT = $clog2(AXI_DATA_W / 8);
+  localparam int unsigned STATUS_W = 8;
+  localparam int unsigned DATA_RAM_W = LINE_W + STATUS_W;
+
+  typedef struct packed {
+    logic [AXI_ID_W-1:0]      id;
+    logic                     decerr;
+    logic [LINE_OFFSET_W-1:0] offset;
+    logic [AXI_SIZE_W-1:0]    size;
+    logic [BEAT_W-1:0]        beats;
+    logic                     last;
+  } desc_t;
+
+  localparam int unsigned DESC_W = $bits(desc_t);
+
+  // Slot state
+  logic [ROB_DEPTH-1:0] busy;
+  logic [ROB_DEPTH-1:0] ready;
+  logic [ROB_DEPTH-1:0] head;
+  logic [ROB_DEPTH-1:0] tail;
+  logic [ROB_DEPTH-1:0][AXI_ID_W-1:0] slot_id;
+  logic [ROB_DEPTH-1:0][SLOT_W-1:0] succ;
+
+  // Allocation, lowest free slot
+  logic [SLOT_W-1:0] free_slot;
+  logic free_any;
+  logic alloc_fire;
+
+  always_comb begin
+    free_slot = '0;
+    free_any  = 1'b0;
+    for (int s = ROB_DEPTH - 1; s >= 0; s--) begin
+      if (!busy[s]) begin
+        free_slot = SLOT_W'(s);
+        free_any  = 1'b1;
+      end
+    end
+  end
+
+  assign rob.alloc_ready = free_any;
+  assign rob.alloc_slot = ROB_IDX_W'(free_slot);
+  assign alloc_fire = rob.alloc_valid && free_any;
+
+  // Pick among sendable slots, round-robin from the last pick
+  logic [ROB_DEPTH-1:0] sendable;
+  logic [ROB_DEPTH-1:0] above_last;
+  logic [SLOT_W-1:0] last_pick;
+  logic [SLOT_W-1:0] pick_slot;
+  logic pick_any;
+  logic pick_fire;
+  logic pick_enable;
+
+  assign sendable = busy & head & ready;
+
+  always_comb begin
+    for (int s = 0; s < ROB_DEPTH; s++) above_last[s] = SLOT_W'(s) > last_pick;
+  end
+
+  always_comb begin
+    logic [ROB_DEPTH-1:0] upper;
+    upper = sendable & above_last;
+    pick_slot = '0;
+    pick_any = 1'b0;
+    for (int s = ROB_DEPTH - 1; s >= 0; s--) begin
+      if (sendable[s]) begin
+        pick_slot = SLOT_W'(s);
+        pick_any  = 1'b1;
+      end
+    end
+    for (int s = ROB_DEPTH - 1; s >= 0; s--) begin
+      if (upper[s]) pick_slot = SLOT_W'(s);
+    end
+  end
+
+  assign pick_fire = pick_enable && pick_any;
+
+  // Tail of the new slot's ID, not counting a slot that leaves this cycle
+  logic [ROB_DEPTH-1:0] id_match;
+  logic match_any;
+  logic [SLOT_W-1:0] match_slot;
+
+  always_comb begin
+    match_any  = 1'b0;
+    match_slot = '0;
+    for (int s = 0; s < ROB_DEPTH; s++) begin
+      id_match[s] = busy[s] && tail[s] && slot_id[s] == rob.alloc_id &&
+          !(pick_fire && pick_slot == SLOT_W'(s));
+      if (id_match[s]) begin
+        match_any  = 1'b1;
+        match_slot = SLOT_W'(s);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      busy <= '0;
+      ready <= '0;
+      head <= '0;
+      tail <= '0;
+      last_pick <= '0;
+    end else begin
+      if (alloc_fire) begin
+        busy[free_slot]  <= 1'b1;
+        ready[free_slot] <= rob.alloc_decerr;
+        head[free_slot]  <= !match_any;
+        tail[free_slot]  <= 1'b1;
+        if (match_any) tail[match_slot] <= 1'b0;
+      end
+      if (line_valid) ready[line_slot] <= 1'b1;
+      if (pick_fire) begin
+        busy[pick_slot] <= 1'b0;
+        head[pick_slot] <= 1'b0;
+        last_pick <= pick_slot;
+        if (!tail[pick_slot]) head[succ[pick_slot]] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (alloc_fire) begin
+      slot_id[free_slot] <= rob.alloc_id;
+      if (match_any) succ[match_slot] <= free_slot;
+    end
+  end
+
+  // Descriptor and line RAMs
+  desc_t alloc_desc;
+  desc_t desc;
+  logic [DATA_RAM_W-1:0] line_word;
+  logic [DATA_RAM_W-1:0] held_word;
+
+  assign alloc_desc = '{
+          id: rob.alloc_id,
+          decerr: rob.alloc_decerr,
+          offset: rob.alloc_offset,
+          size: rob.alloc_size,
+          beats: rob.alloc_beats,
+          last: rob.alloc_last
+      };
+  assign line_word = {STATUS_W'(line_uncorr), line_data};
+
+  vt_ram_1r1w #(
+      .WIDTH(DESC_W),
+      .DEPTH(ROB_DEPTH)
+  ) u_desc_ram (
+      .clk  (clk),
+      .we   (alloc_fire),
+      .waddr(free_slot),
+      .wdata(alloc_desc),
+      .wbe  ('1),
+      .re   (pick_fire),
+      .raddr(pick_slot),
+      .rdata(desc)
+  );
+
+  vt_ram_1r1w #(
+      .WIDTH(DATA_RAM_W),
+      .DEPTH(ROB_DEPTH)
+  ) u_line_ram (
+      .clk  (clk),
+      .we   (line_valid),
+      .waddr(line_slot),
+      .wdata(line_word),
+      .wbe  ('1),
+      .re   (pick_fire),
+      .raddr(pick_slot),
+      .rdata(held_word)
+  );
+
+  // Beats of the held line
+  logic held_valid;
+  logic [BEAT_W-1:0] beat;
+  logic [LINE_OFFSET_W-1:0] size_mask;
+  // verilator lint_off UNUSEDSIGNAL
+  // Only the half-line bit selects lanes; a narrow beat's bytes already sit on their lanes.
+  logic [LINE_OFFSET_W-1:0] beat_addr;
+  // verilator lint_on UNUSEDSIGNAL
+  logic beat_last;
+  logic beat_move;
+  logic held_uncorr;
+  logic [AXI_DATA_W-1:0] beat_data;
+  logic [AXI_RESP_W-1:0] beat_resp;
+
+  assign size_mask = LINE_OFFSET_W'((1 << desc.size) - 1);
+  assign beat_addr = beat == '0 ? desc.offset :
+      (desc.offset & ~size_mask) + LINE_OFFSET_W'(beat << desc.size);
+  assign beat_last = beat + 1'b1 >= desc.beats;
+  assign beat_move = held_valid && (!rvalid || rready);
+  assign pick_enable = !held_valid || (beat_move && beat_last);
+  assign held_uncorr = held_word[LINE_W];
+  assign beat_data = desc.decerr ? '0 : held_word[beat_addr[HALF_BIT]*AXI_DATA_W+:AXI_DATA_W];
+
+  always_comb begin
+    if (desc.decerr) beat_resp = RESP_DECERR;
+    else if (held_uncorr) beat_resp = RESP_SLVERR;
+    else beat_resp = RESP_OKAY;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held_valid <= 1'b0;
+      beat <= '0;
+    end else if (pick_fire) begin
+      held_valid <= 1'b1;
+      beat <= '0;
+    end else if (beat_move) begin
+      if (beat_last) held_valid <= 1'b0;
+      beat <= beat + 1'b1;
+    end
+  end
+
+  // Registered R channel
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rvalid <= 1'b0;
+    end else if (beat_move) begin
+      rvalid <= 1'b1;
+    end else if (rready) begin
+      rvalid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (beat_move) begin
+      rid   <= desc.id;
+      rdata <= beat_data;
+      rresp <= beat_resp;
+      rlast <= beat_last && desc.last;
+    end
+  end
+
+  // verilator lint_off UNUSEDSIGNAL
+  // Only bit 0 of the status byte is stored.
+  logic [STATUS_W-2:0] status_unused;
+  // verilator lint_on UNUSEDSIGNAL
+  assign status_unused = held_word[LINE_W+1+:STATUS_W-1];
+
+endmodule
