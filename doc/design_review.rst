@@ -1,0 +1,251 @@
+Design review
+=============
+
+The architecture was reviewed before design work by people who worked concrete
+cases through it, and every fault they could show is listed here with its
+failing case, severity, the fix now in the specification (or the reason for
+none) and the test or run that covers it. Top-level tests are named as
+``module::test`` under ``dv/tests/top``. A test marked planned does not exist
+yet and will carry the name given.
+
+Architecture review
+-------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covering test or run
+   * - DR1
+     - A port writes line X and then reads it. The read chains behind the write,
+       the write queue is below the high watermark and reads keep arriving, so
+       no drain starts and both requests wait for ever. A scrub write-back or a
+       merged partial write gets stuck the same way.
+     - high
+     - A drain also starts when a write is older than ``WR_AGE_CAP`` or is the
+       chain predecessor of a waiting read, and that write takes the read's
+       priority. Reads that wait on a write do not count as waiting reads.
+     - ``top_review::dr1_full_write_then_read_under_read_load``,
+       ``top_review::dr1_partial_write_then_read_under_read_load``
+   * - DR2
+     - A refresh claims a rank while a row hit to one of its banks is eligible,
+       and the same cycle carries PREab and a RD to that bank. Separately, a
+       steady stream of hits keeps pushing tRTP and tWR out, so an urgent
+       refresh never gets its PREab.
+     - high
+     - Column candidates of a bank or rank that is being closed are masked, so
+       the column pick never targets what the row pick of the same cycle
+       closes. The timing checker checks the same-cycle pair.
+     - ``top_review::dr2_refab_under_row_hit_stream``,
+       ``top_review::dr2_refsb_under_row_hit_stream`` (device model checks
+       timing, the pair rule and the debt bound)
+   * - DR3
+     - A PRE to a bank issues in the cycle a read to its open row is inserted.
+       The insert sees the old open row, marks a row hit, and the RD goes to a
+       closed bank. With ACT instead of PRE an extra ACT follows.
+     - high
+     - Row-hit state at insert is computed against the bank's next state,
+       including the same cycle's ACT, PRE, PREab and refresh.
+     - ``top_review::page_policy_closed``, ``top_review::page_policy_adaptive``,
+       ``top_random::random_long``; vt_txq unit test of insert with a
+       same-cycle PRE or ACT (planned, ``txq_insert_same_cycle_pre_act``)
+   * - DR4
+     - A scrub at the tail of line X retires clean in the cycle a read of X is
+       inserted. The read takes the retiring scrub as its predecessor and waits
+       for ever. A partial write dropped after an uncorrectable read does the
+       same.
+     - high
+     - A predecessor that issues, retires or is dropped in the insert cycle is
+       not taken. A checker asserts that every predecessor pointer names a live
+       entry.
+     - Murphi pipeline model (``make model``); vt_txq unit test of retire and
+       insert in one cycle (planned, ``txq_retire_insert_same_cycle``);
+       top-level scrub under same-line traffic (planned,
+       ``top_ecc::scrub_under_same_line_traffic``)
+   * - DR5
+     - A latency-class read waits behind aged row misses of other ports to
+       other rows of its bank, about 23 cycles each, and its worst latency goes
+       past 120 cycles plus one ABO recovery.
+     - high
+     - Latency-class reads outrank aged entries, a queued latency-class read
+       reserves its bank against other PRE and ACT, and an ordinary refresh
+       does not start on that bank. The recounted worst case is about 115
+       cycles.
+     - Latency-class test under full mixed load (planned,
+       ``top_latency::worst_read_under_mixed_load``)
+   * - DR6
+     - An urgent refresh allowed between an alert and the first RFM, after a
+       write-recovery close, puts the first RFM at about 229 ns (REFab) or
+       199 ns (REFsb), past 180 ns. The running-refresh condition also left
+       out the pick and output latency.
+     - high
+     - No refresh starts between an alert and the first RFM of every rank. A
+       due refresh goes after the RFMs and before ACTs resume. The window
+       condition counts every latency, and ranks stay interleaved so that four
+       RFMs fit one refresh interval.
+     - ABO tests with refresh urgent at the alert, an alert during REFab and
+       1, 2 or 4 RFMs on two ranks (planned, ``top_abo``); formal refresh-debt
+       bound of vt_refm (``make formal``, planned)
+   * - DR7
+     - Rank 1 is in self-refresh when rank 0 raises the shared ALERT_n. RFMab to
+       every rank either hits a rank in self-refresh or waits for an SRX that
+       nothing triggers, so ACTs stay blocked for ever.
+     - high
+     - Recovery skips ranks in self-refresh. A rank in power-down is woken
+       with PDX first, and tXP counts in the window.
+     - Large-build alert with the other rank in self-refresh and in
+       power-down (planned, ``top_abo::alert_with_rank_in_self_refresh``)
+   * - DR8
+     - The ``clk`` domain is reset alone in mid-traffic. The controller believes
+       every bank is closed and no refresh is owed while the DRAM has open rows
+       and debt, so the first ACT hits an active bank.
+     - high
+     - ``dram_reset_n`` is driven low with the domain reset and released by the
+       init sequence, so the DRAM and PHY restart with the controller and
+       memory contents are lost.
+     - ``top_reset::clk_reset_in_mid_traffic`` (the device model resets on
+       ``dram_reset_n``)
+   * - DR9
+     - In timing-safe mode refreshes are pulled in while the attacker is idle
+       and postponed while it hammers, and a cadence RFM can slip behind a
+       running refresh. The victim's latency tail moves far beyond 2%.
+     - high
+     - Postpone and pull-in are off in timing-safe mode. REFs and cadence RFMs
+       go in fixed, non-overlapping slots with the ACT block a fixed close time
+       ahead of each.
+     - Timing-safe histogram test, idle against hammering attacker (planned,
+       ``top_timing_safe::victim_histogram``)
+   * - DR10
+     - Two ports stream row hits into different ranks of one subchannel.
+       Oldest-first picking alternates ranks, and the rank turnaround holds bus
+       use at 80 to 89%.
+     - high
+     - Within the row-hit class the pick stays on the rank of the last column
+       command until it has no eligible hit or ``RANK_SWITCH`` column commands
+       have gone.
+     - ``top_perf::row_hit_streams_two_ranks``
+   * - DR11
+     - The Max register counts ACTs only from when the alert is seen, while the
+       device also counts the ACTs of the input latency (up to 5 per rank). A
+       per-bank figure is always at most 1 and cannot show a late gate.
+     - medium
+     - ACTs over the input latency are kept in a history, counting starts at
+       the alert at the device, and the maximum is reported per rank and per
+       bank against the README bounds.
+     - Hammer test comparing ``ABO_MAX_RANK`` and ``ABO_MAX_BANK`` with the
+       README bound and the device model's count (planned,
+       ``top_abo::measured_max``)
+   * - DR12
+     - The second pick stage (correction, class priority, 64-wide age matrix,
+       wide one-hot mux, phase fix) is about 23 gate levels, more than 2.5 ns
+       at the ASAP7 slow corner.
+     - medium
+     - The pick is split into three stages: eligibility for both outcomes of
+       the previous command, a 2:1 select with a parallel class pick, and the
+       command mux.
+     - ``make synth`` timing of vt_sched at 400 MHz, slow corner (planned)
+   * - DR13
+     - The read data queue was sized small, but the credit loop from RD issue
+       to its exit is about 17 cycles, so fewer than 16 lines hold RD issue
+       below one per cycle.
+     - medium
+     - The read data queue holds at least 16 lines in a 1R1W RAM.
+     - ``top_perf::row_hit_streams_one_rank``
+   * - DR14
+     - After recovery ACTs could run while ALERT_n was still low until a stuck
+       timeout. A new alert with a short high gap would be missed and ACTs
+       would run inside it.
+     - medium
+     - ACTs stay blocked until ALERT_n has been seen high since the last RFM.
+       If it stays low past ``ABO_STUCK``, recovery repeats.
+     - Second alert right after recovery and ALERT_n held low (planned,
+       ``top_abo::second_alert_and_stuck``)
+   * - DR15
+     - A timing commit that waits for a natural quiet point may never get one
+       under steady open-page traffic with REFsb.
+     - medium
+     - The commit blocks ACTs, closes every bank and applies the set within
+       ``T_RAS + T_WRP + T_RP + T_RFC`` tCK plus 64 cycles.
+     - ``top_commit::commit_under_full_traffic``,
+       ``top_commit::commit_with_refsb_and_open_pages``
+   * - DR16
+     - Admission and read-modify-write merges share the write data buffer's
+       write port, so a partial-write stream cannot move a line per cycle.
+     - low
+     - Merges take priority and partial writes move half a line per cycle,
+       which matches their two bursts each.
+     - ``top_review::dr16_partial_write_stream`` (data, and throughput
+       against half a line per cycle per subchannel)
+
+Second review
+-------------
+
+The second review looked at the fixes above together with the QoS, refresh
+and ACT-governor rules and found six more cases.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covering test or run
+   * - R2-1
+     - A queued write waits on an older read of the same line. The write
+       counts toward the watermarks and starts a drain, but it cannot issue
+       before the read, and the drain holds the read back, so both hang.
+     - high
+     - A write entry that waits on a read, directly or through its chain,
+       neither starts nor sustains a drain and does not count toward the
+       watermarks. The read it waits on is promoted.
+     - ``top_review::read_write_read_same_line``
+   * - R2-2
+     - Timing-safe mode fixed only the maintenance schedule. A tenant's ACTs
+       still turn a victim's row hits into misses and ports still share
+       tFAW, the bus turnarounds and the slots, so demand traffic still shows
+       the attacker in the victim's latency.
+     - high
+     - Timing-safe mode also schedules demand traffic by time: closed-page
+       policy and fixed per-port admission, row and column slots spaced by the
+       full bank cycle. Not built yet.
+     - Planned, ``top_timing_safe::victim_histogram``
+   * - R2-3
+     - A latency-class read that cannot proceed still reserves its bank. It can
+       hang behind a same-line write that needs an ACT to that bank, or lock
+       every other port out of the bank while the latency port has no ACT
+       token.
+     - high
+     - The reservation holds only while the latency-class port has an ACT
+       token for the read, and entries of the read's own predecessor chain may
+       use the reserved bank.
+     - ``top_review::latency_read_without_act_token``
+   * - R2-4
+     - In REFsb mode one ABO recovery with its catch-up refreshes spans several
+       refresh intervals, so the refresh debt passes the postpone limit and the
+       latency-class bound is broken.
+     - high
+     - The urgent level is ``POSTPONE - 4`` in REFsb mode. After the RFMs, ACTs
+       are released to banks outside the REFsb in progress, and waiting
+       latency-class reads go before their banks are refreshed.
+     - ``top_review::refsb_alert_recovery``
+   * - R2-5
+     - A throttled tenant reads back its own held writes. The writes become
+       chain predecessors of waiting reads, their promotion exempts them from
+       the ACT-token hold, and the tenant escapes its ACT limit.
+     - high
+     - The exemption applies only while the waiting read's port has an ACT
+       token, and the ACT is debited to that port.
+     - ``top_review::throttled_port_reading_own_writes``
+   * - R2-6
+     - An alert that falls just after an epoch boundary is charged to the
+       victims, because the attacker's hot-bank count was just reset.
+     - medium
+     - Attribution uses the larger of the current and the previous epoch's
+       hot-bank maximum. Attribution is not built yet.
+     - Planned, ``top_actgov::alert_after_epoch_boundary``
