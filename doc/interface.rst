@@ -338,12 +338,19 @@ Bursts
    lines). A FIXED burst becomes one line access per beat. An INCR burst that
    crosses a 4 KB boundary breaks the AXI rule but is still served in address
    order. A beat's bytes sit on the ``wdata`` / ``rdata`` lanes given by its
-   address, as AXI4 requires for narrow and unaligned transfers.
+   address, as AXI4 requires for narrow and unaligned transfers. A read
+   WRAP burst that wraps inside one line (two 32-byte beats from offset 32,
+   say) is served as two reads of that line, so the beats of one line read
+   never wrap. The beats of a write burst that visit one line twice are
+   merged into one staged line.
 
 Write lines
    A line whose 64 strobes are all set is a full write. A line with some
    strobes set is a partial write and costs a read-modify-write. A line with
-   no strobe set touches no memory and completes at once with OKAY.
+   no strobe set touches no memory and completes at once with OKAY, unless
+   its address gets DECERR, which is checked first. Partial writes move at
+   half a line per cycle per subchannel, because merges of corrected read
+   data take the write buffer's port ahead of new admissions.
 
 Exclusive access
    Exclusive access is not supported. A transfer with ``AxLOCK`` set is
@@ -353,8 +360,11 @@ Exclusive access
 Order and interleaving
    R data of one ID returns in AR order and B responses of one ID in AW
    order. R data of different IDs may interleave, at line granularity (every
-   beat of one line of a burst goes out before another ID's beats). There is
-   no order between the read and write channels of a port, or between ports.
+   beat of one line of a burst goes out before another ID's beats). B
+   responses are returned in AW order across all IDs of a port. A port
+   admits its read lines into each subchannel in AR order and its write
+   lines in AW order. There is no order between the read and write channels
+   of a port, or between ports.
 
 Commit points
    A full line is committed when it is admitted into a subchannel's write
@@ -386,6 +396,7 @@ Responses
 
    A write burst with both a DECERR line and an SLVERR line gets DECERR.
    Lines of a burst other than the failing ones are written or read normally.
+   The data of a DECERR or SLVERR beat is undefined.
 
 Address map
 -----------
@@ -614,7 +625,8 @@ other value below is a test setting for DDR5-6400, not a speed-bin claim.
      - 52 (16 ns)
      - test setting
    * - ``T_RP``
-     - PRE to ACT or REF, same bank; PREab to any ACT, REF or RFM of the rank
+     - PRE to ACT, same bank; PRE of any bank or PREab to REFab, REFsb, RFMab,
+       MRW, SRE and PDE of the rank; PREab to any ACT of the rank
      - 116 (36 ns)
      - reference
    * - ``T_RAS``
@@ -706,6 +718,10 @@ other value below is a test setting for DDR5-6400, not a speed-bin claim.
      - 195
      - test setting
 
+"Any command of the rank" includes PDE, SRE and a second command of the same
+kind. MRR counts as a read for ``T_CCD_*_RD``, ``T_RTW``, ``T_WTR_*`` and
+``T_RANK``.
+
 Further rules the device model checks:
 
 - ACT goes only to a closed bank, RD and WR only to an open bank, PRE to any
@@ -720,7 +736,8 @@ Refresh, ABO and power rules
 ----------------------------
 
 Refresh
-   Each rank has a refresh timer and a debt. In REFab mode the debt rises by
+   Each rank has a refresh timer and a debt. Both start, with the debt at
+   zero, when the init sequence completes (``STATUS.INIT_DONE``). In REFab mode the debt rises by
    one every ``T_REFI`` cycles and each REFab pays one. In REFsb mode
    (``CTRL.REFSB_MODE``) the debt rises by one every ``T_REFISB`` cycles and
    each REFsb pays one, the bank index walking 0, 1, 2, 3. A rank with no
@@ -740,7 +757,12 @@ Refresh
 
 ALERT_n and ABO
    When ``alert_n`` is seen low, every ACT and every refresh start of the
-   subchannel is blocked from the next pick on. Column commands to open
+   subchannel is blocked from the next pick on. If ``alert_n`` is first low
+   at the controller input in cycle ``a``, ACTs already past the pick may
+   still be driven up to cycle ``a + 4`` and none is driven from ``a + 5``
+   until recovery ends. With the device asserting ALERT_n in cycle ``d``,
+   ``a = d + ALERT_LAT``, so the window ``W`` in which ACTs can reach the
+   device after the alert is ``8 * (ALERT_LAT + 5)`` tCK. Column commands to open
    rows may continue for ``ABO_DRAIN`` cycles, cut short so that closing and
    tRP fit the window. Every rank that is not in self-refresh is then
    precharged and receives ``CTRL.RFM_COUNT`` RFMab (1, 2 or 4), ranks
@@ -769,14 +791,22 @@ Timing commit
    Timing registers are written to a shadow copy. Setting
    ``TIMING_COMMIT.COMMIT`` blocks ACTs on every rank, lets issued commands
    finish, closes every bank, applies the whole set and reopens traffic. It
-   completes within ``T_RAS + T_WRP + T_RP + T_RFC`` tCK plus 64 cycles of the
-   write.
+   completes within ``T_RAS + T_WRP + T_RP + T_RFC`` tCK plus 64 cycles,
+   counted from the completion of the APB write and taking the larger of
+   the old and new value of each timing.
 
 Registers
 ---------
 
 Registers are 32 bits wide. Reserved bits read as zero and ignore writes.
-An access to an address not listed here returns ``PSLVERR``. Offsets are
+W1S fields read as zero. A write to an RO register is ignored without
+``PSLVERR``. Fields of absent subchannels and ranks read as zero. An event
+in the cycle of an ``INT_STATUS`` write-one-to-clear stays set, and an ECC
+event in the cycle of an ``ECC_CLEAR`` counts as the first one after the
+clear. An access to an address not listed here returns
+``PSLVERR``, and so does an access to the QoS block of a port or the ECC log
+of a subchannel that the build does not have (ports 2 to 7 and subchannel 1
+in the small build). Offsets are
 also in ``sw/vt_dmc_regs.h``.
 
 .. list-table:: Control and status
@@ -1084,9 +1114,14 @@ Init and ZQ tables
 
    Writing ``INIT_CTRL.START`` while ``STATUS.PHY_READY`` is set releases
    ``dram_reset_n`` and runs the init table from entry 0 until an end entry
-   or the last entry. ``STATUS.INIT_DONE`` and ``INT_STATUS.INIT_DONE`` are
-   then set. With ``INIT_CTRL.ZQ_EN`` set the ZQ table runs every
-   ``ZQ_INTERVAL`` cycles with its ranks' ACTs blocked. A table command is
+   or the last entry. ``START`` written while ``PHY_READY`` is low or while
+   the sequence runs is ignored. The commands of one entry go subchannel by
+   subchannel, lower rank first, each after its rank is claimed and closed.
+   ``WAIT`` counts from the last command of the entry. An MRR entry waits for
+   its data before the next command. ``STATUS.INIT_DONE`` and ``INT_STATUS.INIT_DONE`` are
+   then set. With ``INIT_CTRL.ZQ_EN`` set and ``INIT_DONE`` set, the ZQ table
+   runs every ``ZQ_INTERVAL`` cycles, with its ranks claimed from their first
+   command to the end of the run. A table command is
    issued to every rank in its mask, in both subchannels.
 
 ``MRR_DATA`` (0x1200, RO)
@@ -1095,6 +1130,8 @@ Init and ZQ tables
 
 Admission and scheduling
 ------------------------
+
+.. include:: qos.rst
 
 Admission takes at most one request per subchannel per cycle. The
 latency-class port (``CTRL.LAT_PORT`` with ``CTRL.LAT_EN``) has strict

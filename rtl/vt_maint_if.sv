@@ -5,7 +5,11 @@ interface vt_maint_if
     parameter int unsigned NUM_RANKS = 2
 );
 
-  // Requests, by priority: ABO recovery, urgent refresh, table, power, refresh
+  // Requests, by priority: ABO recovery, urgent refresh, table, power, refresh.
+  // An owner holds valid until its command appears on row_issued or col_issued
+  // (same command and rank) and drops it in that cycle; the scheduler never
+  // issues one request twice. A request that needs closed banks is raised only
+  // after the owner's claim is in place and rank_closed is seen.
   vt_maint_req_t         abo_req;
   vt_maint_req_t         ref_req;
   logic                  ref_urgent;
@@ -25,7 +29,9 @@ interface vt_maint_if
   // Column drain window after an alert, then column candidates of claimed ranks are masked
   logic                  abo_col_allow;
 
-  // Scheduler state for the owners
+  // Scheduler state for the owners. rank_closed may lag a claim by up to four
+  // cycles while commands picked before the claim drain; owners ignore it for
+  // four cycles after raising a claim.
   vt_row_slot_t          row_issued;
   vt_col_slot_t          col_issued;
   logic [NUM_RANKS-1:0]  rank_closed;
