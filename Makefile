@@ -46,4 +46,5 @@ test: venv
 clean:
 	rm -rf $(BUILD)
 
--include dv/murphi/model.mk
+include dv/murphi/model.mk
+-include dv/mutants/mutants.mk

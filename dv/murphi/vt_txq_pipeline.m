@@ -6,16 +6,17 @@ const
   OPS: 4;               -- accesses admitted per run
   BYTES: 2;             -- the line is cut to two bytes
   RMW_LATENCY: 2;       -- cycles from RMW read issue to merge
-  WRITE_LATENCY: 1;     -- cycles from WR issue to the WDB read that frees the entry
+  WRITE_LATENCY: 2;     -- cycles from WR issue to the WDB read that frees the entry
   PRECHARGES: 1;        -- precharges of the line's bank by other traffic per run
   HIGH_MARK: 2;
   LOW_MARK: 1;
-  STALL_LIMIT: 8;       -- cycles without progress while work is queued
+  STALL_LIMIT: 4;       -- cycles without progress while work is queued
 
   -- Fixes under test. Each one set false must make the run fail.
   DRAIN_FIX: true;      -- a WQ entry that waits on a read takes no part in drain
   INSERT_SEES_ISSUE: true;   -- the CAM drops a tail that leaves in the insert cycle
   HIT_FROM_NEXT: true;  -- row hit on insert from the bank's next state
+  AGING: true;          -- WQ entries may pass the write age cap
 
 type
   index_t: 0..RQ_ENTRIES+WQ_ENTRIES-1;
@@ -294,7 +295,7 @@ ruleset insert: insert_t; pick: pick_t; outcome: outcome_t; precharge: boolean; 
     (admitted < OPS | insert = INS_NONE)
     & (!precharge | (bank_open & precharges < PRECHARGES))
     & (outcome = ECC_CLEAN | returning() != RQ_ENTRIES + WQ_ENTRIES)
-    & (!age | oldest_unaged() != RQ_ENTRIES + WQ_ENTRIES)
+    & (!age | (AGING & oldest_unaged() != RQ_ENTRIES + WQ_ENTRIES))
     & (insert != INS_READ | free_slot(false) != RQ_ENTRIES + WQ_ENTRIES)
     & (insert = INS_NONE | insert = INS_READ | free_slot(true) != RQ_ENTRIES + WQ_ENTRIES)
     -- merges win the WDB write port over admission of write data

@@ -1,0 +1,243 @@
+Line order in the queues
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each subchannel keeps its own memory order per line, and ``vt_txq`` enforces
+it with one pointer per entry. When a request is admitted, a CAM over the
+read queue (RQ) and the write queue (WQ) looks for the tail of that line's
+chain, the youngest entry of the line that has not yet left its chain. The new
+entry stores that tail as its predecessor and becomes the new tail. It is
+blocked while its predecessor is in its chain. Because each entry waits for
+exactly the one admitted just before it on the same line, column commands to a
+line go out in admission order, and the one pointer covers RAW, WAR and WAW.
+There is no forwarding from the write data buffer (WDB). A read always gets
+its data from the DRAM, after every earlier write of the line has issued its
+WR.
+
+An entry leaves its chain, and releases its successor, at the event below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - entry
+     - leaves its chain when
+     - frees its queue entry when
+   * - read
+     - its RD issues
+     - its RD issues
+   * - full write
+     - its WR issues
+     - its line is read out of the WDB, cycle ``c + WRLAT - 2`` for a WR in cycle ``c``
+   * - partial write
+     - its WR issues, or its RMW read returns uncorrectable (dropped)
+     - read-out as above, or when dropped
+   * - scrub
+     - its WR issues, or its RMW read returns clean or uncorrectable (retired)
+     - read-out as above, or when retired
+
+A partial write or scrub first issues an RMW read. Its corrected line is
+written into the WDB under the inverted strobes (every byte for a scrub), and
+the entry's WR then becomes eligible. The RMW read does not release the
+successor. Only the WR or the retirement does. A partial write is committed
+(``vt_wcommit_if`` with ``err`` low) in the cycle after its merge, or dropped
+(``err`` high) in the cycle after its uncorrectable read.
+
+Rules the RTL implements
+^^^^^^^^^^^^^^^^^^^^^^^^
+
+These are the decisions that the plan left open, as ``vt_txq`` implements
+them.
+
+Which tails the CAM may match
+   Only an entry that is still in its chain and is its line's tail. A line
+   therefore has at most one tail, and the CAM finds at most one match (the
+   checker asserts it). A write whose WR has issued is not a tail, even though
+   it still holds its WQ entry and WDB line until the read-out. A read
+   admitted after that WR has no predecessor and may issue right away, because
+   the DRAM executes the RD after the WR.
+
+Events in the insert cycle
+   The insert sees every event of its own cycle. A tail that issues its last
+   column command, retires or is dropped in the insert cycle is not taken as
+   predecessor, so the new entry is unblocked from its first cycle. A
+   successor whose predecessor leaves in cycle ``c`` is unblocked from cycle
+   ``c + 1``.
+
+Row hit on insert
+   The row-hit bit of a new entry is computed against the bank's state after
+   the row command of the insert cycle. An ACT to the entry's bank in that
+   cycle counts as open with its row, and a PRE to the bank or a PREab to its
+   rank counts as closed. Refresh, RFM and power commands change no open row.
+   Queued entries follow the same commands by broadcast (an ACT sets the bit
+   on entries of that bank and row, a PRE or PREab clears it).
+   ``bank_open`` / ``bank_row`` are indexed by ``{rank, bg, bank}``.
+
+Entry allocation
+   An entry freed in cycle ``c`` is allocated again from cycle ``c + 1`` on.
+   ``rq_free`` and ``wq_free`` are registered and count every insert and
+   release before the current cycle.
+
+Merges and admission on the WDB write port
+   A merge always gets the port. A write admitted in a merge cycle waits in a
+   two-line staging buffer and is written in the next cycle without a merge.
+   While the buffer holds a line, ``wq_free`` reads 0, so admission grants no
+   WQ request (scrubs included) even with entries free. The staged entry's WR
+   is not ready until its line is in the WDB. Two lines are enough because
+   admission grants one cycle ahead of the admit bus. Partial-write streams
+   move half a line per cycle through the port, matching their two bursts.
+
+Releases
+   ``rq_release`` is asserted in the cycle of the RD. ``wq_release`` is
+   asserted in the read-out cycle of a WR. A scrub retirement or partial-write
+   drop releases its entry in the first cycle without a read-out (and once its
+   own staged line, if any, is written), because the admission interface
+   carries one WQ release per cycle.
+
+Age matrix
+   ``rq_older[i][j]`` (and ``wq_older``) is set when entry ``i`` was admitted
+   before entry ``j``. Bits of free entries are meaningless.
+
+Write drain and the chain
+^^^^^^^^^^^^^^^^^^^^^^^^^
+
+A read that waits on a write can only proceed once the write drains, and a
+write that waits on a read can only proceed in read mode. The line-order model
+shows that the plan's drain rule hangs on the sequence read R1, write W2, read
+R2 of one line. W2 waits for R1 and R2 waits for W2. W2, as the predecessor of
+a waiting read, starts a drain, and R1 is not eligible in a drain, so neither
+ever issues. The same happens when W2 passes the write age cap.
+
+The fixed rule of the scheduling section is implemented with these flags.
+
+.. list-table::
+   :header-rows: 1
+
+   * - flag
+     - set when
+     - use in the scheduler
+   * - ``wq_waits_on_read``
+     - the WQ entry waits on a read, directly or through a chain of WQ entries
+     - the entry neither starts nor sustains a drain and does not count toward the watermarks
+   * - ``wq_promote``, ``wq_promote_port``
+     - a read is the entry's direct successor (port of that read)
+     - drain cause, the read's priority and ACT-token port
+   * - ``rq_pred_wq``
+     - the read waits on a WQ entry
+     - not counted as a waiting read
+   * - ``rq_aged``
+     - the read passed ``AGE_CAP``, or a WQ entry is its direct successor (promoted)
+     - outranks row hits
+
+``wq_waits_on_read`` is set at insert from the predecessor's own flag and is
+then recomputed every cycle from the predecessor, so it clears one chain link
+per cycle after the read issues. It can stay set a few cycles too long, which
+only delays a drain, and it is never clear while a read is ahead in the chain.
+With the fixed rule the head of every chain is either a read, which is eligible
+in read mode, or a WQ entry that counts toward the drain. So some entry can
+always issue in the mode the rule selects, and the drain ends once its cause
+has issued.
+
+Models
+^^^^^^
+
+Two Murphi models in ``dv/murphi`` check these rules at the smallest sizes
+where requests collide. ``make model`` generates, compiles (``cc -O2
+-mcx16``) and runs both and fails on any error or on a run longer than five
+minutes. ``make -f dv/murphi/model.mk model-hazards`` flips each rejected rule
+back in and passes only if the model finds the expected error.
+
+``vt_line_protocol.m`` is the message-level protocol of one line shared by two
+AXI ports (one read and one write outstanding each) and the patrol scrubber.
+It has admission, the chain, an ordered column-command channel to a DRAM with
+an ECC state, an ordered read return, unordered responses, merges, drops and
+scrub write-back. A response or read return that its receiver does not expect
+is an error. It checks that every read and every merge sees the latest write
+admitted before it that was not dropped, that column commands reach the DRAM
+in admission order, that every access gets exactly one response, and that
+every run completes (no deadlock, and from every state a completed run is
+reachable).
+
+``vt_txq_pipeline.m`` is the queue cycle by cycle: one insert per cycle with
+the tail CAM, one column command per cycle, RMW returns and retirements in
+the insert cycle, the predecessor pointer, row-hit bits against a bank that
+the queue's own ACTs and other traffic's PREs open and close, RD freeing and
+WDB read-out freeing, and the scheduler's read / write-drain mode with the
+watermarks, the write age cap, the no-eligible-read cause and the chain cause.
+The column pick is any eligible entry (so it covers every priority order the
+scheduler may use) and issues whenever one is eligible. It checks data,
+admission order, nothing lost or finished twice, that every predecessor
+pointer names a live entry still in its chain, one tail per line, that the
+row-hit bits match the bank, and progress: queued work never goes more than
+three cycles without a column command, a merge, a retirement or a read-out,
+and the empty queue is reachable from every state.
+
+.. list-table::
+   :header-rows: 1
+
+   * - model
+     - size
+     - states
+     - run time (8 threads)
+     - result
+   * - ``vt_line_protocol``
+     - 4 accesses per run, 2-byte line, command and return FIFOs of 2, one ECC fault per run
+     - 3,639,815
+     - 49 s
+     - no error
+   * - ``vt_txq_pipeline``
+     - RQ 2, WQ 2, 4 accesses per run, RMW latency 2, write latency 2, one foreign PRE per run, watermarks 2 / 1
+     - 296,454
+     - 84 s
+     - no error
+
+Neither run needed a cut to finish. The sizes themselves leave out the
+following. Both models hold one line, so other lines appear only as a PRE of
+the bank and a line never shares a bank with a conflicting row in the queue.
+Timing rules are abstracted to "the row is open". The latency-class bank
+reservation and ACT-token holds are not modeled, and neither is read promotion
+(it changes priority only, and the model's pick already takes any order). In
+the pipeline model a write admission in a merge cycle is refused rather than
+staged, and the deferred release of a retired entry is not modeled. The
+staging buffer and release deferral are covered by the unit testbench
+instead.
+
+Counterexamples
+^^^^^^^^^^^^^^^
+
+Each rejected rule below was run in the models, and each has a directed test
+in ``dv/tests/unit/vt_txq``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - rule tried
+     - what the model found
+     - test
+   * - an RMW entry releases its successor at its RMW read
+     - two partial writes of one line both read the old line before either WR, so the second WR loses the first one's bytes (merge took stale data); a read admitted after a partial write issues before its WR (column command out of admission order)
+     - ``partial_waits_for_previous_wr``, ``scrub_write_back_orders_later_write``
+   * - drain started by a WQ entry that waits on a read
+     - R1, W2, R2 on one line: drain starts for W2, R1 is not eligible, nothing issues again (5 cycles); the same with W2 past the write age cap
+     - ``drain_waits_on_read``
+   * - the CAM matches a tail that leaves in the insert cycle
+     - R2 is inserted in the cycle R1's RD issues and keeps a pointer to the freed entry (3 cycles)
+     - ``issue_and_insert_same_cycle``, ``retire_and_insert_same_cycle``
+   * - row hit on insert from the bank's registered state
+     - R2 is inserted in the cycle of the ACT for R1 and is marked as a miss of an open row (2 cycles); the PRE case is the mirror
+     - ``row_command_and_insert_same_cycle``
+
+Unit testbench
+^^^^^^^^^^^^^^
+
+``make -C dv/tests/unit/vt_txq`` runs ``vt_txq`` (RQ 8, WQ 4, two ranks) in
+cocotb on Verilator with ``vt_txq_chk`` bound and assertions on. The
+testbench plays admission, the scheduler, the banks, the read return and a
+DRAM that executes column commands in issue order. Expected values come from a
+Python model of the rules in this section, which is written from this text and
+not from the RTL. Every cycle it checks every queued entry's blocked and
+row-hit bits and its waits-on-read flag against the model. It also checks every
+WR line against the model's line, every read's DRAM data at its RD, and every
+commit. Besides the directed tests above, ``same_line_many_sources`` runs 2,500
+cycles of random reads, full and partial writes and scrubs from three ports and
+the scrubber on four lines in two banks, with random ECC outcomes, PREs and
+PREabs, and checks that every access finishes within 400 cycles. All eight
+tests pass.
