@@ -1,0 +1,719 @@
+"""DDR5 subchannel model: command decode, timing checks, PRAC, refresh debt and line storage."""
+
+import re
+from collections import deque
+from pathlib import Path
+
+HEADER = Path(__file__).resolve().parents[2] / "sw" / "vt_dmc_regs.h"
+
+ROW_COMMANDS = {
+    0: "ACT", 1: "PRE", 2: "PREab", 3: "REFab", 4: "REFsb", 5: "RFMab",
+    6: "MRW", 7: "PDE", 8: "PDX", 9: "SRE", 10: "SRX",
+}
+COLUMN_COMMANDS = {0: "RD", 1: "WR", 2: "MRR"}
+TWO_TCK = {"ACT", "MRW", "RD", "WR", "MRR"}
+
+BANK_GROUPS = 8
+BANKS_PER_GROUP = 4
+BANKS = BANK_GROUPS * BANKS_PER_GROUP
+
+# ABO reaction window, 180 ns at tCK = 0.3125 ns
+ABO_WINDOW_TCK = 576
+ALERT_THRESHOLD_DEFAULT = 1 << 30
+
+# ACTs already past the pick may still be driven this many cycles after the
+# controller first sees ALERT_n low
+ABO_ACT_DRAIN = 4
+
+TIMING_NAMES = (
+    "T_RCD", "T_RP", "T_RAS", "T_RC", "T_RTP", "T_WRP", "T_RRD_S", "T_RRD_L",
+    "T_FAW", "T_CCD_S_RD", "T_CCD_L_RD", "T_CCD_S_WR", "T_CCD_L_WR",
+    "T_WTR_S", "T_WTR_L", "T_RTW", "T_RANK", "T_RFC", "T_RFCSB", "T_RFM",
+    "T_XP", "T_XS", "T_MRW", "T_MRD", "T_PD", "T_CSR", "T_REFI", "T_REFISB",
+)
+
+
+def read_register_header(path=HEADER):
+    """Evaluate every `#define` of the register header into a dict.
+
+    Keys are the macro names with and without the VT_ prefix. Function-like
+    macros such as VT_QOS_BASE(n) become Python functions.
+    """
+    text = re.sub(r"/\*.*?\*/", "", Path(path).read_text(), flags=re.S)
+    names = {"__builtins__": {}}
+    pattern = re.compile(r"^#define\s+(\w+)(\((\w+)\))?\s+(.+?)\s*$")
+    for line in text.splitlines():
+        match = pattern.match(line.strip())
+        if not match:
+            continue
+        name, _, argument, body = match.groups()
+        body = re.sub(r"\b(0[xX][0-9a-fA-F]+|\d+)[uU][lL]*\b", r"\1", body)
+        if argument:
+            names[name] = eval(f"lambda {argument}: {body}", names)
+        else:
+            names[name] = eval(body, names)
+    del names["__builtins__"]
+    regs = dict(names)
+    for name, value in names.items():
+        if name.startswith("VT_"):
+            regs[name[3:]] = value
+    return regs
+
+
+REGS = read_register_header()
+TIMING_RESET = {name: REGS[name + "_RESET"] for name in TIMING_NAMES}
+
+
+# Hsiao (72,64) code of the specification's ECC section
+
+def _hsiao_columns():
+    three = [v for v in range(256) if bin(v).count("1") == 3]
+    five = [v for v in range(256) if bin(v).count("1") == 5]
+    return three + five[:8]
+
+
+HSIAO_COLUMNS = _hsiao_columns()
+
+
+def _byte_check_table(position):
+    """Check bits contributed by each value of data byte `position`."""
+    table = []
+    for value in range(256):
+        check = 0
+        for bit in range(8):
+            if (value >> bit) & 1:
+                check ^= HSIAO_COLUMNS[8 * position + bit]
+        table.append(check)
+    return table
+
+
+_BYTE_CHECK = [_byte_check_table(position) for position in range(8)]
+_COLUMN_TO_BIT = {column: ("data", i) for i, column in enumerate(HSIAO_COLUMNS)}
+_COLUMN_TO_BIT.update({1 << j: ("check", j) for j in range(8)})
+
+
+def check_byte(word):
+    """Check bits of one 64-bit data word."""
+    check = 0
+    for position in range(8):
+        check ^= _BYTE_CHECK[position][(word >> (8 * position)) & 0xFF]
+    return check
+
+
+def encode_line(data):
+    """ECC lanes (128 bits) of a 512-bit line; odd beats carry zero."""
+    lanes = 0
+    for k in range(8):
+        lanes |= check_byte((data >> (64 * k)) & ((1 << 64) - 1)) << (16 * k)
+    return lanes
+
+
+def decode_line(data, lanes):
+    """Return (status, syndrome, corrected data) as the specification's ECC table."""
+    worst = "clean"
+    syndrome = 0
+    corrected = data
+    for k in range(8):
+        word = (data >> (64 * k)) & ((1 << 64) - 1)
+        received = (lanes >> (16 * k)) & 0xFF
+        code_syndrome = received ^ check_byte(word)
+        syndrome |= code_syndrome << (8 * k)
+        if code_syndrome == 0:
+            continue
+        hit = _COLUMN_TO_BIT.get(code_syndrome)
+        if hit is None:
+            worst = "uncorrectable"
+            continue
+        if worst == "clean":
+            worst = "corrected"
+        if hit[0] == "data":
+            corrected ^= 1 << (64 * k + hit[1])
+    return worst, syndrome, corrected
+
+
+# Address map of the specification
+
+def decode_address(address, build, hash_en):
+    """Map an AXI byte address to (subchannel, rank, bg, bank, row, col)."""
+    if build == "large":
+        subchannel = (address >> 6) & 1
+        bg = (address >> 7) & 7
+        col = (address >> 10) & 63
+        bank = (address >> 16) & 3
+        rank = (address >> 18) & 1
+        row = (address >> 19) & 0xFFFF
+    else:
+        subchannel = 0
+        bg = (address >> 6) & 7
+        col = (address >> 9) & 63
+        bank = (address >> 15) & 3
+        rank = 0
+        row = (address >> 17) & 0xFFFF
+    if hash_en:
+        bg ^= row & 7
+        bank ^= (row >> 3) & 3
+    return subchannel, rank, bg, bank, row, col
+
+
+def log_address(rank, bg, bank, row, col):
+    """ECC_CE_ADDR / ECC_UE_ADDR bits 27:0 of a line."""
+    return (rank << 27) | (bg << 24) | (bank << 22) | (row << 6) | col
+
+
+class Command:
+    """One decoded command at tCK resolution."""
+
+    __slots__ = ("cycle", "phase", "time", "name", "rank", "bg", "bank", "addr")
+
+    def __init__(self, cycle, phase, name, rank, bg=0, bank=0, addr=0):
+        self.cycle = cycle
+        self.phase = phase
+        self.time = 8 * cycle + phase
+        self.name = name
+        self.rank = rank
+        self.bg = bg
+        self.bank = bank
+        self.addr = addr
+
+    @property
+    def bank_id(self):
+        return self.bg * BANKS_PER_GROUP + self.bank
+
+    def __repr__(self):
+        where = f"r{self.rank}"
+        if self.name in ("ACT", "PRE", "RD", "WR"):
+            where += f" bg{self.bg} b{self.bank}"
+        elif self.name == "REFsb":
+            where += f" idx{self.bank}"
+        if self.name == "ACT":
+            where += f" row 0x{self.addr:x}"
+        elif self.name in ("RD", "WR", "MRR"):
+            where += f" col 0x{self.addr:x}"
+        elif self.name == "MRW":
+            where += f" MA 0x{self.addr >> 8:02x} OP 0x{self.addr & 0xFF:02x}"
+        return f"{self.name} {where} @{self.time} (cycle {self.cycle}.{self.phase})"
+
+
+class Violation:
+    """A broken rule, with both commands where there are two."""
+
+    __slots__ = ("time", "subchannel", "rule", "first", "second", "detail")
+
+    def __init__(self, time, subchannel, rule, first, second, detail=""):
+        self.time = time
+        self.subchannel = subchannel
+        self.rule = rule
+        self.first = first
+        self.second = second
+        self.detail = detail
+
+    def __repr__(self):
+        text = f"sc{self.subchannel} t={self.time} {self.rule}: {self.second}"
+        if self.first is not None:
+            text += f" after {self.first}"
+        if self.detail:
+            text += f" ({self.detail})"
+        return text
+
+
+class Line:
+    """Stored burst: 512 data bits and 128 ECC lane bits; None until the write data arrives."""
+
+    __slots__ = ("data", "ecc")
+
+    def __init__(self, data=None, ecc=None):
+        self.data = data
+        self.ecc = ecc
+
+
+class Rank:
+    """State of one rank: banks, last commands, PRAC counters, refresh debt."""
+
+    def __init__(self):
+        self.open_row = [None] * BANKS
+        self.opened_by = [None] * BANKS
+        self.mode = "active"
+        self.last = {}
+        self.last_bank = [dict() for _ in range(BANKS)]
+        self.last_bg = [dict() for _ in range(BANK_GROUPS)]
+        self.last_refsb = [None] * BANKS_PER_GROUP
+        self.last_pre_any = None
+        self.last_column = None
+        self.faw = deque(maxlen=4)
+        self.counters = [dict() for _ in range(BANKS)]
+        self.mr = {}
+        self.mrw_log = []
+
+        self.refresh_started = False
+        self.debt = 0
+        self.next_due = 0
+        self.debt_max = 0
+        self.debt_min = 0
+        self.over_limit = False
+        self.refsb_done = set()
+        self.refresh_log = []
+        self.pd_log = []
+        self.sr_log = []
+
+    def any_open(self):
+        for bank_id, row in enumerate(self.open_row):
+            if row is not None:
+                return bank_id
+        return None
+
+
+class Alert:
+    """One ALERT_n assertion and the ABO recovery that answers it."""
+
+    def __init__(self, cycle, ranks, gate_cycle):
+        self.cycle = cycle
+        self.deadline = 8 * cycle + ABO_WINDOW_TCK
+        self.gate_cycle = gate_cycle
+        self.ranks = ranks
+        self.rfms = {rank: 0 for rank in ranks}
+        self.first_rfm = {rank: None for rank in ranks}
+        self.acts_rank = {rank: 0 for rank in ranks}
+        self.acts_bank = {rank: [0] * BANKS for rank in ranks}
+        self.last_rfm = None
+        self.release = None
+        self.late_reported = False
+
+    def rfms_done(self, needed):
+        return all(self.rfms[rank] >= needed for rank in self.ranks)
+
+
+class Ddr5Subchannel:
+    """Every rank of one DDR5 subchannel behind the command-slot interface.
+
+    `step` takes one clk cycle of row and column slots and returns the data
+    events for the PHY model. Rules are checked with the timing values the test
+    programmed, and every broken rule is appended to `violations`.
+    """
+
+    def __init__(self, index=0, ranks=1, timing=None):
+        self.index = index
+        self.rank_count = ranks
+        self.timing = dict(TIMING_RESET)
+        if timing:
+            self.timing.update(timing)
+        self.previous_timing = None
+        self.postpone = REGS["REF_CFG_RESET"] & 0xF
+        self.pullin = (REGS["REF_CFG_RESET"] >> 4) & 0xF
+        self.refsb_mode = False
+        self.alert_threshold = ALERT_THRESHOLD_DEFAULT
+        self.rfm_per_alert = 2
+        self.alert_latency = (REGS["PHY_CFG_RESET"] >> 16) & 0xF
+        self.act_drain = ABO_ACT_DRAIN
+        self.violations = []
+        self.abo_max_rank = [0] * ranks
+        self.abo_max_bank = [0] * ranks
+        self.alerts = []
+        self.reset()
+
+    # Configuration
+
+    def reset(self):
+        """dram_reset_n low: every state and every stored line is lost."""
+        self.ranks = [Rank() for _ in range(self.rank_count)]
+        self.lines = {}
+        self.ca_busy_end = -1
+        self._ca_owner = None
+        self.last_read = None
+        self.alert_n = 1
+        self.alert = None
+        self.cycle = 0
+
+    def set_timing(self, values, transition=False):
+        """Program timing values; during a commit each rule takes the smaller of old and new."""
+        self.previous_timing = dict(self.timing) if transition else None
+        self.timing.update(values)
+
+    def end_transition(self):
+        self.previous_timing = None
+
+    def t(self, name):
+        value = self.timing[name]
+        if self.previous_timing is not None:
+            value = min(value, self.previous_timing[name])
+        return value
+
+    def refresh_unit(self):
+        """Debt units per refresh interval: one bank index is one unit."""
+        return 1 if self.refsb_mode else BANKS_PER_GROUP
+
+    def refresh_interval(self):
+        return self.timing["T_REFISB"] if self.refsb_mode else self.timing["T_REFI"]
+
+    def start_refresh(self, cycle):
+        """Start the debt timers no later than the controller's own timers start."""
+        for rank in self.ranks:
+            if not rank.refresh_started:
+                rank.refresh_started = True
+                rank.next_due = cycle + self.refresh_interval()
+
+    def debt(self, rank):
+        """Debt of a rank in refreshes of the current mode."""
+        return self.ranks[rank].debt / self.refresh_unit()
+
+    # Stored data
+
+    def line(self, rank, bg, bank, row, col):
+        return self.lines.get((rank, bg, bank, row, col))
+
+    def inject_error(self, rank, bg, bank, row, col, data_bits=(), check_bits=()):
+        """Flip data bits (0 to 511) and check bits ((codeword, bit)) of a stored line."""
+        key = (rank, bg, bank, row, col)
+        old = self.lines.get(key) or Line(0, 0)
+        data = old.data or 0
+        ecc = old.ecc or 0
+        for bit in data_bits:
+            data ^= 1 << bit
+        for codeword, bit in check_bits:
+            ecc ^= 1 << (16 * codeword + bit)
+        self.lines[key] = Line(data, ecc)
+
+    # Per-cycle entry
+
+    def step(self, cycle, row=None, column=None):
+        """Decode one cycle of slots, each (code, rank, bg, bank, addr, phase) or None."""
+        self.cycle = cycle
+        commands = []
+        if row is not None:
+            name = ROW_COMMANDS.get(row[0])
+            command = Command(cycle, row[5], name or f"row{row[0]}", row[1], row[2], row[3], row[4])
+            if name is None:
+                self._violate("bad_command", None, command)
+            else:
+                commands.append(command)
+        if column is not None:
+            name = COLUMN_COMMANDS.get(column[0])
+            command = Command(cycle, column[5], name or f"col{column[0]}", column[1], column[2], column[3], column[4])
+            if name is None:
+                self._violate("bad_command", None, command)
+            else:
+                commands.append(command)
+
+        if len(commands) == 2:
+            self._check_pair(commands[0], commands[1])
+        commands.sort(key=lambda c: c.phase)
+
+        events = []
+        for command in commands:
+            self._check_ca(command)
+            if command.rank >= self.rank_count:
+                self._violate("rank_range", None, command)
+                continue
+            event = self._execute(command)
+            if event is not None:
+                events.append(event)
+        self._tick(cycle)
+        return events
+
+    def idle_in_reset(self, cycle, row_valid, column_valid):
+        """A cycle with dram_reset_n low: the device is in reset and takes no command."""
+        self.cycle = cycle
+        if row_valid or column_valid:
+            self._violate("command_in_reset", None, Command(cycle, 0, "command", 0))
+
+    # Checks shared by every command
+
+    def _violate(self, rule, first, second, detail=""):
+        self.violations.append(Violation(second.time, self.index, rule, first, second, detail))
+
+    def _need(self, rule, first, second, minimum):
+        if first is not None and second.time - first.time < minimum:
+            self._violate(rule, first, second, f"{second.time - first.time} < {minimum} tCK")
+
+    def _check_ca(self, command):
+        length = 2 if command.name in TWO_TCK else 1
+        if command.time <= self.ca_busy_end:
+            self._violate("ca_overlap", self._ca_owner, command)
+        if command.time + length - 1 > self.ca_busy_end:
+            self.ca_busy_end = command.time + length - 1
+            self._ca_owner = command
+
+    def _check_pair(self, row, column):
+        if column.name not in ("RD", "WR") or row.rank != column.rank:
+            return
+        closes = (
+            (row.name == "PRE" and row.bank_id == column.bank_id)
+            or row.name in ("PREab", "REFab", "RFMab")
+            or (row.name == "REFsb" and row.bank == column.bank)
+        )
+        if closes:
+            self._violate("same_cycle_pair", row, column)
+
+    def _check_rank_state(self, rank, command):
+        if rank.mode == "pd" and command.name != "PDX":
+            self._violate("power_down", rank.pd_log[-1] if rank.pd_log else None, command)
+        if rank.mode == "sr" and command.name != "SRX":
+            self._violate("self_refresh", rank.sr_log[-1] if rank.sr_log else None, command)
+        if command.name == "PDX" and rank.mode != "pd":
+            self._violate("pdx_not_in_power_down", None, command)
+        if command.name == "SRX" and rank.mode != "sr":
+            self._violate("srx_not_in_self_refresh", None, command)
+
+    def _check_timing(self, rank, command):
+        name = command.name
+        last = rank.last
+        self._need("tRFC", last.get("REFab"), command, self.t("T_RFC"))
+        self._need("tRFM", last.get("RFMab"), command, self.t("T_RFM"))
+        self._need("tXP", last.get("PDX"), command, self.t("T_XP"))
+        self._need("tXS", last.get("SRX"), command, self.t("T_XS"))
+        if name in ("MRW", "MRR"):
+            self._need("tMRW", last.get("MRW"), command, self.t("T_MRW"))
+        else:
+            self._need("tMRD", last.get("MRW"), command, self.t("T_MRD"))
+
+        if name in ("ACT", "PRE", "RD", "WR"):
+            bank = rank.last_bank[command.bank_id]
+            same_bg = rank.last_bg[command.bg]
+            other_bg = {}
+            for bg, entry in enumerate(rank.last_bg):
+                if bg == command.bg:
+                    continue
+                for key, previous in entry.items():
+                    if key not in other_bg or previous.time > other_bg[key].time:
+                        other_bg[key] = previous
+
+        if name == "ACT":
+            self._need("tRP", bank.get("PRE"), command, self.t("T_RP"))
+            self._need("tRP", last.get("PREab"), command, self.t("T_RP"))
+            self._need("tRC", bank.get("ACT"), command, self.t("T_RC"))
+            self._need("tRRD_L", same_bg.get("ACT"), command, self.t("T_RRD_L"))
+            self._need("tRRD_S", other_bg.get("ACT"), command, self.t("T_RRD_S"))
+            self._need("tRFCSB", rank.last_refsb[command.bank], command, self.t("T_RFCSB"))
+            if len(rank.faw) == 4:
+                self._need("tFAW", rank.faw[0], command, self.t("T_FAW"))
+        elif name == "PRE":
+            self._need("tRAS", bank.get("ACT"), command, self.t("T_RAS"))
+            self._need("tRTP", bank.get("RD"), command, self.t("T_RTP"))
+            self._need("tWRP", bank.get("WR"), command, self.t("T_WRP"))
+        elif name == "PREab":
+            self._need("tRAS", last.get("ACT"), command, self.t("T_RAS"))
+            self._need("tRTP", last.get("RD"), command, self.t("T_RTP"))
+            self._need("tWRP", last.get("WR"), command, self.t("T_WRP"))
+        elif name == "RD":
+            self._need("tRCD", bank.get("ACT"), command, self.t("T_RCD"))
+            self._need("tCCD_L_RD", same_bg.get("RD"), command, self.t("T_CCD_L_RD"))
+            self._need("tCCD_S_RD", other_bg.get("RD"), command, self.t("T_CCD_S_RD"))
+            self._need("tCCD_S_RD", last.get("MRR"), command, self.t("T_CCD_S_RD"))
+            self._need("tWTR_L", same_bg.get("WR"), command, self.t("T_WTR_L"))
+            self._need("tWTR_S", other_bg.get("WR"), command, self.t("T_WTR_S"))
+        elif name == "MRR":
+            self._need("tCCD_S_RD", last.get("RD"), command, self.t("T_CCD_S_RD"))
+            self._need("tCCD_S_RD", last.get("MRR"), command, self.t("T_CCD_S_RD"))
+            self._need("tWTR_S", last.get("WR"), command, self.t("T_WTR_S"))
+        elif name == "WR":
+            self._need("tRCD", bank.get("ACT"), command, self.t("T_RCD"))
+            self._need("tCCD_L_WR", same_bg.get("WR"), command, self.t("T_CCD_L_WR"))
+            self._need("tCCD_S_WR", other_bg.get("WR"), command, self.t("T_CCD_S_WR"))
+            self._need("tRTW", self.last_read, command, self.t("T_RTW"))
+        elif name == "PDX":
+            self._need("tPD", last.get("PDE"), command, self.t("T_PD"))
+        elif name == "SRX":
+            self._need("tCSR", last.get("SRE"), command, self.t("T_CSR"))
+
+        if name in ("REFab", "REFsb", "RFMab", "MRW", "SRE", "PDE"):
+            self._need("tRP", rank.last_pre_any, command, self.t("T_RP"))
+            self._need("tRP", last.get("PREab"), command, self.t("T_RP"))
+        if name == "REFsb":
+            self._need("tRFCSB", last.get("REFsb"), command, self.t("T_RFCSB"))
+
+        if name in ("RD", "WR", "MRR"):
+            for other_index, other in enumerate(self.ranks):
+                if other_index != command.rank:
+                    self._need("tRANK", other.last_column, command, self.t("T_RANK"))
+
+    def _check_banks(self, rank, command):
+        name = command.name
+        if name == "ACT":
+            if rank.open_row[command.bank_id] is not None:
+                self._violate("act_to_open_bank", rank.opened_by[command.bank_id], command)
+        elif name in ("RD", "WR"):
+            if rank.open_row[command.bank_id] is None:
+                self._violate("column_to_closed_bank", None, command)
+            if command.addr >> 6:
+                self._violate("column_address", None, command)
+        elif name in ("REFab", "RFMab", "SRE", "MRW"):
+            open_bank = rank.any_open()
+            if open_bank is not None:
+                self._violate("bank_open", rank.opened_by[open_bank], command)
+        elif name == "REFsb":
+            for bg in range(BANK_GROUPS):
+                bank_id = bg * BANKS_PER_GROUP + command.bank
+                if rank.open_row[bank_id] is not None:
+                    self._violate("bank_open", rank.opened_by[bank_id], command)
+
+    # Command effects
+
+    def _execute(self, command):
+        rank = self.ranks[command.rank]
+        self._check_rank_state(rank, command)
+        self._check_timing(rank, command)
+        self._check_banks(rank, command)
+        self._check_abo(rank, command)
+
+        name = command.name
+        event = None
+        if name == "ACT":
+            rank.open_row[command.bank_id] = command.addr
+            rank.opened_by[command.bank_id] = command
+            rank.faw.append(command)
+        elif name == "PRE":
+            self._close(rank, command.bank_id, command)
+            rank.last_pre_any = command
+        elif name == "PREab":
+            for bank_id in range(BANKS):
+                self._close(rank, bank_id, command)
+        elif name == "REFab":
+            self._refresh(rank, command, BANKS_PER_GROUP)
+            rank.refsb_done.clear()
+        elif name == "REFsb":
+            if command.bank in rank.refsb_done:
+                self._violate("refsb_repeat", None, command, "bank index refreshed twice in one set")
+            rank.refsb_done.add(command.bank)
+            if len(rank.refsb_done) == BANKS_PER_GROUP:
+                rank.refsb_done.clear()
+            rank.last_refsb[command.bank] = command
+            self._refresh(rank, command, 1)
+        elif name == "RFMab":
+            self._mitigate(rank)
+        elif name == "MRW":
+            rank.mr[command.addr >> 8] = command.addr & 0xFF
+            rank.mrw_log.append(command)
+        elif name == "PDE":
+            rank.mode = "pd"
+            rank.pd_log.append(command)
+        elif name == "PDX":
+            rank.mode = "active"
+        elif name == "SRE":
+            if rank.refresh_started and rank.debt > 0:
+                self._violate("self_refresh_with_debt", None, command, f"debt {self.debt(command.rank)}")
+            rank.mode = "sr"
+            rank.sr_log.append(command)
+        elif name == "SRX":
+            rank.mode = "active"
+            rank.refsb_done.clear()
+            if rank.refresh_started:
+                rank.debt = min(rank.debt, 0)
+                rank.next_due = command.cycle + -(-self.t("T_XS") // 8) + self.refresh_interval()
+        elif name in ("RD", "WR"):
+            key = (command.rank, command.bg, command.bank, rank.open_row[command.bank_id], command.addr & 63)
+            if name == "WR":
+                line = Line()
+                self.lines[key] = line
+                event = ("WR", command, line)
+            else:
+                event = ("RD", command, self.lines.get(key) or Line(0, 0))
+        elif name == "MRR":
+            event = ("MRR", command, rank.mr.get(command.addr & 0xFF, 0))
+
+        rank.last[name] = command
+        if name in ("ACT", "PRE", "RD", "WR"):
+            rank.last_bank[command.bank_id][name] = command
+        if name in ("ACT", "RD", "WR"):
+            rank.last_bg[command.bg][name] = command
+        if name in ("RD", "WR", "MRR"):
+            rank.last_column = command
+        if name in ("RD", "MRR"):
+            self.last_read = command
+        return event
+
+    def _close(self, rank, bank_id, command):
+        row = rank.open_row[bank_id]
+        if row is None:
+            return
+        counters = rank.counters[bank_id]
+        counters[row] = counters.get(row, 0) + 1
+        rank.open_row[bank_id] = None
+        rank.opened_by[bank_id] = None
+        if counters[row] >= self.alert_threshold and self.alert_n:
+            self._raise_alert(command.cycle)
+
+    def _mitigate(self, rank):
+        """RFMab: every bank resets its highest counter."""
+        for counters in rank.counters:
+            if counters:
+                hottest = max(counters, key=counters.get)
+                counters[hottest] = 0
+
+    def _refresh(self, rank, command, units):
+        if not rank.refresh_started:
+            rank.refresh_started = True
+            rank.next_due = command.cycle + self.refresh_interval()
+        rank.debt -= units
+        rank.debt_min = min(rank.debt_min, rank.debt / self.refresh_unit())
+        rank.refresh_log.append(command)
+        if rank.debt <= self.postpone * self.refresh_unit():
+            rank.over_limit = False
+
+    # Refresh debt and ABO deadlines
+
+    def _tick(self, cycle):
+        unit = self.refresh_unit()
+        limit = self.postpone * unit
+        for index, rank in enumerate(self.ranks):
+            if not rank.refresh_started or rank.mode == "sr":
+                continue
+            while cycle >= rank.next_due:
+                rank.debt += unit
+                rank.next_due += self.refresh_interval()
+                rank.debt_max = max(rank.debt_max, rank.debt / unit)
+                if rank.debt > limit and not rank.over_limit:
+                    rank.over_limit = True
+                    self._violate(
+                        "refresh_debt", None, Command(cycle, 0, "timer", index),
+                        f"debt {rank.debt / unit} above postpone limit {self.postpone}",
+                    )
+        alert = self.alert
+        if alert is not None and not alert.late_reported and 8 * cycle + 7 > alert.deadline:
+            late = [rank for rank in alert.ranks if alert.first_rfm[rank] is None]
+            if late:
+                alert.late_reported = True
+                self._violate(
+                    "abo_window", None, Command(cycle, 7, "timer", late[0]),
+                    f"no RFM within {ABO_WINDOW_TCK} tCK of the alert at cycle {alert.cycle}",
+                )
+
+    def _raise_alert(self, cycle):
+        ranks = [index for index, rank in enumerate(self.ranks) if rank.mode != "sr"]
+        alert_cycle = cycle + 1
+        gate = alert_cycle + self.alert_latency + self.act_drain
+        self.alert = Alert(alert_cycle, ranks, gate)
+        self.alerts.append(self.alert)
+        self.alert_n = 0
+
+    def _check_abo(self, rank, command):
+        alert = self.alert
+        if alert is None:
+            return
+        name = command.name
+        index = command.rank
+        before_first = index in alert.ranks and alert.first_rfm[index] is None
+        if name == "ACT":
+            if command.cycle >= alert.cycle and before_first:
+                alert.acts_rank[index] += 1
+                alert.acts_bank[index][command.bank_id] += 1
+            blocked = alert.release is None or command.time < alert.release
+            if command.cycle > alert.gate_cycle and blocked:
+                self._violate("abo_act", None, command, f"ACT during ABO of the alert at cycle {alert.cycle}")
+        elif name in ("REFab", "REFsb"):
+            waiting = any(alert.first_rfm[r] is None for r in alert.ranks)
+            if command.cycle > alert.gate_cycle and waiting and alert.release is None:
+                self._violate("abo_refresh", None, command, f"refresh before the first RFMs of the alert at cycle {alert.cycle}")
+        elif name == "SRE" and index in alert.ranks and alert.release is None:
+            if alert.rfms[index] < self.rfm_per_alert:
+                self._violate("abo_self_refresh", None, command)
+        elif name == "RFMab" and index in alert.ranks and alert.release is None:
+            if alert.first_rfm[index] is None:
+                alert.first_rfm[index] = command.time
+                if command.time > alert.deadline:
+                    self._violate("abo_window", None, command, f"first RFM {command.time - 8 * alert.cycle} tCK after the alert")
+                self.abo_max_rank[index] = max(self.abo_max_rank[index], alert.acts_rank[index])
+                self.abo_max_bank[index] = max(self.abo_max_bank[index], max(alert.acts_bank[index]))
+            alert.rfms[index] += 1
+            alert.last_rfm = command
+            if alert.rfms_done(self.rfm_per_alert):
+                alert.release = command.time + self.t("T_RFM")
+                self.alert_n = 1
