@@ -44,8 +44,7 @@ successor. Only the WR or the retirement does. A partial write is committed
 Rules the RTL implements
 ^^^^^^^^^^^^^^^^^^^^^^^^
 
-These are the decisions that the plan left open, as ``vt_txq`` implements
-them.
+These are the ordering decisions ``vt_txq`` makes beyond the chain rule.
 
 Which tails the CAM may match
    Only an entry that is still in its chain and is its line's tail. A line
@@ -101,7 +100,7 @@ Write drain and the chain
 
 A read that waits on a write can only proceed once the write drains, and a
 write that waits on a read can only proceed in read mode. The line-order model
-shows that the plan's drain rule hangs on the sequence read R1, write W2, read
+shows that a drain rule without the fix below hangs on the sequence read R1, write W2, read
 R2 of one line. W2 waits for R1 and R2 waits for W2. W2, as the predecessor of
 a waiting read, starts a drain, and R1 is not eligible in a drain, so neither
 ever issues. The same happens when W2 passes the write age cap.
@@ -123,9 +122,9 @@ The fixed rule of the scheduling section is implemented with these flags.
    * - ``rq_pred_wq``
      - the read waits on a WQ entry
      - not counted as a waiting read
-   * - ``rq_aged``
-     - the read passed ``AGE_CAP``, or a WQ entry is its direct successor (promoted)
-     - outranks row hits
+   * - ``rq_promote``
+     - a WQ entry is the read's direct successor, so every write behind it in the chain waits on it
+     - the promoted read's priority
 
 ``wq_waits_on_read`` is set at insert from the predecessor's own flag and is
 then recomputed every cycle from the predecessor, so it clears one chain link

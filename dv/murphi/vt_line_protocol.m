@@ -87,7 +87,7 @@ var
   memory_ecc: ecc_t;
   faults: 0..FAULTS;
 
--- helpers
+-- functions
 
 function covers(s: op_t; b: byte_t): boolean;
 begin

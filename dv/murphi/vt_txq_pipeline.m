@@ -70,7 +70,7 @@ var
   drain_high: boolean;
   stall: 0..STALL_LIMIT;
 
--- helpers
+-- functions
 
 function is_wq(i: index_t): boolean;
 begin
