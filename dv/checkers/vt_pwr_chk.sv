@@ -1,0 +1,55 @@
+// Power-state requests of vt_pwr
+module vt_pwr_chk
+  import vt_pkg::*;
+#(
+    parameter int unsigned NUM_RANKS = 2
+) (
+    input logic                          clk,
+    input logic                          rst_n,
+    input logic                          alert_n,
+    input logic                          abo_active,
+    input vt_maint_req_t                 pwr_req,
+    input logic          [NUM_RANKS-1:0] rank_closed,
+    input logic          [NUM_RANKS-1:0] pd_state,
+    input logic          [NUM_RANKS-1:0] sr_state
+);
+
+  logic entry;
+  logic sre;
+  logic sre_closed;
+
+  assign entry = pwr_req.valid && (pwr_req.row_cmd == ROW_PDE || pwr_req.row_cmd == ROW_SRE);
+  assign sre   = pwr_req.valid && pwr_req.row_cmd == ROW_SRE;
+  always_comb begin
+    sre_closed = 1'b0;
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      if (pwr_req.rank == RANK_W'(r)) sre_closed = rank_closed[r];
+    end
+  end
+
+  a_no_entry_in_alert :
+  assert property (@(posedge clk) disable iff (!rst_n) entry |-> alert_n && !abo_active)
+  else $error("power-state entry requested during an alert");
+
+  a_sre_closed :
+  assert property (@(posedge clk) disable iff (!rst_n) sre |-> sre_closed)
+  else $error("SRE requested for a rank with open banks");
+
+  a_one_state :
+  assert property (@(posedge clk) disable iff (!rst_n) (pd_state & sr_state) == '0)
+  else $error("rank both in power-down and self-refresh");
+
+endmodule
+
+bind vt_pwr vt_pwr_chk #(
+    .NUM_RANKS(NUM_RANKS)
+) u_vt_pwr_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .alert_n    (alert_n),
+    .abo_active (abo_active),
+    .pwr_req    (maint.pwr_req),
+    .rank_closed(maint.rank_closed),
+    .pd_state   (pd_state),
+    .sr_state   (sr_state)
+);

@@ -1,0 +1,256 @@
+"""Scheduler stand-in for vt_refm and vt_pwr.
+
+The bench issues what the units request after a random delay, honours their
+ACT blocks and close claims, and keeps a rank-level picture of open banks and
+busy times. Every cycle the model checks the units' outputs.
+"""
+
+import logging
+import os
+import random
+
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
+
+from tests.refm.refm_model import ROW, Cfg, RefmModel, cycles
+
+NUM_RANKS = int(os.environ.get("TB_RANKS", "2"))
+
+CFG_PORTS = ("refsb_mode", "pd_en", "sr_en", "rfm_count", "alert_lat", "ref_postpone",
+             "ref_pullin", "abo_drain_cyc", "abo_stuck_cyc", "pd_idle_cyc", "sr_idle_cyc",
+             "t_refi_cyc", "t_refisb_cyc", "t_rfm", "t_rp", "t_wrp")
+
+
+def bits(value, n):
+    return [(value >> i) & 1 for i in range(n)]
+
+
+class Bench:
+    def __init__(self, dut, cfg=None, seed=1, max_delay=2, act_prob=0.3):
+        self.dut = dut
+        self.cfg = cfg or Cfg()
+        self.n = NUM_RANKS
+        self.rng = random.Random(seed)
+        self.max_delay = max_delay
+        self.act_prob = act_prob
+        self.log = logging.getLogger("refm_bench")
+        self.model = RefmModel(self.cfg, self.n, self.log)
+        self.cycle = 0
+        self.enable = 0
+        self.alert_n = 1
+        self.demand = [0] * self.n
+        self.closed = [True] * self.n
+        self.busy_until = [0] * self.n
+        self.pd = [False] * self.n
+        self.sr = [False] * self.n
+        self.close_wait = [None] * self.n
+        self.seen = {}
+        self.prev = None
+        self.issued = []
+        self.hold_row = None
+        self.cfg_dirty = False
+
+    async def start(self):
+        dut = self.dut
+        dut.clk.value = 0
+        Clock(dut.clk, 10, unit="ns").start()
+        dut.rst_n.value = 0
+        dut.enable.value = 0
+        dut.alert_n.value = 1
+        self.drive_cfg()
+        self.drive_sched(None)
+        for _ in range(4):
+            await RisingEdge(dut.clk)
+        dut.rst_n.value = 1
+        await RisingEdge(dut.clk)
+        self.enable = 1
+
+    def set_cfg(self, **changes):
+        """Change configuration fields; they are driven at the next cycle."""
+        for name, value in changes.items():
+            setattr(self.cfg, name, value)
+        self.cfg_dirty = True
+
+    def drive_cfg(self):
+        self.cfg_dirty = False
+        for name in CFG_PORTS:
+            getattr(self.dut, name).value = getattr(self.cfg, name)
+
+    def drive_sched(self, issue):
+        dut = self.dut
+        if issue is None:
+            dut.row_valid.value = 0
+            dut.row_cmd.value = 0
+            dut.row_rank.value = 0
+            dut.row_bank.value = 0
+            dut.row_phase.value = 0
+        else:
+            cmd, rank, bank, phase = issue
+            dut.row_valid.value = 1
+            dut.row_cmd.value = cmd
+            dut.row_rank.value = rank
+            dut.row_bank.value = bank
+            dut.row_phase.value = phase
+        dut.rank_closed.value = sum(int(c) << r for r, c in enumerate(self.closed))
+        dut.rank_demand.value = sum(int(d) << r for r, d in enumerate(self.demand))
+        dut.rank_busy.value = sum(int(self.cycle < b) << r for r, b in enumerate(self.busy_until))
+
+    def sample(self):
+        dut = self.dut
+        n = self.n
+
+        def v(name):
+            return int(getattr(dut, name).value)
+
+        return dict(
+            abo_req_valid=v("abo_req_valid"), abo_req_cmd=v("abo_req_cmd"),
+            abo_req_rank=v("abo_req_rank"),
+            ref_req_valid=v("ref_req_valid"), ref_req_cmd=v("ref_req_cmd"),
+            ref_req_rank=v("ref_req_rank"), ref_req_bank=v("ref_req_bank"),
+            ref_urgent=v("ref_urgent"),
+            pwr_req_valid=v("pwr_req_valid"), pwr_req_cmd=v("pwr_req_cmd"),
+            pwr_req_rank=v("pwr_req_rank"),
+            abo_block_act=bits(v("abo_block_act"), n), abo_close=bits(v("abo_close"), n),
+            ref_block_act=bits(v("ref_block_act"), n), ref_close=bits(v("ref_close"), n),
+            pwr_block_act=bits(v("pwr_block_act"), n), pwr_close=bits(v("pwr_close"), n),
+            abo_col_allow=v("abo_col_allow"), abo_active=v("abo_active"),
+            alert_stuck=v("alert_stuck"), abo_event=v("abo_event"),
+            ref_debt=[(v("ref_debt") >> (4 * r)) & 0xF for r in range(n)],
+            pd_state=bits(v("pd_state"), n), sr_state=bits(v("sr_state"), n),
+        )
+
+    # Scheduler decisions, from the previous cycle's requests
+    def ready(self, key, content):
+        last = self.seen.get(key)
+        if last is None or last[0] != content:
+            self.seen[key] = (content, 0, self.rng.randint(0, self.max_delay))
+            last = self.seen[key]
+        content, age, delay = last
+        self.seen[key] = (content, age + 1, delay)
+        return age >= delay
+
+    def legal(self, cmd, rank):
+        if rank >= self.n or self.cycle < self.busy_until[rank]:
+            return False
+        if self.pd[rank]:
+            return cmd == ROW["PDX"]
+        if self.sr[rank]:
+            return cmd == ROW["SRX"]
+        if cmd in (ROW["PDX"], ROW["SRX"]):
+            return False
+        if cmd in (ROW["REFAB"], ROW["REFSB"], ROW["RFMAB"], ROW["SRE"]):
+            return self.closed[rank]
+        return True
+
+    def decide(self):
+        p = self.prev
+        if p is None or self.hold_row is not None:
+            return None
+        cands = []
+        if p["abo_req_valid"]:
+            cands.append(("abo", p["abo_req_cmd"], p["abo_req_rank"], 0))
+        else:
+            self.seen.pop("abo", None)
+        if p["ref_req_valid"] and p["ref_urgent"]:
+            cands.append(("ref", p["ref_req_cmd"], p["ref_req_rank"], p["ref_req_bank"]))
+        if p["pwr_req_valid"]:
+            cands.append(("pwr", p["pwr_req_cmd"], p["pwr_req_rank"], 0))
+        else:
+            self.seen.pop("pwr", None)
+        if p["ref_req_valid"] and not p["ref_urgent"]:
+            cands.append(("ref", p["ref_req_cmd"], p["ref_req_rank"], p["ref_req_bank"]))
+        if not p["ref_req_valid"]:
+            self.seen.pop("ref", None)
+        for key, cmd, rank, bank in cands:
+            if self.ready(key, (cmd, rank, bank)) and self.legal(cmd, rank):
+                self.seen.pop(key, None)
+                phase = self.rng.randint(0, 7) if cmd == ROW["RFMAB"] else 0
+                return (cmd, rank, bank, phase)
+
+        # Close claimed ranks, after a random column tail
+        for r in range(self.n):
+            claim = p["ref_close"][r] or p["pwr_close"][r] or (p["abo_close"][r] and not p["abo_col_allow"])
+            if claim and not self.closed[r] and not self.pd[r] and self.cycle >= self.busy_until[r]:
+                if self.close_wait[r] is None:
+                    self.close_wait[r] = self.rng.randint(0, 3)
+                if self.close_wait[r] == 0:
+                    self.close_wait[r] = None
+                    return (ROW["PREAB"], r, 0, 0)
+                self.close_wait[r] -= 1
+                return None
+
+        # Open rows for waiting traffic where no one blocks
+        for r in range(self.n):
+            blocked = p["abo_block_act"][r] or p["ref_block_act"][r] or p["pwr_block_act"][r]
+            if (self.demand[r] and self.closed[r] and not blocked and not self.pd[r] and not self.sr[r]
+                    and self.cycle >= self.busy_until[r] and self.rng.random() < self.act_prob):
+                return (ROW["ACT"], r, 0, 0)
+        return None
+
+    def apply(self, issue):
+        if issue is None:
+            return
+        cmd, r, _, phase = issue
+        cfg = self.cfg
+        now = self.cycle
+        self.issued.append((now, cmd, r))
+        if cmd == ROW["ACT"]:
+            self.closed[r] = False
+        elif cmd in (ROW["PRE"], ROW["PREAB"]):
+            self.closed[r] = True
+            self.busy_until[r] = now + cycles(cfg.t_rp)
+        elif cmd == ROW["REFAB"]:
+            self.busy_until[r] = now + cycles(cfg.t_rfc)
+        elif cmd == ROW["REFSB"]:
+            self.busy_until[r] = now + cycles(cfg.t_rfcsb)
+        elif cmd == ROW["RFMAB"]:
+            self.busy_until[r] = now + cycles(cfg.t_rfm, phase)
+        elif cmd == ROW["PDE"]:
+            self.pd[r] = True
+            self.busy_until[r] = now + cycles(cfg.t_pd)
+        elif cmd == ROW["PDX"]:
+            self.pd[r] = False
+            self.busy_until[r] = now + cycles(cfg.t_xp)
+        elif cmd == ROW["SRE"]:
+            self.sr[r] = True
+            self.busy_until[r] = now + cycles(cfg.t_csr)
+        elif cmd == ROW["SRX"]:
+            self.sr[r] = False
+            self.busy_until[r] = now + cycles(cfg.t_xs)
+
+    async def step(self):
+        await FallingEdge(self.dut.clk)
+        issue = self.hold_row if self.hold_row is not None else self.decide()
+        self.hold_row = None
+        if self.cfg_dirty:
+            self.drive_cfg()
+        self.dut.enable.value = self.enable
+        self.dut.alert_n.value = self.alert_n
+        self.drive_sched(issue)
+        await ReadOnly()
+        out = self.sample()
+        inp = dict(enable=self.enable, alert_n=self.alert_n, demand=list(self.demand),
+                   closed=list(self.closed), cmd=None if issue is None else issue[0],
+                   rank=None if issue is None else issue[1],
+                   phase=0 if issue is None else issue[3])
+        self.model.step(self.cycle, inp, out)
+        self.apply(issue)
+        self.prev = out
+        self.cycle += 1
+        return out
+
+    async def run(self, n):
+        for _ in range(n):
+            await self.step()
+
+    def force_row(self, cmd, rank, bank=0, phase=0):
+        """Issue a command next cycle, as the scheduler would for another owner."""
+        self.hold_row = (cmd, rank, bank, phase)
+
+    def count(self, cmd, rank=None, since=0):
+        return sum(1 for c, x, r in self.issued
+                   if x == cmd and c >= since and (rank is None or r == rank))
+
+    def check(self):
+        errs = self.model.errors
+        assert not errs, f"{len(errs)} rule violations, first at cycle {errs[0][0]}: {errs[0][1]}"

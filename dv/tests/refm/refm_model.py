@@ -1,0 +1,393 @@
+"""Reference model of refresh, ABO and power-state rules for one subchannel.
+
+Written from the specification's "Refresh, ABO and power rules". It follows the
+commands on the row slot and the inputs, keeps its own refresh debt per rank,
+and reports every cycle in which the unit's requests or claims break a rule.
+"""
+
+from dataclasses import dataclass, field
+
+ROW = dict(ACT=0, PRE=1, PREAB=2, REFAB=3, REFSB=4, RFMAB=5, MRW=6,
+           PDE=7, PDX=8, SRE=9, SRX=10)
+ROW_NAME = {v: k for k, v in ROW.items()}
+
+PHASES = 8
+# 180 ns at 2.5 ns per clk cycle
+ABO_WINDOW_CYC = 72
+
+
+def cycles(tck, phase=0):
+    """Whole clk cycles covering `tck` DRAM clocks from `phase`."""
+    return (tck + phase + PHASES - 1) // PHASES
+
+
+@dataclass
+class Cfg:
+    refsb_mode: int = 0
+    pd_en: int = 0
+    sr_en: int = 0
+    rfm_count: int = 1
+    alert_lat: int = 2
+    ref_postpone: int = 8
+    ref_pullin: int = 8
+    abo_drain_cyc: int = 8
+    abo_stuck_cyc: int = 4096
+    pd_idle_cyc: int = 64
+    sr_idle_cyc: int = 8192
+    t_refi_cyc: int = 780
+    t_refisb_cyc: int = 195
+    t_rfm: int = 1120
+    t_rp: int = 116
+    t_wrp: int = 90
+    t_rfc: int = 512
+    t_rfcsb: int = 416
+    t_xp: int = 24
+    t_xs: int = 544
+    t_pd: int = 24
+    t_csr: int = 48
+
+    @property
+    def rfm_num(self):
+        return (1, 2, 4, 4)[self.rfm_count]
+
+    @property
+    def interval(self):
+        return self.t_refisb_cyc if self.refsb_mode else self.t_refi_cyc
+
+    @property
+    def urgent_level(self):
+        margin = 4 if self.refsb_mode else 1
+        return max(self.ref_postpone - margin, 1)
+
+    @property
+    def drain_bound(self):
+        """Latest cycle, after the alert is seen, at which the drain may still run."""
+        return ABO_WINDOW_CYC - self.alert_lat - cycles(self.t_wrp) - cycles(self.t_rp)
+
+
+@dataclass
+class Abo:
+    """One alert recovery as the model expects it."""
+    seen: int
+    served: list
+    rfm_done: list
+    first_rfm: list
+    last_issue: int = -1
+    rfm_end: int = -1
+    high_since: bool = False
+    low_since_rfm: bool = True
+    ready_since: int = -1
+    drain_end: int = -1
+
+
+@dataclass
+class Stats:
+    refs: list = field(default_factory=list)
+    ref_debt_at_issue: list = field(default_factory=list)
+    min_debt: list = field(default_factory=list)
+    max_debt: list = field(default_factory=list)
+    alerts: int = 0
+    events: int = 0
+    rfms: list = field(default_factory=list)
+    stuck_seen: int = 0
+    releases: int = 0
+    drains: list = field(default_factory=list)
+
+
+class RefmModel:
+    def __init__(self, cfg, nranks, log):
+        self.cfg = cfg
+        self.n = nranks
+        self.log = log
+        self.errors = []
+        self.debt = [0] * nranks
+        # A release decided in the cycle a tick lands is allowed
+        self.prev_debt = [0] * nranks
+        self.count = [0] * nranks
+        self.sb_index = [0] * nranks
+        self.pd = [False] * nranks
+        self.sr = [False] * nranks
+        self.srx_at = [None] * nranks
+        self.idle = [0] * nranks
+        self.alert_high = [0] * nranks
+        self.abo = None
+        self.enabled = False
+        self.stats = Stats(refs=[0] * nranks, ref_debt_at_issue=[[] for _ in range(nranks)],
+                           min_debt=[0] * nranks, max_debt=[0] * nranks,
+                           rfms=[0] * nranks)
+
+    def error(self, cyc, msg):
+        if len(self.errors) < 20:
+            self.log.error("cycle %d: %s", cyc, msg)
+        self.errors.append((cyc, msg))
+
+    # Refresh wants, from the specification
+    def due(self, r):
+        return self.debt[r] >= 1
+
+    def pull_ok(self, r, demand):
+        return not demand[r] and self.debt[r] > -self.cfg.ref_pullin
+
+    def avail(self, r):
+        return not self.pd[r] and not self.sr[r]
+
+    def refresh_hold(self):
+        """No refresh starts between an alert and the first RFM of every rank."""
+        a = self.abo
+        if a is None:
+            return False
+        return not all(a.first_rfm[r] or not a.served[r] for r in range(self.n))
+
+    def rfms_done(self):
+        a = self.abo
+        return all(a.rfm_done[r] >= self.cfg.rfm_num or not a.served[r] or self.sr[r]
+                   for r in range(self.n))
+
+    def abo_ready(self, k, alert_n):
+        """Recovery complete: RFMs done, tRFM over, alert_n high since, no refresh due."""
+        a = self.abo
+        # With every rank in self-refresh there is no RFM to wait for
+        none_served = not any(a.served[r] and not self.sr[r] for r in range(self.n))
+        return (self.rfms_done() and a.high_since and alert_n
+                and (a.last_issue >= 0 or none_served) and k >= a.rfm_end
+                and not any(self.due(r) and self.prev_debt[r] >= 1 and a.served[r] and not self.sr[r]
+                            for r in range(self.n)))
+
+    def step(self, k, inp, out):
+        """Check cycle k. `inp` holds the inputs and the command issued in cycle k,
+        `out` the unit's outputs in cycle k; state is that at the start of k."""
+        cfg = self.cfg
+        n = self.n
+        demand = inp["demand"]
+        closed = inp["closed"]
+        cmd, rank = inp["cmd"], inp["rank"]
+        enable = inp["enable"]
+        alert_n = inp["alert_n"]
+
+        if not enable:
+            self.enabled = False
+            self.debt = [0] * n
+            self.count = [0] * n
+            self.sb_index = [0] * n
+            return
+        self.enabled = True
+
+        # ABO: a new alert
+        a = self.abo
+        new_alert = False
+        if not alert_n:
+            if a is None:
+                new_alert = True
+            elif self.rfms_done() and a.high_since:
+                new_alert = True
+        if new_alert:
+            if a is None:
+                served = [not self.sr[r] for r in range(n)]
+            else:
+                served = a.served
+            self.abo = a = Abo(seen=k, served=served, rfm_done=[0] * n,
+                               first_rfm=[False] * n)
+            self.stats.alerts += 1
+
+        # ABO gate, released only once recovery has completed
+        if a is not None:
+            ready = self.abo_ready(k, alert_n)
+            if not ready:
+                a.ready_since = -1
+            elif a.ready_since < 0:
+                a.ready_since = k
+            if not all(out["abo_block_act"][r] for r in range(n)):
+                if ready:
+                    self.abo = a = None
+                    self.stats.releases += 1
+                else:
+                    self.error(k, f"ACT gate open during an ABO recovery (alert_n {alert_n}, "
+                                  f"seen {a.seen}, ready {ready}, high {a.high_since}, "
+                                  f"done {self.rfms_done()}, end {a.rfm_end})")
+            elif ready and k - a.ready_since > 3:
+                self.error(k, "ACT gate still closed after recovery completed")
+                a.ready_since = k
+            if a is not None:
+                if a.drain_end < 0 and not out["abo_col_allow"]:
+                    a.drain_end = k
+                    self.stats.drains.append(k - a.seen)
+                if a.drain_end < 0 and k > a.seen + max(cfg.drain_bound, 0):
+                    self.error(k, "column drain runs past the ABO window")
+                    a.drain_end = k
+        elif not alert_n and not all(out["abo_block_act"]):
+            self.error(k, "ACT gate open while alert_n is low")
+
+        # Requests against the rules
+        hold = self.refresh_hold() or (a is not None and not alert_n and a.last_issue < 0)
+        if out["ref_req_valid"]:
+            r = out["ref_req_rank"]
+            if r >= n:
+                self.error(k, f"refresh request for missing rank {r}")
+            else:
+                if not self.avail(r):
+                    self.error(k, f"refresh requested for rank {r} in power-down or self-refresh")
+                if hold:
+                    self.error(k, "refresh requested between an alert and the first RFMs")
+                if not (self.due(r) or self.pull_ok(r, demand)):
+                    self.error(k, f"refresh requested for rank {r} at debt {self.debt[r]} "
+                                  f"with demand {demand[r]}")
+                want_cmd = ROW["REFSB"] if cfg.refsb_mode else ROW["REFAB"]
+                if out["ref_req_cmd"] != want_cmd:
+                    self.error(k, f"refresh request type {out['ref_req_cmd']}")
+                if cfg.refsb_mode and out["ref_req_bank"] != self.sb_index[r]:
+                    self.error(k, f"REFsb bank {out['ref_req_bank']}, expected {self.sb_index[r]}")
+                urgent = self.debt[r] >= cfg.urgent_level
+                if bool(out["ref_urgent"]) != urgent:
+                    self.error(k, f"ref_urgent {out['ref_urgent']} at debt {self.debt[r]}")
+        elif out["ref_urgent"]:
+            self.error(k, "ref_urgent without a request")
+
+        any_want = False
+        for r in range(n):
+            if cmd in (ROW["REFAB"], ROW["REFSB"]) and rank == r:
+                # The request drops in the cycle its refresh is issued
+                continue
+            urgent = self.debt[r] >= cfg.urgent_level
+            wants = self.due(r) or self.pull_ok(r, demand)
+            if self.avail(r) and not hold and wants:
+                any_want = True
+            claimed = out["ref_block_act"][r] or out["ref_close"][r]
+            if out["ref_block_act"][r] != out["ref_close"][r]:
+                self.error(k, f"rank {r} refresh block and close differ")
+            if self.avail(r) and not hold and urgent and not claimed:
+                self.error(k, f"rank {r} urgent at debt {self.debt[r]} but not claimed")
+            if claimed and not wants:
+                self.error(k, f"rank {r} claimed with no refresh owed or pulled in")
+            if claimed and not urgent and demand[r] and not closed[r]:
+                self.error(k, f"rank {r} claimed for a postponable refresh while traffic waits")
+        # During an ABO the unit may hold pulled-in refreshes back
+        if any_want and not out["ref_req_valid"] and a is None:
+            self.error(k, "refresh wanted but not requested")
+
+        # Power-state requests
+        if out["pwr_req_valid"]:
+            r, c = out["pwr_req_rank"], out["pwr_req_cmd"]
+            if c in (ROW["PDE"], ROW["SRE"]):
+                if a is not None or not alert_n:
+                    self.error(k, f"{ROW_NAME[c]} requested during an alert")
+                if self.pd[r] or self.sr[r]:
+                    self.error(k, f"{ROW_NAME[c]} requested for rank {r} already down")
+            if c == ROW["PDE"]:
+                if not cfg.pd_en or self.idle[r] < cfg.pd_idle_cyc:
+                    self.error(k, f"PDE for rank {r} after {self.idle[r]} idle cycles")
+                if self.due(r):
+                    self.error(k, f"PDE for rank {r} with a refresh due")
+            if c == ROW["SRE"]:
+                if not cfg.sr_en or self.idle[r] < cfg.sr_idle_cyc:
+                    self.error(k, f"SRE for rank {r} after {self.idle[r]} idle cycles")
+                if self.debt[r] > 0:
+                    self.error(k, f"SRE for rank {r} with debt {self.debt[r]}")
+                if not closed[r]:
+                    self.error(k, f"SRE for rank {r} with open banks")
+                if self.alert_high[r] <= cfg.alert_lat:
+                    self.error(k, f"SRE for rank {r} only {self.alert_high[r]} cycles after "
+                                  "the last precharge or alert")
+            if c == ROW["PDX"] and not self.pd[r]:
+                self.error(k, f"PDX for rank {r} not in power-down")
+            if c == ROW["SRX"] and not self.sr[r]:
+                self.error(k, f"SRX for rank {r} not in self-refresh")
+
+        # RFM requests
+        if out["abo_req_valid"]:
+            r = out["abo_req_rank"]
+            if a is None:
+                self.error(k, "RFM requested with no alert")
+            elif out["abo_req_cmd"] != ROW["RFMAB"]:
+                self.error(k, f"ABO request type {out['abo_req_cmd']}")
+            elif not a.served[r] or self.sr[r]:
+                self.error(k, f"RFM requested for rank {r} in self-refresh")
+
+        # Commands issued in this cycle
+        sr_before = list(self.sr)
+        if cmd is not None:
+            self.issue(k, cmd, rank, inp.get("phase", 0), out)
+
+        # alert_n high since the last RFM
+        if a is not None and self.abo is a:
+            if self.rfms_done() and k > a.last_issue and alert_n:
+                a.high_since = True
+
+        if out["abo_event"]:
+            self.stats.events += 1
+        if out["alert_stuck"]:
+            self.stats.stuck_seen += 1
+
+        # Timers and idle counters for the next cycle
+        self.prev_debt = list(self.debt)
+        for r in range(n):
+            if self.srx_at[r] == k:
+                self.debt[r] = 1
+                self.count[r] = 0
+                self.srx_at[r] = None
+            elif not sr_before[r]:
+                self.count[r] += 1
+                if self.count[r] >= cfg.interval:
+                    self.count[r] = 0
+                    self.debt[r] += 1
+            else:
+                self.count[r] = 0
+            self.stats.min_debt[r] = min(self.stats.min_debt[r], self.debt[r])
+            self.stats.max_debt[r] = max(self.stats.max_debt[r], self.debt[r])
+            if self.debt[r] > cfg.ref_postpone:
+                self.error(k, f"rank {r} debt {self.debt[r]} above the postpone limit")
+            if self.debt[r] < -cfg.ref_pullin:
+                self.error(k, f"rank {r} debt {self.debt[r]} below the pull-in limit")
+            self.idle[r] = 0 if demand[r] else self.idle[r] + 1
+            if not alert_n or (cmd in (ROW["PRE"], ROW["PREAB"]) and rank == r):
+                self.alert_high[r] = 0
+            else:
+                self.alert_high[r] += 1
+
+    def issue(self, k, cmd, r, phase, out):
+        cfg = self.cfg
+        a = self.abo
+        if cmd in (ROW["REFAB"], ROW["REFSB"]):
+            if a is not None and k > a.seen and self.refresh_hold():
+                self.error(k, f"refresh started on rank {r} before the first RFMs")
+            if cmd == ROW["REFSB"]:
+                self.sb_index[r] = (self.sb_index[r] + 1) % 4
+            self.stats.ref_debt_at_issue[r].append(self.debt[r])
+            self.debt[r] -= 1
+            self.stats.refs[r] += 1
+        elif cmd == ROW["RFMAB"]:
+            self.stats.rfms[r] += 1
+            if a is None:
+                self.error(k, f"RFM on rank {r} outside an ABO")
+                return
+            if not a.served[r]:
+                self.error(k, f"RFM on rank {r}, which was in self-refresh at the alert")
+            if self.rfms_done():
+                if not a.high_since and k >= a.last_issue + cfg.abo_stuck_cyc - 1:
+                    a.rfm_done = [0] * self.n
+                else:
+                    self.error(k, f"extra RFM on rank {r}")
+            if a.rfm_done[r] >= cfg.rfm_num:
+                self.error(k, f"extra RFM on rank {r}")
+            a.rfm_done[r] += 1
+            a.first_rfm[r] = True
+            a.last_issue = k
+            a.rfm_end = k + cycles(cfg.t_rfm, phase)
+            a.high_since = False
+            served = [x for x in range(self.n) if a.served[x]]
+            if len(served) > 1:
+                spread = max(a.rfm_done[x] for x in served) - min(a.rfm_done[x] for x in served)
+                if spread > 1:
+                    self.error(k, f"RFMs not interleaved: {a.rfm_done}")
+        elif cmd == ROW["PDE"]:
+            self.pd[r] = True
+        elif cmd == ROW["PDX"]:
+            self.pd[r] = False
+        elif cmd == ROW["SRE"]:
+            self.sr[r] = True
+            if a is not None:
+                self.error(k, f"SRE on rank {r} during an ABO")
+        elif cmd == ROW["SRX"]:
+            self.sr[r] = False
+            # The timer restarts and one refresh is owed one cycle after the
+            # rank leaves self-refresh
+            self.srx_at[r] = k + 1

@@ -1,0 +1,360 @@
+"""vt_refm and vt_pwr tests against the refresh, ABO and power model."""
+
+import cocotb
+
+from tests.refm.refm_bench import Bench
+from tests.refm.refm_model import ROW, Cfg, cycles
+
+
+async def started(dut, seed=1, **cfg):
+    bench = Bench(dut, Cfg(**cfg), seed=seed)
+    await bench.start()
+    return bench
+
+
+async def wait_for(bench, cond, limit, what):
+    for _ in range(limit):
+        if cond():
+            return
+        await bench.step()
+    raise AssertionError(f"timed out waiting for {what}")
+
+
+async def alert_pulse(bench, hold_after_rfm=4, limit=3000, low_cycles=None):
+    """Drive alert_n low until every served rank's first RFM plus a few cycles,
+    as the device would, or for `low_cycles`, then wait for the ACT gate to lift."""
+    start = bench.cycle
+    bench.alert_n = 0
+    if low_cycles is not None:
+        await bench.run(low_cycles)
+    else:
+        await bench.step()
+        await wait_for(bench, lambda: bench.model.abo is None or all(
+            bench.model.abo.first_rfm[r] or not bench.model.abo.served[r] for r in range(bench.n)),
+            limit, "first RFMs")
+        await bench.run(hold_after_rfm)
+    bench.alert_n = 1
+    await wait_for(bench, lambda: not bench.prev["abo_block_act"][0] and bench.prev["abo_active"] == 0,
+                   limit, "ACT gate release")
+    return start
+
+
+def set_demand(bench, value):
+    bench.demand = [value] * bench.n
+
+
+# Refresh
+
+
+@cocotb.test()
+async def refab_idle_pullin(dut):
+    """Idle ranks pull REFab in down to -PULLIN and keep one per interval after."""
+    bench = await started(dut, t_refi_cyc=100, ref_pullin=6)
+    await bench.run(100 * 20)
+    bench.check()
+    for r in range(bench.n):
+        assert bench.model.stats.min_debt[r] == -6, bench.model.stats.min_debt
+        assert bench.model.debt[r] in (-6, -5), bench.model.debt
+        assert bench.count(ROW["REFSB"]) == 0
+
+
+@cocotb.test()
+async def refsb_idle_pullin(dut):
+    """REFsb mode pulls in per bank index, walking 0 to 3 (the model checks the walk)."""
+    bench = await started(dut, refsb_mode=1, t_refisb_cyc=100, ref_pullin=8)
+    await bench.run(100 * 30)
+    bench.check()
+    for r in range(bench.n):
+        assert bench.model.stats.min_debt[r] == -8
+        assert bench.count(ROW["REFAB"]) == 0
+        assert bench.count(ROW["REFSB"], r) >= 29 + 7
+
+
+@cocotb.test()
+async def refab_postpone_under_demand(dut):
+    """With traffic waiting on open rows, REFab waits until the urgent level."""
+    bench = await started(dut, t_refi_cyc=100, ref_postpone=8)
+    set_demand(bench, 1)
+    await bench.run(100 * 40)
+    bench.check()
+    for r in range(bench.n):
+        assert bench.model.stats.max_debt[r] == Cfg(ref_postpone=8).urgent_level, bench.model.stats.max_debt
+        issued = bench.model.stats.ref_debt_at_issue[r]
+        assert issued and all(d >= 1 for d in issued), issued
+        assert bench.count(ROW["REFAB"], r) >= 40 - 8
+
+
+@cocotb.test()
+async def refsb_postpone_under_demand(dut):
+    """REFsb becomes urgent at POSTPONE - 4."""
+    bench = await started(dut, refsb_mode=1, t_refisb_cyc=60, ref_postpone=8)
+    set_demand(bench, 1)
+    await bench.run(60 * 40)
+    bench.check()
+    level = Cfg(refsb_mode=1, ref_postpone=8).urgent_level
+    for r in range(bench.n):
+        assert bench.model.stats.max_debt[r] == level, (bench.model.stats.max_debt, level)
+
+
+async def random_demand(dut, mode, interval, seed):
+    bench = await started(dut, seed=seed, refsb_mode=mode, t_refi_cyc=interval,
+                          t_refisb_cyc=interval, ref_postpone=6, ref_pullin=3)
+    for _ in range(80):
+        bench.demand = [bench.rng.random() < 0.6 for _ in range(bench.n)]
+        await bench.run(bench.rng.randint(5, 150))
+    bench.check()
+    # Both postpone and pull-in were exercised
+    assert max(bench.model.stats.max_debt) >= 1 and min(bench.model.stats.min_debt) <= -1
+
+
+@cocotb.test()
+async def refab_random_demand(dut):
+    """Random traffic on and off with REFab, every rule checked each cycle."""
+    await random_demand(dut, 0, 120, 7)
+
+
+@cocotb.test()
+async def refsb_random_demand(dut):
+    """Random traffic on and off with REFsb, every rule checked each cycle."""
+    await random_demand(dut, 1, 70, 8)
+
+
+@cocotb.test()
+async def refresh_small_postpone(dut):
+    """A postpone limit at or below U keeps the urgent level at one refresh owed."""
+    bench = await started(dut, refsb_mode=1, t_refisb_cyc=120, ref_postpone=3, ref_pullin=0)
+    set_demand(bench, 1)
+    await bench.run(120 * 20)
+    bench.check()
+    for r in range(bench.n):
+        assert bench.model.stats.max_debt[r] == 1
+
+
+# Alert back-off
+
+
+@cocotb.test()
+async def abo_rfm_counts(dut):
+    """1, 2 and 4 RFMs per alert to every rank, ranks interleaved, under traffic."""
+    bench = await started(dut, seed=3)
+    set_demand(bench, 1)
+    await bench.run(50)
+    for rfm_count, num in ((0, 1), (1, 2), (2, 4), (3, 4)):
+        bench.set_cfg(rfm_count=rfm_count)
+        await bench.run(20)
+        before = [bench.count(ROW["RFMAB"], r) for r in range(bench.n)]
+        await alert_pulse(bench)
+        after = [bench.count(ROW["RFMAB"], r) for r in range(bench.n)]
+        assert [a - b for a, b in zip(after, before)] == [num] * bench.n, (before, after)
+        await bench.run(30)
+    bench.check()
+    assert bench.model.stats.alerts == 4 and bench.model.stats.events == 4
+    assert bench.model.stats.stuck_seen == 0
+
+
+@cocotb.test()
+async def abo_second_alert_after_recovery(dut):
+    """A new low right after the gate lifts, and one while waiting for tRFM."""
+    bench = await started(dut, seed=5)
+    set_demand(bench, 1)
+    await bench.run(40)
+    await alert_pulse(bench)
+    await bench.step()
+    await alert_pulse(bench)
+
+    # High after the last RFM, then low again before tRFM has passed
+    bench.alert_n = 0
+    await bench.step()
+    await wait_for(bench, lambda: bench.model.abo is not None and bench.model.rfms_done(), 3000, "RFMs")
+    bench.alert_n = 1
+    await bench.run(3)
+    bench.alert_n = 0
+    await bench.run(3)
+    assert bench.model.abo is not None and not bench.model.rfms_done(), "no new recovery"
+    await wait_for(bench, lambda: bench.model.rfms_done(), 3000, "second RFMs")
+    bench.alert_n = 1
+    await wait_for(bench, lambda: bench.model.abo is None, 3000, "release")
+    await bench.run(20)
+    bench.check()
+    assert bench.model.stats.alerts == 4 and bench.model.stats.events == 4
+
+
+@cocotb.test()
+async def abo_alert_stuck(dut):
+    """alert_n held low repeats recovery after ABO_STUCK and sets the status bit."""
+    bench = await started(dut, seed=9, abo_stuck_cyc=300)
+    set_demand(bench, 1)
+    await bench.run(40)
+    bench.alert_n = 0
+    await bench.run(1200)
+    rfms = bench.count(ROW["RFMAB"])
+    assert rfms >= 2 * 2 * bench.n, rfms
+    assert bench.prev["alert_stuck"] == 1
+    assert all(bench.prev["abo_block_act"])
+    bench.alert_n = 1
+    await wait_for(bench, lambda: bench.prev["abo_active"] == 0, 2000, "release")
+    await bench.run(10)
+    assert bench.prev["alert_stuck"] == 0
+    bench.check()
+    assert bench.model.stats.alerts == 1 and bench.model.stats.events == 1
+
+
+@cocotb.test()
+async def abo_during_refab(dut):
+    """An alert while a REFab runs: no new refresh, RFMs after tRFC."""
+    bench = await started(dut, seed=11, t_refi_cyc=150)
+    await wait_for(bench, lambda: bench.count(ROW["REFAB"]) > 0, 2000, "a refresh")
+    last_ref = max(c for c, x, _ in bench.issued if x == ROW["REFAB"])
+    bench.alert_n = 0
+    await bench.step()
+    set_demand(bench, 1)
+    await wait_for(bench, lambda: bench.model.abo is not None and all(bench.model.abo.first_rfm), 3000,
+                   "first RFMs")
+    first_rfm = min(c for c, x, _ in bench.issued if x == ROW["RFMAB"])
+    assert first_rfm >= last_ref + cycles(bench.cfg.t_rfc)
+    bench.alert_n = 1
+    await wait_for(bench, lambda: bench.model.abo is None, 3000, "release")
+    await bench.run(200)
+    bench.check()
+
+
+@cocotb.test()
+async def abo_due_refresh_before_release(dut):
+    """A refresh that falls due during recovery goes before ACTs resume."""
+    bench = await started(dut, seed=13, t_refi_cyc=200, ref_pullin=0)
+    set_demand(bench, 1)
+    await bench.run(150)
+    await alert_pulse(bench)
+    bench.check()
+    release = bench.cycle
+    refs = [c for c, x, _ in bench.issued if x == ROW["REFAB"]]
+    assert refs and refs[0] < release
+
+
+@cocotb.test()
+async def abo_skips_self_refresh_rank(dut):
+    """The last rank in self-refresh takes no RFM, the others take them all."""
+    bench = await started(dut, seed=15, sr_en=1, sr_idle_cyc=200, t_refi_cyc=400, ref_pullin=1)
+    idle = bench.n - 1
+    bench.demand = [1] * idle + [0]
+    await wait_for(bench, lambda: bench.sr[idle], 3000, "self-refresh on the idle rank")
+    await bench.run(10)
+    await alert_pulse(bench, low_cycles=40)
+    assert bench.count(ROW["RFMAB"], idle) == 0
+    for r in range(idle):
+        assert bench.count(ROW["RFMAB"], r) == 2
+    assert bench.sr[idle]
+    await bench.run(100)
+    bench.check()
+    assert bench.model.stats.releases == 1
+
+
+@cocotb.test()
+async def abo_wakes_power_down_rank(dut):
+    """A rank in power-down is woken with PDX before its RFMs."""
+    bench = await started(dut, seed=17, pd_en=1, pd_idle_cyc=32, t_refi_cyc=600, ref_pullin=1)
+    bench.demand = [1] + [0] * (bench.n - 1)
+    idle = bench.n - 1
+    if bench.n == 1:
+        bench.demand = [0]
+    await wait_for(bench, lambda: bench.pd[idle], 3000, "power-down")
+    await bench.run(5)
+    await alert_pulse(bench)
+    pdx = [c for c, x, r in bench.issued if x == ROW["PDX"] and r == idle]
+    rfm = [c for c, x, r in bench.issued if x == ROW["RFMAB"] and r == idle]
+    assert pdx and rfm and pdx[-1] < rfm[0], (pdx, rfm)
+    assert len(rfm) == 2
+    await bench.run(100)
+    bench.check()
+
+
+# Power-down and self-refresh
+
+
+@cocotb.test()
+async def pwr_power_down_cycle(dut):
+    """Idle ranks enter power-down, leave for traffic and for a due refresh."""
+    bench = await started(dut, seed=19, pd_en=1, pd_idle_cyc=48, t_refi_cyc=300, ref_pullin=1)
+    await wait_for(bench, lambda: all(bench.pd), 2000, "power-down")
+    # A due refresh wakes the rank and it goes back down
+    await bench.run(1500)
+    for r in range(bench.n):
+        assert bench.count(ROW["PDX"], r) >= 2
+        assert bench.count(ROW["REFAB"], r) >= 3
+    set_demand(bench, 1)
+    await bench.run(40)
+    assert not any(bench.pd)
+    await bench.run(300)
+    assert not any(bench.pd)
+    bench.check()
+
+
+@cocotb.test()
+async def pwr_self_refresh_cycle(dut):
+    """Self-refresh after SR_IDLE with the debt paid, one refresh at once after SRX."""
+    bench = await started(dut, seed=21, sr_en=1, pd_en=1, pd_idle_cyc=20, sr_idle_cyc=400,
+                          t_refi_cyc=150, ref_pullin=2)
+    await wait_for(bench, lambda: all(bench.sr), 4000, "self-refresh")
+    at_sre = list(bench.model.debt)
+    assert all(d <= 0 for d in at_sre)
+    await bench.run(1000)
+    assert bench.model.debt == at_sre, "debt changed in self-refresh"
+    set_demand(bench, 1)
+    await wait_for(bench, lambda: not any(bench.sr), 200, "SRX")
+    srx = max(c for c, x, _ in bench.issued if x == ROW["SRX"])
+    await bench.run(cycles(bench.cfg.t_xs) + 40)
+    for r in range(bench.n):
+        refs = [c for c, x, rr in bench.issued if x == ROW["REFAB"] and rr == r and c > srx]
+        assert refs and refs[0] <= srx + cycles(bench.cfg.t_xs) + 30, (srx, refs)
+    bench.check()
+
+
+@cocotb.test()
+async def pwr_alert_aborts_self_refresh_entry(dut):
+    """An alert during the self-refresh entry abandons it."""
+    bench = await started(dut, seed=23, sr_en=1, sr_idle_cyc=100, t_refi_cyc=2000, ref_pullin=0,
+                          alert_lat=6)
+    await wait_for(bench, lambda: bench.prev is not None and any(bench.prev["pwr_close"]), 2000, "SR entry")
+    bench.alert_n = 0
+    await bench.step()
+    await bench.run(60)
+    assert not any(bench.sr)
+    bench.alert_n = 1
+    await wait_for(bench, lambda: bench.model.abo is None, 3000, "release")
+    await wait_for(bench, lambda: all(bench.sr), 3000, "self-refresh later")
+    bench.check()
+
+
+@cocotb.test()
+async def abo_refresh_owed_at_alert(dut):
+    """Refreshes owed (and one urgent) at the alert wait for the first RFMs, then go before ACTs."""
+    # One interval must cover a whole recovery (four RFMs on two ranks here)
+    bench = await started(dut, seed=25, t_refi_cyc=700, ref_postpone=4, ref_pullin=0)
+    set_demand(bench, 1)
+    await wait_for(bench, lambda: min(bench.model.debt) >= 2, 3000, "refresh debt")
+    # A short alert pulse, so that only the unit's own hold keeps refreshes back
+    start = await alert_pulse(bench, low_cycles=2)
+    first_rfm = min(c for c, x, _ in bench.issued if x == ROW["RFMAB"] and c >= start)
+    refs = [c for c, x, _ in bench.issued if x == ROW["REFAB"] and c > start]
+    assert refs and refs[0] > first_rfm, (first_rfm, refs)
+    await bench.run(300)
+    bench.check()
+
+
+@cocotb.test()
+async def abo_drain_window(dut):
+    """ABO_DRAIN sets the column window, cut short when the close would miss 180 ns."""
+    bench = await started(dut, seed=27, abo_drain_cyc=5)
+    set_demand(bench, 1)
+    await bench.run(30)
+    await alert_pulse(bench)
+    assert bench.model.stats.alerts == 1
+    bench.set_cfg(abo_drain_cyc=500)
+    await bench.run(30)
+    await alert_pulse(bench)
+    await bench.run(20)
+    bench.check()
+    # Columns run in the alert cycle and ABO_DRAIN - 1 more, and never past the bound
+    cfg = bench.cfg
+    assert bench.model.stats.drains[0] == 5, bench.model.stats.drains
+    assert 0 < bench.model.stats.drains[1] <= cfg.drain_bound, (bench.model.stats.drains, cfg.drain_bound)

@@ -1,0 +1,228 @@
+// Refresh manager of one subchannel.
+// Every rank has a refresh timer and a debt. Refreshes are pulled in while the
+// rank has no queued entry, postponed while its traffic waits, and forced (ACT
+// block and close) once the debt reaches the urgent level. Alert back-off runs in
+// vt_refm_abo, which also holds refresh starts until every rank has its first RFM.
+module vt_refm
+  import vt_pkg::*;
+#(
+    parameter  int unsigned NUM_RANKS     = 2,
+    localparam int unsigned STATUS_DEBT_W = 4
+) (
+    input  logic                                               clk,
+    input  logic                                               rst_n,
+    // verilator lint_off UNUSEDSIGNAL
+    // Every unit reads only its own fields of the shared configuration
+    input  vt_cfg_t                                            cfg,
+    // verilator lint_on UNUSEDSIGNAL
+           vt_maint_if.refm                                    maint,
+    input  logic                                               enable,
+    input  logic                                               alert_n,
+    input  logic            [NUM_RANKS-1:0]                    pd_state,
+    input  logic            [NUM_RANKS-1:0]                    sr_state,
+    output logic            [NUM_RANKS-1:0]                    ref_due,
+    output logic            [NUM_RANKS-1:0]                    ref_pending,
+    output logic                                               abo_active,
+    output logic                                               alert_stuck,
+    output logic                                               abo_event,
+    output logic            [NUM_RANKS-1:0][STATUS_DEBT_W-1:0] ref_debt
+);
+
+  localparam int unsigned DEBT_W = 6;
+  localparam int unsigned URGENT_MARGIN_AB = 1;
+  localparam int unsigned URGENT_MARGIN_SB = 4;
+  // 180 ns alert window at 2.5 ns per cycle
+  localparam int unsigned ABO_WINDOW_CYC = 72;
+  // Pick stages, scheduler output register and our own alert register
+  localparam int unsigned ABO_PIPE_CYC = 5;
+  localparam int unsigned CLOSE_W = TCK_W - PHASE_W + 2;
+
+  typedef enum logic [1:0] {
+    CLASS_NONE   = 2'd0,
+    CLASS_PULL   = 2'd1,
+    CLASS_DUE    = 2'd2,
+    CLASS_URGENT = 2'd3
+  } vt_ref_class_e;
+
+  logic signed   [   DEBT_W-1:0]             urgent_level;
+  logic          [   DEBT_W-1:0]             urgent_margin;
+  logic signed   [   DEBT_W-1:0]             pullin_floor;
+  logic          [    CYC_W-1:0]             interval;
+  logic          [  CLOSE_W-1:0]             window_spent;
+  logic          [    CYC_W-1:0]             drain_budget;
+  logic          [    CYC_W-1:0]             drain_len;
+
+  logic          [NUM_RANKS-1:0][DEBT_W-1:0] debt;
+  logic          [NUM_RANKS-1:0][  BA_W-1:0] sb_bank;
+  logic          [NUM_RANKS-1:0]             refresh_issued;
+  logic          [NUM_RANKS-1:0]             due;
+  logic          [NUM_RANKS-1:0]             urgent;
+  logic          [NUM_RANKS-1:0]             pull;
+  logic          [NUM_RANKS-1:0]             want;
+  logic          [NUM_RANKS-1:0]             claim;
+  vt_ref_class_e [NUM_RANKS-1:0]             rank_class;
+  vt_ref_class_e                             pick_class;
+  logic          [   RANK_W-1:0]             pick;
+  logic          [   RANK_W-1:0]             prefer;
+  logic          [   RANK_W-1:0]             candidate;
+
+  logic                                      abo_gate;
+  logic          [NUM_RANKS-1:0]             abo_close;
+  logic                                      refresh_hold;
+  logic                                      due_only;
+  logic          [NUM_RANKS-1:0]             served;
+  logic                                      refresh_due_served;
+
+  // Thresholds from the configuration, registered
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      urgent_level <= DEBT_W'(1);
+      pullin_floor <= '0;
+      window_spent    <= '0;
+      drain_budget <= '0;
+      drain_len    <= '0;
+    end else begin
+      pullin_floor <= -DEBT_W'(cfg.ref_pullin);
+      // Urgent at POSTPONE - U, never at a debt below one
+      if ({2'b0, cfg.ref_postpone} > urgent_margin) begin
+        urgent_level <= DEBT_W'(cfg.ref_postpone) - urgent_margin;
+      end else begin
+        urgent_level <= DEBT_W'(1);
+      end
+
+      // Drain window cut so that alert latency, the last WR recovery and tRP fit the window
+      window_spent <= CLOSE_W'((cfg.timing.t_wrp + TCK_W'(PHASES - 1)) >> PHASE_W) +
+                   CLOSE_W'((cfg.timing.t_rp + TCK_W'(PHASES - 1)) >> PHASE_W) +
+                   CLOSE_W'(cfg.alert_lat) + CLOSE_W'(ABO_PIPE_CYC);
+      if (window_spent >= CLOSE_W'(ABO_WINDOW_CYC)) begin
+        drain_budget <= '0;
+      end else begin
+        drain_budget <= CYC_W'(CLOSE_W'(ABO_WINDOW_CYC) - window_spent);
+      end
+      drain_len <= (cfg.abo_drain_cyc < drain_budget) ? cfg.abo_drain_cyc : drain_budget;
+    end
+  end
+
+  assign urgent_margin = DEBT_W'(cfg.refsb_mode ? URGENT_MARGIN_SB : URGENT_MARGIN_AB);
+  assign interval = cfg.refsb_mode ? cfg.timing.t_refisb_cyc : cfg.timing.t_refi_cyc;
+
+  // Per-rank timers and debts
+  for (genvar r = 0; r < NUM_RANKS; r++) begin : g_rank
+    assign refresh_issued[r] = maint.row_issued.valid &&
+        (maint.row_issued.cmd == ROW_REFAB || maint.row_issued.cmd == ROW_REFSB) &&
+        maint.row_issued.rank == RANK_W'(r);
+
+    vt_refm_rank #(
+        .DEBT_W(DEBT_W)
+    ) u_rank (
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .enable        (enable),
+        .interval      (interval),
+        .self_refresh  (sr_state[r]),
+        .refresh_issued(refresh_issued[r]),
+        .debt          (debt[r]),
+        .sb_bank       (sb_bank[r])
+    );
+
+    assign due[r] = $signed(debt[r]) >= $signed(DEBT_W'(1));
+    assign urgent[r] = $signed(debt[r]) >= $signed(urgent_level);
+    assign pull[r] = !maint.rank_demand[r] && $signed(debt[r]) > $signed(pullin_floor);
+
+    // No refresh for a rank in power-down or self-refresh; vt_pwr wakes one that owes it
+    assign want[r] = enable && !pd_state[r] && !sr_state[r] && !refresh_hold &&
+        !refresh_issued[r] && (due[r] || (pull[r] && !due_only));
+
+    always_comb begin
+      if (urgent[r]) rank_class[r] = CLASS_URGENT;
+      else if (due[r]) rank_class[r] = CLASS_DUE;
+      else rank_class[r] = CLASS_PULL;
+    end
+
+    assign ref_due[r]     = enable && due[r];
+    assign ref_pending[r] = enable && (due[r] || pull[r]);
+
+    // Status shows the refreshes owed, clamped to the field
+    always_comb begin
+      if ($signed(debt[r]) <= 0) ref_debt[r] = '0;
+      else if ($signed(debt[r]) >= $signed(DEBT_W'({STATUS_DEBT_W{1'b1}}))) ref_debt[r] = '1;
+      else ref_debt[r] = STATUS_DEBT_W'(debt[r]);
+    end
+  end
+
+  // One request: urgent before due before pull-in, alternating ranks on a tie
+  always_comb begin
+    pick       = prefer;
+    pick_class = CLASS_NONE;
+    for (int i = NUM_RANKS - 1; i >= 0; i--) begin
+      candidate = RANK_W'(prefer + RANK_W'(i));
+      if (want[candidate] && rank_class[candidate] >= pick_class) begin
+        pick       = candidate;
+        pick_class = rank_class[candidate];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      prefer <= '0;
+    end else if (NUM_RANKS > 1 && |refresh_issued) begin
+      prefer <= RANK_W'(maint.row_issued.rank + 1'b1);
+    end
+  end
+
+  always_comb begin
+    maint.ref_req         = '0;
+    maint.ref_req.valid   = pick_class != CLASS_NONE;
+    maint.ref_req.slot    = MAINT_ROW;
+    maint.ref_req.row_cmd = cfg.refsb_mode ? ROW_REFSB : ROW_REFAB;
+    maint.ref_req.rank    = pick;
+    maint.ref_req.bank    = sb_bank[pick];
+  end
+  assign maint.ref_urgent = pick_class == CLASS_URGENT;
+
+  // Claim a rank when the refresh must close it: always when urgent, otherwise
+  // only for the picked rank while it is idle or already closed
+  for (genvar r = 0; r < NUM_RANKS; r++) begin : g_claim
+    assign claim[r] = want[r] &&
+        (urgent[r] || (pick == RANK_W'(r) && (!maint.rank_demand[r] || maint.rank_closed[r])));
+  end
+  assign maint.ref_block_act = claim;
+  assign maint.ref_close     = claim;
+
+  // Alert back-off
+  assign refresh_due_served  = |(due & served & ~sr_state);
+
+  vt_refm_abo #(
+      .NUM_RANKS(NUM_RANKS)
+  ) u_abo (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .enable      (enable),
+      .alert_n     (alert_n),
+      .drain_len   (drain_len),
+      .stuck_cyc   (cfg.abo_stuck_cyc),
+      .t_rfm       (cfg.timing.t_rfm),
+      .rfm_count   (cfg.rfm_count),
+      .power_down  (pd_state),
+      .self_refresh(sr_state),
+      .refresh_due (refresh_due_served),
+      .rfm_issued  (maint.row_issued.valid && maint.row_issued.cmd == ROW_RFMAB),
+      .issued_rank (maint.row_issued.rank),
+      .issued_phase(maint.row_issued.phase),
+      .abo_req     (maint.abo_req),
+      .active      (abo_active),
+      .gate        (abo_gate),
+      .close       (abo_close),
+      .col_allow   (maint.abo_col_allow),
+      .refresh_hold(refresh_hold),
+      .due_only    (due_only),
+      .served      (served),
+      .alert_stuck (alert_stuck),
+      .abo_event   (abo_event)
+  );
+
+  assign maint.abo_block_act = {NUM_RANKS{abo_gate}};
+  assign maint.abo_close     = abo_close;
+
+endmodule

@@ -1,0 +1,213 @@
+// Alert back-off sequencer of one subchannel.
+// A low alert_n blocks every ACT at once and starts a column drain window, after
+// which every rank that was not in self-refresh is closed and gets the configured
+// RFMab count, ranks interleaved. ACTs stay blocked until the last RFM's tRFM has
+// passed, alert_n has been high since that RFM and no served rank owes a refresh.
+module vt_refm_abo
+  import vt_pkg::*;
+#(
+    parameter int unsigned NUM_RANKS = 2
+) (
+    input  logic                          clk,
+    input  logic                          rst_n,
+    input  logic                          enable,
+    input  logic                          alert_n,
+    input  logic          [    CYC_W-1:0] drain_len,
+    input  logic          [    CYC_W-1:0] stuck_cyc,
+    input  logic          [    TCK_W-1:0] t_rfm,
+    input  logic          [          1:0] rfm_count,
+    input  logic          [NUM_RANKS-1:0] power_down,
+    input  logic          [NUM_RANKS-1:0] self_refresh,
+    input  logic                          refresh_due,
+    input  logic                          rfm_issued,
+    input  logic          [   RANK_W-1:0] issued_rank,
+    input  logic          [  PHASE_W-1:0] issued_phase,
+    output vt_maint_req_t                 abo_req,
+    output logic                          active,
+    output logic                          gate,
+    output logic          [NUM_RANKS-1:0] close,
+    output logic                          col_allow,
+    output logic                          refresh_hold,
+    output logic                          due_only,
+    output logic          [NUM_RANKS-1:0] served,
+    output logic                          alert_stuck,
+    output logic                          abo_event
+);
+
+  localparam int unsigned RFM_LEFT_W = 3;
+  localparam int unsigned RFM_WAIT_W = TCK_W - PHASE_W + 1;
+
+  typedef enum logic [1:0] {
+    ABO_IDLE  = 2'd0,
+    ABO_DRAIN = 2'd1,
+    ABO_RFM   = 2'd2,
+    ABO_WAIT  = 2'd3
+  } vt_abo_state_e;
+
+  vt_abo_state_e                                  state;
+  logic          [     CYC_W-1:0]                 drain_left;
+  logic          [     CYC_W-1:0]                 stuck_count;
+  logic          [RFM_WAIT_W-1:0]                 rfm_wait;
+  logic          [ NUM_RANKS-1:0][RFM_LEFT_W-1:0] rfm_left;
+  logic          [ NUM_RANKS-1:0]                 rfm_ready;
+  logic          [    RANK_W-1:0]                 prefer;
+  logic          [    RANK_W-1:0]                 target;
+  logic          [RFM_LEFT_W-1:0]                 rfm_num;
+  logic                                           high_since_rfm;
+  logic                                           high_now;
+  logic                                           alert_seen;
+  logic                                           rfm_counted;
+  logic          [ NUM_RANKS-1:0]                 rfm_issued_rank;
+  logic                                           rfm_last;
+  logic          [ NUM_RANKS-1:0][RFM_LEFT_W-1:0] rfm_left_next;
+  logic          [ NUM_RANKS-1:0][RFM_LEFT_W-1:0] rfm_reload;
+  logic          [ NUM_RANKS-1:0]                 served_now;
+  logic          [RFM_WAIT_W-1:0]                 rfm_wait_load;
+
+  // RFM_COUNT 0: 1, 1: 2, 2 and 3: 4
+  always_comb begin
+    unique case (rfm_count)
+      2'd0:    rfm_num = RFM_LEFT_W'(1);
+      2'd1:    rfm_num = RFM_LEFT_W'(2);
+      default: rfm_num = RFM_LEFT_W'(4);
+    endcase
+  end
+
+  assign alert_seen = enable && !alert_n;
+  assign high_now   = high_since_rfm || alert_n;
+
+  // Ranks served by a new recovery, and by a repeat
+  assign served_now = ~self_refresh;
+  always_comb begin
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      rfm_reload[r] = served[r] ? rfm_num : '0;
+    end
+  end
+
+  // RFM issue bookkeeping
+  assign rfm_counted = rfm_issued && state == ABO_RFM;
+  always_comb begin
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      rfm_issued_rank[r] = rfm_counted && issued_rank == RANK_W'(r);
+      rfm_left_next[r]   = rfm_left[r];
+      if (rfm_issued_rank[r] && rfm_left[r] != '0) rfm_left_next[r] = rfm_left[r] - 1'b1;
+      // A self-refresh entry already past the pick when the alert came takes no RFM
+      if (self_refresh[r]) rfm_left_next[r] = '0;
+    end
+  end
+  assign rfm_last = rfm_left_next == '0;
+
+  // tRFM of the RFM just issued, in cycles, from its phase
+  assign rfm_wait_load = RFM_WAIT_W'(({1'b0, t_rfm} + TCK_W'(issued_phase) + TCK_W'(PHASES - 1)) >>
+                                     PHASE_W);
+
+  // Sequencer
+  always_ff @(posedge clk) begin
+    if (!rst_n || !enable) begin
+      state          <= ABO_IDLE;
+      drain_left     <= '0;
+      stuck_count    <= '0;
+      rfm_wait       <= '0;
+      rfm_left       <= '0;
+      served         <= '0;
+      prefer         <= '0;
+      high_since_rfm <= 1'b0;
+      alert_stuck    <= 1'b0;
+      abo_event      <= 1'b0;
+    end else begin
+      abo_event <= 1'b0;
+      if (rfm_wait != '0) rfm_wait <= rfm_wait - 1'b1;
+
+      unique case (state)
+        ABO_IDLE: begin
+          if (alert_seen) begin
+            abo_event      <= 1'b1;
+            served         <= served_now;
+            high_since_rfm <= 1'b0;
+            stuck_count    <= '0;
+            for (int r = 0; r < NUM_RANKS; r++) begin
+              rfm_left[r] <= served_now[r] ? rfm_num : '0;
+            end
+            if (drain_len > CYC_W'(1)) begin
+              state      <= ABO_DRAIN;
+              drain_left <= drain_len - 1'b1;
+            end else begin
+              state <= ABO_RFM;
+            end
+          end
+        end
+
+        ABO_DRAIN: begin
+          drain_left <= drain_left - 1'b1;
+          if (drain_left <= CYC_W'(1)) state <= ABO_RFM;
+        end
+
+        ABO_RFM: begin
+          rfm_left <= rfm_left_next;
+          if (rfm_counted) begin
+            high_since_rfm <= 1'b0;
+            rfm_wait       <= rfm_wait_load;
+            prefer         <= RANK_W'((NUM_RANKS > 1) ? (issued_rank ^ 1'b1) : 1'b0);
+          end
+          if (rfm_last) begin
+            state       <= ABO_WAIT;
+            stuck_count <= '0;
+          end
+        end
+
+        ABO_WAIT: begin
+          high_since_rfm <= high_now;
+          if (high_since_rfm && !alert_n) begin
+            // alert_n went high after the last RFM and is low again: a new alert
+            abo_event      <= 1'b1;
+            high_since_rfm <= 1'b0;
+            rfm_left       <= rfm_reload;
+            state          <= ABO_RFM;
+          end else if (!high_now) begin
+            stuck_count <= stuck_count + 1'b1;
+            if (stuck_count + 1'b1 >= stuck_cyc) begin
+              alert_stuck <= 1'b1;
+              rfm_left    <= rfm_reload;
+              state       <= ABO_RFM;
+            end
+          end else if (rfm_wait == '0 && alert_n && !refresh_due) begin
+            alert_stuck <= 1'b0;
+            state       <= ABO_IDLE;
+          end
+        end
+
+        default: state <= ABO_IDLE;
+      endcase
+    end
+  end
+
+  // RFM target: the preferred rank unless it is still waking or done
+  always_comb begin
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      rfm_ready[r] = rfm_left[r] != '0 && !power_down[r] && !self_refresh[r] && !rfm_issued_rank[r];
+    end
+    target = prefer;
+    if (!rfm_ready[prefer]) begin
+      for (int r = 0; r < NUM_RANKS; r++) begin
+        if (rfm_ready[r]) target = RANK_W'(r);
+      end
+    end
+  end
+
+  always_comb begin
+    abo_req         = '0;
+    abo_req.valid   = state == ABO_RFM && |rfm_ready;
+    abo_req.slot    = MAINT_ROW;
+    abo_req.row_cmd = ROW_RFMAB;
+    abo_req.rank    = target;
+  end
+
+  // Claims and holds
+  assign active = state != ABO_IDLE;
+  assign gate = active || alert_seen;
+  assign close = active ? served : '0;
+  assign col_allow = (state == ABO_IDLE && !(alert_seen && drain_len == '0)) || state == ABO_DRAIN;
+  assign refresh_hold = alert_seen || state == ABO_DRAIN || state == ABO_RFM;
+  assign due_only = state == ABO_WAIT;
+
+endmodule
