@@ -101,39 +101,311 @@ module vt_dmc
     input  logic [NUM_SUBCH-1:0]                    phy_alert_n
 );
 
-  // Outputs held idle until the units are wired in
-  assign pready = 1'b1;
-  assign prdata = '0;
-  assign pslverr = 1'b0;
-  assign irq = 1'b0;
-  assign s_axi_awready = '0;
-  assign s_axi_wready = '0;
-  assign s_axi_bid = '0;
-  assign s_axi_bresp = '0;
-  assign s_axi_bvalid = '0;
-  assign s_axi_arready = '0;
-  assign s_axi_rid = '0;
-  assign s_axi_rdata = '0;
-  assign s_axi_rresp = '0;
-  assign s_axi_rlast = '0;
-  assign s_axi_rvalid = '0;
-  assign dram_reset_n = 1'b0;
-  assign phy_row_valid = '0;
-  assign phy_row_cmd = '0;
-  assign phy_row_rank = '0;
-  assign phy_row_bg = '0;
-  assign phy_row_bank = '0;
-  assign phy_row_addr = '0;
-  assign phy_row_phase = '0;
-  assign phy_col_valid = '0;
-  assign phy_col_cmd = '0;
-  assign phy_col_rank = '0;
-  assign phy_col_bg = '0;
-  assign phy_col_bank = '0;
-  assign phy_col_addr = '0;
-  assign phy_col_phase = '0;
-  assign phy_wr_valid = '0;
-  assign phy_wr_data = '0;
-  assign phy_wr_ecc = '0;
+  localparam int unsigned ABO_MAX_W = 8;
+  localparam int unsigned ABO_COUNT_W = 16;
+  localparam int unsigned REG_W = 32;
+
+  // Reset synchronizers
+  logic rst_sync_n;
+  logic presetn_sync;
+
+  vt_sync_reset u_rst_sync (
+      .clk      (clk),
+      .rst_n_in (rst_n),
+      .rst_n_out(rst_sync_n)
+  );
+
+  vt_sync_reset u_presetn_sync (
+      .clk      (pclk),
+      .rst_n_in (presetn),
+      .rst_n_out(presetn_sync)
+  );
+
+  // Unit connections
+  vt_cfg_t cfg;
+  logic init_done;
+
+  vt_linereq_if #(.NUM_SUBCH(NUM_SUBCH)) linereq[NUM_PORTS] ();
+  vt_rob_if rob[NUM_PORTS] ();
+  vt_wcommit_if wcommit[NUM_SUBCH] ();
+  vt_admit_if admit[NUM_SUBCH] ();
+  vt_act_if #(.NUM_PORTS(NUM_PORTS)) act[NUM_SUBCH] ();
+  vt_rdtag_if rdtag[NUM_SUBCH] ();
+  vt_rdline_if rdline[NUM_SUBCH] ();
+  vt_merge_if merge[NUM_SUBCH] ();
+  vt_eccev_if eccev[NUM_SUBCH] ();
+  vt_maint_if #(.NUM_RANKS(NUM_RANKS)) maint[NUM_SUBCH] ();
+  vt_mrr_if mrr ();
+
+  // AXI ports
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
+    vt_port #(
+        .NUM_SUBCH (NUM_SUBCH),
+        .NUM_RANKS (NUM_RANKS),
+        .PORT_INDEX(p)
+    ) u_port (
+        .clk          (clk),
+        .rst_n        (rst_sync_n),
+        .cfg          (cfg),
+        .s_axi_awid   (s_axi_awid[p]),
+        .s_axi_awaddr (s_axi_awaddr[p]),
+        .s_axi_awlen  (s_axi_awlen[p]),
+        .s_axi_awsize (s_axi_awsize[p]),
+        .s_axi_awburst(s_axi_awburst[p]),
+        .s_axi_awlock (s_axi_awlock[p]),
+        .s_axi_awcache(s_axi_awcache[p]),
+        .s_axi_awprot (s_axi_awprot[p]),
+        .s_axi_awqos  (s_axi_awqos[p]),
+        .s_axi_awvalid(s_axi_awvalid[p]),
+        .s_axi_awready(s_axi_awready[p]),
+        .s_axi_wdata  (s_axi_wdata[p]),
+        .s_axi_wstrb  (s_axi_wstrb[p]),
+        .s_axi_wlast  (s_axi_wlast[p]),
+        .s_axi_wvalid (s_axi_wvalid[p]),
+        .s_axi_wready (s_axi_wready[p]),
+        .s_axi_bid    (s_axi_bid[p]),
+        .s_axi_bresp  (s_axi_bresp[p]),
+        .s_axi_bvalid (s_axi_bvalid[p]),
+        .s_axi_bready (s_axi_bready[p]),
+        .s_axi_arid   (s_axi_arid[p]),
+        .s_axi_araddr (s_axi_araddr[p]),
+        .s_axi_arlen  (s_axi_arlen[p]),
+        .s_axi_arsize (s_axi_arsize[p]),
+        .s_axi_arburst(s_axi_arburst[p]),
+        .s_axi_arlock (s_axi_arlock[p]),
+        .s_axi_arcache(s_axi_arcache[p]),
+        .s_axi_arprot (s_axi_arprot[p]),
+        .s_axi_arqos  (s_axi_arqos[p]),
+        .s_axi_arvalid(s_axi_arvalid[p]),
+        .s_axi_arready(s_axi_arready[p]),
+        .rd_burst_done(s_axi_rvalid[p] && s_axi_rready[p] && s_axi_rlast[p]),
+        .req          (linereq[p]),
+        .rob          (rob[p]),
+        .wcommit      (wcommit)
+    );
+  end
+
+  // Admission
+  logic [NUM_PORTS-1:0][REG_W-1:0] qos_act_count;
+
+  vt_qos #(
+      .NUM_PORTS(NUM_PORTS),
+      .NUM_SUBCH(NUM_SUBCH)
+  ) u_qos (
+      .clk        (clk),
+      .rst_n      (rst_sync_n),
+      .cfg        (cfg),
+      .req        (linereq),
+      .admit      (admit),
+      .act        (act),
+      .scrub_valid('0),
+      .scrub_req  ('0),
+      .scrub_ready(),
+      .act_count  (qos_act_count)
+  );
+
+  // Subchannels
+  vt_subch_status_t [NUM_SUBCH-1:0] subch_status;
+  logic [NUM_SUBCH-1:0] abo_event;
+  logic [NUM_SUBCH-1:0] alert_stuck_event;
+  vt_row_slot_t [NUM_SUBCH-1:0] row_cmd;
+  vt_col_slot_t [NUM_SUBCH-1:0] col_cmd;
+
+  for (genvar k = 0; k < NUM_SUBCH; k++) begin : g_subch
+    vt_subch #(
+        .NUM_PORTS  (NUM_PORTS),
+        .NUM_RANKS  (NUM_RANKS),
+        .RQ_DEPTH   (RQ_DEPTH),
+        .WQ_DEPTH   (WQ_DEPTH),
+        .SUBCH_INDEX(k)
+    ) u_subch (
+        .clk              (clk),
+        .rst_n            (rst_sync_n),
+        .cfg              (cfg),
+        .enable           (init_done),
+        .admit            (admit[k]),
+        .act              (act[k]),
+        .rdtag            (rdtag[k]),
+        .rdline           (rdline[k]),
+        .merge            (merge[k]),
+        .wcommit          (wcommit[k]),
+        .maint            (maint[k]),
+        .row_cmd          (row_cmd[k]),
+        .col_cmd          (col_cmd[k]),
+        .wr_valid         (phy_wr_valid[k]),
+        .wr_data          (phy_wr_data[k]),
+        .wr_ecc           (phy_wr_ecc[k]),
+        .rd_valid         (phy_rd_valid[k]),
+        .rd_data          (phy_rd_data[k]),
+        .rd_ecc           (phy_rd_ecc[k]),
+        .alert_n          (phy_alert_n[k]),
+        .status           (subch_status[k]),
+        .abo_event        (abo_event[k]),
+        .alert_stuck_event(alert_stuck_event[k])
+    );
+
+    assign phy_row_valid[k] = row_cmd[k].valid;
+    assign phy_row_cmd[k]   = row_cmd[k].cmd;
+    assign phy_row_rank[k]  = row_cmd[k].rank;
+    assign phy_row_bg[k]    = row_cmd[k].bg;
+    assign phy_row_bank[k]  = row_cmd[k].bank;
+    assign phy_row_addr[k]  = row_cmd[k].addr;
+    assign phy_row_phase[k] = row_cmd[k].phase;
+    assign phy_col_valid[k] = col_cmd[k].valid;
+    assign phy_col_cmd[k]   = col_cmd[k].cmd;
+    assign phy_col_rank[k]  = col_cmd[k].rank;
+    assign phy_col_bg[k]    = col_cmd[k].bg;
+    assign phy_col_bank[k]  = col_cmd[k].bank;
+    assign phy_col_addr[k]  = col_cmd[k].addr;
+    assign phy_col_phase[k] = col_cmd[k].phase;
+  end
+
+  // Read return
+  vt_rdret #(
+      .NUM_PORTS(NUM_PORTS),
+      .NUM_SUBCH(NUM_SUBCH),
+      .ROB_DEPTH(ROB_DEPTH)
+  ) u_rdret (
+      .clk         (clk),
+      .rst_n       (rst_sync_n),
+      .cfg         (cfg),
+      .rob         (rob),
+      .rid         (s_axi_rid),
+      .rdata       (s_axi_rdata),
+      .rresp       (s_axi_rresp),
+      .rlast       (s_axi_rlast),
+      .rvalid      (s_axi_rvalid),
+      .rready      (s_axi_rready),
+      .rdtag       (rdtag),
+      .rdline      (rdline),
+      .merge       (merge),
+      .eccev       (eccev),
+      .mrr         (mrr),
+      .scrub_valid (),
+      .scrub_status(),
+      .scrub_data  ()
+  );
+
+  // ECC error log
+  logic [NUM_SUBCH-1:0] ecc_clear;
+  logic [NUM_SUBCH-1:0][REG_W-1:0] ecc_ce_count;
+  logic [NUM_SUBCH-1:0][REG_W-1:0] ecc_ue_count;
+  logic [NUM_SUBCH-1:0] ecc_ce_valid;
+  vt_line_addr_t [NUM_SUBCH-1:0] ecc_ce_addr;
+  logic [NUM_SUBCH-1:0][SYNDROME_W-1:0] ecc_ce_syndrome;
+  logic [NUM_SUBCH-1:0] ecc_ue_valid;
+  vt_line_addr_t [NUM_SUBCH-1:0] ecc_ue_addr;
+  logic [NUM_SUBCH-1:0][SYNDROME_W-1:0] ecc_ue_syndrome;
+  logic [NUM_SUBCH-1:0] ecc_ce_irq;
+  logic [NUM_SUBCH-1:0] ecc_ue_irq;
+
+  vt_ecc_log #(
+      .NUM_SUBCH(NUM_SUBCH)
+  ) u_ecc_log (
+      .clk        (clk),
+      .rst_n      (rst_sync_n),
+      .ev         (eccev),
+      .clear      (ecc_clear),
+      .ce_count   (ecc_ce_count),
+      .ue_count   (ecc_ue_count),
+      .ce_valid   (ecc_ce_valid),
+      .ce_addr    (ecc_ce_addr),
+      .ce_syndrome(ecc_ce_syndrome),
+      .ue_valid   (ecc_ue_valid),
+      .ue_addr    (ecc_ue_addr),
+      .ue_syndrome(ecc_ue_syndrome),
+      .ce_irq     (ecc_ce_irq),
+      .ue_irq     (ecc_ue_irq)
+  );
+
+  // ACT governor
+  logic [9:0] actgov_sel;
+  logic [REG_W-1:0] actgov_count;
+  logic abo_max_clear;
+  logic [REG_W-1:0] abo_max_rank_word;
+  logic [REG_W-1:0] abo_max_bank_word;
+  logic [NUM_SUBCH-1:0][NUM_RANKS-1:0][ABO_MAX_W-1:0] abo_max_rank;
+  logic [NUM_SUBCH-1:0][NUM_RANKS-1:0][ABO_MAX_W-1:0] abo_max_bank;
+  logic [NUM_SUBCH-1:0][ABO_COUNT_W-1:0] abo_count;
+  logic [NUM_PORTS-1:0][REG_W-1:0] qos_abo_cost;
+
+  vt_actgov #(
+      .NUM_PORTS(NUM_PORTS),
+      .NUM_SUBCH(NUM_SUBCH),
+      .NUM_RANKS(NUM_RANKS)
+  ) u_actgov (
+      .clk          (clk),
+      .rst_n        (rst_sync_n),
+      .cfg          (cfg),
+      .act          (act),
+      .alert_n      (phy_alert_n),
+      .row_issued   (row_cmd),
+      .abo_event    (abo_event),
+      .abo_max_clear(abo_max_clear),
+      .sel          (actgov_sel),
+      .count        (actgov_count),
+      .abo_max_rank (abo_max_rank_word),
+      .abo_max_bank (abo_max_bank_word),
+      .abo_cost     (qos_abo_cost),
+      .abo_count    (abo_count)
+  );
+
+  // The register words hold one byte per subchannel and rank, lowest first
+  assign abo_max_rank = abo_max_rank_word[$bits(abo_max_rank)-1:0];
+  assign abo_max_bank = abo_max_bank_word[$bits(abo_max_bank)-1:0];
+
+  // Registers, init and ZQ tables
+  vt_init #(
+      .NUM_PORTS(NUM_PORTS),
+      .NUM_SUBCH(NUM_SUBCH),
+      .NUM_RANKS(NUM_RANKS),
+      .RQ_DEPTH (RQ_DEPTH),
+      .WQ_DEPTH (WQ_DEPTH),
+      .ROB_DEPTH(ROB_DEPTH)
+  ) u_init (
+      .clk              (clk),
+      .rst_n            (rst_sync_n),
+      .pclk             (pclk),
+      .presetn          (presetn_sync),
+      .paddr            (paddr),
+      .psel             (psel),
+      .penable          (penable),
+      .pwrite           (pwrite),
+      .pwdata           (pwdata),
+      .pstrb            (pstrb),
+      .pprot            (pprot),
+      .pready           (pready),
+      .prdata           (prdata),
+      .pslverr          (pslverr),
+      .irq              (irq),
+      .dram_reset_n     (dram_reset_n),
+      .phy_ready        (phy_ready),
+      .cfg              (cfg),
+      .init_done        (init_done),
+      .maint            (maint),
+      .mrr              (mrr),
+      .subch_status     (subch_status),
+      .ecc_ce_count     (ecc_ce_count),
+      .ecc_ue_count     (ecc_ue_count),
+      .ecc_ce_valid     (ecc_ce_valid),
+      .ecc_ce_addr      (ecc_ce_addr),
+      .ecc_ce_syndrome  (ecc_ce_syndrome),
+      .ecc_ue_valid     (ecc_ue_valid),
+      .ecc_ue_addr      (ecc_ue_addr),
+      .ecc_ue_syndrome  (ecc_ue_syndrome),
+      .ecc_ce_irq       (ecc_ce_irq),
+      .ecc_ue_irq       (ecc_ue_irq),
+      .ecc_clear        (ecc_clear),
+      .qos_act_count    (qos_act_count),
+      .qos_abo_cost     (qos_abo_cost),
+      .actgov_sel       (actgov_sel),
+      .actgov_count     (actgov_count),
+      .abo_max_rank     (abo_max_rank),
+      .abo_max_bank     (abo_max_bank),
+      .abo_count        (abo_count),
+      .abo_max_clear    (abo_max_clear),
+      .abo_event        (abo_event),
+      .alert_stuck_event(alert_stuck_event)
+  );
 
 endmodule
