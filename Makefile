@@ -40,8 +40,9 @@ elab:
 	    select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr"; \
 	done
 
+# Tests spread over one worker per core; each simulation is compiled once
 test: venv
-	VT_BUILD=$(BUILD)/sim $(PYTHON) -m pytest -q -rA dv/tests
+	VT_BUILD=$(BUILD)/sim VT_JOBS=2 $(PYTHON) -m pytest -q -rfEX -n auto dv/tests
 
 clean:
 	rm -rf $(BUILD)

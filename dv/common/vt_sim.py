@@ -1,5 +1,6 @@
 """Build and run cocotb tests on Verilator, one build folder per simulation."""
 
+import fcntl
 import inspect
 import os
 from pathlib import Path
@@ -9,6 +10,17 @@ from cocotb_tools.runner import get_results, get_runner
 REPO = Path(__file__).resolve().parents[2]
 BUILD = Path(os.environ.get("VT_BUILD", REPO / "build" / "sim"))
 JOBS = os.environ.get("VT_JOBS", str(os.cpu_count() or 2))
+
+BUILD_ARGS = [
+    "--assert",
+    "-Wno-fatal",
+    "-Wno-lint",
+    "-Wno-style",
+    "--x-assign", "unique",
+    "--x-initial", "unique",
+    "-j", JOBS,
+    "-CFLAGS", "-O1",
+]
 
 
 def read_filelist(path):
@@ -36,24 +48,23 @@ def run(name, toplevel, sources, test_module, testcase=None, parameters=None,
         module_dir = Path(inspect.stack()[1].filename).resolve().parent
     runner = get_runner("verilator")
     build_dir = BUILD / name
-    runner.build(
-        sources=[str(s) for s in sources],
-        hdl_toplevel=toplevel,
-        build_dir=build_dir,
-        parameters=parameters or {},
-        defines=defines or {},
-        build_args=[
-            "--assert",
-            "-Wno-fatal",
-            "-Wno-lint",
-            "-Wno-style",
-            "--x-assign", "unique",
-            "--x-initial", "unique",
-            "-j", JOBS,
-            "-CFLAGS", "-O1",
-        ] + list(build_args or []),
-        timescale=("1ns", "1ps"),
-    )
+    build_dir.mkdir(parents=True, exist_ok=True)
+
+    # Parallel pytest workers share one build per name: the first compiles,
+    # the others wait on the lock and find it up to date
+    with open(build_dir / ".build.lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        runner.build(
+            sources=[str(source) for source in sources],
+            hdl_toplevel=toplevel,
+            build_dir=build_dir,
+            parameters=parameters or {},
+            defines=defines or {},
+            build_args=BUILD_ARGS + list(build_args or []),
+            timescale=("1ns", "1ps"),
+        )
+        fcntl.flock(lock, fcntl.LOCK_UN)
+
     search = [str(module_dir), str(REPO / "dv"), str(REPO), os.environ.get("PYTHONPATH", "")]
     env = {"PYTHONPATH": os.pathsep.join(search)}
     env.update(extra_env or {})

@@ -220,8 +220,15 @@ class DmcEnv:
         """Start both clocks, drive the PHY inputs and apply both resets."""
         dut = self.dut
         self.rng = random.Random(seed)
+
+        # Power-on reset edge: the reset synchronizers assert asynchronously,
+        # so both domains are in reset before the first clock edge
+        dut.rst_n.value = 1
+        dut.presetn.value = 1
+        await Timer(1, unit="ns")
         dut.rst_n.value = 0
         dut.presetn.value = 0
+        await Timer(1, unit="ns")
         dut.phy_ready.value = 0
         for slots in self.slots:
             slots.rd_valid.value = 0

@@ -92,6 +92,7 @@ module vt_rdret_tb
     assign rdline[k].data = line_data[k];
     assign rdline[k].status = vt_ecc_status_e'(line_status[k]);
     assign rdline[k].syndrome = line_syndrome[k];
+    assign rdline[k].mrr_data = line_data[k][MR_DATA_W-1:0];
     assign merge_valid[k] = merge[k].valid;
     assign merge_wq_idx[k] = merge[k].wq_idx;
     assign merge_data[k] = merge[k].data;

@@ -1,0 +1,240 @@
+#!/usr/bin/env python3
+"""Run the rows of mutants.tsv, each on its own copy of the repository, and report kills."""
+
+import argparse
+import os
+import re
+import shutil
+import signal
+import subprocess
+import sys
+import time
+import xml.etree.ElementTree as ElementTree
+from concurrent.futures import ThreadPoolExecutor
+from pathlib import Path
+
+REPO = Path(__file__).resolve().parents[2]
+TABLE = REPO / "dv" / "mutants" / "mutants.tsv"
+COLUMNS = ["id", "unit", "file", "line", "class", "operator", "old", "new", "test", "waived"]
+MAX_WAIVED = 2
+COPY_SKIP = {"build", ".venv", ".git", ".pytest_cache", "__pycache__"}
+
+# Verilator and make failures while building the model
+BUILD_ERROR = re.compile(r"^%Error(?!.*Assertion failed)|make: \*\*\*|error: ", re.MULTILINE)
+CHECKER_FAIL = re.compile(r"Assertion failed|%Fatal|\$fatal", re.MULTILINE)
+
+
+def read_table(path):
+    rows = []
+    for number, text in enumerate(path.read_text().splitlines(), 1):
+        if not text.strip() or text.startswith("#"):
+            continue
+        fields = text.split("\t")
+        if fields[0] == "id":
+            continue
+        if len(fields) < len(COLUMNS) - 1:
+            sys.exit(f"{path}:{number}: expected {len(COLUMNS)} tab-separated columns")
+        row = dict(zip(COLUMNS, fields + [""] * (len(COLUMNS) - len(fields))))
+        row["line"] = int(row["line"])
+        row["waived"] = row["waived"].strip()
+        rows.append(row)
+    return rows
+
+
+def select(rows, args):
+    if args.ids:
+        wanted = set(args.ids)
+        key = "id"
+    else:
+        wanted = set(args.units or [])
+        if args.units_file:
+            for text in Path(args.units_file).read_text().splitlines():
+                text = text.split("#")[0].strip()
+                if text:
+                    wanted.add(text)
+        key = "unit"
+    known = {row[key] for row in rows}
+    unknown = sorted(wanted - known)
+    if unknown:
+        sys.exit(f"run.py: not in the table: {' '.join(unknown)}")
+    return [row for row in rows if row[key] in wanted]
+
+
+def snapshot(destination):
+    """Copy the repository once, so every run sees the same RTL."""
+    shutil.rmtree(destination, ignore_errors=True)
+    shutil.copytree(REPO, destination, symlinks=True,
+                    ignore=lambda folder, names: [n for n in names if n in COPY_SKIP])
+    return destination
+
+
+def run_pytest(work, test, timeout, log):
+    """Run one test node on a copy of the snapshot; return (status, detail)."""
+    env = {k: v for k, v in os.environ.items() if k != "PYTHONPATH"}
+    env["VT_BUILD"] = str(work / "build" / "sim")
+    env["PYTHONDONTWRITEBYTECODE"] = "1"
+    env.setdefault("VT_JOBS", "2")
+    # Known failures are run as ordinary tests, so an xfail mark can hide neither a kill nor a broken baseline
+    command = [str(work / ".venv" / "bin" / "python"), "-m", "pytest", "-q", "-x", "--runxfail",
+               "-p", "no:cacheprovider", *test.split()]
+    with open(log, "w") as out:
+        process = subprocess.Popen(command, cwd=work, env=env, stdout=out,
+                                   stderr=subprocess.STDOUT, start_new_session=True)
+        try:
+            code = process.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            return "time-out", f"over {timeout} s"
+    return classify(code, work / "build" / "sim", Path(log).read_text(errors="replace"))
+
+
+def first_failure(sim_build):
+    for result in sorted(sim_build.rglob("*results.xml")) + sorted(sim_build.rglob("*.result.xml")):
+        try:
+            root = ElementTree.parse(result).getroot()
+        except ElementTree.ParseError:
+            continue
+        for case in root.iter("testcase"):
+            for tag in ("failure", "error"):
+                node = case.find(tag)
+                if node is not None:
+                    message = (node.get("message") or node.get("type") or "").splitlines()
+                    kind = node.get("type") or tag
+                    return f"{case.get('name')}: {kind}: {message[0] if message else ''}"[:160]
+    return None
+
+
+def classify(code, sim_build, text):
+    if code == 0:
+        return "survived", ""
+    if code != 1:
+        return "error", f"pytest exit code {code}"
+    failure = first_failure(sim_build)
+    checker = CHECKER_FAIL.search(text)
+    if checker:
+        checker = text[text.rfind("\n", 0, checker.start()) + 1:text.find("\n", checker.end())]
+        checker = re.sub(r"\s+", " ", checker).strip()[:160]
+    # A checker stops the simulator, so cocotb only reports a premature end
+    if failure and checker and "SimFailure" in failure:
+        return "killed", checker
+    if failure or checker:
+        return "killed", failure or checker
+    match = BUILD_ERROR.search(text)
+    if match:
+        line = text[text.rfind("\n", 0, match.start()) + 1:text.find("\n", match.end())]
+        return "build error", line.strip()[:160]
+    return "error", "test failed without a result file"
+
+
+def prepare(snap, work, row=None):
+    shutil.rmtree(work, ignore_errors=True)
+    shutil.copytree(snap, work, symlinks=True)
+    (work / ".venv").symlink_to(REPO / ".venv")
+    if row is None:
+        return True
+    path = work / row["file"]
+    lines = path.read_text().split("\n")
+    if not 0 < row["line"] <= len(lines) or lines[row["line"] - 1] != row["old"]:
+        return False
+    lines[row["line"] - 1] = row["new"]
+    path.write_text("\n".join(lines))
+    return True
+
+
+def baseline(snap, build, test, timeout, keep):
+    name = "base_" + re.sub(r"[^A-Za-z0-9]+", "_", test).strip("_")
+    work = build / name
+    prepare(snap, work)
+    start = time.monotonic()
+    status, detail = run_pytest(work, test, timeout, build / "logs" / f"{name}.log")
+    if not keep:
+        shutil.rmtree(work, ignore_errors=True)
+    return test, status, detail, time.monotonic() - start
+
+
+def mutant(snap, build, row, timeout, keep, base):
+    start = time.monotonic()
+    if base[row["test"]] != "survived":
+        return row, "not run", f"test {plain(base[row['test']])} without the mutant", 0.0
+    work = build / row["id"]
+    if not prepare(snap, work, row):
+        shutil.rmtree(work, ignore_errors=True)
+        return row, "line gone", f"{row['file']}:{row['line']} differs from the old text", 0.0
+    status, detail = run_pytest(work, row["test"], timeout, build / "logs" / f"{row['id']}.log")
+    if not keep:
+        shutil.rmtree(work, ignore_errors=True)
+    return row, status, detail, time.monotonic() - start
+
+
+def plain(status):
+    """A baseline's status in the words of an ordinary test run."""
+    return {"survived": "passed", "killed": "failed"}.get(status, status)
+
+
+def markdown_row(cells):
+    return "| " + " | ".join(str(c).replace("|", "\\|") for c in cells) + " |"
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--table", type=Path, default=TABLE)
+    parser.add_argument("--units-file", help="units to run, one a line")
+    parser.add_argument("--units", nargs="+", help="units to run")
+    parser.add_argument("--ids", nargs="+", help="row ids to run")
+    parser.add_argument("--build", type=Path, default=REPO / "build" / "mutants")
+    parser.add_argument("-j", "--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
+    parser.add_argument("--timeout", type=int, default=1200, help="wall-clock limit per run, seconds")
+    parser.add_argument("--keep", action="store_true", help="keep each copy and its build")
+    args = parser.parse_args()
+
+    rows = read_table(args.table)
+    waived = [row["id"] for row in rows if row["waived"]]
+    if len(waived) > MAX_WAIVED:
+        sys.exit(f"run.py: {len(waived)} waived rows ({' '.join(waived)}), at most {MAX_WAIVED} allowed")
+    selected = select(rows, args)
+    if not selected:
+        sys.exit("run.py: no rows selected, so nothing would be checked; add a unit to the units file")
+
+    build = args.build.resolve()
+    (build / "logs").mkdir(parents=True, exist_ok=True)
+    snap = snapshot(build / "snapshot")
+
+    # Each test must pass unmutated before a failure can count as a kill
+    tests = sorted({row["test"] for row in selected})
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        bases = list(pool.map(lambda t: baseline(snap, build, t, args.timeout, args.keep), tests))
+    base = {test: status for test, status, _, _ in bases}
+    for test, status, detail, seconds in bases:
+        print(f"baseline {test}: {plain(status)} {detail} ({seconds:.0f} s)", flush=True)
+
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = [pool.submit(mutant, snap, build, row, args.timeout, args.keep, base) for row in selected]
+        results = []
+        for future in futures:
+            row, status, detail, seconds = future.result()
+            print(f"{row['id']} {row['unit']} {row['operator']}: {status} {detail}", flush=True)
+            results.append((row, status, detail, seconds))
+
+    # Result table
+    failing = [row["id"] for row, status, _, _ in results if status != "killed" and not row["waived"]]
+    lines = [
+        markdown_row(["id", "unit", "class", "operator", "test", "result", "detail", "seconds"]),
+        markdown_row(["---"] * 8),
+    ]
+    for row, status, detail, seconds in results:
+        shown = f"{status} (waived: {row['waived']})" if row["waived"] and status != "killed" else status
+        lines.append(markdown_row([row["id"], row["unit"], row["class"], row["operator"], row["test"],
+                                   shown, detail, f"{seconds:.0f}"]))
+    killed = sum(status == "killed" for _, status, _, _ in results)
+    summary = f"{killed} of {len(results)} mutants killed"
+    if failing:
+        summary += f", not killed: {' '.join(failing)}"
+    report = build / "results.md"
+    report.write_text("# Mutants\n\n" + "\n".join(lines) + f"\n\n{summary}\n")
+    print(f"{summary}\nresult table: {report}")
+    return 1 if failing else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
