@@ -1,12 +1,12 @@
 Design review
 =============
 
-The architecture was reviewed before design work by people who worked concrete
-cases through it, and every fault they could show is listed here with its
-failing case, severity, the fix now in the specification (or the reason for
-none) and the test or run that covers it. Top-level tests are named as
-``module::test`` under ``dv/tests/top``. A test marked planned does not exist
-yet and will carry the name given.
+This table keeps the faults found when the architecture was checked against
+concrete cases before design work, each with its failing case, severity, the
+fix now in the specification (or the reason for none) and the test or run
+that covers it. Top-level tests are named as ``module::test`` under
+``dv/tests/top``. A test marked planned does not exist yet and will carry the
+name given.
 
 Architecture review
 -------------------

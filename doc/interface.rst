@@ -625,8 +625,9 @@ other value below is a test setting for DDR5-6400, not a speed-bin claim.
      - 52 (16 ns)
      - test setting
    * - ``T_RP``
-     - PRE to ACT, same bank; PRE of any bank or PREab to REFab, REFsb, RFMab,
-       MRW, SRE and PDE of the rank; PREab to any ACT of the rank
+     - PRE to ACT, same bank; PRE of any bank or PREab to REFab, RFMab, MRW,
+       SRE and PDE of the rank; PRE of a bank with index ``i`` or PREab to a
+       REFsb of index ``i``; PREab to any ACT of the rank
      - 116 (36 ns)
      - reference
    * - ``T_RAS``

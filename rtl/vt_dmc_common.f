@@ -38,6 +38,7 @@ rtl/vt_txq.sv
 rtl/vt_tcheck.sv
 rtl/vt_bank.sv
 rtl/vt_sched_pick.sv
+rtl/vt_sched_maint.sv
 rtl/vt_sched_issue.sv
 rtl/vt_sched.sv
 rtl/vt_refm_rank.sv

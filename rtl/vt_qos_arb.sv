@@ -45,18 +45,19 @@ module vt_qos_arb
   localparam int unsigned DEFICIT_W = QUANTUM_W + 1;
   localparam logic [DEFICIT_W-1:0] LINE_COST = DEFICIT_W'(LINE_BYTES);
 
-  // Queue space, less the insert of this cycle
-  logic [RQ_CNT_W-1:0] rq_free_now;
-  logic [WQ_CNT_W-1:0] wq_free_now;
+  // Queue space, less the insert of this cycle. The write queue may report
+  // zero free entries while an insert is under way, so compare, never subtract.
+  logic [RQ_CNT_W:0] rq_need_lat;
+  logic [RQ_CNT_W:0] rq_need_other;
   logic rq_space_lat;
   logic rq_space_other;
   logic wq_space;
 
-  assign rq_free_now = admit.rq_free - RQ_CNT_W'(admit.valid && !admit.req.write);
-  assign wq_free_now = admit.wq_free - WQ_CNT_W'(admit.valid && admit.req.write);
-  assign rq_space_lat = rq_free_now != '0;
-  assign rq_space_other = rq_free_now > (cfg.lat_en ? RQ_CNT_W'(cfg.lat_reserve) : '0);
-  assign wq_space = wq_free_now != '0;
+  assign rq_need_lat = (RQ_CNT_W + 1)'(admit.valid && !admit.req.write);
+  assign rq_need_other = rq_need_lat + (cfg.lat_en ? (RQ_CNT_W + 1)'(cfg.lat_reserve) : '0);
+  assign rq_space_lat = (RQ_CNT_W + 1)'(admit.rq_free) > rq_need_lat;
+  assign rq_space_other = (RQ_CNT_W + 1)'(admit.rq_free) > rq_need_other;
+  assign wq_space = admit.wq_free > WQ_CNT_W'(admit.valid && admit.req.write);
 
   // Per-port occupancy of this subchannel's queues
   logic [NUM_PORTS-1:0][RQ_CNT_W-1:0] rq_count;

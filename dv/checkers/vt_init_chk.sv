@@ -30,12 +30,20 @@ module vt_init_chk
 
   localparam int unsigned WAIT_W = $clog2(MAX_WAIT + 1);
 
+  // Armed once each domain has been seen in reset. The checker starts from
+  // random state, so nothing is checked before that.
+  logic p_armed = 1'b0;
+  logic c_armed = 1'b0;
+
+  always_ff @(posedge pclk) if (!presetn) p_armed <= 1'b1;
+  always_ff @(posedge clk) if (!rst_n) c_armed <= 1'b1;
+
   // APB: PREADY and PSLVERR only in the access phase
   a_ready_in_access :
-  assert property (@(posedge pclk) disable iff (!presetn) pready |-> psel && penable);
+  assert property (@(posedge pclk) disable iff (!presetn || !p_armed) pready |-> psel && penable);
 
   a_error_with_ready :
-  assert property (@(posedge pclk) disable iff (!presetn) pslverr |-> pready);
+  assert property (@(posedge pclk) disable iff (!presetn || !p_armed) pslverr |-> pready);
 
   // APB: no access waits forever
   logic [WAIT_W-1:0] wait_q;
@@ -49,55 +57,55 @@ module vt_init_chk
   end
 
   a_no_stuck_access :
-  assert property (@(posedge pclk) disable iff (!presetn) wait_q < WAIT_W'(MAX_WAIT));
+  assert property (@(posedge pclk) disable iff (!presetn || !p_armed) wait_q < WAIT_W'(MAX_WAIT));
 
   // Four-phase request, pclk side
   a_req_rise :
-  assert property (@(posedge pclk) disable iff (!presetn) $rose(
+  assert property (@(posedge pclk) disable iff (!presetn || !p_armed) $rose(
       req_q
   ) |-> $past(
       !ack_s && !flush_q
   ));
 
   a_req_fall :
-  assert property (@(posedge pclk) disable iff (!presetn) $fell(req_q) |-> $past(ack_s));
+  assert property (@(posedge pclk) disable iff (!presetn || !p_armed) $fell(req_q) |-> $past(ack_s));
 
   a_payload_stable :
-  assert property (@(posedge pclk) disable iff (!presetn) req_q && $past(
+  assert property (@(posedge pclk) disable iff (!presetn || !p_armed) req_q && $past(
       req_q
   ) |-> $stable(
       {pay_write_q, pay_addr_q, pay_wdata_q, pay_strb_q}
   ));
 
   a_flush_only_from_reset :
-  assert property (@(posedge pclk) disable iff (!presetn) !$rose(flush_q));
+  assert property (@(posedge pclk) disable iff (!presetn || !p_armed) !$rose(flush_q));
 
   a_flush_fall :
-  assert property (@(posedge pclk) disable iff (!presetn) $fell(flush_q) |-> $past(flush_ack_s));
+  assert property (@(posedge pclk) disable iff (!presetn || !p_armed) $fell(flush_q) |-> $past(flush_ack_s));
 
   a_no_req_in_flush :
-  assert property (@(posedge pclk) disable iff (!presetn) !(req_q && flush_q));
+  assert property (@(posedge pclk) disable iff (!presetn || !p_armed) !(req_q && flush_q));
 
   // Four-phase acknowledge, clk side. A request that drops while the clk side
   // performs it is finished without an ack.
   a_ack_rise :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(ack_q) |-> $past(req_s));
+  assert property (@(posedge clk) disable iff (!rst_n || !c_armed) $rose(ack_q) |-> $past(req_s));
 
   a_ack_fall :
-  assert property (@(posedge clk) disable iff (!rst_n) $fell(ack_q) |-> $past(!req_s));
+  assert property (@(posedge clk) disable iff (!rst_n || !c_armed) $fell(ack_q) |-> $past(!req_s));
 
   a_flush_ack_rise :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+  assert property (@(posedge clk) disable iff (!rst_n || !c_armed) $rose(
       flush_ack_q
   ) |-> $past(
       flush_s && !req_s && !ack_q
   ));
 
   a_flush_ack_fall :
-  assert property (@(posedge clk) disable iff (!rst_n) $fell(flush_ack_q) |-> $past(!flush_s));
+  assert property (@(posedge clk) disable iff (!rst_n || !c_armed) $fell(flush_ack_q) |-> $past(!flush_s));
 
   a_access_needs_request :
-  assert property (@(posedge clk) disable iff (!rst_n) reg_req |-> $past(req_s && !flush_s));
+  assert property (@(posedge clk) disable iff (!rst_n || !c_armed) reg_req |-> $past(req_s && !flush_s));
 
 endmodule
 

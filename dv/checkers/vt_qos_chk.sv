@@ -18,8 +18,10 @@ module vt_qos_chk
     input logic    [NUM_PORTS-1:0] wq_grant,
     input logic                    lat_grant,
     input logic                    scrub_pick,
-    input logic    [   RQ_IDX_W:0] rq_free_now,
-    input logic    [   WQ_IDX_W:0] wq_free_now
+    input logic    [   RQ_IDX_W:0] rq_free,
+    input logic    [   WQ_IDX_W:0] wq_free,
+    input logic                    insert_valid,
+    input logic                    insert_write
 );
 
   localparam int unsigned COUNT_W = 16;
@@ -29,8 +31,9 @@ module vt_qos_chk
 
   // At most one admission per cycle, and never into a full queue
   assert property (@(posedge clk) !rst_n || $countones({grant, scrub_pick}) <= 1);
-  assert property (@(posedge clk) !rst_n || rq_grant == '0 || rq_free_now != '0);
-  assert property (@(posedge clk) !rst_n || wq_grant == '0 && !scrub_pick || wq_free_now != '0);
+  // A grant needs a free entry beyond the insert already under way
+  assert property (@(posedge clk) !rst_n || rq_grant == '0 || int'(rq_free) > int'(insert_valid && !insert_write));
+  assert property (@(posedge clk) !rst_n || wq_grant == '0 && !scrub_pick || int'(wq_free) > int'(insert_valid && insert_write));
   assert property (@(posedge clk) !rst_n || !scrub_pick || grant == '0);
 
   // Turn length of each port in grants: floor((quantum + 63) / 64)
@@ -131,6 +134,8 @@ bind vt_qos_arb vt_qos_chk #(
     .wq_grant   (wq_grant),
     .lat_grant  (lat_grant),
     .scrub_pick (scrub_pick),
-    .rq_free_now(rq_free_now),
-    .wq_free_now(wq_free_now)
+    .rq_free     (admit.rq_free),
+    .wq_free     (admit.wq_free),
+    .insert_valid(admit.valid),
+    .insert_write(admit.req.write)
 );

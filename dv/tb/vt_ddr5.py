@@ -514,8 +514,13 @@ class Ddr5Subchannel:
         elif name == "SRX":
             self._need("tCSR", last.get("SRE"), command, self.t("T_CSR"))
 
-        if name in ("REFab", "REFsb", "RFMab", "MRW", "SRE", "PDE"):
+        if name in ("REFab", "RFMab", "MRW", "SRE", "PDE"):
             self._need("tRP", rank.last_pre_any, command, self.t("T_RP"))
+            self._need("tRP", last.get("PREab"), command, self.t("T_RP"))
+        if name == "REFsb":
+            for bg in range(len(rank.last_bg)):
+                refreshed = rank.last_bank[bg * BANKS_PER_GROUP + command.bank]
+                self._need("tRP", refreshed.get("PRE"), command, self.t("T_RP"))
             self._need("tRP", last.get("PREab"), command, self.t("T_RP"))
         if name == "REFsb":
             self._need("tRFCSB", last.get("REFsb"), command, self.t("T_RFCSB"))

@@ -74,7 +74,7 @@ TIMING_CASES = [
     ("T_RP", "tRP", [act(40)], lambda t: cmd(t, "PREab"), [], lambda t: act(t, bg=1, bank=1)),
     ("T_RP", "tRP", [act(40)], lambda t: cmd(t, "PRE"), [], lambda t: cmd(t, "REFab")),
     ("T_RP", "tRP", [act(40, bank=2)], lambda t: cmd(t, "PRE", bank=2), [], lambda t: cmd(t, "REFsb", bank=2)),
-    ("T_RP", "tRP", [act(40, bank=2)], lambda t: cmd(t, "PRE", bank=2), [], lambda t: cmd(t, "REFsb", bank=1)),
+    ("T_RP", "tRP", [act(40, bg=3, bank=2)], lambda t: cmd(t, "PRE", bg=3, bank=2), [], lambda t: cmd(t, "REFsb", bank=2)),
     ("T_RP", "tRP", [act(40)], lambda t: cmd(t, "PREab"), [], lambda t: cmd(t, "RFMab")),
     ("T_RP", "tRP", [act(40, bg=7)], lambda t: cmd(t, "PRE", bg=7), [], lambda t: cmd(t, "RFMab")),
     ("T_RP", "tRP", [act(40, bg=7)], lambda t: cmd(t, "PRE", bg=7), [], lambda t: cmd(t, "MRW", addr=0x0101)),
