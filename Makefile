@@ -8,7 +8,7 @@ VERILATOR ?= verilator
 YOSYS ?= yosys
 export TMPDIR ?= /tmp
 
-.PHONY: all lint elab test model venv clean
+.PHONY: all lint elab test model venv clean $(addprefix elab-,$(BUILDS))
 
 all: lint elab test
 
@@ -27,18 +27,18 @@ lint:
 	done
 
 # No latch, no combinational loop, no undriven or multiply driven net
-elab:
+elab: $(addprefix elab-,$(BUILDS))
+
+elab-%:
 	@mkdir -p $(BUILD)/elab
-	@set -e; for b in $(BUILDS); do \
-	  echo "elab vt_dmc_$$b"; \
-	  $(YOSYS) -q -l $(BUILD)/elab/vt_dmc_$$b.log -p " \
-	    read_slang -f rtl/vt_dmc_$$b.f --top vt_dmc_$$b; \
-	    hierarchy -check -top vt_dmc_$$b; \
-	    proc; \
-	    opt_clean; \
-	    check -assert; \
-	    select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr"; \
-	done
+	@echo "elab vt_dmc_$*"
+	@$(YOSYS) -q -l $(BUILD)/elab/vt_dmc_$*.log -p " \
+	  read_slang --unroll-limit=65536 -f rtl/vt_dmc_$*.f --top vt_dmc_$*; \
+	  hierarchy -check -top vt_dmc_$*; \
+	  proc; \
+	  opt_clean; \
+	  check -assert; \
+	  select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr"
 
 # Tests spread over one worker per core; each simulation is compiled once
 test: venv

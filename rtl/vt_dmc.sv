@@ -188,6 +188,8 @@ module vt_dmc
   // Admission
   logic [NUM_PORTS-1:0][REG_W-1:0] qos_act_count;
 
+  // The patrol scrubber is not built yet, so its request and return ports stay open
+  /* verilator lint_off PINCONNECTEMPTY */
   vt_qos #(
       .NUM_PORTS(NUM_PORTS),
       .NUM_SUBCH(NUM_SUBCH)
@@ -203,6 +205,7 @@ module vt_dmc
       .scrub_ready(),
       .act_count  (qos_act_count)
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // Subchannels
   vt_subch_status_t [NUM_SUBCH-1:0] subch_status;
@@ -216,8 +219,7 @@ module vt_dmc
         .NUM_PORTS  (NUM_PORTS),
         .NUM_RANKS  (NUM_RANKS),
         .RQ_DEPTH   (RQ_DEPTH),
-        .WQ_DEPTH   (WQ_DEPTH),
-        .SUBCH_INDEX(k)
+        .WQ_DEPTH   (WQ_DEPTH)
     ) u_subch (
         .clk              (clk),
         .rst_n            (rst_sync_n),
@@ -261,6 +263,7 @@ module vt_dmc
   end
 
   // Read return
+  /* verilator lint_off PINCONNECTEMPTY */
   vt_rdret #(
       .NUM_PORTS(NUM_PORTS),
       .NUM_SUBCH(NUM_SUBCH),
@@ -285,6 +288,7 @@ module vt_dmc
       .scrub_status(),
       .scrub_data  ()
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // ECC error log
   logic [NUM_SUBCH-1:0] ecc_clear;
@@ -322,8 +326,11 @@ module vt_dmc
   logic [9:0] actgov_sel;
   logic [REG_W-1:0] actgov_count;
   logic abo_max_clear;
+  // A build with fewer subchannels or ranks reads only the low bytes of these words
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [REG_W-1:0] abo_max_rank_word;
   logic [REG_W-1:0] abo_max_bank_word;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [NUM_SUBCH-1:0][NUM_RANKS-1:0][ABO_MAX_W-1:0] abo_max_rank;
   logic [NUM_SUBCH-1:0][NUM_RANKS-1:0][ABO_MAX_W-1:0] abo_max_bank;
   logic [NUM_SUBCH-1:0][ABO_COUNT_W-1:0] abo_count;

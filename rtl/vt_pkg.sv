@@ -30,7 +30,6 @@ package vt_pkg;
   localparam int unsigned LINE_BYTES = 64;
   localparam int unsigned LINE_W = LINE_BYTES * 8;
   localparam int unsigned LINE_OFFSET_W = $clog2(LINE_BYTES);
-  localparam int unsigned BEATS_PER_LINE = LINE_W / AXI_DATA_W;
   localparam int unsigned ECC_LANE_W = 128;
   localparam int unsigned CODEWORDS = 8;
   localparam int unsigned CODEWORD_DATA_W = 64;
@@ -40,7 +39,6 @@ package vt_pkg;
   // Build limits; the builds set the actual counts by parameter
   localparam int unsigned MAX_PORTS = 8;
   localparam int unsigned PORT_W = 3;
-  localparam int unsigned MAX_SUBCH = 2;
   localparam int unsigned SUBCH_W = 1;
   localparam int unsigned MAX_RANKS = 2;
   localparam int unsigned RANK_W = 1;

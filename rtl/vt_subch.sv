@@ -6,8 +6,7 @@ module vt_subch
     parameter int unsigned NUM_PORTS   = 8,
     parameter int unsigned NUM_RANKS   = 2,
     parameter int unsigned RQ_DEPTH    = 64,
-    parameter int unsigned WQ_DEPTH    = 32,
-    parameter int unsigned SUBCH_INDEX = 0
+    parameter int unsigned WQ_DEPTH    = 32
 ) (
     input  logic                    clk,
     input  logic                    rst_n,

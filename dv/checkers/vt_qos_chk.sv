@@ -3,7 +3,7 @@ module vt_qos_chk
   import vt_pkg::*;
 #(
     parameter int unsigned NUM_PORTS = 8,
-    parameter int unsigned NUM_SUBCH = MAX_SUBCH
+    parameter int unsigned NUM_SUBCH = 2
 ) (
     input logic                    clk,
     input logic                    rst_n,

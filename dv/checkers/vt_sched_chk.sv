@@ -1,0 +1,117 @@
+// Scheduler slot rules: ACT gate, device bank state, credits and single issue
+module vt_sched_chk
+  import vt_pkg::*;
+  import vt_tcheck_pkg::*;
+  import vt_sched_pkg::*;
+#(
+    parameter int unsigned NUM_RANKS = 2
+) (
+    input logic                                        clk,
+    input logic                                        rst_n,
+    input vt_row_slot_t                                row_cmd,
+    input vt_col_slot_t                                col_cmd,
+    input vt_row_pick_t                                slot_row,
+    input vt_col_pick_t                                slot_col,
+    input logic         [               NUM_RANKS-1:0] block_any,
+    input logic         [NUM_RANKS*BANKS_PER_RANK-1:0] bank_open,
+    input logic         [               NUM_RANKS-1:0] rank_closed,
+    input logic         [     $clog2(RDQ_DEPTH+1)-1:0] credits,
+    input logic                                        pair_ok
+);
+
+  localparam int unsigned BANKS = NUM_RANKS * BANKS_PER_RANK;
+  localparam int unsigned BI_W = $clog2(BANKS);
+  localparam int unsigned BANK_IDX = 1 << BA_W;
+
+  logic [BI_W-1:0] row_bank;
+  logic [BI_W-1:0] col_bank;
+  logic refsb_open;
+
+  assign row_bank = BI_W'({row_cmd.rank, row_cmd.bg, row_cmd.bank});
+  assign col_bank = BI_W'({col_cmd.rank, col_cmd.bg, col_cmd.bank});
+
+  always_comb begin
+    refsb_open = 1'b0;
+    for (int unsigned g = 0; g < BANK_GROUPS; g++) begin
+      for (int unsigned b = 0; b < BANKS; b++) begin
+        if (b / BANKS_PER_RANK == 32'(row_cmd.rank) && (b / BANK_IDX) % BANK_GROUPS == g
+            && b % BANK_IDX == 32'(row_cmd.bank) && bank_open[b]) begin
+          refsb_open = 1'b1;
+        end
+      end
+    end
+  end
+
+  logic [NUM_RANKS-1:0] block_prev;
+
+  always_ff @(posedge clk) block_prev <= rst_n ? block_any : '0;
+
+  // No ACT to a rank an owner blocked in the previous cycle
+  a_act_gate :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   row_cmd.valid && row_cmd.cmd == ROW_ACT |-> !block_prev[row_cmd.rank]);
+
+  // ACT to a closed bank, RD and WR to an open one
+  a_act_closed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   row_cmd.valid && row_cmd.cmd == ROW_ACT |-> !bank_open[row_bank]);
+
+  a_col_open :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   col_cmd.valid && col_cmd.cmd != COL_MRR |-> bank_open[col_bank]);
+
+  // Rank-wide commands on a closed rank
+  a_rank_closed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   row_cmd.valid && row_cmd.cmd inside {ROW_REFAB, ROW_RFMAB, ROW_SRE, ROW_MRW}
+                   |-> rank_closed[row_cmd.rank]);
+
+  a_refsb_closed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   row_cmd.valid && row_cmd.cmd == ROW_REFSB |-> !refsb_open);
+
+  // RDQ credits stay in range
+  a_credits :
+  assert property (@(posedge clk) disable iff (!rst_n) credits <= ($clog2(
+      RDQ_DEPTH + 1
+  ))'(RDQ_DEPTH));
+
+  // A queue entry's column command goes once
+  a_single_issue :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   slot_col.valid && slot_col.src == SRC_QUEUE && $past(
+      slot_col.valid && slot_col.src == SRC_QUEUE
+  ) |-> !(slot_col.from_wq == $past(
+      slot_col.from_wq
+  ) && slot_col.idx == $past(
+      slot_col.idx
+  ) && slot_col.rmw == $past(
+      slot_col.rmw
+  )));
+
+  // Slot fields agree with the issue record
+  a_slot_match :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   row_cmd.valid == slot_row.valid && col_cmd.valid == slot_col.valid);
+
+  // Every pair entering the slots passes the same-cycle rules
+  a_pair :
+  assert property (@(posedge clk) disable iff (!rst_n) pair_ok);
+
+endmodule
+
+bind vt_sched vt_sched_chk #(
+    .NUM_RANKS(NUM_RANKS)
+) u_vt_sched_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .row_cmd(row_cmd),
+    .col_cmd(col_cmd),
+    .slot_row(slot_row),
+    .slot_col(slot_col),
+    .block_any(block_any),
+    .bank_open(bank_open),
+    .rank_closed(rank_closed),
+    .credits(u_pick.credits_q),
+    .pair_ok(tc.pair_ok)
+);

@@ -1,0 +1,534 @@
+// Per-subchannel scheduler: one row and one column command per cycle.
+// Stage 1 (this module) registers every entry's eligibility for the command slot
+// two cycles ahead, allowing for the command stage 3 is issuing now; stage 2
+// (vt_sched_pick) corrects it for its own previous pick and picks per class with
+// the age matrices; stage 3 (vt_sched_issue) checks the winners against vt_tcheck
+// at tCK resolution, sets phases and registers the slots, dropping a winner that
+// would break a rule. vt_tcheck sees the commands as they enter the slot registers.
+module vt_sched
+  import vt_pkg::*;
+  import vt_tcheck_pkg::*;
+  import vt_sched_pkg::*;
+#(
+    parameter int unsigned NUM_PORTS = 8,
+    parameter int unsigned NUM_RANKS = 2,
+    parameter int unsigned RQ_DEPTH  = 64,
+    parameter int unsigned WQ_DEPTH  = 32
+) (
+    input logic clk,
+    input logic rst_n,
+    input vt_pkg::vt_cfg_t cfg,
+    vt_sched_if.sched q,
+    vt_maint_if.sched maint,
+    vt_act_if.sched act,
+    vt_rdtag_if.sched rdtag,
+    output vt_row_slot_t row_cmd,
+    output vt_col_slot_t col_cmd
+);
+
+  localparam int unsigned BANKS = NUM_RANKS * BANKS_PER_RANK;
+  localparam int unsigned BI_W = $clog2(BANKS);
+  localparam int unsigned HOLD_W = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1;
+
+  // Look-ahead limits: stage 1 looks two cycles ahead, stage 2 one
+  localparam logic [LOOK_W-1:0] AHEAD2 = LOOK_W'(3 * PHASES - 1);
+  localparam logic [TCK_W-1:0] GAP2 = TCK_W'(2 * PHASES);
+  localparam logic [TCK_W-1:0] GAP1 = TCK_W'(PHASES);
+
+  typedef logic [BI_W-1:0] bank_idx_t;
+
+  function automatic logic port_held(logic [NUM_PORTS-1:0] hold, logic [PORT_W-1:0] port);
+    return (32'(port) < NUM_PORTS) ? hold[HOLD_W'(port)] : 1'b0;
+  endfunction
+
+  // verilator lint_off UNUSEDSIGNAL
+  // Struct arguments: each helper reads only a few fields
+  function automatic bank_idx_t bank_of(vt_line_addr_t a);
+    return BI_W'({a.rank, a.bg, a.bank});
+  endfunction
+
+  function automatic bank_idx_t row_bank_of(vt_row_pick_t p);
+    return BI_W'({p.rank, p.bg, p.bank});
+  endfunction
+
+  function automatic bank_idx_t col_bank_of(vt_col_pick_t p);
+    return BI_W'({p.rank, p.bg, p.bank});
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  // Submodule connections
+  vt_tcheck_if #(.NUM_RANKS(NUM_RANKS)) tc ();
+
+  vt_row_pick_t w2_row;
+  vt_col_pick_t w2_col;
+  vt_row_pick_t slot_row;
+  // verilator lint_off UNUSEDSIGNAL
+  // The column address of the issue record is not needed here
+  vt_col_pick_t slot_col;
+  // verilator lint_on UNUSEDSIGNAL
+  logic [BANKS-1:0] bank_open;
+  logic [BANKS-1:0][ROW_W-1:0] bank_row;
+  logic [BANKS-1:0] close_req;
+  logic [NUM_RANKS-1:0] rank_closed;
+  logic [BANKS-1:0] hit_pending_q;
+
+  vt_tcheck #(
+      .NUM_RANKS(NUM_RANKS)
+  ) u_tcheck (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg(cfg),
+      .tc(tc.tcheck)
+  );
+
+  vt_bank #(
+      .NUM_RANKS(NUM_RANKS)
+  ) u_bank (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg(cfg),
+      .row_cmd(row_cmd),
+      .col_cmd(col_cmd),
+      .hit_pending(hit_pending_q),
+      .bank_open(bank_open),
+      .bank_row(bank_row),
+      .close_req(close_req),
+      .rank_closed(rank_closed)
+  );
+
+  assign q.bank_open = bank_open;
+  assign q.bank_row  = bank_row;
+
+  // Rule tables from the timing set
+  logic [COL_REL-1:0] col_ok16_q;
+  logic [COL_REL-1:0] col_ok8_q;
+  logic [1:0] act_ok16_q;
+  logic [1:0] act_ok8_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      col_ok16_q <= '0;
+      col_ok8_q  <= '0;
+      act_ok16_q <= '0;
+      act_ok8_q  <= '0;
+    end else begin
+      for (int unsigned rel = 0; rel < COL_REL; rel++) begin
+        col_ok16_q[rel] <= col_gap(cfg.timing, 4'(rel)) <= GAP2;
+        col_ok8_q[rel]  <= col_gap(cfg.timing, 4'(rel)) <= GAP1;
+      end
+      act_ok16_q <= {cfg.timing.t_rrd_l <= GAP2, cfg.timing.t_rrd_s <= GAP2};
+      act_ok8_q  <= {cfg.timing.t_rrd_l <= GAP1, cfg.timing.t_rrd_s <= GAP1};
+    end
+  end
+
+  // Commands past stage 2 that the bank state and the queue have not seen yet:
+  // the stage 2 register and the slot registers
+  logic [BANKS-1:0] bank_busy;
+  logic [NUM_RANKS-1:0] rank_row_busy;
+  logic [BANKS-1:0] col_flight_bank;
+
+  always_comb begin
+    bank_busy = '0;
+    rank_row_busy = '0;
+    col_flight_bank = '0;
+    if (w2_row.valid) begin
+      if (row_is_bank_cmd(w2_row.cmd)) bank_busy[row_bank_of(w2_row)] = 1'b1;
+      rank_row_busy[w2_row.rank] = 1'b1;
+    end
+    if (slot_row.valid) begin
+      if (row_is_bank_cmd(slot_row.cmd)) bank_busy[row_bank_of(slot_row)] = 1'b1;
+      rank_row_busy[slot_row.rank] = 1'b1;
+    end
+    if (w2_col.valid && w2_col.cmd != COL_MRR) col_flight_bank[col_bank_of(w2_col)] = 1'b1;
+    for (int unsigned b = 0; b < BANKS; b++) begin
+      // A rank-level row command in flight stops everything on its rank
+      if ((w2_row.valid && !row_is_bank_cmd(
+              w2_row.cmd
+          ) && w2_row.rank == RANK_W'(b / BANKS_PER_RANK)) || (slot_row.valid && !row_is_bank_cmd(
+              slot_row.cmd
+          ) && slot_row.rank == RANK_W'(b / BANKS_PER_RANK))) begin
+        bank_busy[b] = 1'b1;
+      end
+    end
+  end
+
+  // Maintenance claims and candidates
+  logic [BANKS-1:0] reserved_q;
+  logic [BANKS-1:0] lat_hit_q;
+  logic [NUM_RANKS-1:0] block_any;
+  logic [NUM_RANKS-1:0] col_mask;
+  vt_row_pick_t maint_row_q;
+  vt_col_pick_t maint_col_q;
+  vt_row_pick_t idle_row_q;
+
+  vt_sched_maint #(
+      .NUM_RANKS(NUM_RANKS)
+  ) u_maint (
+      .clk(clk),
+      .rst_n(rst_n),
+      .maint(maint),
+      .tc(tc.sched),
+      .rank_closed(rank_closed),
+      .bank_open(bank_open),
+      .rank_row_busy(rank_row_busy),
+      .bank_busy(bank_busy),
+      .col_flight_bank(col_flight_bank),
+      .close_req(close_req),
+      .reserved(reserved_q),
+      .lat_hit(lat_hit_q),
+      .maint_row_flight((w2_row.valid && w2_row.src == SRC_MAINT) || (slot_row.valid && slot_row.src == SRC_MAINT)),
+      .maint_col_flight((w2_col.valid && w2_col.src == SRC_MAINT) || (slot_col.valid && slot_col.src == SRC_MAINT)),
+      .block_any(block_any),
+      .col_mask(col_mask),
+      .maint_row(maint_row_q),
+      .maint_col(maint_col_q),
+      .idle_row(idle_row_q)
+  );
+
+  // Bus mode
+  vt_bus_mode_e mode_q;
+  logic drain_high_q;
+  logic [$clog2(MAX_WQ+1)-1:0] wq_count;
+  logic read_ready;
+  logic wq_aged_any;
+  logic wq_promote_any;
+
+  // Writes already past stage 2 still count in the queue, so they are taken off
+  // here. The pick under way can still take one more write.
+  logic [$clog2(MAX_WQ+1)-1:0] wq_flight;
+  logic [$clog2(MAX_WQ+1)-1:0] wq_left;
+
+  always_comb begin
+    wq_flight = '0;
+    if (w2_col.valid && w2_col.cmd == COL_WR) wq_flight = wq_flight + 1'b1;
+    if (slot_col.valid && slot_col.cmd == COL_WR) wq_flight = wq_flight + 1'b1;
+    wq_left = (wq_count > wq_flight) ? wq_count - wq_flight : '0;
+  end
+
+  always_comb begin
+    wq_count = '0;
+    wq_aged_any = 1'b0;
+    wq_promote_any = 1'b0;
+    for (int unsigned j = 0; j < WQ_DEPTH; j++) begin
+      if (q.wq_valid[j] && !q.wq_waits_on_read[j]) begin
+        wq_count = wq_count + 1'b1;
+        if (q.wq_aged[j]) wq_aged_any = 1'b1;
+        if (q.wq_promote[j]) wq_promote_any = 1'b1;
+      end
+    end
+    read_ready = |(q.rq_valid & ~q.rq_blocked & ~q.rq_pred_wq);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      mode_q <= MODE_READ;
+      drain_high_q <= 1'b0;
+    end else if (mode_q == MODE_READ) begin
+      if (wq_count != '0 && (wq_count >= cfg.wm_high || !read_ready || wq_aged_any || wq_promote_any)) begin
+        mode_q <= MODE_DRAIN;
+        drain_high_q <= wq_count >= cfg.wm_high;
+      end
+    end else begin
+      if (wq_left <= cfg.wm_low) drain_high_q <= 1'b0;
+      if (wq_count == '0
+          || !((drain_high_q && wq_left > cfg.wm_low) || !read_ready || wq_aged_any || wq_promote_any)) begin
+        mode_q <= MODE_READ;
+        drain_high_q <= 1'b0;
+      end
+    end
+  end
+
+  // Banks whose commands can go two cycles ahead, compared once per bank
+  logic [BANKS-1:0] act_soon, pre_soon, rd_soon, wr_soon;
+
+  always_comb begin
+    for (int unsigned b = 0; b < BANKS; b++) begin
+      act_soon[b] = tc.act_rem[b] <= AHEAD2;
+      pre_soon[b] = tc.pre_rem[b] <= AHEAD2;
+      rd_soon[b]  = tc.rd_rem[b] <= AHEAD2;
+      wr_soon[b]  = tc.wr_rem[b] <= AHEAD2;
+    end
+  end
+
+  // Entry eligibility
+  logic [RQ_DEPTH-1:0] rq_col_d, rq_act_d, rq_pre_d;
+  logic [WQ_DEPTH-1:0] wq_col_d, wq_act_d, wq_pre_d, wq_write_d;
+  logic [BANKS-1:0] hit_pending_d;
+  logic [BANKS-1:0] want_close_d, want_close_q;
+  logic [BANKS-1:0] reserved_d;
+  logic [BANKS-1:0] lat_hit_d;
+  logic [NUM_RANKS-1:0] rank_demand_d;
+  logic [NUM_RANKS-1:0] lat_hit_rank;
+  logic [NUM_RANKS-1:0] faw_ok0, faw_ok1;
+
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic logic col_follow_ok(vt_col_pick_t prev, logic write, vt_line_addr_t a,
+                                         logic [COL_REL-1:0] table_ok);
+    logic same_rank;
+    logic same_bg;
+    if (!prev.valid) return 1'b1;
+    same_rank = prev.rank == a.rank;
+    same_bg   = prev.bg == a.bg;
+    return table_ok[{prev.cmd==COL_WR, write, same_rank, same_bg}];
+  endfunction
+
+  function automatic logic act_follow_ok(vt_row_pick_t prev, vt_line_addr_t a,
+                                         logic [1:0] table_ok);
+    if (!prev.valid || prev.cmd != ROW_ACT || prev.rank != a.rank) return 1'b1;
+    return table_ok[prev.bg==a.bg];
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  always_comb begin
+    for (int unsigned r = 0; r < NUM_RANKS; r++) begin
+      automatic
+      logic
+      act_in_flight = w2_row.valid && w2_row.cmd == ROW_ACT && w2_row.rank == RANK_W'(r);
+      faw_ok0[r] = tc.faw_rem[r][act_in_flight?FAW_ACTS-2 : FAW_ACTS-1] <= AHEAD2;
+      faw_ok1[r] = tc.faw_rem[r][act_in_flight?FAW_ACTS-3 : FAW_ACTS-2] <= AHEAD2;
+    end
+  end
+
+  always_comb begin
+    hit_pending_d = '0;
+    want_close_d = '0;
+    reserved_d = '0;
+    lat_hit_d = '0;
+    rank_demand_d = '0;
+    lat_hit_rank = '0;
+
+    for (int unsigned i = 0; i < RQ_DEPTH; i++) begin
+      automatic vt_line_addr_t a = q.rq_addr[i];
+      automatic bank_idx_t b = bank_of(a);
+      automatic
+      logic
+      pend = (w2_col.valid && w2_col.src == SRC_QUEUE && !w2_col.from_wq && w2_col.idx == IDX_W'(i))
+          || (slot_col.valid && slot_col.src == SRC_QUEUE && !slot_col.from_wq && slot_col.idx == IDX_W'(i));
+      automatic logic live = q.rq_valid[i] && !pend;
+      automatic logic ready = live && !q.rq_blocked[i];
+      automatic logic first = q.rq_lat[i] || q.rq_promote[i];
+      automatic logic urgent = first || q.rq_aged[i];
+      automatic logic mode_ok = mode_q == MODE_READ || first;
+      automatic
+      logic
+      miss = ready && !q.rq_row_hit[i] && mode_ok && !bank_busy[b]
+          && !block_any[a.rank]
+          && !port_held(
+          act.act_hold, q.rq_port[i]
+      ) && (!reserved_q[b] || q.rq_lat[i]);
+
+      if (q.rq_valid[i]) rank_demand_d[a.rank] = 1'b1;
+      if (q.rq_valid[i] && q.rq_row_hit[i]) hit_pending_d[b] = 1'b1;
+      if (q.rq_valid[i] && q.rq_lat[i] && !q.rq_blocked[i] && cfg.lat_en && !port_held(
+              act.act_hold, cfg.lat_port
+          )) begin
+        reserved_d[b] = 1'b1;
+        if (q.rq_row_hit[i]) lat_hit_d[b] = 1'b1;
+      end
+      if (miss && urgent) want_close_d[b] = 1'b1;
+      if (ready && q.rq_lat[i] && q.rq_row_hit[i] && !bank_busy[b] && !col_mask[a.rank])
+        lat_hit_rank[a.rank] = 1'b1;
+
+      rq_col_d[i] = ready && q.rq_row_hit[i] && mode_ok && !bank_busy[b] && !col_mask[a.rank]
+          && rd_soon[b] && col_follow_ok(w2_col, 1'b0, a, col_ok16_q) &&
+          !(want_close_q[b] && !urgent);
+      rq_act_d[i] = miss && !bank_open[b] && act_soon[b] && act_follow_ok(w2_row, a, act_ok16_q) &&
+          faw_ok0[a.rank];
+      rq_pre_d[i] = miss && bank_open[b] && pre_soon[b] && !col_flight_bank[b]
+          && (!hit_pending_q[b] || urgent);
+    end
+
+    for (int unsigned j = 0; j < WQ_DEPTH; j++) begin
+      automatic vt_line_addr_t a = q.wq_addr[j];
+      automatic bank_idx_t b = bank_of(a);
+      automatic
+      logic
+      pend = (w2_col.valid && w2_col.src == SRC_QUEUE && w2_col.from_wq && w2_col.idx == IDX_W'(j))
+          || (slot_col.valid && slot_col.src == SRC_QUEUE && slot_col.from_wq && slot_col.idx == IDX_W'(j));
+      automatic logic live = q.wq_valid[j] && !pend;
+      automatic logic rmw = q.wq_need_rmw_rd[j];
+      automatic logic write = q.wq_wr_ready[j] && !rmw;
+      automatic logic ready = live && !q.wq_blocked[j] && (rmw || write);
+      automatic logic urgent = q.wq_aged[j] || q.wq_promote[j];
+      automatic logic mode_ok = rmw || mode_q == MODE_DRAIN;
+      automatic
+      logic
+      held = q.wq_promote[j] ? port_held(
+          act.act_hold, q.wq_promote_port[j]
+      ) : port_held(
+          act.act_hold, q.wq_port[j]
+      );
+      automatic
+      logic
+      miss = ready && !q.wq_row_hit[j] && mode_ok && !bank_busy[b] && !block_any[a.rank]
+          && !held && (!reserved_q[b] || q.wq_promote[j]);
+
+      if (q.wq_valid[j]) rank_demand_d[a.rank] = 1'b1;
+      if (q.wq_valid[j] && q.wq_row_hit[j]) hit_pending_d[b] = 1'b1;
+      if (miss && urgent) want_close_d[b] = 1'b1;
+
+      wq_write_d[j] = write;
+      // A latency-class read waiting on this rank holds the writes off, because
+      // each write would push its tWTR out again
+      wq_col_d[j] = ready && q.wq_row_hit[j] && mode_ok && !bank_busy[b] && !col_mask[a.rank]
+          && !(write && lat_hit_rank[a.rank])
+          && (write ? wr_soon[b] : rd_soon[b]) && col_follow_ok(w2_col, write, a, col_ok16_q) &&
+          !(want_close_q[b] && !urgent);
+      wq_act_d[j] = miss && !bank_open[b] && act_soon[b] && act_follow_ok(w2_row, a, act_ok16_q) &&
+          faw_ok0[a.rank];
+      wq_pre_d[j] = miss && bank_open[b] && pre_soon[b] && !col_flight_bank[b]
+          && (!hit_pending_q[b] || urgent);
+    end
+  end
+
+  // Stage 1 registers
+  logic [RQ_DEPTH-1:0] rq_col_q, rq_act_q, rq_pre_q, rq_lat_q, rq_aged_q;
+  logic [WQ_DEPTH-1:0] wq_col_q, wq_act_q, wq_pre_q, wq_write_q, wq_prom_q, wq_aged_q;
+  logic [RQ_DEPTH-1:0][BI_W-1:0] rq_bank_q;
+  logic [WQ_DEPTH-1:0][BI_W-1:0] wq_bank_q;
+  logic [NUM_RANKS-1:0] faw_ok0_q, faw_ok1_q;
+  logic [NUM_RANKS-1:0] rank_demand_q;
+  logic [NUM_RANKS-1:0] rank_busy_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rq_col_q <= '0;
+      rq_act_q <= '0;
+      rq_pre_q <= '0;
+      rq_lat_q <= '0;
+      rq_aged_q <= '0;
+      wq_col_q <= '0;
+      wq_act_q <= '0;
+      wq_pre_q <= '0;
+      wq_write_q <= '0;
+      wq_prom_q <= '0;
+      wq_aged_q <= '0;
+      rq_bank_q <= '0;
+      wq_bank_q <= '0;
+      faw_ok0_q <= '0;
+      faw_ok1_q <= '0;
+      hit_pending_q <= '0;
+      want_close_q <= '0;
+      reserved_q <= '0;
+      lat_hit_q <= '0;
+      rank_demand_q <= '0;
+      rank_busy_q <= '0;
+    end else begin
+      rq_col_q   <= rq_col_d;
+      rq_act_q   <= rq_act_d;
+      rq_pre_q   <= rq_pre_d;
+      rq_lat_q   <= q.rq_lat;
+      rq_aged_q  <= q.rq_aged;
+      wq_col_q   <= wq_col_d;
+      wq_act_q   <= wq_act_d;
+      wq_pre_q   <= wq_pre_d;
+      wq_write_q <= wq_write_d;
+      wq_prom_q  <= q.wq_promote;
+      wq_aged_q  <= q.wq_aged;
+      for (int unsigned i = 0; i < RQ_DEPTH; i++) rq_bank_q[i] <= bank_of(q.rq_addr[i]);
+      for (int unsigned j = 0; j < WQ_DEPTH; j++) wq_bank_q[j] <= bank_of(q.wq_addr[j]);
+      faw_ok0_q <= faw_ok0;
+      faw_ok1_q <= faw_ok1;
+      hit_pending_q <= hit_pending_d;
+      want_close_q <= want_close_d;
+      reserved_q <= reserved_d;
+      lat_hit_q <= lat_hit_d;
+      rank_demand_q <= rank_demand_d;
+      for (int unsigned r = 0; r < NUM_RANKS; r++) begin
+        rank_busy_q[r] <= rank_row_busy[r] || tc.rank_timer[r] || (w2_col.valid && w2_col.rank == RANK_W'(r))
+            || (slot_col.valid && slot_col.rank == RANK_W'(r));
+      end
+    end
+  end
+
+  assign maint.rank_closed = rank_closed;
+  assign maint.rank_demand = rank_demand_q;
+  assign maint.rank_busy   = rank_busy_q;
+
+  // Stage 2
+  logic credit_cancel;
+
+  vt_sched_pick #(
+      .NUM_RANKS(NUM_RANKS),
+      .RQ_DEPTH (RQ_DEPTH),
+      .WQ_DEPTH (WQ_DEPTH)
+  ) u_pick (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg(cfg),
+      .mode(mode_q),
+      .rq_col(rq_col_q),
+      .rq_act(rq_act_q),
+      .rq_pre(rq_pre_q),
+      .rq_lat(rq_lat_q),
+      .rq_aged(rq_aged_q),
+      .rq_bank(rq_bank_q),
+      .rq_older(q.rq_older),
+      .wq_col(wq_col_q),
+      .wq_act(wq_act_q),
+      .wq_pre(wq_pre_q),
+      .wq_write(wq_write_q),
+      .wq_promote(wq_prom_q),
+      .wq_aged(wq_aged_q),
+      .wq_bank(wq_bank_q),
+      .wq_older(q.wq_older),
+      .faw_ok0(faw_ok0_q),
+      .faw_ok1(faw_ok1_q),
+      .col_ok8(col_ok8_q),
+      .act_ok8(act_ok8_q),
+      .maint_row(maint_row_q),
+      .maint_col(maint_col_q),
+      .idle_row(idle_row_q),
+      .credit_return(rdtag.credit_return),
+      .credit_cancel(credit_cancel),
+      .row_pick(w2_row),
+      .col_pick(w2_col)
+  );
+
+  // Stage 3
+  vt_sched_issue #(
+      .NUM_RANKS(NUM_RANKS),
+      .RQ_DEPTH (RQ_DEPTH),
+      .WQ_DEPTH (WQ_DEPTH)
+  ) u_issue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .row_pick(w2_row),
+      .col_pick(w2_col),
+      .block_act(block_any),
+      .rq_valid(q.rq_valid),
+      .rq_addr(q.rq_addr),
+      .rq_port(q.rq_port),
+      .rq_tag(q.rq_tag),
+      .wq_valid(q.wq_valid),
+      .wq_addr(q.wq_addr),
+      .wq_port(q.wq_port),
+      .wq_scrub(q.wq_scrub),
+      .wq_promote(q.wq_promote),
+      .wq_promote_port(q.wq_promote_port),
+      .tc(tc.sched),
+      .credit_cancel(credit_cancel),
+      .slot_row(slot_row),
+      .slot_col(slot_col),
+      .row_cmd(row_cmd),
+      .col_cmd(col_cmd),
+      .col_tag(rdtag.tag),
+      .col_push(rdtag.push),
+      .act_valid(act.act_valid),
+      .act_port(act.act_port),
+      .act_rank(act.act_rank),
+      .act_bg(act.act_bg),
+      .act_bank(act.act_bank)
+  );
+
+  // Slot reports
+  assign q.row_issued = row_cmd;
+  assign q.col_issued = col_cmd;
+  assign q.col_from_wq = slot_col.from_wq;
+  assign q.col_wq_idx = WQ_IDX_W'(slot_col.idx);
+  assign q.col_rq_idx = RQ_IDX_W'(slot_col.idx);
+  assign q.col_rmw_rd = slot_col.rmw;
+  assign maint.row_issued = row_cmd;
+  assign maint.col_issued = col_cmd;
+
+endmodule

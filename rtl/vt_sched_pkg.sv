@@ -1,0 +1,89 @@
+// Scheduler pick types and helpers
+package vt_sched_pkg;
+  import vt_pkg::*;
+
+  typedef enum logic {
+    MODE_READ  = 1'b0,
+    MODE_DRAIN = 1'b1
+  } vt_bus_mode_e;
+
+  // Where a picked command comes from
+  typedef enum logic [1:0] {
+    SRC_QUEUE = 2'd0,
+    SRC_MAINT = 2'd1,
+    SRC_CLOSE = 2'd2,
+    SRC_IDLE  = 2'd3
+  } vt_pick_src_e;
+
+  localparam int unsigned IDX_W = RQ_IDX_W;
+
+  typedef struct packed {
+    logic              valid;
+    vt_pick_src_e      src;
+    logic              from_wq;
+    logic [IDX_W-1:0]  idx;
+    vt_row_cmd_e       cmd;
+    logic [RANK_W-1:0] rank;
+    logic [BG_W-1:0]   bg;
+    logic [BA_W-1:0]   bank;
+    logic [ROW_W-1:0]  addr;
+  } vt_row_pick_t;
+
+  typedef struct packed {
+    logic                  valid;
+    vt_pick_src_e          src;
+    logic                  from_wq;
+    logic [IDX_W-1:0]      idx;
+    logic                  rmw;
+    vt_col_cmd_e           cmd;
+    logic [RANK_W-1:0]     rank;
+    logic [BG_W-1:0]       bg;
+    logic [BA_W-1:0]       bank;
+    logic [COL_ADDR_W-1:0] addr;
+  } vt_col_pick_t;
+
+  // Column-to-column rules by the earlier command's kind (read or write), the
+  // later one's kind, and whether they share the rank and bank group. Index
+  // {prev_write, write, same_rank, same_bg}.
+  localparam int unsigned COL_REL = 16;
+
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic logic [TCK_W-1:0] col_gap(vt_timing_t t, logic [3:0] rel);
+    logic prev_write;
+    logic write;
+    logic same_rank;
+    logic same_bg;
+    logic [TCK_W-1:0] gap;
+    {prev_write, write, same_rank, same_bg} = rel;
+    gap = '0;
+    if (!same_rank) begin
+      gap = t.t_rank;
+      if (!prev_write && write && t.t_rtw > gap) gap = t.t_rtw;
+    end else if (!prev_write && !write) begin
+      gap = same_bg ? t.t_ccd_l_rd : t.t_ccd_s_rd;
+    end else if (prev_write && write) begin
+      gap = same_bg ? t.t_ccd_l_wr : t.t_ccd_s_wr;
+    end else if (prev_write) begin
+      gap = same_bg ? t.t_wtr_l : t.t_wtr_s;
+    end else begin
+      gap = t.t_rtw;
+    end
+    return gap;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  // Oldest requester: older[i][j] is set when entry i is older than entry j
+  function automatic logic [MAX_RQ-1:0] oldest(
+      logic [MAX_RQ-1:0] req, logic [MAX_RQ-1:0][MAX_RQ-1:0] older, int unsigned depth);
+    logic [MAX_RQ-1:0] win;
+    win = '0;
+    for (int unsigned i = 0; i < depth; i++) begin
+      win[i] = req[i];
+      for (int unsigned j = 0; j < depth; j++) begin
+        if (j != i && req[j] && !older[i][j]) win[i] = 1'b0;
+      end
+    end
+    return win;
+  endfunction
+
+endpackage
