@@ -345,7 +345,9 @@ Bursts
    merged into one staged line.
 
 Write lines
-   A line whose 64 strobes are all set is a full write. A line with some
+   Strobes outside a beat's own bytes are ignored, and so is ``WLAST`` (the
+   beat count comes from ``AWLEN``). A line whose 64 strobes are all set is a
+   full write. A line with some
    strobes set is a partial write and costs a read-modify-write. A line with
    no strobe set touches no memory and completes at once with OKAY, unless
    its address gets DECERR, which is checked first. Partial writes move at
@@ -387,7 +389,8 @@ Responses
         - a partial line's read was uncorrectable; that line's write is
           dropped and memory keeps its old contents
       * - DECERR
-        - the beat's line is at or above the capacity; no DRAM access
+        - the beat's line is at or above the capacity, or past the top of
+          the 40-bit address space; no DRAM access
         - a line of the burst is at or above the capacity; that line is not
           written
       * - EXOKAY
@@ -719,9 +722,11 @@ other value below is a test setting for DDR5-6400, not a speed-bin claim.
      - 195
      - test setting
 
-"Any command of the rank" includes PDE, SRE and a second command of the same
-kind. MRR counts as a read for ``T_CCD_*_RD``, ``T_RTW``, ``T_WTR_*`` and
-``T_RANK``.
+"Any command of the rank" includes PDE, PDX, SRE, SRX and a second command
+of the same kind. MRR is driven with bank group and bank zero and counts as a
+read to bank group 0 for ``T_CCD_*_RD``, ``T_RTW``, ``T_WTR_*`` and
+``T_RANK``. PREab waits for ``T_RAS``, ``T_RTP`` and ``T_WRP`` of every bank
+of the rank.
 
 Further rules the device model checks:
 
@@ -730,8 +735,9 @@ Further rules the device model checks:
   needs bank index ``bank`` closed in every group.
 - No command goes to a rank in power-down other than PDX, and none to a rank
   in self-refresh other than SRX.
-- The same-cycle pair: a column command never targets a bank that the row
-  command of the same cycle closes (PRE, PREab) or refreshes.
+- The same-cycle pair: a column command never shares a cycle with a PRE to
+  its bank or with a rank-level row command (PREab, REFab, REFsb, RFMab,
+  MRW, PDE, PDX, SRE, SRX) to its rank.
 
 Refresh, ABO and power rules
 ----------------------------
@@ -746,7 +752,8 @@ Refresh
    ``-REF_CFG.PULLIN``. While traffic for the rank waits, a due refresh is
    postponed. A refresh becomes urgent, blocking new ACTs to the rank and
    closing its banks, when the debt reaches ``REF_CFG.POSTPONE - U``, where
-   ``U`` is 1 in REFab mode and 4 in REFsb mode. In REFsb mode the urgent
+   ``U`` is 1 in REFab mode and 4 in REFsb mode, and never below one owed
+   refresh. In REFsb mode the urgent
    level covers one full ABO recovery and its catch-up: after the RFMs, ACTs
    are released to the banks outside the REFsb in progress, and waiting
    latency-class reads are served before their banks are refreshed. The debt never exceeds
@@ -774,10 +781,14 @@ ALERT_n and ABO
    alert is registered and the command output latency to fit in 180 ns. No
    refresh starts between an alert and the first RFM of every rank. ACTs stay
    blocked until the last RFM's ``T_RFM`` has elapsed and ``alert_n`` has been
-   seen high since the last RFM. A low seen after that is a new alert. If
-   ``alert_n`` stays low ``ABO_STUCK`` cycles after the RFMs, recovery repeats
-   and ``STATUS.ALERT_STUCK`` is set. A refresh that is due when the RFMs
-   complete is issued before ACTs resume.
+   seen high since the last RFM. A low seen after that is a new alert, and a
+   low between the RFMs of one recovery is not. If ``alert_n`` stays low
+   ``ABO_STUCK`` cycles after the last RFM, every RFM is repeated and
+   ``STATUS.ALERT_STUCK`` is set until the ACT block lifts. A refresh that is
+   due when the RFMs complete is issued before ACTs resume, and during
+   recovery only owed refreshes go, never pull-ins. Column commands may go in
+   the alert cycle and ``ABO_DRAIN - 1`` more cycles, at most
+   ``72 - ALERT_LAT - ceil(T_WRP / 8) - ceil(T_RP / 8) - 5`` cycles.
 
 Power-down and self-refresh
    A rank with no queued entry for ``PD_IDLE`` cycles enters power-down
@@ -785,8 +796,9 @@ Power-down and self-refresh
    arrives or a refresh falls due. A rank idle for ``SR_IDLE`` cycles with
    ``CTRL.SR_EN`` enters self-refresh after it is precharged, its debt is
    paid and ``alert_n`` has been seen high for longer than ``ALERT_LAT``
-   since its last precharge. After SRX and ``T_XS`` the refresh timer
-   restarts and one refresh is issued at once.
+   since its last precharge. PDE and SRE wait until no refresh is pending,
+   pull-ins included. At SRX the debt is set to one and the timer restarts,
+   so exactly one refresh follows SRX and ``T_XS``.
 
 Timing commit
    Timing registers are written to a shadow copy. Setting
@@ -1125,6 +1137,9 @@ Init and ZQ tables
    command to the end of the run. A table command is
    issued to every rank in its mask, in both subchannels.
 
+``STATUS.TRAFFIC_ON`` follows ``CTRL.TRAFFIC_EN``. ``CAPACITY`` reads back the
+value written. MRR lines are not ECC-checked and never reach the ECC log.
+
 ``MRR_DATA`` (0x1200, RO)
    [7:0] data of the latest MRR, [12:8] table entry, [13] rank,
    [14] subchannel, [15] 1 for the ZQ table, [31] valid. Reset 0.
@@ -1161,14 +1176,23 @@ waiting read's port. Without this a throttled port could escape its ACT
 limit by reading back its own held writes.
 
 A queued latency-class read reserves its bank: no other entry may PRE or ACT
-that bank until the read issues. The reservation applies only while the
-latency-class port has an ACT token for the read, and the entries of the
-read's own predecessor chain may use the reserved bank. An ordinary (not
-urgent) refresh does not start on a bank that a latency-class read waits for.
+that bank until the read issues. The reservation applies only while the read
+is not waiting on a predecessor and the latency-class port has an ACT token
+for it, so the entries of the read's own chain and promoted writes may use
+the bank. An ordinary (not urgent) refresh does not start on a bank that
+holds an open row a latency-class read hits. A read that a WQ entry waits on
+is promoted to the latency class's rank in the pick and may go during a
+drain.
 
 Within the row-hit class the pick prefers the rank of the last column
 command and switches rank only when that rank has no eligible hit or after
 ``RANK_SWITCH`` column commands.
+
+Maintenance claims
+   An owner's ACT block raised in cycle ``c`` stops ACTs on the slots from
+   ``c + 1``. A refresh requested without a claim (a postponed one) is never
+   given a PREab and waits for its banks to be closed. The ABO claim closes
+   its ranks only after the drain window ends.
 
 Timing-safe mode
    The refresh and cadence-RFM schedule depends only on time: postpone and
@@ -1183,7 +1207,9 @@ Timing-safe mode
 
 ACT governor
    Per subchannel the governor counts ACTs per port and bank in an epoch and
-   keeps a running hot-bank maximum per port, updated on each ACT. The
+   keeps a running hot-bank maximum per port, updated on each ACT. An ACT
+   counts in the epoch that holds the cycle two cycles after it is driven,
+   and the counters saturate at 0xFFFF. The
    maximum of the previous complete epoch is kept too. An ABO's recovery
    time is attributed to every port whose hot-bank count, taken as the larger
    of the current and the previous epoch's maximum, is at least half of the
