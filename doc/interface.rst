@@ -744,24 +744,32 @@ Refresh, ABO and power rules
 
 Refresh
    Each rank has a refresh timer and a debt. Both start, with the debt at
-   zero, when the init sequence completes (``STATUS.INIT_DONE``). In REFab mode the debt rises by
-   one every ``T_REFI`` cycles and each REFab pays one. In REFsb mode
-   (``CTRL.REFSB_MODE``) the debt rises by one every ``T_REFISB`` cycles and
-   each REFsb pays one, the bank index walking 0, 1, 2, 3. A rank with no
-   queued entry pulls refreshes in while the debt is above
-   ``-REF_CFG.PULLIN``. While traffic for the rank waits, a due refresh is
-   postponed. A refresh becomes urgent, blocking new ACTs to the rank and
-   closing its banks, when the debt reaches ``REF_CFG.POSTPONE - U``, where
-   ``U`` is 1 in REFab mode and 4 in REFsb mode, and never below one owed
-   refresh. In REFsb mode the urgent
-   level covers one full ABO recovery and its catch-up: after the RFMs, ACTs
-   are released to the banks outside the REFsb in progress, and waiting
-   latency-class reads are served before their banks are refreshed. The debt never exceeds
-   ``REF_CFG.POSTPONE``. This holds only while one ABO recovery with its
-   catch-up refreshes is shorter than ``U`` intervals, which is the condition
-   ``T_RFM * RFM count * ranks + 180 ns < U * interval``. With the reset values
-   (4 RFMs of 350 ns on two interleaved ranks, 1.58 us, against 1.95 us) it
-   holds in both modes.
+   zero, when the init sequence completes (``STATUS.INIT_DONE``). In REFab
+   mode the debt rises by one every ``T_REFI`` cycles and each REFab pays one.
+   In REFsb mode (``CTRL.REFSB_MODE``) the debt rises by one every
+   ``T_REFISB`` cycles and each REFsb pays one, the bank index walking 0, 1,
+   2, 3. When ``CTRL.REFSB_MODE`` changes, every rank's timer restarts with
+   the new interval and its debt is restated in the new mode in the same
+   cycle, as four REFsb per REFab or one REFab per four REFsb rounded up. A
+   refresh of the old kind picked before the change pays what it covers, and
+   a REFab restarts the REFsb bank walk at index 0.
+
+   A rank with no queued entry pulls refreshes in while the debt is above
+   ``-REF_CFG.PULLIN``. A rank in power-down leaves it for any refresh it
+   wants, a pulled-in one included. While traffic for the rank waits, a due
+   refresh is postponed. A refresh becomes urgent, blocking new ACTs to the
+   rank and closing its banks, when the debt reaches
+   ``REF_CFG.POSTPONE - U``, where ``U`` is 1 in REFab mode and 4 in REFsb
+   mode, and never below one owed refresh. In REFsb mode the urgent level
+   covers one full ABO recovery and its catch-up: after the RFMs, ACTs are
+   released to the banks outside the REFsb in progress, and waiting
+   latency-class reads are served before their banks are refreshed.
+
+   The debt never exceeds ``REF_CFG.POSTPONE``. This holds only while one ABO
+   recovery with its catch-up refreshes is shorter than ``U`` intervals,
+   which is the condition ``T_RFM * RFM count * ranks + 180 ns < U *
+   interval``. With the reset values (4 RFMs of 350 ns on two interleaved
+   ranks, 1.58 us, against 1.95 us) it holds in both modes.
 
 ALERT_n and ABO
    When ``alert_n`` is seen low, every ACT and every refresh start of the

@@ -1,7 +1,8 @@
 // Power-down and self-refresh control of one subchannel.
 // Each rank counts the cycles it has had no queued entry. Past PD_IDLE it enters
-// power-down, past SR_IDLE it is closed and put in self-refresh once it owes no
-// refresh and alert_n has been high long enough since its last precharge. States
+// power-down, which it leaves for traffic or for any refresh the rank wants.
+// Past SR_IDLE it is closed and put in self-refresh once it owes no refresh and
+// alert_n has been high long enough since its last precharge. States
 // follow the commands seen on the row slot, never the requests.
 module vt_pwr
   import vt_pkg::*;
@@ -116,12 +117,15 @@ module vt_pwr
       end
     end
 
-    // Exits: new traffic, a refresh due, an alert, or the mode turned off
+    // Exits: new traffic, a refresh wanted, an alert, or the mode turned off
+    // A pulled-in refresh wakes the rank as well. Otherwise a sleeping rank
+    // would drift from -PULLIN up to one owed and then take the whole pull-in
+    // as a burst, so refreshes would stop for PULLIN intervals at a time.
     always_comb begin
       want_exit[r] = 1'b0;
       exit_cmd[r]  = ROW_PDX;
       if (state[r] == PWR_PD) begin
-        want_exit[r] = maint.rank_demand[r] || ref_due[r] || alert_seen || sr_idle[r] ||
+        want_exit[r] = maint.rank_demand[r] || ref_pending[r] || alert_seen || sr_idle[r] ||
             !cfg.pd_en || !enable;
       end else if (state[r] == PWR_SR) begin
         exit_cmd[r]  = ROW_SRX;

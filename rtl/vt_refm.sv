@@ -28,7 +28,7 @@ module vt_refm
     output logic            [NUM_RANKS-1:0][STATUS_DEBT_W-1:0] ref_debt
 );
 
-  localparam int unsigned DEBT_W = 6;
+  localparam int unsigned DEBT_W = 8;
   localparam int unsigned URGENT_MARGIN_AB = 1;
   localparam int unsigned URGENT_MARGIN_SB = 4;
   // 180 ns alert window at 2.5 ns per cycle
@@ -55,6 +55,9 @@ module vt_refm
   logic          [NUM_RANKS-1:0][DEBT_W-1:0] debt;
   logic          [NUM_RANKS-1:0][  BA_W-1:0] sb_bank;
   logic          [NUM_RANKS-1:0]             refresh_issued;
+  logic                                      refab_issued;
+  logic                                      refsb_mode_q;
+  logic                                      mode_change;
   logic          [NUM_RANKS-1:0]             due;
   logic          [NUM_RANKS-1:0]             urgent;
   logic          [NUM_RANKS-1:0]             pull;
@@ -84,7 +87,7 @@ module vt_refm
     end else begin
       pullin_floor <= -DEBT_W'(cfg.ref_pullin);
       // Urgent at POSTPONE - U, never at a debt below one
-      if ({2'b0, cfg.ref_postpone} > urgent_margin) begin
+      if (DEBT_W'(cfg.ref_postpone) > urgent_margin) begin
         urgent_level <= DEBT_W'(cfg.ref_postpone) - urgent_margin;
       end else begin
         urgent_level <= DEBT_W'(1);
@@ -103,10 +106,22 @@ module vt_refm
     end
   end
 
+  // Mode seen last cycle, to rescale the debts on a change
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      refsb_mode_q <= 1'b0;
+    end else begin
+      refsb_mode_q <= cfg.refsb_mode;
+    end
+  end
+
+  assign mode_change = cfg.refsb_mode != refsb_mode_q;
   assign urgent_margin = DEBT_W'(cfg.refsb_mode ? URGENT_MARGIN_SB : URGENT_MARGIN_AB);
   assign interval = cfg.refsb_mode ? cfg.timing.t_refisb_cyc : cfg.timing.t_refi_cyc;
 
   // Per-rank timers and debts
+  assign refab_issued = maint.row_issued.cmd == ROW_REFAB;
+
   for (genvar r = 0; r < NUM_RANKS; r++) begin : g_rank
     assign refresh_issued[r] = maint.row_issued.valid &&
         (maint.row_issued.cmd == ROW_REFAB || maint.row_issued.cmd == ROW_REFSB) &&
@@ -119,8 +134,11 @@ module vt_refm
         .rst_n         (rst_n),
         .enable        (enable),
         .interval      (interval),
+        .refsb_mode    (cfg.refsb_mode),
+        .mode_change   (mode_change),
         .self_refresh  (sr_state[r]),
         .refresh_issued(refresh_issued[r]),
+        .refab_issued  (refab_issued),
         .debt          (debt[r]),
         .sb_bank       (sb_bank[r])
     );

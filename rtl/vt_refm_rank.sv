@@ -2,26 +2,41 @@
 module vt_refm_rank
   import vt_pkg::*;
 #(
-    parameter int unsigned DEBT_W = 6
+    parameter int unsigned DEBT_W = 8
 ) (
     input  logic                     clk,
     input  logic                     rst_n,
     input  logic                     enable,
     input  logic        [ CYC_W-1:0] interval,
+    input  logic                     refsb_mode,
+    input  logic                     mode_change,
     input  logic                     self_refresh,
     input  logic                     refresh_issued,
+    input  logic                     refab_issued,
     output logic signed [DEBT_W-1:0] debt,
     output logic        [  BA_W-1:0] sb_bank
 );
 
+  localparam int unsigned SUM_W = DEBT_W + 3;
   localparam logic signed [DEBT_W-1:0] DEBT_MAX = {1'b0, {(DEBT_W - 1) {1'b1}}};
   localparam logic signed [DEBT_W-1:0] DEBT_MIN = {1'b1, {(DEBT_W - 1) {1'b0}}};
   localparam logic signed [DEBT_W-1:0] DEBT_ONE = DEBT_W'(1);
+  // REFsb per REFab, the rounding term and one refresh, in the sum width
+  localparam logic signed [SUM_W-1:0] SB_PER_AB = SUM_W'(4);
+  localparam logic signed [SUM_W-1:0] SB_ROUND = SUM_W'(3);
+  localparam logic signed [SUM_W-1:0] SUM_ONE = SUM_W'(1);
 
-  logic [CYC_W-1:0] elapsed;
-  logic             tick;
-  logic             self_refresh_q;
-  logic             srx;
+  logic        [ CYC_W-1:0] elapsed;
+  logic                     tick;
+  logic                     self_refresh_q;
+  logic                     srx;
+  logic signed [DEBT_W-1:0] debt_q;
+  logic signed [ SUM_W-1:0] debt_wide;
+  logic signed [ SUM_W-1:0] scaled;
+  logic signed [ SUM_W-1:0] payment;
+  logic signed [ SUM_W-1:0] credit;
+  logic signed [ SUM_W-1:0] debt_sum;
+  logic signed [DEBT_W-1:0] debt_next;
 
   // Interval timer
   assign tick = enable && !self_refresh && ({1'b0, elapsed} + 1'b1 >= {1'b0, interval});
@@ -45,22 +60,61 @@ module vt_refm_rank
     end
   end
 
-  // Debt: no refresh is owed in self-refresh, and one is owed at once after SRX
-  always_ff @(posedge clk) begin
-    if (!rst_n || !enable) begin
-      debt <= '0;
-    end else if (srx) begin
-      debt <= DEBT_ONE;
-    end else if (tick && !refresh_issued) begin
-      if (debt != DEBT_MAX) debt <= debt + DEBT_ONE;
-    end else if (refresh_issued && !tick) begin
-      if (debt != DEBT_MIN) debt <= debt - DEBT_ONE;
+  // Debt in refreshes of the selected mode
+  // When REFSB_MODE changes, the stored debt is rescaled in the same cycle so
+  // that requests never compare old units with new limits. Going to REFab we
+  // round up, so owed REFsb are never dropped and only pulled-in credit is lost.
+  assign debt_wide = SUM_W'(debt_q);
+  always_comb begin
+    scaled = debt_wide;
+    if (mode_change && refsb_mode) begin
+      scaled = debt_wide <<< 2;
+    end else if (mode_change) begin
+      scaled = (debt_wide + SB_ROUND) >>> 2;
     end
   end
 
-  // REFsb walks bank indices 0 to 3
+  always_comb begin
+    if (scaled > SUM_W'(DEBT_MAX)) debt = DEBT_MAX;
+    else if (scaled < SUM_W'(DEBT_MIN)) debt = DEBT_MIN;
+    else debt = DEBT_W'(scaled);
+  end
+
+  // A refresh of the other kind, picked before a mode change, pays what it
+  // covers: four REFsb for a REFab, and nothing in REFab mode for a REFsb
+  always_comb begin
+    payment = '0;
+    if (refresh_issued) begin
+      if (refsb_mode && refab_issued) payment = SB_PER_AB;
+      else if (refsb_mode || refab_issued) payment = SUM_ONE;
+    end
+  end
+
+  assign credit   = tick ? SUM_ONE : '0;
+  assign debt_sum = SUM_W'(debt) + credit - payment;
+
+  always_comb begin
+    if (debt_sum > SUM_W'(DEBT_MAX)) debt_next = DEBT_MAX;
+    else if (debt_sum < SUM_W'(DEBT_MIN)) debt_next = DEBT_MIN;
+    else debt_next = DEBT_W'(debt_sum);
+  end
+
+  // No refresh is owed in self-refresh, and one is owed at once after SRX
   always_ff @(posedge clk) begin
     if (!rst_n || !enable) begin
+      debt_q <= '0;
+    end else if (srx) begin
+      debt_q <= DEBT_ONE;
+    end else begin
+      debt_q <= debt_next;
+    end
+  end
+
+  // REFsb walks bank indices 0 to 3, and a REFab restarts the walk
+  always_ff @(posedge clk) begin
+    if (!rst_n || !enable) begin
+      sb_bank <= '0;
+    end else if (refresh_issued && refab_issued) begin
       sb_bank <= '0;
     end else if (refresh_issued) begin
       sb_bank <= sb_bank + 1'b1;

@@ -37,7 +37,7 @@ module vt_refm_chk
   always_comb begin
     debt_ok = 1'b1;
     for (int r = 0; r < NUM_RANKS; r++) begin
-      if ($signed(debt[r]) > $signed({2'b00, cfg.ref_postpone})) debt_ok = 1'b0;
+      if ($signed(debt[r]) > $signed(DEBT_W'(cfg.ref_postpone))) debt_ok = 1'b0;
     end
   end
 

@@ -344,6 +344,15 @@ class Ddr5Subchannel:
     def refresh_interval(self):
         return self.timing["T_REFISB"] if self.refsb_mode else self.timing["T_REFI"]
 
+    def set_refsb_mode(self, refsb_mode, cycle):
+        """Switch refresh mode: a started timer restarts with the new interval."""
+        if refsb_mode == self.refsb_mode:
+            return
+        self.refsb_mode = refsb_mode
+        for rank in self.ranks:
+            if rank.refresh_started:
+                rank.next_due = cycle + self.refresh_interval()
+
     def start_refresh(self, cycle):
         """Start the debt timers no later than the controller's own timers start."""
         for rank in self.ranks:

@@ -187,7 +187,7 @@ class DmcEnv:
         self.ctrl = value
         self.hash_en = bool(value & regs["CTRL_HASH_EN"])
         for device in self.dev:
-            device.refsb_mode = bool(value & regs["CTRL_REFSB_MODE"])
+            device.set_refsb_mode(bool(value & regs["CTRL_REFSB_MODE"]), self.cycle)
             device.rfm_per_alert = RFM_COUNTS[(value & regs["CTRL_RFM_COUNT_MASK"]) >> regs["CTRL_RFM_COUNT_SHIFT"]]
 
     async def _finish_commit(self):

@@ -112,6 +112,7 @@ class RefmModel:
         self.alert_high = [0] * nranks
         self.abo = None
         self.enabled = False
+        self.refsb_mode = cfg.refsb_mode
         self.stats = Stats(refs=[0] * nranks, ref_debt_at_issue=[[] for _ in range(nranks)],
                            min_debt=[0] * nranks, max_debt=[0] * nranks,
                            rfms=[0] * nranks)
@@ -120,6 +121,12 @@ class RefmModel:
         if len(self.errors) < 20:
             self.log.error("cycle %d: %s", cyc, msg)
         self.errors.append((cyc, msg))
+
+    def rescale(self, debt):
+        """Debt after a mode change: one REFab is four REFsb, owed REFsb round up."""
+        if self.cfg.refsb_mode:
+            return 4 * debt
+        return -((-debt) // 4)
 
     # Refresh wants, from the specification
     def due(self, r):
@@ -163,6 +170,12 @@ class RefmModel:
         cmd, rank = inp["cmd"], inp["rank"]
         enable = inp["enable"]
         alert_n = inp["alert_n"]
+
+        # A mode change restates the debt in refreshes of the new mode at once
+        if cfg.refsb_mode != self.refsb_mode:
+            self.refsb_mode = cfg.refsb_mode
+            self.debt = [self.rescale(d) for d in self.debt]
+            self.prev_debt = [self.rescale(d) for d in self.prev_debt]
 
         if not enable:
             self.enabled = False
@@ -292,6 +305,13 @@ class RefmModel:
             if c == ROW["SRX"] and not self.sr[r]:
                 self.error(k, f"SRX for rank {r} not in self-refresh")
 
+        # A refresh wanted in power-down, pulled in or owed, wakes the rank
+        exit_requested = out["pwr_req_valid"] and out["pwr_req_cmd"] in (ROW["PDX"], ROW["SRX"])
+        for r in range(n):
+            waking = cmd == ROW["PDX"] and rank == r
+            if self.pd[r] and not waking and (self.due(r) or self.pull_ok(r, demand)) and not exit_requested:
+                self.error(k, f"rank {r} in power-down at debt {self.debt[r]} with no exit requested")
+
         # RFM requests
         if out["abo_req_valid"]:
             r = out["abo_req_rank"]
@@ -335,8 +355,6 @@ class RefmModel:
             self.stats.max_debt[r] = max(self.stats.max_debt[r], self.debt[r])
             if self.debt[r] > cfg.ref_postpone:
                 self.error(k, f"rank {r} debt {self.debt[r]} above the postpone limit")
-            if self.debt[r] < -cfg.ref_pullin:
-                self.error(k, f"rank {r} debt {self.debt[r]} below the pull-in limit")
             self.idle[r] = 0 if demand[r] else self.idle[r] + 1
             if not alert_n or (cmd in (ROW["PRE"], ROW["PREAB"]) and rank == r):
                 self.alert_high[r] = 0
@@ -351,9 +369,19 @@ class RefmModel:
                 self.error(k, f"refresh started on rank {r} before the first RFMs")
             if cmd == ROW["REFSB"]:
                 self.sb_index[r] = (self.sb_index[r] + 1) % 4
+            else:
+                self.sb_index[r] = 0
             self.stats.ref_debt_at_issue[r].append(self.debt[r])
-            self.debt[r] -= 1
+            # A refresh of the other kind, picked before a mode change, pays
+            # what it covers: four REFsb for a REFab, nothing in REFab mode for a REFsb
+            own = (cmd == ROW["REFSB"]) == bool(cfg.refsb_mode)
+            if own:
+                self.debt[r] -= 1
+            elif cfg.refsb_mode:
+                self.debt[r] -= 4
             self.stats.refs[r] += 1
+            if own and self.debt[r] < -cfg.ref_pullin:
+                self.error(k, f"rank {r} pulled in to debt {self.debt[r]}, below -PULLIN")
         elif cmd == ROW["RFMAB"]:
             self.stats.rfms[r] += 1
             if a is None:

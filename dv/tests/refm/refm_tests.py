@@ -71,6 +71,38 @@ async def refsb_idle_pullin(dut):
 
 
 @cocotb.test()
+async def refresh_mode_change(dut):
+    """REFSB_MODE set after REFab pull-ins: the debt is restated as four REFsb per REFab."""
+    bench = await started(dut, t_refi_cyc=400, t_refisb_cyc=100, ref_pullin=3)
+    await bench.run(600)
+    assert bench.model.debt == [-3] * bench.n, bench.model.debt
+    assert all(bench.count(ROW["REFAB"], r) == 4 for r in range(bench.n))
+
+    # Twelve REFsb are already paid, so the next one waits until the debt is back above -3
+    bench.set_cfg(refsb_mode=1)
+    await bench.step()
+    assert all(d in (-12, -11) for d in bench.model.debt), bench.model.debt
+    switch = bench.cycle
+    await bench.run(750)
+    assert bench.count(ROW["REFSB"]) == 0, "REFsb pulled in past -PULLIN after the mode change"
+    await bench.run(100 * 14)
+    # About 21 intervals since the switch, less the nine that bring the debt from -12 to -3
+    for r in range(bench.n):
+        assert 11 <= bench.count(ROW["REFSB"], r, since=switch) <= 14, bench.issued[-8:]
+        assert bench.model.debt[r] in (-3, -2), bench.model.debt
+
+    # Back to REFab: -3 REFsb round up to no debt, so three REFab are pulled in again
+    bench.set_cfg(refsb_mode=0)
+    await bench.step()
+    assert all(d in (0, 1) for d in bench.model.debt), bench.model.debt
+    back = bench.cycle
+    await bench.run(400)
+    for r in range(bench.n):
+        assert bench.count(ROW["REFAB"], r, since=back) in (3, 4)
+    bench.check()
+
+
+@cocotb.test()
 async def refab_postpone_under_demand(dut):
     """With traffic waiting on open rows, REFab waits until the urgent level."""
     bench = await started(dut, t_refi_cyc=100, ref_postpone=8)
@@ -286,6 +318,20 @@ async def pwr_power_down_cycle(dut):
     assert not any(bench.pd)
     await bench.run(300)
     assert not any(bench.pd)
+    bench.check()
+
+
+@cocotb.test()
+async def pwr_power_down_pullin(dut):
+    """A rank held at -PULLIN in power-down wakes for every pulled-in refresh."""
+    bench = await started(dut, seed=29, pd_en=1, pd_idle_cyc=32, t_refi_cyc=200, ref_pullin=8)
+    await wait_for(bench, lambda: all(bench.pd), 3000, "power-down")
+    start = bench.cycle
+    await bench.run(6 * 200)
+    for r in range(bench.n):
+        assert bench.count(ROW["REFAB"], r, since=start) >= 5, bench.issued[-10:]
+        assert bench.count(ROW["PDE"], r, since=start) >= 5, bench.issued[-10:]
+        assert bench.model.debt[r] in (-8, -7), bench.model.debt
     bench.check()
 
 
