@@ -13,18 +13,20 @@ REFRESH_COMMANDS = {3: "REFab", 4: "REFsb"}
 class BusMonitor:
     """Counts column data commands and refresh time per subchannel from the slot outputs.
 
-    A cycle counts as refresh time while any rank of the subchannel is within tRFC
-    (tRFCsb for REFsb) of a refresh command, so refresh is excluded generously.
+    A cycle counts as refresh time while every rank that carries the streams is
+    within tRFC (tRFCsb for REFsb) of a refresh command. A refresh of one rank
+    leaves the bus to the other, so it is not excluded.
     """
 
-    def __init__(self, dut, env):
+    def __init__(self, dut, env, ranks_used):
         self.dut = dut
         self.env = env
         count = env.subchannel_count
+        self.ranks_used = ranks_used
         self.bursts = [0] * count
         self.refresh_cycles = [0] * count
         self.cycles = 0
-        self.refresh_end = [0] * count
+        self.refresh_end = [[0] * ranks_used for _ in range(count)]
         self.task = cocotb.start_soon(self._run())
 
     async def _run(self):
@@ -36,10 +38,12 @@ class BusMonitor:
                 if int(slot.col_valid.value) and int(slot.col_cmd.value) in (0, 1):
                     self.bursts[k] += 1
                 if int(slot.row_valid.value) and int(slot.row_cmd.value) in REFRESH_COMMANDS:
+                    rank = int(slot.row_rank.value)
                     name = "T_RFC" if int(slot.row_cmd.value) == 3 else "T_RFCSB"
                     length = -(-self.env.timing_shadow[name] // 8)
-                    self.refresh_end[k] = max(self.refresh_end[k], self.cycles + length)
-                if self.cycles < self.refresh_end[k]:
+                    if rank < self.ranks_used:
+                        self.refresh_end[k][rank] = max(self.refresh_end[k][rank], self.cycles + length)
+                if all(self.cycles < end for end in self.refresh_end[k]):
                     self.refresh_cycles[k] += 1
 
     def stop(self):
@@ -77,7 +81,7 @@ async def measure(dut, name, ctrl, ranks_used):
     tasks = [cocotb.start_soon(g.run(count=10 ** 6)) for g in generators]
     await ClockCycles(dut.clk, 2000)
 
-    monitor = BusMonitor(dut, env)
+    monitor = BusMonitor(dut, env, ranks_used)
     await ClockCycles(dut.clk, 20000)
     monitor.stop()
     for generator in generators:

@@ -57,7 +57,9 @@ async def run_mode(dut, refsb, interval, postpone, pullin):
             assert -pullin - 1 <= rank.debt_min <= -pullin + 1, (
                 f"idle: subchannel {device.index} rank {index} debt low point {rank.debt_min}, pull-in limit {pullin}"
             )
-            assert all(command.name == name for command in rank.refresh_log), f"refresh other than {name} issued"
+            # Refreshes before CTRL selected the mode belong to the reset mode
+            window = rank.refresh_log[len(rank.refresh_log) - count:]
+            assert all(command.name == name for command in window), f"refresh other than {name} issued"
 
     # Under traffic the debt may swing from the pull-in limit to the postpone limit
     counts, elapsed = await measure(env, operations=40)
