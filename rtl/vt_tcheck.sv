@@ -308,9 +308,9 @@ module vt_tcheck
             gate(lmax(lmax(look(rp_idx_q[r][k]), look(refsb_q[r])), any_rem), awake);
       end
       tc.rank_rem[r][RK_RFMAB] = gate(lmax(look(rp_any_q[r]), any_rem), awake);
-      tc.rank_rem[r][RK_MRW]   = gate(mr_rem, awake);
+      tc.rank_rem[r][RK_MRW]   = gate(lmax(mr_rem, look(rp_any_q[r])), awake);
       tc.rank_rem[r][RK_MRR]   = gate(lmax(lmax(mr_rem, look(rd_q[r][0])), rank_col_rem), awake);
-      tc.rank_rem[r][RK_PDE]   = gate(any_rem, awake);
+      tc.rank_rem[r][RK_PDE]   = gate(lmax(look(rp_any_q[r]), any_rem), awake);
       tc.rank_rem[r][RK_PDX]   = gate(lmax(any_rem, look(pd_q[r])), in_pd_q[r]);
       tc.rank_rem[r][RK_SRE]   = gate(lmax(look(rp_any_q[r]), any_rem), awake);
       tc.rank_rem[r][RK_SRX]   = gate(lmax(any_rem, look(csr_q[r])), in_sr_q[r]);

@@ -63,6 +63,7 @@ class Bench:
         dut.act_bg.value = 0
         dut.act_bank.value = 0
         dut.sel.value = 0
+        dut.abo_event.value = 0
         for _ in range(3):
             await RisingEdge(dut.clk)
         await FallingEdge(dut.clk)
@@ -210,3 +211,68 @@ async def saturation(dut):
     await bench.idle(6)
     bench.check_maxima(prev_too=False)
     await read_sweep(bench, [(0, 1 % PORTS, 5)])
+
+
+def abo_counts(dut):
+    value = int(dut.abo_count.value)
+    return [(value >> (16 * s)) & COUNT_MAX for s in range(SUBCH)]
+
+
+async def abo_pulses(dut, masks, expect):
+    """Pulse abo_event with each mask in turn, a low cycle after each, and count in `expect`."""
+    for mask in masks:
+        dut.abo_event.value = mask
+        await FallingEdge(dut.clk)
+        dut.abo_event.value = 0
+        await FallingEdge(dut.clk)
+        for s in range(SUBCH):
+            if mask >> s & 1:
+                expect[s] = min(expect[s] + 1, COUNT_MAX)
+
+
+async def check_abo(dut, expect, label):
+    for _ in range(3):
+        await FallingEdge(dut.clk)
+    assert abo_counts(dut) == expect, (label, [hex(c) for c in abo_counts(dut)], [hex(c) for c in expect])
+
+
+@cocotb.test()
+async def abo_count_per_subchannel(dut):
+    """ABO events counted per subchannel, then each count driven to saturation."""
+    bench = Bench(dut, epoch=1 << 20, seed=5)
+    await bench.start()
+    everyone = (1 << SUBCH) - 1
+    expect = [0] * SUBCH
+    await check_abo(dut, expect, "after reset")
+
+    # Single events, then random mixes with ACT traffic alongside
+    for s in range(SUBCH):
+        await abo_pulses(dut, [1 << s], expect)
+        await check_abo(dut, expect, f"one event on subchannel {s}")
+    for burst in range(20):
+        masks = [bench.rng.randrange(1 << SUBCH) for _ in range(bench.rng.randint(1, 40))]
+        await abo_pulses(dut, masks, expect)
+        await check_abo(dut, expect, f"burst {burst}")
+    for _ in range(50):
+        acts = {s: (bench.rng.randrange(PORTS), bench.rng.randrange(BANKS)) for s in range(SUBCH)}
+        await bench.step(acts)
+    await check_abo(dut, expect, "after ACT traffic")
+
+    # Back-to-back events, one every cycle
+    for cycles in (1, 2, 7):
+        dut.abo_event.value = everyone
+        for _ in range(cycles):
+            await FallingEdge(dut.clk)
+        dut.abo_event.value = 0
+        expect = [min(c + cycles, COUNT_MAX) for c in expect]
+        await check_abo(dut, expect, f"{cycles} cycles of events")
+
+    # Subchannel 0 stops three short of all ones while the others saturate
+    await abo_pulses(dut, [everyone] * (COUNT_MAX - 3 - expect[0]), expect)
+    if SUBCH > 1:
+        await abo_pulses(dut, [everyone & ~1] * (COUNT_MAX + 5 - min(expect[1:])), expect)
+    await check_abo(dut, expect, "just below saturation")
+    assert expect[0] == COUNT_MAX - 3
+    await abo_pulses(dut, [everyone] * 10, expect)
+    await check_abo(dut, expect, "saturated")
+    assert expect == [COUNT_MAX] * SUBCH

@@ -14,8 +14,10 @@ module tb_actgov
     input  logic [      NUM_SUBCH*RANK_W-1:0] act_rank,
     input  logic [        NUM_SUBCH*BG_W-1:0] act_bg,
     input  logic [        NUM_SUBCH*BA_W-1:0] act_bank,
+    input  logic [             NUM_SUBCH-1:0] abo_event,
     input  logic [                       9:0] sel,
     output logic [                      31:0] count,
+    output logic [          NUM_SUBCH*16-1:0] abo_count,
     output logic [NUM_SUBCH*NUM_PORTS*16-1:0] hot_max,
     output logic [NUM_SUBCH*NUM_PORTS*16-1:0] hot_max_prev
 );
@@ -57,11 +59,13 @@ module tb_actgov
       .alert_n      ('1),
       .row_issued   (row_issued),
       .abo_max_clear(1'b0),
+      .abo_event    (abo_event),
       .sel          (sel),
       .count        (count),
       .abo_max_rank (abo_max_rank),
       .abo_max_bank (abo_max_bank),
-      .abo_cost     (abo_cost)
+      .abo_cost     (abo_cost),
+      .abo_count    (abo_count)
   );
 
 endmodule

@@ -1,6 +1,6 @@
 """vt_qos tests: admission integrity, queue space, occupancy caps, byte-rate and ACT
-buckets, weighted shares and latency-class priority, against models written from the
-admission section of the specification."""
+buckets, weighted shares, round-robin order and latency-class priority, against models
+written from the admission section of the specification."""
 
 import random
 from collections import deque
@@ -48,6 +48,7 @@ class QosBench:
         self.rq = [[] for _ in range(self.subch)]
         self.wq = [[] for _ in range(self.subch)]
         self.grants = [0] * self.ports
+        self.order = [[] for _ in range(self.subch)]
         self.bucket = [cfg["byte_burst"][n] for n in range(self.ports)]
         # One clock edge passes between reset release and the first modelled cycle
         self.act_level = [min(cfg["act_rate"][n] / 65536.0, cfg["act_burst"][n])
@@ -206,6 +207,7 @@ class QosBench:
                         count += 1
                         granted[n] += 1
                         self.grants[n] += 1
+                        self.order[k].append(n)
             if (scrub_ready >> k) & 1:
                 assert self.scrub_pending[k]
                 assert count == 0, f"subch {k}: scrub granted beside a port"
@@ -386,4 +388,106 @@ async def latency_priority(dut):
             bench.heads[n][k][0].clear()
             bench.heads[n][k][1].clear()
     bench.release_prob = 1.0
+    await drain(bench)
+
+
+def rotation(ports, current, eligible):
+    """Eligible ports in round-robin order, starting with the one after `current`."""
+    return sorted(eligible, key=lambda n: (n - current - 1) % ports)
+
+
+def drr_grants(ports, quantum, first, eligible, count):
+    """Grant sequence of deficit round-robin over ports that never run dry, from `first`'s turn."""
+    deficit = [0] * ports
+    grants = []
+    port = first
+    while len(grants) < count:
+        deficit[port] += quantum[port]
+        while deficit[port] >= LINE and len(grants) < count:
+            deficit[port] -= LINE
+            grants.append(port)
+        port = rotation(ports, port, eligible)[0]
+    return grants
+
+
+def ample_cfg(ports, subch, quantum):
+    cfg = base_cfg(ports, subch)
+    cfg["quantum"] = quantum
+    cfg["byte_rate"] = [0xFFFF] * ports
+    cfg["byte_burst"] = [0xFFFF] * ports
+    return cfg
+
+
+@cocotb.test()
+async def rotation_after_turn(dut):
+    """After one port's turn the next turn goes to the next eligible port above it, wrapping."""
+    ports = int(dut.NUM_PORTS.value)
+    subch = int(dut.NUM_SUBCH.value)
+    cfg = ample_cfg(ports, subch, [LINE] * ports)
+    await start(dut, cfg)
+    bench = QosBench(dut, random.Random(6), cfg)
+    bench.release_prob = 1.0
+    if ports > 2:
+        cases = [(2, {1, 3}), (5, {2, 4}), (ports - 1, {0, ports - 2}), (0, {ports - 1, 1}),
+                 (3, {0, 1, 2, 4, ports - 1}), (1, set(range(ports)) - {1})]
+    else:
+        cases = [(0, {1}), (1, {0}), (0, {0, 1}), (1, {0, 1})]
+
+    for gap in (0, 6):
+        for current, eligible in cases:
+            # One line from the current port on every subchannel
+            for k in range(subch):
+                bench.offer(current, k, 0)
+            while any(bench.heads[current][k][0] for k in range(subch)):
+                await bench.cycle()
+            for _ in range(gap):
+                await bench.cycle()
+
+            # One line from each eligible port, offered together
+            bench.order = [[] for _ in range(subch)]
+            for n in sorted(eligible):
+                for k in range(subch):
+                    bench.offer(n, k, int(n % 2 == 1))
+            await drain(bench)
+            want = rotation(ports, current, eligible)
+            for k in range(subch):
+                assert bench.order[k] == want, \
+                    f"subch {k}, after port {current}, gap {gap}: grants {bench.order[k]}, expected {want}"
+
+
+@cocotb.test()
+async def rotation_backlogged(dut):
+    """Backlogged ports with mixed quanta are granted in increasing port order, turn by turn."""
+    ports = int(dut.NUM_PORTS.value)
+    subch = int(dut.NUM_SUBCH.value)
+    quantum = [LINE * (1 + n % 3) for n in range(ports)]
+    eligible = {0, 1, 3, 4, 6} if ports > 2 else {0, 1}
+    cfg = ample_cfg(ports, subch, quantum)
+    await start(dut, cfg)
+    rng = random.Random(7)
+    bench = QosBench(dut, rng, cfg)
+    bench.release_prob = 1.0
+    for _ in range(1500):
+        for n in eligible:
+            for k in range(subch):
+                while len(bench.heads[n][k][0]) < 2:
+                    bench.offer(n, k, 0)
+                while len(bench.heads[n][k][1]) < 2:
+                    bench.offer(n, k, 1)
+        await bench.cycle()
+
+    # Compare from the first whole turn on
+    for k in range(subch):
+        order = bench.order[k]
+        start_index = next(i for i in range(1, len(order)) if order[i] != order[i - 1])
+        seen = order[start_index:]
+        want = drr_grants(ports, quantum, seen[0], eligible, len(seen))
+        assert len(seen) > 1000, f"subch {k}: only {len(seen)} grants"
+        mismatch = next((i for i in range(len(seen)) if seen[i] != want[i]), None)
+        assert mismatch is None, (f"subch {k}: grant {mismatch} went to port {seen[mismatch]}, expected "
+                                  f"{want[mismatch]} (grants {seen[max(0, mismatch - 8):mismatch + 4]})")
+    for n in range(ports):
+        for k in range(subch):
+            bench.heads[n][k][0].clear()
+            bench.heads[n][k][1].clear()
     await drain(bench)

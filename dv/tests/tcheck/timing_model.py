@@ -101,14 +101,14 @@ def separations(src, dst, t):
     if s == "PRE" and same_rank:
         if d == "ACT" and src.same_bank(dst):
             rules.append(("tRP", t["t_rp"]))
-        if d in ("REFAB", "RFMAB", "SRE"):
+        if d in ("REFAB", "RFMAB", "SRE", "MRW", "PDE"):
             rules.append(("tRP_RANK", t["t_rp"]))
         if d == "REFSB" and src.bank == dst.bank:
             rules.append(("tRP_REFSB", t["t_rp"]))
     if s == "PREAB" and same_rank:
         if d == "ACT":
             rules.append(("tRP_PREAB", t["t_rp"]))
-        if d in ("REFAB", "RFMAB", "SRE", "REFSB"):
+        if d in ("REFAB", "RFMAB", "SRE", "REFSB", "MRW", "PDE"):
             rules.append(("tRP_RANK", t["t_rp"]))
     if s == "REFSB" and same_rank:
         if d == "ACT" and dst.bank == src.bank:

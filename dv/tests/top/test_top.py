@@ -1,5 +1,10 @@
-"""Top-level tests: each build is compiled once and every top_*.py module runs on it."""
+"""Top-level tests: each build is compiled once and every top_*.py module runs on it.
 
+Test cases listed in known_failures.txt run as separate items marked as expected
+failures, so the rest of their module still has to pass.
+"""
+
+import re
 from pathlib import Path
 
 import pytest
@@ -13,7 +18,7 @@ KNOWN_FAILURES = REPO / "dv" / "tests" / "known_failures.txt"
 
 
 def known_failures():
-    """Test ids listed in known_failures.txt, each with its reason."""
+    """Test ids (top/<build>/<module>::<case>) listed in known_failures.txt, with reasons."""
     known = {}
     for line in KNOWN_FAILURES.read_text().splitlines():
         line = line.strip()
@@ -23,15 +28,44 @@ def known_failures():
     return known
 
 
+KNOWN = known_failures()
+
+
+def testcases(module):
+    """Names of the cocotb tests of a module, in file order."""
+    text = (HERE / f"{module}.py").read_text()
+    return re.findall(r"@cocotb\.test\([^)]*\)\s*\nasync def (\w+)", text)
+
+
 def sources(build):
     checkers = sorted((REPO / "dv" / "checkers").glob("vt_*_chk.sv"))
     return read_filelist(f"rtl/vt_dmc_{build}.f") + checkers
 
 
+def known_cases(build, module):
+    return [case for case in testcases(module) if f"top/{build}/{module}::{case}" in KNOWN]
+
+
 @pytest.mark.parametrize("module", MODULES)
 @pytest.mark.parametrize("build", BUILDS)
-def test_top(build, module, request):
-    reason = known_failures().get(f"top/{build}/{module}")
-    if reason is not None:
-        request.applymarker(pytest.mark.xfail(reason=reason, strict=False))
-    run(f"top_{build}", f"vt_dmc_{build}", sources(build), module)
+def test_top(build, module):
+    known = known_cases(build, module)
+    cases = [case for case in testcases(module) if case not in known]
+    assert cases or known, f"{module}: no cocotb test found"
+    if cases:
+        run(f"top_{build}", f"vt_dmc_{build}", sources(build), module,
+            testcase=cases if known else None)
+
+
+KNOWN_ITEMS = [
+    pytest.param(test_id, marks=pytest.mark.xfail(reason=reason, strict=False), id=test_id)
+    for test_id, reason in sorted(KNOWN.items()) if test_id.startswith("top/")
+]
+
+
+@pytest.mark.parametrize("test_id", KNOWN_ITEMS)
+def test_top_known_failure(test_id):
+    _, build, rest = test_id.split("/")
+    module, case = rest.split("::")
+    assert case in testcases(module), f"{test_id}: no such test"
+    run(f"top_{build}", f"vt_dmc_{build}", sources(build), module, testcase=case)
