@@ -1115,7 +1115,8 @@ table.
    * - 0x0914
      - ``ABO_COUNT``
      - RO
-     - [15:0] alerts on subchannel 0, [31:16] on subchannel 1
+     - [15:0] alerts on subchannel 0, [31:16] on subchannel 1, each
+       saturating
      - 0
 
 Init and ZQ tables

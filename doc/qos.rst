@@ -23,7 +23,9 @@ ports share the remaining cycles by deficit round-robin. A port's turn adds
 another line and the port stays eligible. Each grant costs 64 bytes. A port
 that is not eligible when its turn ends loses its deficit, and one that stops
 for lack of deficit keeps the remainder (less than 64 bytes) for its next
-turn. The scrubber is granted only in a cycle in which no port is.
+turn. When a turn ends, the next turn goes to the next eligible port in
+increasing port order, wrapping from the highest port to port 0. The scrubber
+is granted only in a cycle in which no port is.
 
 Within one port the read and the write head compete for the same grant.
 When both are eligible they alternate, so a port streaming reads and writes
