@@ -56,21 +56,69 @@ header is `sw/vt_dmc_regs.h`.
 | command | what it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on both builds |
-| `make elab` | Yosys reads both builds and checks for latches, loops, undriven and multiply driven nets |
-| `make test` | every unit and top-level cocotb test, on Verilator, with assertions on |
-| `make model` | the Murphi models of same-line memory order (rumur, outside CI) |
+| `make elab` | Yosys reads both builds and checks for latches, combinational loops, undriven and multiply driven nets |
+| `make test` | every unit and top-level cocotb test, on Verilator, with assertions on and random initial state |
 | `make mutants` | the planted-fault table against the units listed in `dv/mutants/ci_units.txt` |
+| `make model` | the Murphi models of same-line memory order (needs Debian's `rumur`; not part of CI) |
 
-CI runs `bash .ci/run`, which installs the Python packages into a venv and
-runs `make lint test elab`.
+The test command is `make lint elab mutants test`. CI runs it through
+`bash .ci/run`, which builds the Python venv from `dv/requirements.txt`.
 
 Verification uses cocotb 2.1 with cocotbext-axi, cocotbext-apb and
-cocotb-coverage on Verilator 5.052. The testbench (`dv/tb`) has a
-transaction model of the controller, a DDR5 device model per subchannel that
-checks every timing rule independently, and a PHY model.
+cocotb-coverage on Verilator 5.052. The testbench (`dv/tb`) has a transaction
+model of the controller, a DDR5 device model per subchannel that checks every
+timing rule of the specification independently and keeps PRAC counters, and a
+PHY model. Unit testbenches cover the hardest units (`vt_txq`, `vt_sched`,
+`vt_tcheck`, `vt_port`, `vt_rdret`, `vt_refm`) and several smaller ones.
+Bound checker modules in `dv/checkers` are compiled into every simulation.
+Top-level test cases that fail on the current design are listed in
+`dv/tests/known_failures.txt`. They run as expected failures, so the rest of
+their module must still pass.
+
+The mutation table `dv/mutants/mutants.tsv` holds 30 deliberate one-line RTL
+faults, drawn by `dv/mutants/draw.sh` with `shuf` on a fixed random source,
+half in control logic, each with the test that must catch it.
+`dv/mutants/run.py` applies each fault to a copy of the repository and runs
+that test. A build error or a wall-clock time-out is never counted as a kill.
 
 ## Measured results
 
-Results are filled in from the make target that measured them.
+| figure | target | measured | make target |
+|---|---|---|---|
+| row-hit read streams, data-bus use per subchannel, one rank, refresh excluded (large) | at least 90% | ONE_RANK | `make test` (`top_perf::row_hit_streams_one_rank`) |
+| the same, small build | at least 90% | SMALL_RANK | `make test` (`top_perf::row_hit_streams_one_rank`) |
+| the same with streams on both ranks (large) | at least 90% | 67.1% | `make test` (`top_perf::row_hit_streams_two_ranks`) |
+| partial-write stream, lines per cycle per subchannel | 0.5 | 0.257 (small), 0.463 (large) | `make test` (`top_review::dr16_partial_write_stream`) |
+| latency-class worst read under REFsb ABO recovery | 120 cycles plus one recovery | 1006 cycles against 752 (small), 1058 against 1312 (large) | `make test` (`top_review::refsb_alert_recovery`) |
+| timing violations seen by the device model | zero | zero in every passing test | `make test` |
+| planted faults killed | 30, at most two waived | 28 killed, 2 waived as equivalent | `make mutants` |
+| Murphi line-protocol model | no error, under 5 minutes | 3,639,815 states, 49 s, no error | `make model` |
+| Murphi queue-pipeline model | no error, under 5 minutes | 296,454 states, 84 s, no error | `make model` |
 
 ## Known issues
+
+- The scheduler's pick loop through the timing checker is about 114 gate
+  levels deep (Yosys generic gates on the small build), far beyond the 14 to
+  20 levels a 400 MHz stage allows at the ASAP7 slow corner. It has not been
+  restructured, and no synthesis run (`make synth`) exists yet.
+- Row-hit streams on both ranks of a subchannel reach 67.1% data-bus use
+  against the 90% target. Both subchannels tend to return lines of the same
+  port in the same cycle, and a port's reorder buffer takes one line per
+  cycle, so the read queues block each other and RD credits run out.
+- A stream of partial writes moves 0.257 lines per cycle per subchannel in
+  the small build and 0.463 in the large build, against the specified 0.5.
+- Under REFsb ABO recovery the latency-class worst read in the small build is
+  1006 cycles against the bound of 120 cycles plus one recovery (752).
+- The ACT governor counts ACTs per port and bank, but the ABO Max
+  measurement (`ABO_MAX_RANK`, `ABO_MAX_BANK` read zero), ABO attribution
+  and throttling (`QOS_ABO_COST` reads zero) and timing-safe mode are not
+  built. The hammering-tenant and timing-safe histogram tests do not exist
+  yet.
+- The patrol scrubber is not built. Its admission and return ports are open.
+- ACT tokens are debited when the ACT reaches the command slot, so a port can
+  overshoot its ACT hold by up to three ACTs.
+- The scheduler's look-ahead assumes that a command not yet issued lands at
+  phase 7, so a rank switch costs about one idle cycle.
+- The refresh-debt and ABO properties of `vt_refm` and the starvation bound of
+  `vt_qos` are written as one-expression assertions for SymbiYosys but have
+  not been proved, and there is no `formal` or `coverage` target yet.
