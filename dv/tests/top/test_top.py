@@ -31,7 +31,7 @@ def known_failures():
 KNOWN = known_failures()
 
 
-def testcases(module):
+def cocotb_cases(module):
     """Names of the cocotb tests of a module, in file order."""
     text = (HERE / f"{module}.py").read_text()
     return re.findall(r"@cocotb\.test\([^)]*\)\s*\nasync def (\w+)", text)
@@ -43,14 +43,14 @@ def sources(build):
 
 
 def known_cases(build, module):
-    return [case for case in testcases(module) if f"top/{build}/{module}::{case}" in KNOWN]
+    return [case for case in cocotb_cases(module) if f"top/{build}/{module}::{case}" in KNOWN]
 
 
 @pytest.mark.parametrize("module", MODULES)
 @pytest.mark.parametrize("build", BUILDS)
 def test_top(build, module):
     known = known_cases(build, module)
-    cases = [case for case in testcases(module) if case not in known]
+    cases = [case for case in cocotb_cases(module) if case not in known]
     assert cases or known, f"{module}: no cocotb test found"
     if cases:
         run(f"top_{build}", f"vt_dmc_{build}", sources(build), module,
@@ -67,5 +67,5 @@ KNOWN_ITEMS = [
 def test_top_known_failure(test_id):
     _, build, rest = test_id.split("/")
     module, case = rest.split("::")
-    assert case in testcases(module), f"{test_id}: no such test"
+    assert case in cocotb_cases(module), f"{test_id}: no such test"
     run(f"top_{build}", f"vt_dmc_{build}", sources(build), module, testcase=case)

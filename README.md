@@ -64,8 +64,9 @@ header is `sw/vt_dmc_regs.h`.
 The test command is `make lint elab mutants test`. CI runs it through
 `bash .ci/run`, which builds the Python venv from `dv/requirements.txt`.
 
-Verification uses cocotb 2.1 with cocotbext-axi, cocotbext-apb and
-cocotb-coverage on Verilator 5.052. The testbench (`dv/tb`) has a transaction
+Verification uses cocotb 2.1 with cocotbext-axi and cocotbext-apb on
+Verilator 5.052. cocotb-coverage is installed, but no cover points are
+defined yet. The testbench (`dv/tb`) has a transaction
 model of the controller, a DDR5 device model per subchannel that checks every
 timing rule of the specification independently and keeps PRAC counters, and a
 PHY model. Unit testbenches cover the hardest units (`vt_txq`, `vt_sched`,
@@ -89,7 +90,7 @@ that test. A build error or a wall-clock time-out is never counted as a kill.
 | the same, small build | at least 90% | SMALL_RANK | `make test` (`top_perf::row_hit_streams_one_rank`) |
 | the same with streams on both ranks (large) | at least 90% | 67.1% | `make test` (`top_perf::row_hit_streams_two_ranks`) |
 | partial-write stream, lines per cycle per subchannel | 0.5 | 0.257 (small), 0.463 (large) | `make test` (`top_review::dr16_partial_write_stream`) |
-| latency-class worst read under REFsb ABO recovery | 120 cycles plus one recovery | 1006 cycles against 752 (small), 1058 against 1312 (large) | `make test` (`top_review::refsb_alert_recovery`) |
+| latency-class worst read under REFsb ABO recovery | 120 cycles plus one recovery | 1006 cycles against 752 (small), 1544 against 1312 (large) | `make test` (`top_review::refsb_alert_recovery`) |
 | timing violations seen by the device model | zero | zero in every passing test | `make test` |
 | planted faults killed | 30, at most two waived | 28 killed, 2 waived as equivalent | `make mutants` |
 | Murphi line-protocol model | no error, under 5 minutes | 3,639,815 states, 49 s, no error | `make model` |
@@ -107,13 +108,19 @@ that test. A build error or a wall-clock time-out is never counted as a kill.
   cycle, so the read queues block each other and RD credits run out.
 - A stream of partial writes moves 0.257 lines per cycle per subchannel in
   the small build and 0.463 in the large build, against the specified 0.5.
-- Under REFsb ABO recovery the latency-class worst read in the small build is
-  1006 cycles against the bound of 120 cycles plus one recovery (752).
+- Under REFsb ABO recovery the latency-class worst read is 1006 cycles in the
+  small build and 1544 in the large build, against the bound of 120 cycles
+  plus one recovery (752 and 1312). The REFsb catch-up rules after an ABO
+  recovery are not fully built.
 - The ACT governor counts ACTs per port and bank, but the ABO Max
   measurement (`ABO_MAX_RANK`, `ABO_MAX_BANK` read zero), ABO attribution
   and throttling (`QOS_ABO_COST` reads zero) and timing-safe mode are not
   built. The hammering-tenant and timing-safe histogram tests do not exist
   yet.
+- No functional cover points (cocotb-coverage) and no line or branch
+  coverage measurement exist yet.
+- `make test` takes about 25 minutes on 8 cores and `make mutants` about 15,
+  well above the ten minutes CI aims at.
 - The patrol scrubber is not built. Its admission and return ports are open.
 - ACT tokens are debited when the ACT reaches the command slot, so a port can
   overshoot its ACT hold by up to three ACTs.
