@@ -1168,7 +1168,7 @@ scheduler while its row hits still go. Each port may hold at most
 ``RQ_CAP`` and ``WQ_CAP`` entries of each subchannel queue, and
 ``LAT_RESERVE`` RQ entries are kept free for the latency-class port.
 
-The scheduler issues FR-FCFS within the rules of the plan: row hits before
+The scheduler issues FR-FCFS within the following rules: row hits before
 misses, oldest first within a class, an entry older than ``AGE_CAP``
 outranks row hits, and latency-class reads outrank every other entry. The
 bus is in read mode or write-drain mode. A drain starts at the ``HIGH``

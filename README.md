@@ -86,8 +86,8 @@ that test. A build error or a wall-clock time-out is never counted as a kill.
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| row-hit read streams, data-bus use per subchannel, one rank, refresh excluded (large) | at least 90% | ONE_RANK | `make test` (`top_perf::row_hit_streams_one_rank`) |
-| the same, small build | at least 90% | SMALL_RANK | `make test` (`top_perf::row_hit_streams_one_rank`) |
+| row-hit read streams across bank groups, data-bus use per subchannel, one rank, refresh excluded (large) | at least 90% | 99.6% on both subchannels (92.9% with refresh time counted) | `make test` (`top_perf::row_hit_streams_one_rank`) |
+| the same, small build | at least 90% | 99.6% (92.9% with refresh time counted) | `make test` (`top_perf::row_hit_streams_one_rank`) |
 | the same with streams on both ranks (large) | at least 90% | 67.1% | `make test` (`top_perf::row_hit_streams_two_ranks`) |
 | partial-write stream, lines per cycle per subchannel | 0.5 | 0.257 (small), 0.463 (large) | `make test` (`top_review::dr16_partial_write_stream`) |
 | latency-class worst read under REFsb ABO recovery | 120 cycles plus one recovery | 1006 cycles against 752 (small), 1544 against 1312 (large) | `make test` (`top_review::refsb_alert_recovery`) |
