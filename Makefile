@@ -40,9 +40,12 @@ elab-%:
 	  check -assert; \
 	  select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr"
 
-# Tests spread over one worker per core; each simulation is compiled once
+# Tests spread over one worker per core; each simulation is compiled once.
+# TESTS narrows the run to a folder, file or pytest node id.
+TESTS ?= dv/tests
+JOBS ?= auto
 test: venv
-	VT_BUILD=$(BUILD)/sim VT_JOBS=2 $(PYTHON) -m pytest -q -rfEX -n auto dv/tests
+	VT_BUILD=$(BUILD)/sim VT_JOBS=2 $(PYTHON) -m pytest -q -rfEX -n $(JOBS) $(TESTS)
 
 clean:
 	rm -rf $(BUILD)
