@@ -45,7 +45,7 @@ elab-%:
 TESTS ?= dv/tests
 JOBS ?= auto
 test: venv
-	VT_BUILD=$(BUILD)/sim VT_JOBS=2 $(PYTHON) -m pytest -q -rfEX -n $(JOBS) $(TESTS)
+	VT_BUILD=$(BUILD)/sim VT_JOBS=2 $(PYTHON) -m pytest -q -rfEX -n $(JOBS) --dist worksteal $(TESTS)
 
 clean:
 	rm -rf $(BUILD)

@@ -1,7 +1,6 @@
-"""Top-level tests: each build is compiled once and every top_*.py module runs on it.
+"""Top-level tests: each build is compiled once and every case of every top_*.py module runs on it.
 
-Test cases listed in known_failures.txt run as separate items marked as expected
-failures, so the rest of their module still has to pass.
+Cases listed in known_failures.txt run as expected failures.
 """
 
 import re
@@ -42,30 +41,26 @@ def sources(build):
     return read_filelist(f"rtl/vt_dmc_{build}.f") + checkers
 
 
-def known_cases(build, module):
-    return [case for case in cocotb_cases(module) if f"top/{build}/{module}::{case}" in KNOWN]
+# One pytest item per cocotb case, so the cases of a module spread over the
+# workers. The large build goes first because its cases run longest.
+CASES = [(build, module, case) for build in BUILDS for module in MODULES
+         for case in cocotb_cases(module)]
 
 
-@pytest.mark.parametrize("module", MODULES)
-@pytest.mark.parametrize("build", BUILDS)
-def test_top(build, module):
-    known = known_cases(build, module)
-    cases = [case for case in cocotb_cases(module) if case not in known]
-    assert cases or known, f"{module}: no cocotb test found"
-    if cases:
-        run(f"top_{build}", f"vt_dmc_{build}", sources(build), module,
-            testcase=cases if known else None)
+def case_param(build, module, case):
+    test_id = f"top/{build}/{module}::{case}"
+    marks = []
+    if test_id in KNOWN:
+        marks.append(pytest.mark.xfail(reason=KNOWN[test_id], strict=False))
+    return pytest.param(build, module, case, marks=marks, id=test_id)
 
 
-KNOWN_ITEMS = [
-    pytest.param(test_id, marks=pytest.mark.xfail(reason=reason, strict=False), id=test_id)
-    for test_id, reason in sorted(KNOWN.items()) if test_id.startswith("top/")
-]
+def test_known_failures_exist():
+    listed = {test_id for test_id in KNOWN if test_id.startswith("top/")}
+    present = {f"top/{build}/{module}::{case}" for build, module, case in CASES}
+    assert listed <= present, f"known failures that are no test: {sorted(listed - present)}"
 
 
-@pytest.mark.parametrize("test_id", KNOWN_ITEMS)
-def test_top_known_failure(test_id):
-    _, build, rest = test_id.split("/")
-    module, case = rest.split("::")
-    assert case in cocotb_cases(module), f"{test_id}: no such test"
+@pytest.mark.parametrize("build,module,case", [case_param(*item) for item in CASES])
+def test_top(build, module, case):
     run(f"top_{build}", f"vt_dmc_{build}", sources(build), module, testcase=case)

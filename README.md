@@ -72,9 +72,9 @@ timing rule of the specification independently and keeps PRAC counters, and a
 PHY model. Unit testbenches cover the hardest units (`vt_txq`, `vt_sched`,
 `vt_tcheck`, `vt_port`, `vt_rdret`, `vt_refm`) and several smaller ones.
 Bound checker modules in `dv/checkers` are compiled into every simulation.
-Top-level test cases that fail on the current design are listed in
-`dv/tests/known_failures.txt`. They run as expected failures, so the rest of
-their module must still pass.
+Each top-level case is its own pytest item, run on one simulation build per
+configuration. Cases that fail on the current design are listed in
+`dv/tests/known_failures.txt` and run as expected failures.
 
 The mutation table `dv/mutants/mutants.tsv` holds 30 deliberate one-line RTL
 faults, drawn by `dv/mutants/draw.sh` with `shuf` on a fixed random source,
