@@ -1,8 +1,8 @@
 // Read return: per-subchannel read queues (vt_rdret_rdq) feed per-port reorder buffers and R
-// channels (vt_rdret_rob), read-modify-write merges, scrub lines and MRR data. Each cycle a
-// port's buffer takes one line; when the heads of several queues want the same port, the
-// port's round-robin pointer picks one and the others wait in their queues. MRR heads share
-// the single MRR output the same way.
+// channels (vt_rdret_rob), read-modify-write merges, scrub lines and MRR data. A port's buffer
+// takes one line per subchannel per cycle, so a queue head bound for a port always leaves. MRR
+// heads share the single MRR output through a round-robin pointer, and the others wait in
+// their queues.
 module vt_rdret
   import vt_pkg::*;
 #(
@@ -45,7 +45,6 @@ module vt_rdret
   // Read queues
   logic [NUM_SUBCH-1:0] head_valid;
   vt_rdtag_kind_e [NUM_SUBCH-1:0] head_kind;
-  logic [NUM_SUBCH-1:0][PORT_W-1:0] head_port;
   logic [NUM_SUBCH-1:0] head_exit;
   logic [NUM_SUBCH-1:0] out_valid;
   vt_rdtag_kind_e [NUM_SUBCH-1:0] out_kind;
@@ -66,7 +65,6 @@ module vt_rdret
         .merge       (merge[k]),
         .head_valid  (head_valid[k]),
         .head_kind   (head_kind[k]),
-        .head_port   (head_port[k]),
         .head_exit   (head_exit[k]),
         .out_valid   (out_valid[k]),
         .out_kind    (out_kind[k]),
@@ -80,67 +78,40 @@ module vt_rdret
     );
   end
 
-  // Destination of every head: a port buffer, the MRR output, or free (merge and scrub)
-  logic [NUM_PORTS-1:0][NUM_SUBCH-1:0] port_want;
-  logic [NUM_PORTS-1:0][NUM_SUBCH-1:0] port_grant;
-  logic [NUM_SUBCH-1:0] mrr_want;
-  logic [NUM_SUBCH-1:0] mrr_grant;
-  logic [NUM_SUBCH-1:0] any_port_grant;
+  // MRR heads share one output, round-robin from the last granted queue
+  logic [  NUM_SUBCH-1:0] mrr_want;
+  logic [  NUM_SUBCH-1:0] mrr_grant;
+  logic [SUBCH_IDX_W-1:0] mrr_last;
 
   for (genvar k = 0; k < NUM_SUBCH; k++) begin : g_want
     assign mrr_want[k] = head_valid[k] && head_kind[k] == RDTAG_MRR;
-    for (genvar n = 0; n < NUM_PORTS; n++) begin : g_port
-      assign port_want[n][k] = head_valid[k] && head_kind[k] == RDTAG_PORT &&
-          head_port[k] == PORT_W'(n);
-    end
-  end
-
-  for (genvar n = 0; n <= NUM_PORTS; n++) begin : g_share
-    logic [  NUM_SUBCH-1:0] want;
-    logic [  NUM_SUBCH-1:0] grant;
-    logic [SUBCH_IDX_W-1:0] last;
-
-    if (n < NUM_PORTS) begin : g_port
-      assign want = port_want[n];
-      assign port_grant[n] = grant;
-    end else begin : g_mrr
-      assign want = mrr_want;
-      assign mrr_grant = grant;
-    end
-
-    // Round-robin from the last granted queue
-    always_comb begin
-      grant = '0;
-      for (int step = 1; step <= NUM_SUBCH; step++) begin
-        int unsigned k;
-        k = int'(last) + step;
-        if (k >= NUM_SUBCH) k -= NUM_SUBCH;
-        if (grant == '0 && want[k]) grant[k] = 1'b1;
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        last <= '0;
-      end else begin
-        for (int k = 0; k < NUM_SUBCH; k++) begin
-          if (grant[k]) last <= SUBCH_IDX_W'(k);
-        end
-      end
-    end
   end
 
   always_comb begin
-    any_port_grant = '0;
-    for (int n = 0; n < NUM_PORTS; n++) any_port_grant |= port_grant[n];
+    mrr_grant = '0;
+    for (int step = 1; step <= NUM_SUBCH; step++) begin
+      int unsigned k;
+      k = int'(mrr_last) + step;
+      if (k >= NUM_SUBCH) k -= NUM_SUBCH;
+      if (mrr_grant == '0 && mrr_want[k]) mrr_grant[k] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      mrr_last <= '0;
+    end else begin
+      for (int k = 0; k < NUM_SUBCH; k++) begin
+        if (mrr_grant[k]) mrr_last <= SUBCH_IDX_W'(k);
+      end
+    end
   end
 
   for (genvar k = 0; k < NUM_SUBCH; k++) begin : g_exit
     always_comb begin
       unique case (head_kind[k])
-        RDTAG_PORT: head_exit[k] = any_port_grant[k];
         RDTAG_MRR: head_exit[k] = mrr_grant[k];
-        default: head_exit[k] = head_valid[k];
+        default:   head_exit[k] = head_valid[k];
       endcase
     end
   end
@@ -161,27 +132,18 @@ module vt_rdret
 
   // Reorder buffers and R channels
   for (genvar n = 0; n < NUM_PORTS; n++) begin : g_rob
-    logic line_valid;
-    logic [SLOT_W-1:0] line_slot;
-    logic [LINE_W-1:0] line_data;
-    logic line_uncorr;
+    logic [NUM_SUBCH-1:0] line_valid;
+    logic [NUM_SUBCH-1:0][SLOT_W-1:0] line_slot;
+    logic [NUM_SUBCH-1:0] line_uncorr;
 
-    always_comb begin
-      line_valid  = 1'b0;
-      line_slot   = '0;
-      line_data   = out_data[0];
-      line_uncorr = 1'b0;
-      for (int k = 0; k < NUM_SUBCH; k++) begin
-        if (out_valid[k] && out_kind[k] == RDTAG_PORT && out_port[k] == PORT_W'(n)) begin
-          line_valid  = 1'b1;
-          line_slot   = out_tag[k][SLOT_W-1:0];
-          line_data   = out_data[k];
-          line_uncorr = out_status[k] == ECC_UNCORR;
-        end
-      end
+    for (genvar k = 0; k < NUM_SUBCH; k++) begin : g_line
+      assign line_valid[k] = out_valid[k] && out_kind[k] == RDTAG_PORT && out_port[k] == PORT_W'(n);
+      assign line_slot[k] = out_tag[k][SLOT_W-1:0];
+      assign line_uncorr[k] = out_status[k] == ECC_UNCORR;
     end
 
     vt_rdret_rob #(
+        .NUM_SUBCH(NUM_SUBCH),
         .ROB_DEPTH(ROB_DEPTH)
     ) u_rob (
         .clk        (clk),
@@ -189,7 +151,7 @@ module vt_rdret
         .rob        (rob[n]),
         .line_valid (line_valid),
         .line_slot  (line_slot),
-        .line_data  (line_data),
+        .line_data  (out_data),
         .line_uncorr(line_uncorr),
         .rid        (rid[n]),
         .rdata      (rdata[n]),

@@ -16,10 +16,9 @@ module vt_rdret_rdq
     vt_merge_if.rdret  merge,
 
     // Head of the queue, and its exit
-    output logic                        head_valid,
-    output vt_rdtag_kind_e              head_kind,
-    output logic           [PORT_W-1:0] head_port,
-    input  logic                        head_exit,
+    output logic           head_valid,
+    output vt_rdtag_kind_e head_kind,
+    input  logic           head_exit,
 
     // Line leaving the queue, one cycle after its exit
     output logic                        out_valid,
@@ -119,7 +118,6 @@ module vt_rdret_rdq
   // Head and exit
   assign head_valid = arrive_ptr != exit_ptr;
   assign head_kind = exit_tag.kind;
-  assign head_port = exit_tag.port;
   assign rdtag.credit_return = head_exit;
 
   always_ff @(posedge clk) begin

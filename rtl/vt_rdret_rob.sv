@@ -1,11 +1,14 @@
 // Reorder buffer and R channel of one port. Slots are taken in AR order from a free vector,
 // and each slot links to the next slot of the same ID, so only the oldest slot of an ID can
-// be sent. A sendable slot (oldest of its ID, with its line or a DECERR descriptor) is picked
-// round-robin, its line and descriptor are read from RAM, and the held RAM outputs are
-// formatted into beats on a registered R channel, one whole line before the next pick.
+// be sent. Every subchannel writes its lines into a line RAM of its own, so the buffer takes
+// one line per subchannel per cycle. A sendable slot (oldest of its ID, with its line or a
+// DECERR descriptor) is picked round-robin, its line and descriptor are read from RAM, and
+// the held RAM outputs are formatted into beats on a registered R channel, one whole line
+// before the next pick.
 module vt_rdret_rob
   import vt_pkg::*;
 #(
+    parameter int unsigned NUM_SUBCH = 2,
     parameter int unsigned ROB_DEPTH = 64,
     localparam int unsigned SLOT_W = $clog2(ROB_DEPTH)
 ) (
@@ -14,11 +17,11 @@ module vt_rdret_rob
 
     vt_rob_if.rdret rob,
 
-    // Line from a read queue
-    input logic              line_valid,
-    input logic [SLOT_W-1:0] line_slot,
-    input logic [LINE_W-1:0] line_data,
-    input logic              line_uncorr,
+    // Lines from the read queues, one per subchannel
+    input logic [NUM_SUBCH-1:0]             line_valid,
+    input logic [NUM_SUBCH-1:0][SLOT_W-1:0] line_slot,
+    input logic [NUM_SUBCH-1:0][LINE_W-1:0] line_data,
+    input logic [NUM_SUBCH-1:0]             line_uncorr,
 
     // AXI read data
     output logic [  AXI_ID_W-1:0] rid,
@@ -139,7 +142,9 @@ module vt_rdret_rob
         tail[free_slot]  <= 1'b1;
         if (match_any) tail[match_slot] <= 1'b0;
       end
-      if (line_valid) ready[line_slot] <= 1'b1;
+      for (int k = 0; k < NUM_SUBCH; k++) begin
+        if (line_valid[k]) ready[line_slot[k]] <= 1'b1;
+      end
       if (pick_fire) begin
         busy[pick_slot] <= 1'b0;
         head[pick_slot] <= 1'b0;
@@ -156,10 +161,10 @@ module vt_rdret_rob
     end
   end
 
-  // Descriptor and line RAMs
+  // Descriptor RAM and one line RAM per subchannel
   desc_t alloc_desc;
   desc_t desc;
-  logic [DATA_RAM_W-1:0] line_word;
+  logic [NUM_SUBCH-1:0][DATA_RAM_W-1:0] bank_word;
   logic [DATA_RAM_W-1:0] held_word;
 
   assign alloc_desc = '{
@@ -170,7 +175,6 @@ module vt_rdret_rob
           beats: rob.alloc_beats,
           last: rob.alloc_last
       };
-  assign line_word = {STATUS_W'(line_uncorr), line_data};
 
   vt_ram_1r1w #(
       .WIDTH(DESC_W),
@@ -186,19 +190,45 @@ module vt_rdret_rob
       .rdata(desc)
   );
 
-  vt_ram_1r1w #(
-      .WIDTH(DATA_RAM_W),
-      .DEPTH(ROB_DEPTH)
-  ) u_line_ram (
-      .clk  (clk),
-      .we   (line_valid),
-      .waddr(line_slot),
-      .wdata(line_word),
-      .wbe  ('1),
-      .re   (pick_fire),
-      .raddr(pick_slot),
-      .rdata(held_word)
-  );
+  // We read every bank at a pick and select the output with a registered bank, so the
+  // slot's bank lookup stays off the RAM address path.
+  for (genvar k = 0; k < NUM_SUBCH; k++) begin : g_bank
+    logic [DATA_RAM_W-1:0] line_word;
+
+    assign line_word = {STATUS_W'(line_uncorr[k]), line_data[k]};
+
+    vt_ram_1r1w #(
+        .WIDTH(DATA_RAM_W),
+        .DEPTH(ROB_DEPTH)
+    ) u_line_ram (
+        .clk  (clk),
+        .we   (line_valid[k]),
+        .waddr(line_slot[k]),
+        .wdata(line_word),
+        .wbe  ('1),
+        .re   (pick_fire),
+        .raddr(pick_slot),
+        .rdata(bank_word[k])
+    );
+  end
+
+  if (NUM_SUBCH > 1) begin : g_bank_select
+    localparam int unsigned SELECT_W = $clog2(NUM_SUBCH);
+
+    logic [ROB_DEPTH-1:0][SELECT_W-1:0] line_bank;
+    logic [SELECT_W-1:0] held_bank;
+
+    always_ff @(posedge clk) begin
+      for (int k = 0; k < NUM_SUBCH; k++) begin
+        if (line_valid[k]) line_bank[line_slot[k]] <= SELECT_W'(k);
+      end
+      if (pick_fire) held_bank <= line_bank[pick_slot];
+    end
+
+    assign held_word = bank_word[held_bank];
+  end else begin : g_one_bank
+    assign held_word = bank_word[0];
+  end
 
   // Beats of the held line
   logic held_valid;

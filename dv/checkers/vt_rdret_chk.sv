@@ -4,29 +4,30 @@
 module vt_rdret_chk
   import vt_pkg::*;
 #(
+    parameter int unsigned NUM_SUBCH = 2,
     parameter int unsigned ROB_DEPTH = 64,
     localparam int unsigned SLOT_W = $clog2(ROB_DEPTH),
     localparam int unsigned BEAT_W = LINE_OFFSET_W + 1
 ) (
-    input logic                  clk,
-    input logic                  rst_n,
-    input logic                  alloc_fire,
-    input logic [    SLOT_W-1:0] alloc_slot,
-    input logic [  AXI_ID_W-1:0] alloc_id,
-    input logic [    BEAT_W-1:0] alloc_beats,
-    input logic                  alloc_last,
-    input logic                  pick_fire,
-    input logic [    SLOT_W-1:0] pick_slot,
-    input logic                  line_valid,
-    input logic [    SLOT_W-1:0] line_slot,
-    input logic [ ROB_DEPTH-1:0] busy,
-    input logic [ ROB_DEPTH-1:0] ready,
-    input logic [  AXI_ID_W-1:0] rid,
-    input logic [AXI_DATA_W-1:0] rdata,
-    input logic [AXI_RESP_W-1:0] rresp,
-    input logic                  rlast,
-    input logic                  rvalid,
-    input logic                  rready
+    input logic                              clk,
+    input logic                              rst_n,
+    input logic                              alloc_fire,
+    input logic [    SLOT_W-1:0]             alloc_slot,
+    input logic [  AXI_ID_W-1:0]             alloc_id,
+    input logic [    BEAT_W-1:0]             alloc_beats,
+    input logic                              alloc_last,
+    input logic                              pick_fire,
+    input logic [    SLOT_W-1:0]             pick_slot,
+    input logic [ NUM_SUBCH-1:0]             line_valid,
+    input logic [ NUM_SUBCH-1:0][SLOT_W-1:0] line_slot,
+    input logic [ ROB_DEPTH-1:0]             busy,
+    input logic [ ROB_DEPTH-1:0]             ready,
+    input logic [  AXI_ID_W-1:0]             rid,
+    input logic [AXI_DATA_W-1:0]             rdata,
+    input logic [AXI_RESP_W-1:0]             rresp,
+    input logic                              rlast,
+    input logic                              rvalid,
+    input logic                              rready
 );
 
   localparam int unsigned LINES_IN_FLIGHT = 4;
@@ -52,8 +53,17 @@ module vt_rdret_chk
   ));
 `endif
 
-  // A line lands in an allocated slot that has no line yet
-  assert property (@(posedge clk) !rst_n || !line_valid || busy[line_slot] && !ready[line_slot]);
+  // A line lands in an allocated slot that has no line yet, and no other line of the cycle
+  // goes to the same slot
+  for (genvar k = 0; k < NUM_SUBCH; k++) begin : g_line
+    assert property (@(posedge clk) !rst_n || !line_valid[k] ||
+                     busy[line_slot[k]] && !ready[line_slot[k]]);
+
+    for (genvar j = 0; j < k; j++) begin : g_pair
+      assert property (@(posedge clk) !rst_n || !line_valid[k] || !line_valid[j] ||
+                       line_slot[k] != line_slot[j]);
+    end
+  end
   assert property (@(posedge clk) !rst_n || !alloc_fire || !busy[alloc_slot]);
   assert property (@(posedge clk) !rst_n || !pick_fire || busy[pick_slot] && ready[pick_slot]);
 
@@ -150,6 +160,7 @@ endmodule
 // verilator lint_on DECLFILENAME
 
 bind vt_rdret_rob vt_rdret_chk #(
+    .NUM_SUBCH(NUM_SUBCH),
     .ROB_DEPTH(ROB_DEPTH)
 ) u_rdret_chk (
     .clk        (clk),

@@ -348,7 +348,7 @@ async def formatting(dut):
 
 @cocotb.test()
 async def two_queues_one_port(dut):
-    """Lines from every subchannel reach one port in the same cycle; one must wait."""
+    """Lines from every subchannel reach one port in the same cycle, and no queue head waits."""
     await reset(dut)
     bench = Bench(dut, random.Random(7), ready_prob=0.8, issue_prob=1.0, extra_kinds=False)
     for i in range(40):
@@ -358,17 +358,20 @@ async def two_queues_one_port(dut):
         await FallingEdge(dut.clk)
         bench.step()
     bench.hold_lines = False
-    conflicts = 0
+    queues = [dut.u_rdret.g_rdq[k].u_rdq for k in range(bench.subch)]
+    every = (1 << bench.subch) - 1
+    together = 0
     for _ in range(20000):
         await FallingEdge(dut.clk)
-        want = int(dut.u_rdret.port_want.value)
-        port0 = want & ((1 << bench.subch) - 1)
-        if bin(port0).count("1") > 1:
-            conflicts += 1
+        for k, queue in enumerate(queues):
+            assert not (int(queue.head_valid.value) and not int(queue.head_exit.value)), (
+                f"cycle {bench.cycle}: subch {k} head with a port line was held")
+        if int(dut.u_rdret.g_rob[0].line_valid.value) == every:
+            together += 1
         bench.step()
         if bench.idle():
             break
     await run_bench(bench, 1000)
-    dut._log.info("%d cycles with two queue heads for port 0", conflicts)
+    dut._log.info("%d cycles with a line from every queue into port 0", together)
     if bench.subch > 1:
-        assert conflicts > 0, "no same-cycle return to one port was exercised"
+        assert together > 0, "no same-cycle return to one port was exercised"
