@@ -88,7 +88,7 @@ that test. A build error or a wall-clock time-out is never counted as a kill.
 |---|---|---|---|
 | row-hit read streams across bank groups, data-bus use per subchannel, one rank, refresh excluded (large) | at least 90% | 99.6% on both subchannels (92.9% with refresh time counted) | `make test` (`top_perf::row_hit_streams_one_rank`) |
 | the same, small build | at least 90% | 99.6% (92.9% with refresh time counted) | `make test` (`top_perf::row_hit_streams_one_rank`) |
-| the same with streams on both ranks (large) | at least 90% | 67.1% | `make test` (`top_perf::row_hit_streams_two_ranks`) |
+| the same with streams on both ranks (large) | at least 90% | 93.7% and 93.8% | `make test` (`top_perf::row_hit_streams_two_ranks`) |
 | partial-write stream, lines per cycle per subchannel | 0.5 | 0.257 (small), 0.463 (large) | `make test` (`top_review::dr16_partial_write_stream`) |
 | latency-class worst read under REFsb ABO recovery | 120 cycles plus one recovery | 1006 cycles against 752 (small), 1544 against 1312 (large) | `make test` (`top_review::refsb_alert_recovery`) |
 | timing violations seen by the device model | zero | zero in every passing test | `make test` |
@@ -102,10 +102,6 @@ that test. A build error or a wall-clock time-out is never counted as a kill.
   levels deep (Yosys generic gates on the small build), far beyond the 14 to
   20 levels a 400 MHz stage allows at the ASAP7 slow corner. It has not been
   restructured, and no synthesis run (`make synth`) exists yet.
-- Row-hit streams on both ranks of a subchannel reach 67.1% data-bus use
-  against the 90% target. Both subchannels tend to return lines of the same
-  port in the same cycle, and a port's reorder buffer takes one line per
-  cycle, so the read queues block each other and RD credits run out.
 - A stream of partial writes moves 0.257 lines per cycle per subchannel in
   the small build and 0.463 in the large build, against the specified 0.5.
 - Under REFsb ABO recovery the latency-class worst read is 1006 cycles in the
