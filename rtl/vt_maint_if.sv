@@ -2,7 +2,8 @@
 interface vt_maint_if
   import vt_pkg::*;
 #(
-    parameter int unsigned NUM_RANKS = 2
+    parameter  int unsigned NUM_RANKS  = 2,
+    localparam int unsigned SB_INDICES = 1 << BA_W
 );
 
   // Requests, by priority: ABO recovery, urgent refresh, table, power, refresh.
@@ -10,6 +11,10 @@ interface vt_maint_if
   // (same command and rank) and drops it in that cycle; the scheduler never
   // issues one request twice. A request that needs closed banks is raised only
   // after the owner's claim is in place and rank_closed is seen.
+  // An urgent REFsb request without a claim on its rank is a catch-up REFsb
+  // after alert back-off. The scheduler blocks ACTs of that rank only once the
+  // REFsb's own timing is within its look-ahead, and closes the banks of the
+  // request's bank index one by one instead of the whole rank.
   vt_maint_req_t         abo_req;
   vt_maint_req_t         ref_req;
   logic                  ref_urgent;
@@ -38,9 +43,12 @@ interface vt_maint_if
   logic [NUM_RANKS-1:0]  rank_demand;
   logic [NUM_RANKS-1:0]  rank_busy;
 
+  // Bank indices of each rank on which a queued latency-class read holds its bank
+  logic [NUM_RANKS-1:0][SB_INDICES-1:0] lat_wait;
+
   modport refm(
       output abo_req, ref_req, ref_urgent, abo_block_act, abo_close, ref_block_act, ref_close, abo_col_allow,
-      input row_issued, col_issued, rank_closed, rank_demand, rank_busy
+      input row_issued, col_issued, rank_closed, rank_demand, rank_busy, lat_wait
   );
 
   modport init(output tbl_req, tbl_block_act, tbl_close, input row_issued, col_issued, rank_closed, rank_demand, rank_busy);
@@ -51,13 +59,13 @@ interface vt_maint_if
       input abo_req, ref_req, ref_urgent, tbl_req, pwr_req,
       input abo_block_act, abo_close, ref_block_act, ref_close, tbl_block_act, tbl_close, pwr_block_act, pwr_close,
       input abo_col_allow,
-      output row_issued, col_issued, rank_closed, rank_demand, rank_busy
+      output row_issued, col_issued, rank_closed, rank_demand, rank_busy, lat_wait
   );
 
   modport mon(
       input abo_req, ref_req, ref_urgent, tbl_req, pwr_req,
       input abo_block_act, abo_close, ref_block_act, ref_close, tbl_block_act, tbl_close, pwr_block_act, pwr_close,
-      input abo_col_allow, row_issued, col_issued, rank_closed, rank_demand, rank_busy
+      input abo_col_allow, row_issued, col_issued, rank_closed, rank_demand, rank_busy, lat_wait
   );
 
 endinterface

@@ -3,6 +3,8 @@
 // rank has no queued entry, postponed while its traffic waits, and forced (ACT
 // block and close) once the debt reaches the urgent level. Alert back-off runs in
 // vt_refm_abo, which also holds refresh starts until every rank has its first RFM.
+// In REFsb mode the refreshes owed after an alert's RFMs are paid as catch-up
+// REFsb, which claim only their bank index and let latency-class reads go first.
 module vt_refm
   import vt_pkg::*;
 #(
@@ -63,6 +65,11 @@ module vt_refm
   logic          [NUM_RANKS-1:0]             pull;
   logic          [NUM_RANKS-1:0]             want;
   logic          [NUM_RANKS-1:0]             claim;
+  logic          [NUM_RANKS-1:0]             catch_up_q;
+  logic          [NUM_RANKS-1:0]             catch_up;
+  logic          [NUM_RANKS-1:0]             lat_first;
+  logic          [NUM_RANKS-1:0]             below_postpone;
+  logic          [NUM_RANKS-1:0]             lat_passed_q;
   vt_ref_class_e [NUM_RANKS-1:0]             rank_class;
   vt_ref_class_e                             pick_class;
   logic          [   RANK_W-1:0]             pick;
@@ -75,17 +82,20 @@ module vt_refm
   logic                                      due_only;
   logic          [NUM_RANKS-1:0]             served;
   logic                                      refresh_due_served;
+  logic signed   [   DEBT_W-1:0]             postpone_level;
 
   // Thresholds from the configuration, registered
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       urgent_level <= DEBT_W'(1);
+      postpone_level <= '0;
       pullin_floor <= '0;
       window_spent    <= '0;
       drain_budget <= '0;
       drain_len    <= '0;
     end else begin
-      pullin_floor <= -DEBT_W'(cfg.ref_pullin);
+      pullin_floor   <= -DEBT_W'(cfg.ref_pullin);
+      postpone_level <= DEBT_W'(cfg.ref_postpone);
       // Urgent at POSTPONE - U, never at a debt below one
       if (DEBT_W'(cfg.ref_postpone) > urgent_margin) begin
         urgent_level <= DEBT_W'(cfg.ref_postpone) - urgent_margin;
@@ -147,12 +157,41 @@ module vt_refm
     assign urgent[r] = $signed(debt[r]) >= $signed(urgent_level);
     assign pull[r] = !maint.rank_demand[r] && $signed(debt[r]) > $signed(pullin_floor);
 
+    // Catch-up from the alert until the debt is paid
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        catch_up_q[r] <= 1'b0;
+      end else if (!enable || !cfg.refsb_mode || mode_change || !due[r]) begin
+        catch_up_q[r] <= 1'b0;
+      end else if (abo_active) begin
+        catch_up_q[r] <= served[r];
+      end
+    end
+    assign catch_up[r] = catch_up_q[r] && due[r];
+
+    // Latency-class reads waiting on the next bank index go first, unless one
+    // more interval would take the debt past the postpone limit. Once the index
+    // has been free of them, reads arriving later do not hold this REFsb.
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        lat_passed_q[r] <= 1'b0;
+      end else if (!catch_up[r] || refresh_issued[r]) begin
+        lat_passed_q[r] <= 1'b0;
+      end else if (!abo_active && !maint.lat_wait[r][sb_bank[r]]) begin
+        lat_passed_q[r] <= 1'b1;
+      end
+    end
+
+    assign below_postpone[r] = $signed(debt[r]) < postpone_level;
+    assign lat_first[r] = catch_up[r] && !abo_active && below_postpone[r] && !lat_passed_q[r] &&
+        maint.lat_wait[r][sb_bank[r]];
+
     // No refresh for a rank in power-down or self-refresh; vt_pwr wakes one that owes it
     assign want[r] = enable && !pd_state[r] && !sr_state[r] && !refresh_hold &&
-        !refresh_issued[r] && (due[r] || (pull[r] && !due_only));
+        !refresh_issued[r] && !lat_first[r] && (due[r] || (pull[r] && !due_only));
 
     always_comb begin
-      if (urgent[r]) rank_class[r] = CLASS_URGENT;
+      if (urgent[r] || catch_up[r]) rank_class[r] = CLASS_URGENT;
       else if (due[r]) rank_class[r] = CLASS_DUE;
       else rank_class[r] = CLASS_PULL;
     end
@@ -200,16 +239,18 @@ module vt_refm
   assign maint.ref_urgent = pick_class == CLASS_URGENT;
 
   // Claim a rank when the refresh must close it: always when urgent, otherwise
-  // only for the picked rank while it is idle or already closed
+  // only for the picked rank while it is idle or already closed. A catch-up
+  // REFsb makes no claim, so the scheduler closes only its bank index.
   for (genvar r = 0; r < NUM_RANKS; r++) begin : g_claim
-    assign claim[r] = want[r] &&
+    assign claim[r] = want[r] && !catch_up[r] &&
         (urgent[r] || (pick == RANK_W'(r) && (!maint.rank_demand[r] || maint.rank_closed[r])));
   end
   assign maint.ref_block_act = claim;
   assign maint.ref_close     = claim;
 
-  // Alert back-off
-  assign refresh_due_served  = |(due & served & ~sr_state);
+  // Alert back-off. In REFab mode a refresh due at the end of the RFMs goes
+  // before ACTs resume; in REFsb mode it is paid as catch-up.
+  assign refresh_due_served  = !cfg.refsb_mode && |(due & served & ~sr_state);
 
   vt_refm_abo #(
       .NUM_RANKS(NUM_RANKS)

@@ -2,7 +2,7 @@
 // A low alert_n blocks every ACT at once and starts a column drain window, after
 // which every rank that was not in self-refresh is closed and gets the configured
 // RFMab count, ranks interleaved. ACTs stay blocked until the last RFM's tRFM has
-// passed, alert_n has been high since that RFM and no served rank owes a refresh.
+// passed, alert_n has been high since that RFM and refresh_due is low.
 module vt_refm_abo
   import vt_pkg::*;
 #(

@@ -2,6 +2,8 @@
 // candidates of the owners. Owners are taken by priority (ABO, urgent refresh,
 // table, power, ordinary refresh), and the first action that can go two cycles
 // ahead wins, so a waiting owner never holds the slot from a ready one.
+// A catch-up REFsb (urgent, without a claim) closes only its bank index, and
+// blocks ACTs of its rank only from when its own timing comes into view.
 module vt_sched_maint
   import vt_pkg::*;
   import vt_tcheck_pkg::*;
@@ -41,6 +43,10 @@ module vt_sched_maint
 
   // Maintenance claims
   logic [NUM_RANKS-1:0] ref_close_eff;
+  logic [NUM_RANKS-1:0] sb_catch;
+  logic [NUM_RANKS-1:0] sb_close_q;
+  logic [NUM_RANKS-1:0] sb_issued;
+  vt_row_pick_t sb_pre;
   logic [NUM_RANKS-1:0] rank_reserved;
   logic [NUM_RANKS-1:0][BANK_IDX-1:0] idx_reserved;
   vt_maint_req_t [OWNERS-1:0] owner_req;
@@ -59,6 +65,32 @@ module vt_sched_maint
     return 1'b0;
   endfunction
   // verilator lint_on UNUSEDSIGNAL
+
+  // Bank indices held by latency-class reads, for the refresh owner
+  always_comb begin
+    maint.lat_wait = '0;
+    for (int unsigned b = 0; b < BANKS; b++) begin
+      if (reserved[b]) maint.lat_wait[b/BANKS_PER_RANK][b%BANK_IDX] = 1'b1;
+    end
+  end
+
+  // Catch-up REFsb: the rank's ACTs stop once the REFsb's timer is in view, and
+  // stay stopped until it issues or its request drops
+  for (genvar r = 0; r < NUM_RANKS; r++) begin : g_catch
+    assign sb_catch[r] = maint.ref_req.valid && maint.ref_urgent &&
+        maint.ref_req.row_cmd == ROW_REFSB && maint.ref_req.rank == RANK_W'(r) && !maint.ref_close[r];
+    assign sb_issued[r] = maint.row_issued.valid && maint.row_issued.cmd == ROW_REFSB &&
+        maint.row_issued.rank == RANK_W'(r);
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        sb_close_q[r] <= 1'b0;
+      end else begin
+        sb_close_q[r] <= sb_catch[r] && !sb_issued[r] &&
+            (sb_close_q[r] || tc.rank_rem[r][refsb_cmd(maint.ref_req.bank)] != LOOK_MAX);
+      end
+    end
+  end
 
   always_comb begin
     rank_reserved = '0;
@@ -96,7 +128,8 @@ module vt_sched_maint
     // A request without a claim (a postponed refresh) goes only once its rank is
     // closed; the scheduler never closes a rank for it
     close_any = maint.abo_close | ref_close_eff | maint.tbl_close | maint.pwr_close;
-    block_any = maint.abo_block_act | maint.ref_block_act | maint.tbl_block_act | maint.pwr_block_act | close_any;
+    block_any = maint.abo_block_act | maint.ref_block_act | maint.tbl_block_act | maint.pwr_block_act | close_any
+        | sb_close_q;
     col_mask = ref_close_eff | maint.tbl_close | maint.pwr_close | (maint.abo_close & {NUM_RANKS{!maint.abo_col_allow}});
   end
 
@@ -129,6 +162,26 @@ module vt_sched_maint
     end
     maint_row_d = '0;
     maint_col_d = '0;
+
+    // Catch-up REFsb: precharge the lowest open bank of its index
+    sb_pre = '0;
+    for (int unsigned g = BANK_GROUPS; g > 0; g--) begin
+      automatic bank_idx_t b = BI_W'({maint.ref_req.rank, BG_W'(g - 1), maint.ref_req.bank});
+      if (sb_close_q[maint.ref_req.rank] && bank_open[b] && !bank_busy[b] && !col_flight_bank[b]
+          && tc.pre_rem[b] <= AHEAD2) begin
+        sb_pre = '{
+            valid: 1'b1,
+            src: SRC_CLOSE,
+            from_wq: 1'b0,
+            idx: '0,
+            cmd: ROW_PRE,
+            rank: maint.ref_req.rank,
+            bg: BG_W'(g - 1),
+            bank: maint.ref_req.bank,
+            addr: '0
+        };
+      end
+    end
 
     for (int unsigned o = OWNERS; o > 0; o--) begin
       automatic vt_maint_req_t req = owner_req[o-1];
@@ -171,6 +224,8 @@ module vt_sched_maint
           };
         end
       end
+
+      if (o == 2 && sb_pre.valid) maint_row_d = sb_pre;
 
       // Row request, once the banks it needs closed are closed
       if (req.valid && req.slot == MAINT_ROW && !rank_row_busy[req.rank]) begin

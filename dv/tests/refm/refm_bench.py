@@ -49,6 +49,8 @@ class Bench:
         self.issued = []
         self.hold_row = None
         self.cfg_dirty = False
+        # Bank indices per rank where a latency-class read waits
+        self.lat_wait = [[0] * 4 for _ in range(self.n)]
 
     async def start(self):
         dut = self.dut
@@ -94,6 +96,8 @@ class Bench:
         dut.rank_closed.value = sum(int(c) << r for r, c in enumerate(self.closed))
         dut.rank_demand.value = sum(int(d) << r for r, d in enumerate(self.demand))
         dut.rank_busy.value = sum(int(self.cycle < b) << r for r, b in enumerate(self.busy_until))
+        dut.lat_wait.value = sum(bit << (4 * r + i) for r, row in enumerate(self.lat_wait)
+                                 for i, bit in enumerate(row))
 
     def sample(self):
         dut = self.dut
@@ -167,9 +171,11 @@ class Bench:
                 phase = self.rng.randint(0, 7) if cmd == ROW["RFMAB"] else 0
                 return (cmd, rank, bank, phase)
 
-        # Close claimed ranks, after a random column tail
+        # Close claimed ranks, after a random column tail. A catch-up REFsb (urgent,
+        # no claim) has its bank index closed; at rank level that is a close too.
         for r in range(self.n):
-            claim = p["ref_close"][r] or p["pwr_close"][r] or (p["abo_close"][r] and not p["abo_col_allow"])
+            claim = (p["ref_close"][r] or p["pwr_close"][r] or self.catch_up_request(p, r)
+                     or (p["abo_close"][r] and not p["abo_col_allow"]))
             if claim and not self.closed[r] and not self.pd[r] and self.cycle >= self.busy_until[r]:
                 if self.close_wait[r] is None:
                     self.close_wait[r] = self.rng.randint(0, 3)
@@ -181,11 +187,17 @@ class Bench:
 
         # Open rows for waiting traffic where no one blocks
         for r in range(self.n):
-            blocked = p["abo_block_act"][r] or p["ref_block_act"][r] or p["pwr_block_act"][r]
+            blocked = (p["abo_block_act"][r] or p["ref_block_act"][r] or p["pwr_block_act"][r]
+                       or self.catch_up_request(p, r))
             if (self.demand[r] and self.closed[r] and not blocked and not self.pd[r] and not self.sr[r]
                     and self.cycle >= self.busy_until[r] and self.rng.random() < self.act_prob):
                 return (ROW["ACT"], r, 0, 0)
         return None
+
+    @staticmethod
+    def catch_up_request(p, r):
+        return (p["ref_req_valid"] and p["ref_urgent"] and p["ref_req_cmd"] == ROW["REFSB"]
+                and p["ref_req_rank"] == r and not p["ref_close"][r])
 
     def apply(self, issue):
         if issue is None:
@@ -230,7 +242,8 @@ class Bench:
         await ReadOnly()
         out = self.sample()
         inp = dict(enable=self.enable, alert_n=self.alert_n, demand=list(self.demand),
-                   closed=list(self.closed), cmd=None if issue is None else issue[0],
+                   closed=list(self.closed), lat_wait=[list(row) for row in self.lat_wait],
+                   cmd=None if issue is None else issue[0],
                    rank=None if issue is None else issue[1],
                    phase=0 if issue is None else issue[3])
         self.model.step(self.cycle, inp, out)

@@ -3,6 +3,9 @@
 Written from the specification's "Refresh, ABO and power rules". It follows the
 commands on the row slot and the inputs, keeps its own refresh debt per rank,
 and reports every cycle in which the unit's requests or claims break a rule.
+In REFsb mode the ranks an alert served owe catch-up REFsb from the alert until
+their debt is paid; those are urgent, claim no rank, and wait while a
+latency-class read holds a bank of the next index (below the postpone limit).
 """
 
 from dataclasses import dataclass, field
@@ -111,6 +114,8 @@ class RefmModel:
         self.idle = [0] * nranks
         self.alert_high = [0] * nranks
         self.abo = None
+        self.catch_up = [False] * nranks
+        self.lat_passed = [False] * nranks
         self.enabled = False
         self.refsb_mode = cfg.refsb_mode
         self.stats = Stats(refs=[0] * nranks, ref_debt_at_issue=[[] for _ in range(nranks)],
@@ -151,14 +156,26 @@ class RefmModel:
                    for r in range(self.n))
 
     def abo_ready(self, k, alert_n):
-        """Recovery complete: RFMs done, tRFM over, alert_n high since, no refresh due."""
+        """Recovery complete: RFMs done, tRFM over, alert_n high since, and in REFab
+        mode no refresh due. In REFsb mode the owed REFsb are paid as catch-up."""
         a = self.abo
         # With every rank in self-refresh there is no RFM to wait for
         none_served = not any(a.served[r] and not self.sr[r] for r in range(self.n))
+        owed = not self.cfg.refsb_mode and any(
+            self.due(r) and self.prev_debt[r] >= 1 and a.served[r] and not self.sr[r]
+            for r in range(self.n))
         return (self.rfms_done() and a.high_since and alert_n
-                and (a.last_issue >= 0 or none_served) and k >= a.rfm_end
-                and not any(self.due(r) and self.prev_debt[r] >= 1 and a.served[r] and not self.sr[r]
-                            for r in range(self.n)))
+                and (a.last_issue >= 0 or none_served) and k >= a.rfm_end and not owed)
+
+    def lat_first(self, r, lat_wait):
+        """A catch-up REFsb waits for the latency-class reads on its bank index, unless
+        one more interval would take the debt past the postpone limit. Once the index
+        has been free of them after the alert, later reads do not hold it."""
+        return (self.catching(r) and self.abo is None and self.debt[r] < self.cfg.ref_postpone
+                and not self.lat_passed[r] and bool(lat_wait[r][self.sb_index[r]]))
+
+    def catching(self, r):
+        return self.catch_up[r] and self.due(r)
 
     def step(self, k, inp, out):
         """Check cycle k. `inp` holds the inputs and the command issued in cycle k,
@@ -170,18 +187,22 @@ class RefmModel:
         cmd, rank = inp["cmd"], inp["rank"]
         enable = inp["enable"]
         alert_n = inp["alert_n"]
+        lat_wait = inp.get("lat_wait", [[0] * 4 for _ in range(n)])
 
         # A mode change restates the debt in refreshes of the new mode at once
         if cfg.refsb_mode != self.refsb_mode:
             self.refsb_mode = cfg.refsb_mode
             self.debt = [self.rescale(d) for d in self.debt]
             self.prev_debt = [self.rescale(d) for d in self.prev_debt]
+            self.catch_up = [False] * n
 
         if not enable:
             self.enabled = False
             self.debt = [0] * n
             self.count = [0] * n
             self.sb_index = [0] * n
+            self.catch_up = [False] * n
+            self.lat_passed = [False] * n
             return
         self.enabled = True
 
@@ -249,9 +270,13 @@ class RefmModel:
                     self.error(k, f"refresh request type {out['ref_req_cmd']}")
                 if cfg.refsb_mode and out["ref_req_bank"] != self.sb_index[r]:
                     self.error(k, f"REFsb bank {out['ref_req_bank']}, expected {self.sb_index[r]}")
-                urgent = self.debt[r] >= cfg.urgent_level
+                if self.lat_first(r, lat_wait):
+                    self.error(k, f"REFsb requested for rank {r} index {self.sb_index[r]} while a "
+                                  "latency-class read waits there")
+                urgent = self.debt[r] >= cfg.urgent_level or self.catching(r)
                 if bool(out["ref_urgent"]) != urgent:
-                    self.error(k, f"ref_urgent {out['ref_urgent']} at debt {self.debt[r]}")
+                    self.error(k, f"ref_urgent {out['ref_urgent']} at debt {self.debt[r]}, "
+                                  f"catch-up {self.catching(r)}")
         elif out["ref_urgent"]:
             self.error(k, "ref_urgent without a request")
 
@@ -262,12 +287,15 @@ class RefmModel:
                 continue
             urgent = self.debt[r] >= cfg.urgent_level
             wants = self.due(r) or self.pull_ok(r, demand)
-            if self.avail(r) and not hold and wants:
+            if self.avail(r) and not hold and wants and not self.lat_first(r, lat_wait):
                 any_want = True
             claimed = out["ref_block_act"][r] or out["ref_close"][r]
             if out["ref_block_act"][r] != out["ref_close"][r]:
                 self.error(k, f"rank {r} refresh block and close differ")
-            if self.avail(r) and not hold and urgent and not claimed:
+            if self.catching(r):
+                if claimed:
+                    self.error(k, f"rank {r} claimed for a catch-up REFsb")
+            elif self.avail(r) and not hold and urgent and not claimed:
                 self.error(k, f"rank {r} urgent at debt {self.debt[r]} but not claimed")
             if claimed and not wants:
                 self.error(k, f"rank {r} claimed with no refresh owed or pulled in")
@@ -324,6 +352,9 @@ class RefmModel:
 
         # Commands issued in this cycle
         sr_before = list(self.sr)
+        due_before = [self.due(r) for r in range(n)]
+        catching_before = [self.catching(r) for r in range(n)]
+        index_before = list(self.sb_index)
         if cmd is not None:
             self.issue(k, cmd, rank, inp.get("phase", 0), out)
 
@@ -336,6 +367,22 @@ class RefmModel:
             self.stats.events += 1
         if out["alert_stuck"]:
             self.stats.stuck_seen += 1
+
+        # Catch-up: ranks served by the alert, from the cycle after it is seen
+        # until their debt is paid
+        a = self.abo
+        no_abo = a is None or k == a.seen
+        for r in range(n):
+            refreshed = cmd in (ROW["REFAB"], ROW["REFSB"]) and rank == r
+            if not catching_before[r] or refreshed:
+                self.lat_passed[r] = False
+            elif no_abo and not lat_wait[r][index_before[r]]:
+                self.lat_passed[r] = True
+        for r in range(n):
+            if not cfg.refsb_mode or not due_before[r]:
+                self.catch_up[r] = False
+            elif a is not None and k > a.seen:
+                self.catch_up[r] = a.served[r]
 
         # Timers and idle counters for the next cycle
         self.prev_debt = list(self.debt)

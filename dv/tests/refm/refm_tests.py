@@ -404,3 +404,107 @@ async def abo_drain_window(dut):
     cfg = bench.cfg
     assert bench.model.stats.drains[0] == 5, bench.model.stats.drains
     assert 0 < bench.model.stats.drains[1] <= cfg.drain_bound, (bench.model.stats.drains, cfg.drain_bound)
+
+
+# REFsb catch-up after an alert
+
+
+async def refsb_alert_at_urgent(dut, seed, lat_rank=None):
+    """REFsb mode with traffic waiting: hold the debt at the urgent level, then alert.
+    With `lat_rank`, latency-class reads wait on every bank index of that rank from
+    the alert on."""
+    bench = await started(dut, seed=seed, refsb_mode=1, rfm_count=1, t_refisb_cyc=200,
+                          ref_postpone=8, ref_pullin=0)
+    set_demand(bench, 1)
+    level = bench.cfg.urgent_level
+    await wait_for(bench, lambda: min(bench.model.debt) >= level, 200 * (level + 2), "urgent debt")
+    if lat_rank is not None:
+        bench.lat_wait[lat_rank] = [1] * 4
+    await alert_pulse(bench)
+    return bench
+
+
+@cocotb.test()
+async def refsb_catch_up_after_alert(dut):
+    """In REFsb mode ACTs resume after the RFMs with REFsb still owed, and those are paid
+    as catch-up without a rank claim, within the postpone limit."""
+    bench = await refsb_alert_at_urgent(dut, 31)
+    release = bench.cycle
+    owed = list(bench.model.debt)
+    assert max(owed) >= 1, f"no REFsb owed at the release, debt {owed}"
+    await wait_for(bench, lambda: not any(bench.model.catching(r) for r in range(bench.n)),
+                   200 * 20, "catch-up done")
+    for r in range(bench.n):
+        assert bench.count(ROW["REFSB"], r, since=release) >= owed[r], (owed, bench.issued[-12:])
+        assert bench.model.stats.max_debt[r] <= bench.cfg.ref_postpone
+    await bench.run(600)
+    bench.check()
+
+
+@cocotb.test()
+async def refsb_catch_up_lat_read_first(dut):
+    """A latency-class read on the next REFsb index holds the catch-up back until the
+    debt reaches the postpone limit; the other rank goes on."""
+    held = 0
+    bench = await refsb_alert_at_urgent(dut, 33, lat_rank=held)
+    model = bench.model
+    assert model.catching(held), f"rank {held} owes no catch-up, debt {model.debt}"
+    index = model.sb_index[held]
+    start = bench.cycle
+    waited = 0
+    while model.sb_index[held] == index:
+        assert bench.cycle - start < 200 * 12, "REFsb never went at the postpone limit"
+        if model.lat_first(held, bench.lat_wait):
+            waited += 1
+        await bench.step()
+    issued = [c for c, x, r in bench.issued if x == ROW["REFSB"] and r == held and c >= start]
+    assert waited > 0 and issued
+    # The REFsb went only once the debt had reached the postpone limit
+    assert model.stats.ref_debt_at_issue[held][-1] == bench.cfg.ref_postpone, \
+        model.stats.ref_debt_at_issue[held]
+    for r in range(1, bench.n):
+        assert bench.count(ROW["REFSB"], r, since=start) >= 1
+    bench.lat_wait[held] = [0] * 4
+    await wait_for(bench, lambda: not any(model.catching(r) for r in range(bench.n)),
+                   200 * 20, "catch-up done")
+    await bench.run(300)
+    bench.check()
+
+
+@cocotb.test()
+async def refsb_catch_up_lat_read_released(dut):
+    """The held REFsb goes once the latency-class read has gone, even if another
+    read arrives on the same index right after."""
+    rank = 0
+    bench = await refsb_alert_at_urgent(dut, 35, lat_rank=rank)
+    model = bench.model
+    assert model.catching(rank), f"rank {rank} owes no catch-up, debt {model.debt}"
+    index = model.sb_index[rank]
+    await bench.run(40)
+    assert model.sb_index[rank] == index or model.debt[rank] >= bench.cfg.ref_postpone
+    bench.lat_wait[rank][index] = 0
+    cleared = bench.cycle
+    await bench.step()
+    bench.lat_wait[rank][index] = 1
+    await wait_for(bench, lambda: model.sb_index[rank] != index, 200, "the held REFsb")
+    assert bench.cycle - cleared <= cycles(bench.cfg.t_rp) + 20, bench.cycle - cleared
+    await bench.run(300)
+    bench.check()
+
+
+@cocotb.test()
+async def refsb_random_alerts_and_lat_reads(dut):
+    """Random traffic, alerts and latency-class reads in REFsb mode, every rule checked.
+    Alerts come only once the previous catch-up is paid, the condition of the debt bound."""
+    bench = await started(dut, seed=37, refsb_mode=1, rfm_count=1, t_refisb_cyc=200,
+                          ref_postpone=8, ref_pullin=2)
+    rng = bench.rng
+    for _ in range(30):
+        bench.demand = [rng.random() < 0.8 for _ in range(bench.n)]
+        bench.lat_wait = [[int(rng.random() < 0.3) for _ in range(4)] for _ in range(bench.n)]
+        catching = any(bench.model.catching(r) for r in range(bench.n))
+        if rng.random() < 0.4 and not catching:
+            await alert_pulse(bench)
+        await bench.run(rng.randint(20, 300))
+    bench.check()
+    assert bench.model.stats.alerts >= 3

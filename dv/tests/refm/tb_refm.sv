@@ -28,14 +28,15 @@ module tb_refm
     input logic [TCK_W-1:0] t_wrp,
 
     // Scheduler side
-    input logic                 row_valid,
-    input logic [          3:0] row_cmd,
-    input logic [   RANK_W-1:0] row_rank,
-    input logic [     BA_W-1:0] row_bank,
-    input logic [  PHASE_W-1:0] row_phase,
-    input logic [NUM_RANKS-1:0] rank_closed,
-    input logic [NUM_RANKS-1:0] rank_demand,
-    input logic [NUM_RANKS-1:0] rank_busy,
+    input logic                   row_valid,
+    input logic [            3:0] row_cmd,
+    input logic [     RANK_W-1:0] row_rank,
+    input logic [       BA_W-1:0] row_bank,
+    input logic [    PHASE_W-1:0] row_phase,
+    input logic [  NUM_RANKS-1:0] rank_closed,
+    input logic [  NUM_RANKS-1:0] rank_demand,
+    input logic [  NUM_RANKS-1:0] rank_busy,
+    input logic [NUM_RANKS*4-1:0] lat_wait,
 
     // Requests and claims
     output logic                 abo_req_valid,
@@ -106,6 +107,7 @@ module tb_refm
   assign maint.rank_closed   = rank_closed;
   assign maint.rank_demand   = rank_demand;
   assign maint.rank_busy     = rank_busy;
+  assign maint.lat_wait      = lat_wait;
   assign maint.tbl_req       = '0;
   assign maint.tbl_block_act = '0;
   assign maint.tbl_close     = '0;
