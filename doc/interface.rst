@@ -760,16 +760,28 @@ Refresh
    refresh is postponed. A refresh becomes urgent, blocking new ACTs to the
    rank and closing its banks, when the debt reaches
    ``REF_CFG.POSTPONE - U``, where ``U`` is 1 in REFab mode and 4 in REFsb
-   mode, and never below one owed refresh. In REFsb mode the urgent level
-   covers one full ABO recovery and its catch-up: after the RFMs, ACTs are
-   released to the banks outside the REFsb in progress, and waiting
-   latency-class reads are served before their banks are refreshed.
+   mode, and never below one owed refresh.
+
+   In REFsb mode the urgent level covers one full ABO recovery and its
+   catch-up. Every rank that an alert served owes catch-up REFsb from the
+   alert until its debt is back at zero, and ACTs resume after the RFMs
+   without waiting for them. A catch-up REFsb is requested as urgent but
+   claims no rank. The scheduler blocks new ACTs to the rank only from when
+   the REFsb's own timing comes within its look-ahead until the REFsb is
+   issued, and it closes only the banks of the REFsb's bank index with
+   single-bank PRE, so ACTs go to the other banks while a REFsb is in
+   progress. A catch-up REFsb waits while a latency-class read holds a bank
+   of its index (the bank reservation under admission and scheduling) and
+   the debt is below ``REF_CFG.POSTPONE``. Once its index has been free of
+   such reads after the RFMs, reads that arrive later no longer hold it.
 
    The debt never exceeds ``REF_CFG.POSTPONE``. This holds only while one ABO
    recovery with its catch-up refreshes is shorter than ``U`` intervals,
    which is the condition ``T_RFM * RFM count * ranks + 180 ns < U *
    interval``. With the reset values (4 RFMs of 350 ns on two interleaved
-   ranks, 1.58 us, against 1.95 us) it holds in both modes.
+   ranks, 1.58 us, against 1.95 us) it holds in both modes. In REFsb mode it
+   also needs the next alert to come after the previous catch-up has been
+   paid.
 
 ALERT_n and ABO
    When ``alert_n`` is seen low, every ACT and every refresh start of the
@@ -792,9 +804,11 @@ ALERT_n and ABO
    seen high since the last RFM. A low seen after that is a new alert, and a
    low between the RFMs of one recovery is not. If ``alert_n`` stays low
    ``ABO_STUCK`` cycles after the last RFM, every RFM is repeated and
-   ``STATUS.ALERT_STUCK`` is set until the ACT block lifts. A refresh that is
-   due when the RFMs complete is issued before ACTs resume, and during
-   recovery only owed refreshes go, never pull-ins. Column commands may go in
+   ``STATUS.ALERT_STUCK`` is set until the ACT block lifts. In REFab mode a
+   refresh that is due when the RFMs complete is issued before ACTs resume.
+   In REFsb mode the owed REFsb are paid as catch-up after ACTs resume, as
+   described under refresh. During recovery only owed refreshes go, never
+   pull-ins. Column commands may go in
    the alert cycle and ``ABO_DRAIN - 1`` more cycles, at most
    ``72 - ALERT_LAT - ceil(T_WRP / 8) - ceil(T_RP / 8) - 5`` cycles.
 
@@ -1201,7 +1215,9 @@ Maintenance claims
    An owner's ACT block raised in cycle ``c`` stops ACTs on the slots from
    ``c + 1``. A refresh requested without a claim (a postponed one) is never
    given a PREab and waits for its banks to be closed. The ABO claim closes
-   its ranks only after the drain window ends.
+   its ranks only after the drain window ends. An urgent REFsb request
+   without a claim is a catch-up REFsb and is handled as described under
+   refresh.
 
 Timing-safe mode
    The refresh and cadence-RFM schedule depends only on time: postpone and

@@ -90,7 +90,7 @@ that test. A build error or a wall-clock time-out is never counted as a kill.
 | the same, small build | at least 90% | 99.6% (92.9% with refresh time counted) | `make test` (`top_perf::row_hit_streams_one_rank`) |
 | the same with streams on both ranks (large) | at least 90% | 93.7% and 93.8% | `make test` (`top_perf::row_hit_streams_two_ranks`) |
 | partial-write stream, lines per cycle per subchannel | 0.5 | 0.257 (small), 0.463 (large) | `make test` (`top_review::dr16_partial_write_stream`) |
-| latency-class worst read under REFsb ABO recovery | 120 cycles plus one recovery | 1006 cycles against 752 (small), 1544 against 1312 (large) | `make test` (`top_review::refsb_alert_recovery`) |
+| latency-class worst read under REFsb ABO recovery | 120 cycles plus one recovery | 657 cycles against 752 (small), 1159 against 1312 (large) | `make test` (`top_review::refsb_alert_recovery`) |
 | timing violations seen by the device model | zero | zero in every passing test | `make test` |
 | planted faults killed | 30, at most two waived | 28 killed, 2 waived as equivalent | `make mutants` |
 | Murphi line-protocol model | no error, under 5 minutes | 3,639,815 states, 49 s, no error | `make model` |
@@ -104,10 +104,13 @@ that test. A build error or a wall-clock time-out is never counted as a kill.
   restructured, and no synthesis run (`make synth`) exists yet.
 - A stream of partial writes moves 0.257 lines per cycle per subchannel in
   the small build and 0.463 in the large build, against the specified 0.5.
-- Under REFsb ABO recovery the latency-class worst read is 1006 cycles in the
-  small build and 1544 in the large build, against the bound of 120 cycles
-  plus one recovery (752 and 1312). The REFsb catch-up rules after an ABO
-  recovery are not fully built.
+- In REFsb mode the refresh debt stays within the postpone limit only if
+  the next alert comes after the previous recovery's catch-up REFsb have
+  been paid. A catch-up REFsb waits for latency-class reads to its bank
+  index while the debt is below the limit, so an alert that follows within
+  that time can take the debt one or more refreshes past the limit (a
+  random unit test of `vt_refm` with unconstrained alert times reached 9
+  against 8). The debt assertion would fire in that case.
 - The ACT governor counts ACTs per port and bank, but the ABO Max
   measurement (`ABO_MAX_RANK`, `ABO_MAX_BANK` read zero), ABO attribution
   and throttling (`QOS_ABO_COST` reads zero) and timing-safe mode are not
