@@ -308,6 +308,7 @@ class Ddr5Subchannel:
         self.abo_max_rank = [0] * ranks
         self.abo_max_bank = [0] * ranks
         self.alerts = []
+        self.cover = None
         self.reset()
 
     # Configuration
@@ -316,6 +317,7 @@ class Ddr5Subchannel:
         """dram_reset_n low: every state and every stored line is lost."""
         self.ranks = [Rank() for _ in range(self.rank_count)]
         self.lines = {}
+        self.damaged = set()
         self.ca_busy_end = -1
         self._ca_owner = None
         self.last_read = None
@@ -379,7 +381,9 @@ class Ddr5Subchannel:
             data ^= 1 << bit
         for codeword, bit in check_bits:
             ecc ^= 1 << (16 * codeword + bit)
-        self.lines[key] = Line(data, ecc)
+        line = Line(data, ecc)
+        self.lines[key] = line
+        self.damaged.add(line)
 
     # Per-cycle entry
 
@@ -656,6 +660,8 @@ class Ddr5Subchannel:
         if not rank.refresh_started:
             rank.refresh_started = True
             rank.next_due = command.cycle + self.refresh_interval()
+        if self.cover is not None:
+            self.cover.refresh(self, command, rank.debt / self.refresh_unit())
         rank.debt -= units
         rank.debt_min = min(rank.debt_min, rank.debt / self.refresh_unit())
         rank.refresh_log.append(command)
@@ -697,6 +703,8 @@ class Ddr5Subchannel:
         self.alert = Alert(alert_cycle, ranks, gate)
         self.alerts.append(self.alert)
         self.alert_n = 0
+        if self.cover is not None:
+            self.cover.alert_raised(self, self.alert)
 
     def _check_abo(self, rank, command):
         alert = self.alert
@@ -731,3 +739,5 @@ class Ddr5Subchannel:
             if alert.rfms_done(self.rfm_per_alert):
                 alert.release = command.time + self.t("T_RFM")
                 self.alert_n = 1
+                if self.cover is not None:
+                    self.cover.alert_released(self, alert)

@@ -10,6 +10,7 @@ from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge, Timer
 from cocotbext.apb import ApbBus, ApbMaster
 from cocotbext.axi import AxiBus, AxiMaster, AxiResp
 
+from .vt_cover import Coverage
 from .vt_ddr5 import TIMING_NAMES, TIMING_RESET, Ddr5Subchannel, decode_address, read_register_header
 from .vt_phy import PhyModel
 
@@ -114,6 +115,7 @@ class DmcEnv:
         self._apb_tasks = set()
         self._commit_task = None
         self._reported = [0] * self.subchannel_count * 2
+        self.cover = Coverage(self)
 
     def _reset_register_view(self):
         """Models and register copies back to the register reset values."""
@@ -264,6 +266,7 @@ class DmcEnv:
                 for device, phy in zip(self.dev, self.phy):
                     device.reset()
                     phy.reset()
+                self.cover.reset_banks()
             in_reset = not reset_n
 
             for k, slots in enumerate(self.slots):
@@ -276,17 +279,18 @@ class DmcEnv:
                     device.idle_in_reset(cycle, row_valid, column_valid)
                     phy.sample(cycle, [], wr_valid)
                 else:
-                    events = device.step(
-                        cycle,
-                        slots.row() if row_valid else None,
-                        slots.column() if column_valid else None,
-                    )
+                    row = slots.row() if row_valid else None
+                    column = slots.column() if column_valid else None
+                    events = device.step(cycle, row, column)
+                    self.cover.slots(k, cycle, row, column, events)
                     if wr_valid:
                         phy.sample(cycle, events, 1, int(slots.wr_data.value), int(slots.wr_ecc.value))
                     else:
                         phy.sample(cycle, events, 0)
                 self._drive(k, *phy.drive(cycle))
                 self._report(k)
+            if self.cover.waiting:
+                self.cover.poll_ready()
 
     def _drive(self, k, rd_valid, rd_data, rd_ecc, alert_n):
         slots = self.slots[k]
@@ -311,6 +315,7 @@ class DmcEnv:
     async def clk_reset(self, cycles=8):
         """Reset the clk domain alone; the AXI masters follow rst_n."""
         self.dut.rst_n.value = 0
+        self.cover.drop_outstanding()
         await ClockCycles(self.dut.clk, max(cycles, 4))
         self.dut.rst_n.value = 1
         self._reset_register_view()

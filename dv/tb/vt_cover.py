@@ -1,0 +1,663 @@
+"""Functional cover points of the top-level test plan (doc/test_plan.rst)."""
+
+import argparse
+import sys
+from collections import Counter, defaultdict, deque
+from pathlib import Path
+
+from cocotb_coverage.coverage import CoverCross, CoverPoint, coverage_db
+
+from .vt_ddr5 import ABO_WINDOW_TCK, BANKS, BANKS_PER_GROUP, COLUMN_COMMANDS, ROW_COMMANDS, decode_address, decode_line
+from .vt_model import FULL_LINE, LINE_BYTES, BurstType, burst_beats, line_accesses
+
+COVERAGE_FILE = "coverage.yml"
+READ_LIMIT = 32
+WRITE_LIMIT = 16
+RANKS = (0, 1)
+PHASES = tuple(range(8))
+ROW_NAMES = ("ACT", "PRE", "PREab", "REFab", "REFsb", "RFMab", "MRW", "PDE", "PDX", "SRE", "SRX")
+COLUMN_NAMES = ("RD", "WR", "MRR")
+POLICIES = ("open", "closed", "adaptive")
+OUTCOMES = ("hit", "miss_closed", "conflict")
+BURSTS = ("FIXED", "INCR", "WRAP")
+SIZES = tuple(range(6))
+ALIGNMENTS = ("aligned", "narrow", "unaligned")
+LENGTHS = ("1", "2", "3-4", "5-8", "9-16", "17-64", "65-256")
+RESPONSES = ("OKAY", "SLVERR", "DECERR")
+ECC_STATUS = ("clean", "corrected", "uncorrectable")
+REFRESH_TIMING = ("pulled_in", "due", "postponed", "urgent")
+
+
+def length_bucket(beats):
+    for limit, name in ((1, "1"), (2, "2"), (4, "3-4"), (8, "5-8"), (16, "9-16"), (64, "17-64")):
+        if beats <= limit:
+            return name
+    return "65-256"
+
+
+def alignment(address, size):
+    if address % (1 << size):
+        return "unaligned"
+    return "narrow" if size < 5 else "aligned"
+
+
+# Impossible shapes: a full-width beat is never narrow, a byte beat never
+# unaligned, a narrow beat never counts as aligned and WRAP needs an aligned start
+SHAPE_IGNORED = [(None, 5, "narrow"), (None, 0, "unaligned"), ("WRAP", None, "unaligned")]
+SHAPE_IGNORED += [(None, size, "aligned") for size in range(5)]
+
+
+# Command slots
+
+@CoverPoint("top.slot.row.command", xf=lambda name, rank, phase: name, bins=ROW_NAMES)
+@CoverPoint("top.slot.row.rank", xf=lambda name, rank, phase: rank, bins=RANKS)
+@CoverPoint("top.slot.row.phase", xf=lambda name, rank, phase: phase, bins=PHASES)
+@CoverCross("top.slot.row.command_rank_phase",
+            items=["top.slot.row.command", "top.slot.row.rank", "top.slot.row.phase"])
+def sample_row(name, rank, phase):
+    pass
+
+
+@CoverPoint("top.slot.column.command", xf=lambda name, rank, phase: name, bins=COLUMN_NAMES)
+@CoverPoint("top.slot.column.rank", xf=lambda name, rank, phase: rank, bins=RANKS)
+@CoverPoint("top.slot.column.phase", xf=lambda name, rank, phase: phase, bins=PHASES)
+@CoverCross("top.slot.column.command_rank_phase",
+            items=["top.slot.column.command", "top.slot.column.rank", "top.slot.column.phase"])
+def sample_column(name, rank, phase):
+    pass
+
+
+@CoverPoint("top.page.outcome", xf=lambda outcome, policy: outcome, bins=OUTCOMES)
+@CoverPoint("top.page.policy", xf=lambda outcome, policy: policy, bins=POLICIES)
+@CoverCross("top.page.outcome_policy", items=["top.page.outcome", "top.page.policy"])
+def sample_page(outcome, policy):
+    pass
+
+
+# AXI
+
+@CoverPoint("top.axi.read.burst", xf=lambda burst, size, align: burst, bins=BURSTS)
+@CoverPoint("top.axi.read.size", xf=lambda burst, size, align: size, bins=SIZES)
+@CoverPoint("top.axi.read.alignment", xf=lambda burst, size, align: align, bins=ALIGNMENTS)
+@CoverCross("top.axi.read.shape", items=["top.axi.read.burst", "top.axi.read.size", "top.axi.read.alignment"],
+            ign_bins=SHAPE_IGNORED)
+def sample_read_shape(burst, size, align):
+    pass
+
+
+@CoverPoint("top.axi.write.burst", xf=lambda burst, size, align: burst, bins=BURSTS)
+@CoverPoint("top.axi.write.size", xf=lambda burst, size, align: size, bins=SIZES)
+@CoverPoint("top.axi.write.alignment", xf=lambda burst, size, align: align, bins=ALIGNMENTS)
+@CoverCross("top.axi.write.shape", items=["top.axi.write.burst", "top.axi.write.size", "top.axi.write.alignment"],
+            ign_bins=SHAPE_IGNORED)
+def sample_write_shape(burst, size, align):
+    pass
+
+
+@CoverPoint("top.axi.read.length", bins=LENGTHS)
+def sample_read_length(bucket):
+    pass
+
+
+@CoverPoint("top.axi.write.length", bins=LENGTHS)
+def sample_write_length(bucket):
+    pass
+
+
+@CoverPoint("top.axi.read.response", bins=RESPONSES)
+def sample_read_response(response):
+    pass
+
+
+@CoverPoint("top.axi.write.response", bins=RESPONSES)
+def sample_write_response(response):
+    pass
+
+
+@CoverPoint("top.axi.read.id_switch", bins=("after_last", "mid_burst"))
+def sample_id_switch(where):
+    pass
+
+
+@CoverPoint("top.queue.ready_low_at_limit", bins=("AR", "AW"))
+def sample_ready_low(channel):
+    pass
+
+
+@CoverPoint("top.hazard.between_ports", bins=("RAW", "WAR", "WAW", "partial_next_to_full"))
+def sample_hazard(kind):
+    pass
+
+
+# ECC
+
+@CoverPoint("top.ecc.access", xf=lambda access, status: access, bins=("read", "rmw_read"))
+@CoverPoint("top.ecc.status", xf=lambda access, status: status, bins=ECC_STATUS)
+@CoverCross("top.ecc.access_status", items=["top.ecc.access", "top.ecc.status"])
+def sample_ecc(access, status):
+    pass
+
+
+# Stays empty until the patrol scrubber is built
+@CoverPoint("top.ecc.scrub_read", bins=ECC_STATUS)
+def sample_scrub(status):
+    pass
+
+
+# Refresh, ABO and power
+
+@CoverPoint("top.refresh.kind", xf=lambda kind, timing: kind, bins=("REFab", "REFsb"))
+@CoverPoint("top.refresh.timing", xf=lambda kind, timing: timing, bins=REFRESH_TIMING)
+@CoverCross("top.refresh.kind_timing", items=["top.refresh.kind", "top.refresh.timing"])
+def sample_refresh(kind, timing):
+    pass
+
+
+# Stays empty until timing-safe mode is built
+@CoverPoint("top.refresh.cadence_rfm", bins=(True,))
+def sample_cadence_rfm(seen):
+    pass
+
+
+@CoverPoint("top.abo.rfms_per_alert", bins=(1, 2, 4))
+def sample_rfm_count(count):
+    pass
+
+
+@CoverPoint("top.abo.alert_during_refresh", bins=("REFab", "REFsb"))
+def sample_alert_in_refresh(kind):
+    pass
+
+
+@CoverPoint("top.abo.second_alert_after_recovery", bins=(True,))
+def sample_second_alert(seen):
+    pass
+
+
+@CoverPoint("top.power.transition",
+            bins=("PDE", "PDX", "SRE", "SRX", "PDX_then_refresh", "SRX_then_refresh", "PDX_then_RFMab"))
+def sample_power(transition):
+    pass
+
+
+def export(path=COVERAGE_FILE):
+    coverage_db.export_to_yaml(str(path))
+
+
+_export_registered = False
+
+
+def _register_export():
+    """Write the coverage file when the simulator shuts down."""
+    global _export_registered
+    if _export_registered:
+        return
+    _export_registered = True
+    # cocotb 2.1 has no public end-of-run hook; its shutdown list also runs
+    # when the regression ends through stop_simulator
+    import cocotb._shutdown
+    cocotb._shutdown.register(export)
+
+
+class Bank:
+    __slots__ = ("row", "served", "outcome", "closed_at", "closed_row", "closed_by_pre")
+
+    def __init__(self):
+        self.row = None
+        self.served = False
+        self.outcome = None
+        self.closed_at = None
+        self.closed_row = None
+        self.closed_by_pre = False
+
+
+class Request:
+    __slots__ = ("port", "write", "lines", "partial", "keys")
+
+    def __init__(self, port, write, lines):
+        self.port = port
+        self.write = write
+        self.lines = lines
+        self.partial = {}
+        self.keys = []
+
+
+class Coverage:
+    """Samples the cover points from the environment's slot monitor, AXI channels and device models."""
+
+    def __init__(self, env):
+        self.env = env
+        self.regs = env.regs
+        self.ports = env.port_count
+        self.faulted = False
+        export()
+        _register_export()
+        self.reset_banks()
+        self.drop_outstanding()
+        for k, device in enumerate(env.dev):
+            device.cover = self
+        for port, master in enumerate(env.axi):
+            self._hook_port(port, master)
+
+    # Slots and page outcome
+
+    def reset_banks(self, subchannel=None):
+        subchannels = range(self.env.subchannel_count) if subchannel is None else (subchannel,)
+        if subchannel is None:
+            self.banks = {}
+            self.last_row_command = {}
+        for k in subchannels:
+            for rank in range(self.env.rank_count):
+                self.banks[k, rank] = [Bank() for _ in range(BANKS)]
+                self.last_row_command[k, rank] = None
+
+    def policy(self):
+        value = (self.env.ctrl & self.regs["CTRL_PAGE_POLICY_MASK"]) >> self.regs["CTRL_PAGE_POLICY_SHIFT"]
+        return POLICIES[value] if value < len(POLICIES) else None
+
+    def slots(self, k, cycle, row, column, events):
+        """One monitored cycle of subchannel k: raw slot tuples and the device's data events."""
+        if row is not None:
+            name = ROW_COMMANDS.get(row[0])
+            if name is not None:
+                sample_row(name, row[1], row[5])
+                self._row_command(k, cycle, name, row)
+        if column is not None:
+            name = COLUMN_COMMANDS.get(column[0])
+            if name is not None:
+                sample_column(name, column[1], column[5])
+                if name != "MRR":
+                    self._column_command(k, column)
+        for kind, command, line in events:
+            if kind == "RD":
+                self._read_event(k, command, line)
+
+    def _row_command(self, k, cycle, name, row):
+        _, rank, bg, bank, addr, phase = row
+        banks = self.banks.get((k, rank))
+        if banks is None:
+            return
+        time = 8 * cycle + phase
+        if name == "ACT":
+            state = banks[bg * BANKS_PER_GROUP + bank]
+            rc = self.env.dev[k].t("T_RC")
+            conflict = (state.closed_by_pre and state.closed_row != addr
+                        and time - state.closed_at <= rc)
+            state.row = addr
+            state.served = False
+            state.outcome = "conflict" if conflict else "miss_closed"
+        elif name == "PRE":
+            self._close(banks[bg * BANKS_PER_GROUP + bank], time, True)
+        elif name == "PREab":
+            for state in banks:
+                self._close(state, time, False)
+
+        previous = self.last_row_command[k, rank]
+        if name in ("PDE", "PDX", "SRE", "SRX"):
+            sample_power(name)
+        elif name in ("REFab", "REFsb") and previous in ("PDX", "SRX"):
+            sample_power(f"{previous}_then_refresh")
+        elif name == "RFMab" and previous == "PDX":
+            sample_power("PDX_then_RFMab")
+        self.last_row_command[k, rank] = name
+
+    @staticmethod
+    def _close(state, time, single):
+        if state.row is None:
+            return
+        state.closed_at = time
+        state.closed_row = state.row
+        state.closed_by_pre = single
+        state.row = None
+
+    def _column_command(self, k, column):
+        _, rank, bg, bank, _, _ = column
+        banks = self.banks.get((k, rank))
+        if banks is None:
+            return
+        state = banks[bg * BANKS_PER_GROUP + bank]
+        if state.row is None:
+            return
+        outcome = "hit" if state.served else state.outcome
+        state.served = True
+        policy = self.policy()
+        if policy is not None:
+            sample_page(outcome, policy)
+
+    # ECC outcome of each RD, as the stored line decodes
+
+    def _read_event(self, k, command, line):
+        device = self.env.dev[k]
+        row = device.ranks[command.rank].open_row[command.bank_id]
+        key = (k, command.rank, command.bg, command.bank, row, command.addr & 63)
+        reads = self.device_lines["read", key]
+        partials = self.device_lines["partial", key]
+        if reads and not partials:
+            access = "read"
+        elif partials and not reads:
+            access = "rmw_read"
+        else:
+            return
+        status = "clean"
+        if line in device.damaged and line.data is not None:
+            status = decode_line(line.data, line.ecc)[0]
+        sample_ecc(access, status)
+
+    # Refresh, ABO and power, called by the device models
+
+    def refresh(self, device, command, debt):
+        """A refresh of `device` with `debt` refreshes owed before it is paid."""
+        unit = 4 if device.refsb_mode else 1
+        urgent = max(device.postpone - unit, 1)
+        if debt < 1:
+            timing = "pulled_in"
+        elif debt >= urgent:
+            timing = "urgent"
+        elif debt > 1:
+            timing = "postponed"
+        else:
+            timing = "due"
+        sample_refresh(command.name, timing)
+
+    def alert_raised(self, device, alert):
+        time = 8 * alert.cycle
+        for index in alert.ranks:
+            last = device.ranks[index].last
+            refab = last.get("REFab")
+            refsb = last.get("REFsb")
+            if refab is not None and time - refab.time < device.t("T_RFC"):
+                sample_alert_in_refresh("REFab")
+            if refsb is not None and time - refsb.time < device.t("T_RFCSB"):
+                sample_alert_in_refresh("REFsb")
+        if len(device.alerts) > 1:
+            previous = device.alerts[-2]
+            if previous.release is not None and time - previous.release <= ABO_WINDOW_TCK:
+                sample_second_alert(True)
+
+    def alert_released(self, device, alert):
+        if alert.rfms:
+            sample_rfm_count(min(alert.rfms.values()))
+
+    # AXI channels
+
+    def drop_outstanding(self):
+        """Forget every request in flight, after a clk-domain reset dropped them."""
+        self.reads = defaultdict(deque)
+        self.writes = defaultdict(deque)
+        self.read_count = [0] * self.ports
+        self.write_count = [0] * self.ports
+        self.by_line = defaultdict(list)
+        self.device_lines = Counter()
+        self.pending_aw = [deque() for _ in range(self.ports)]
+        self.pending_w = [deque() for _ in range(self.ports)]
+        self.last_rid = [None] * self.ports
+        self.in_burst = [False] * self.ports
+        self.waiting = {}
+
+    def _sample_safely(self, callback, port, obj):
+        # A sampling fault is logged, never raised, because it would kill the
+        # cocotbext-axi channel task that called us
+        try:
+            callback(port, obj)
+        except Exception as error:
+            if not self.faulted:
+                self.env.log.warning("coverage sampling stopped on port %d: %r", port, error)
+            self.faulted = True
+
+    def _hook_port(self, port, master):
+        def after_drive(channel, callback):
+            drive = channel.bus.drive
+
+            def drive_and_sample(obj, *args, **kwargs):
+                drive(obj, *args, **kwargs)
+                if not self.faulted:
+                    self._sample_safely(callback, port, obj)
+
+            channel.bus.drive = drive_and_sample
+
+        def after_receive(channel, callback):
+            put = channel.queue.put_nowait
+
+            def put_and_sample(obj):
+                put(obj)
+                if not self.faulted:
+                    self._sample_safely(callback, port, obj)
+
+            channel.queue.put_nowait = put_and_sample
+
+        after_drive(master.read_if.ar_channel, self._ar)
+        after_drive(master.write_if.aw_channel, self._aw)
+        after_drive(master.write_if.w_channel, self._w)
+        after_receive(master.read_if.r_channel, self._r)
+        after_receive(master.write_if.b_channel, self._b)
+
+    def _shape(self, obj, prefix):
+        address = int(getattr(obj, prefix + "addr"))
+        length = int(getattr(obj, prefix + "len")) + 1
+        size = int(getattr(obj, prefix + "size"))
+        burst = int(getattr(obj, prefix + "burst"))
+        return address, length, size, burst
+
+    def _lines(self, address, length, size, burst, write):
+        try:
+            beats = burst_beats(address, length, size, BurstType(burst))
+        except ValueError:
+            return [], []
+        return beats, line_accesses(beats, burst == BurstType.FIXED, write=write)
+
+    def _device_key(self, line):
+        return decode_address(line, self.env.build, self.env.hash_en)
+
+    def _ar(self, port, ar):
+        address, length, size, burst = self._shape(ar, "ar")
+        if burst < len(BURSTS) and size in SIZES:
+            sample_read_shape(BURSTS[burst], size, alignment(address, size))
+        sample_read_length(length_bucket(length))
+
+        _, accesses = self._lines(address, length, size, burst, False)
+        lines = sorted({access.line for access in accesses})
+        request = Request(port, False, lines)
+        for line in lines:
+            if any(other.write and other.port != port for other in self.by_line[line]):
+                sample_hazard("RAW")
+                break
+        self._track(request, "read", lines)
+        self.reads[port, int(ar.arid)].append(request)
+        self.read_count[port] += 1
+        if self.read_count[port] > READ_LIMIT:
+            self.waiting[port, "AR"] = True
+
+    def _aw(self, port, aw):
+        address, length, size, burst = self._shape(aw, "aw")
+        if burst < len(BURSTS) and size in SIZES:
+            sample_write_shape(BURSTS[burst], size, alignment(address, size))
+        sample_write_length(length_bucket(length))
+
+        beats, accesses = self._lines(address, length, size, burst, True)
+        request = Request(port, True, sorted({access.line for access in accesses}))
+        for line in request.lines:
+            self.by_line[line].append(request)
+        self.writes[port, int(aw.awid)].append(request)
+        self.write_count[port] += 1
+        if self.write_count[port] > WRITE_LIMIT:
+            self.waiting[port, "AW"] = True
+        self.pending_aw[port].append((request, beats, accesses))
+        self._match_w(port)
+
+    def _w(self, port, w):
+        self.pending_w[port].append(int(w.wstrb))
+        self._match_w(port)
+
+    def _match_w(self, port):
+        """Pair W beats with their AW, in AW order, and classify each line as full or partial."""
+        pending_aw = self.pending_aw[port]
+        pending_w = self.pending_w[port]
+        while pending_aw and len(pending_w) >= len(pending_aw[0][1]):
+            request, beats, accesses = pending_aw.popleft()
+            strobes = [pending_w.popleft() for _ in beats]
+            masks = Counter()
+            for access in accesses:
+                mask = 0
+                for index in access.beats:
+                    first, count = beats[index]
+                    for byte in range(count):
+                        if strobes[index] >> ((first + byte) % 32) & 1:
+                            mask |= 1 << ((first + byte) % LINE_BYTES)
+                masks[access.line] |= mask
+            for line, mask in masks.items():
+                request.partial[line] = mask != FULL_LINE
+            self._write_hazards(request)
+            partial_lines = [line for line, partial in request.partial.items() if partial]
+            self._track(request, "partial", partial_lines, index=False)
+
+    def _write_hazards(self, request):
+        found = set()
+        for line in request.lines:
+            partial = request.partial.get(line)
+            for other in self.by_line[line]:
+                if other.port == request.port:
+                    continue
+                if not other.write:
+                    found.add("WAR")
+                    continue
+                found.add("WAW")
+                other_partial = other.partial.get(line)
+                if partial is not None and other_partial is not None and partial != other_partial:
+                    found.add("partial_next_to_full")
+        for kind in sorted(found):
+            sample_hazard(kind)
+
+    def _track(self, request, kind, lines, index=True):
+        for line in lines:
+            if index:
+                self.by_line[line].append(request)
+            key = (kind, self._device_key(line))
+            self.device_lines[key] += 1
+            request.keys.append(key)
+
+    def _retire(self, request):
+        for line in request.lines:
+            entries = self.by_line.get(line)
+            if entries and request in entries:
+                entries.remove(request)
+                if not entries:
+                    del self.by_line[line]
+        for key in request.keys:
+            self.device_lines[key] -= 1
+            if self.device_lines[key] <= 0:
+                del self.device_lines[key]
+
+    def _r(self, port, r):
+        response = int(r.rresp)
+        if response != 1:
+            sample_read_response(RESPONSES[response - 1 if response else 0])
+        ident = int(r.rid)
+        if self.last_rid[port] is not None and ident != self.last_rid[port]:
+            sample_id_switch("mid_burst" if self.in_burst[port] else "after_last")
+        self.last_rid[port] = ident
+        last = int(r.rlast)
+        self.in_burst[port] = not last
+        if last:
+            queue = self.reads.get((port, ident))
+            if queue:
+                self._retire(queue.popleft())
+                self.read_count[port] -= 1
+
+    def _b(self, port, b):
+        response = int(b.bresp)
+        if response != 1:
+            sample_write_response(RESPONSES[response - 1 if response else 0])
+        queue = self.writes.get((port, int(b.bid)))
+        if queue:
+            self._retire(queue.popleft())
+            self.write_count[port] -= 1
+
+    def poll_ready(self):
+        """Called each monitored cycle while a port has an address waiting at its limit."""
+        dut = self.env.dut
+        for (port, channel) in list(self.waiting):
+            if channel == "AR":
+                at_limit = self.read_count[port] > READ_LIMIT
+                valid, ready = f"s{port}_axi_arvalid", f"s{port}_axi_arready"
+            else:
+                at_limit = self.write_count[port] > WRITE_LIMIT
+                valid, ready = f"s{port}_axi_awvalid", f"s{port}_axi_awready"
+            if not at_limit:
+                del self.waiting[port, channel]
+                continue
+            if int(getattr(dut, ready).value):
+                del self.waiting[port, channel]
+            elif int(getattr(dut, valid).value):
+                sample_ready_low(channel)
+                del self.waiting[port, channel]
+
+
+# Merge of the coverage files of a run
+
+def merge(paths):
+    """Sum the bin hits of every cover point over the given coverage files."""
+    import yaml
+
+    points = {}
+    for path in paths:
+        with open(path) as stream:
+            data = yaml.safe_load(stream) or {}
+        for name, item in data.items():
+            bins = item.get("bins:_hits")
+            if bins is None:
+                continue
+            merged = points.setdefault(name, Counter())
+            for bin_name, hits in bins.items():
+                merged[bin_name] += hits
+    return points
+
+
+def table(points):
+    """Rows of (point, bins hit, bins total) and one total row per group."""
+    rows = []
+    groups = defaultdict(lambda: [0, 0])
+    for name in sorted(points):
+        bins = points[name]
+        hit = sum(1 for hits in bins.values() if hits > 0)
+        rows.append((name, hit, len(bins)))
+        group = groups[".".join(name.split(".")[:2])]
+        group[0] += hit
+        group[1] += len(bins)
+    return rows, sorted((name, hit, total) for name, (hit, total) in groups.items())
+
+
+def holes(points):
+    return [(name, bin_name) for name in sorted(points) for bin_name, hits in points[name].items() if hits == 0]
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser(description="Merge the coverage files found under the given folders.")
+    parser.add_argument("folders", nargs="+", type=Path)
+    parser.add_argument("--holes", action="store_true", help="list every bin never hit")
+    arguments = parser.parse_args(argv)
+
+    paths = sorted(path for folder in arguments.folders for path in folder.rglob(COVERAGE_FILE))
+    if not paths:
+        sys.exit(f"no {COVERAGE_FILE} under {' '.join(map(str, arguments.folders))}")
+    points = merge(paths)
+    rows, groups = table(points)
+    width = max(len(name) for name, _, _ in rows + groups)
+    print(f"{len(paths)} coverage files, {len(rows)} points")
+    print(f"{'point':<{width}}  hit  total")
+    for name, hit, total in rows:
+        print(f"{name:<{width}} {hit:>4} {total:>6}")
+    print()
+    print(f"{'group':<{width}}  hit  total")
+    for name, hit, total in groups:
+        print(f"{name:<{width}} {hit:>4} {total:>6}")
+    hit = sum(row[1] for row in rows)
+    total = sum(row[2] for row in rows)
+    print(f"{'all':<{width}} {hit:>4} {total:>6}")
+    if arguments.holes:
+        print()
+        for name, bin_name in holes(points):
+            print(f"hole {name} {bin_name}")
+
+
+if __name__ == "__main__":
+    main()
