@@ -1,0 +1,198 @@
+"""Directed stimulus for cover points that the other top-level tests leave open."""
+
+import itertools
+import random
+
+import cocotb
+from cocotb.triggers import ClockCycles, RisingEdge
+
+from tb.vt_env import DmcEnv
+from tb.vt_model import LINE_BYTES
+from tb.vt_traffic import Bench, HammerTraffic, RandomTraffic, fill_lines, named_seed
+
+READ_LIMIT = 32
+WRITE_LIMIT = 16
+SR_IDLE = 256
+RECOVERY_WAIT = 4096
+
+
+def lines_of(bench, rng, count, rows):
+    amap = bench.model.map
+    found = set()
+    while len(found) < count:
+        found.add(amap.address(subchannel=rng.randrange(bench.build.subchannels),
+                               rank=rng.randrange(bench.build.ranks),
+                               bank_group=rng.randrange(8), bank=rng.randrange(4),
+                               row=rng.choice(rows), column=rng.randrange(64)))
+    return sorted(found)
+
+
+async def count_handshakes(dut, valid, ready, counter):
+    while True:
+        await RisingEdge(dut.clk)
+        if int(valid.value) and int(ready.value):
+            counter[0] += 1
+
+
+# Outstanding limits: with R and B held, the port takes 32 reads and 16 writes
+# and then holds ARREADY and AWREADY low
+
+@cocotb.test()
+async def outstanding_limits(dut):
+    name = "cover-outstanding"
+    bench = await Bench(dut, name).start()
+    env = bench.env
+    env.watchdog(300000)
+    rng = random.Random(named_seed(name))
+    lines = lines_of(bench, rng, 2 * (READ_LIMIT + WRITE_LIMIT), rows=(0x120, 0x121))
+    await fill_lines(bench.ports[0], lines, f"{name}-fill")
+
+    driver = bench.ports[0]
+    master = env.axi[0]
+    driver.max_reads = READ_LIMIT + 4
+    driver.max_writes = WRITE_LIMIT + 4
+    accepted = [0]
+    watcher = cocotb.start_soon(count_handshakes(dut, dut.s0_axi_arvalid, dut.s0_axi_arready, accepted))
+    master.read_if.r_channel.set_pause_generator(itertools.repeat(True))
+    for line in lines[:READ_LIMIT + 4]:
+        driver.issue_read(line, length=2, ident=rng.randrange(8))
+    await ClockCycles(dut.clk, 2000)
+    assert accepted[0] == READ_LIMIT, f"port 0 accepted {accepted[0]} reads with R held, limit {READ_LIMIT}"
+    assert int(dut.s0_axi_arvalid.value) and not int(dut.s0_axi_arready.value), "ARREADY high beyond the read limit"
+    master.read_if.r_channel.set_pause_generator(None)
+    watcher.cancel()
+    await driver.drain()
+
+    accepted = [0]
+    watcher = cocotb.start_soon(count_handshakes(dut, dut.s0_axi_awvalid, dut.s0_axi_awready, accepted))
+    master.write_if.b_channel.set_pause_generator(itertools.repeat(True))
+    for line in lines[READ_LIMIT + 4:READ_LIMIT + 4 + WRITE_LIMIT + 4]:
+        driver.issue_write(line, rng.randbytes(LINE_BYTES), length=2, ident=rng.randrange(8))
+    await ClockCycles(dut.clk, 2000)
+    assert accepted[0] == WRITE_LIMIT, f"port 0 accepted {accepted[0]} writes with B held, limit {WRITE_LIMIT}"
+    assert int(dut.s0_axi_awvalid.value) and not int(dut.s0_axi_awready.value), "AWREADY high beyond the write limit"
+    master.write_if.b_channel.set_pause_generator(None)
+    watcher.cancel()
+
+    for line in lines:
+        driver.issue_read(line, length=2, ident=rng.randrange(8))
+    await bench.finish()
+
+
+# ABO with each RFM count under a row hammer and random traffic. A low alert
+# threshold makes alerts follow each other, so some land right after a
+# recovery and some during a refresh.
+
+async def hammer_with_alerts(dut, name, ctrl, cycles=20000):
+    bench = await Bench(dut, name).start(ctrl=ctrl)
+    env = bench.env
+    env.watchdog(600000)
+    rng = random.Random(named_seed(name))
+    for device in env.dev:
+        device.alert_threshold = 16
+
+    first = bench.model.map.address(bank_group=2, bank=3, row=0x610)
+    second = bench.model.map.address(bank_group=2, bank=3, row=0xA31)
+    lines = lines_of(bench, rng, 96, rows=(0x200, 0x201))
+    await fill_lines(bench.ports[0], [first, second] + lines, f"{name}-fill")
+
+    generators = [HammerTraffic(bench.ports[0], f"{name}-hammer", first, second, depth=8)]
+    for port in range(1, bench.build.ports):
+        generators.append(RandomTraffic(bench.ports[port], f"{name}-port{port}", lines, depth=8))
+    tasks = [cocotb.start_soon(generator.run(count=10 ** 6)) for generator in generators]
+    await ClockCycles(dut.clk, cycles)
+    for generator in generators:
+        generator.stop()
+    for task in tasks:
+        await task
+    await bench.finish()
+
+    alerts = [alert for device in env.dev for alert in device.alerts]
+    assert alerts, "the hammer raised no alert"
+    for _ in range(RECOVERY_WAIT // 64):
+        if all(alert.release is not None for alert in alerts):
+            break
+        await ClockCycles(dut.clk, 64)
+    open_alerts = [alert.cycle for alert in alerts if alert.release is None]
+    assert not open_alerts, f"alerts at cycles {open_alerts} not recovered {RECOVERY_WAIT} cycles after the traffic"
+    env.check()
+
+
+@cocotb.test()
+async def alert_with_one_rfm(dut):
+    await hammer_with_alerts(dut, "cover-abo-rfm1", {"RFM_COUNT": 0})
+
+
+@cocotb.test()
+async def alert_with_two_rfms_refsb(dut):
+    await hammer_with_alerts(dut, "cover-abo-rfm2-refsb", {"RFM_COUNT": 1, "REFSB_MODE": 1})
+
+
+@cocotb.test()
+async def alert_with_four_rfms(dut):
+    await hammer_with_alerts(dut, "cover-abo-rfm4", {"RFM_COUNT": 2})
+
+
+# Self-refresh: every rank enters after SR_IDLE idle cycles and leaves for traffic
+
+def ranks(env):
+    return [(device, index, rank) for device in env.dev for index, rank in enumerate(device.ranks)]
+
+
+async def wait_all_in_self_refresh(env, within):
+    start = env.cycle
+    while env.cycle - start < within:
+        if all(rank.mode == "sr" for _, _, rank in ranks(env)):
+            return
+        await ClockCycles(env.dut.clk, 16)
+    awake = [f"subchannel {device.index} rank {index}" for device, index, rank in ranks(env) if rank.mode != "sr"]
+    raise AssertionError(f"not every rank in self-refresh within {within} idle cycles, awake: {awake}")
+
+
+@cocotb.test()
+async def self_refresh_entry_and_exit(dut):
+    env = DmcEnv(dut)
+    env.watchdog(600000)
+    await env.start(seed=named_seed("cover-self-refresh"))
+    await env.reg_write("SR_IDLE", SR_IDLE)
+    await env.init(ctrl={"SR_EN": 1})
+    within = SR_IDLE + 4 * env.timing_shadow["T_REFI"] + 2000
+
+    rounds = 3
+    for round_index in range(rounds):
+        await wait_all_in_self_refresh(env, within)
+        tasks = [cocotb.start_soon(env.traffic(port, 6, seed=700 + 10 * round_index + port))
+                 for port in range(env.port_count)]
+        for task in tasks:
+            await task
+        env.check()
+
+    await wait_all_in_self_refresh(env, within)
+    for device, index, rank in ranks(env):
+        assert len(rank.sr_log) > rounds, (
+            f"subchannel {device.index} rank {index}: {len(rank.sr_log)} self-refresh entries in {rounds + 1} idle periods"
+        )
+    await env.finish()
+
+
+# Partial write over a line with a single-bit error: the RMW read corrects it
+
+@cocotb.test()
+async def partial_write_over_corrected_line(dut):
+    name = "cover-rmw-corrected"
+    bench = await Bench(dut, name).start()
+    env = bench.env
+    env.watchdog(300000)
+    rng = random.Random(named_seed(name))
+    driver = bench.ports[0]
+    lines = lines_of(bench, rng, 8, rows=(0x330,))
+    await fill_lines(driver, lines, f"{name}-fill")
+    for line in lines:
+        await env.wait_line(line)
+
+    for index, line in enumerate(lines):
+        env.inject_error(line, data_bits=[64 * (index % 8) + 3 * index])
+        strobes = [int(rng.random() < 0.5) for _ in range(LINE_BYTES)]
+        await driver.write(line, rng.randbytes(LINE_BYTES), length=2, ident=1, strobes=strobes)
+        await driver.read(line, length=2, ident=1)
+    await bench.finish()
