@@ -41,6 +41,48 @@ def alignment(address, size):
     return "narrow" if size < 5 else "aligned"
 
 
+class Hits(dict):
+    """Bin hit counts that keep the number of covered bins as they change."""
+
+    def __init__(self, hits, at_least):
+        super().__init__(hits)
+        self.at_least = at_least
+        self.covered = sum(1 for value in hits.values() if value >= at_least)
+
+    def __setitem__(self, key, value):
+        before = self.get(key, 0)
+        super().__setitem__(key, value)
+        if before < self.at_least <= value:
+            self.covered += 1
+
+
+# cocotb-coverage recounts every bin of an item twice per sample, which made a
+# slot sample cost as much as the rest of the monitor. These keep the count.
+
+class Point(CoverPoint):
+    def __init__(self, name, **kwargs):
+        fresh = name not in coverage_db
+        super().__init__(name, **kwargs)
+        if fresh:
+            self._hits = Hits(self._hits, self._at_least)
+
+    @property
+    def coverage(self):
+        return self._weight * self._hits.covered
+
+
+class Cross(CoverCross):
+    def __init__(self, name, **kwargs):
+        fresh = name not in coverage_db
+        super().__init__(name, **kwargs)
+        if fresh:
+            self._hits = Hits(self._hits, self._at_least)
+
+    @property
+    def coverage(self):
+        return self._weight * self._hits.covered
+
+
 # Impossible shapes: a full-width beat is never narrow, a byte beat never
 # unaligned, a narrow beat never counts as aligned and WRAP needs an aligned start
 SHAPE_IGNORED = [(None, 5, "narrow"), (None, 0, "unaligned"), ("WRAP", None, "unaligned")]
@@ -49,132 +91,132 @@ SHAPE_IGNORED += [(None, size, "aligned") for size in range(5)]
 
 # Command slots
 
-@CoverPoint("top.slot.row.command", xf=lambda name, rank, phase: name, bins=ROW_NAMES)
-@CoverPoint("top.slot.row.rank", xf=lambda name, rank, phase: rank, bins=RANKS)
-@CoverPoint("top.slot.row.phase", xf=lambda name, rank, phase: phase, bins=PHASES)
-@CoverCross("top.slot.row.command_rank_phase",
+@Point("top.slot.row.command", xf=lambda name, rank, phase: name, bins=ROW_NAMES)
+@Point("top.slot.row.rank", xf=lambda name, rank, phase: rank, bins=RANKS)
+@Point("top.slot.row.phase", xf=lambda name, rank, phase: phase, bins=PHASES)
+@Cross("top.slot.row.command_rank_phase",
             items=["top.slot.row.command", "top.slot.row.rank", "top.slot.row.phase"])
 def sample_row(name, rank, phase):
     pass
 
 
-@CoverPoint("top.slot.column.command", xf=lambda name, rank, phase: name, bins=COLUMN_NAMES)
-@CoverPoint("top.slot.column.rank", xf=lambda name, rank, phase: rank, bins=RANKS)
-@CoverPoint("top.slot.column.phase", xf=lambda name, rank, phase: phase, bins=PHASES)
-@CoverCross("top.slot.column.command_rank_phase",
+@Point("top.slot.column.command", xf=lambda name, rank, phase: name, bins=COLUMN_NAMES)
+@Point("top.slot.column.rank", xf=lambda name, rank, phase: rank, bins=RANKS)
+@Point("top.slot.column.phase", xf=lambda name, rank, phase: phase, bins=PHASES)
+@Cross("top.slot.column.command_rank_phase",
             items=["top.slot.column.command", "top.slot.column.rank", "top.slot.column.phase"])
 def sample_column(name, rank, phase):
     pass
 
 
-@CoverPoint("top.page.outcome", xf=lambda outcome, policy: outcome, bins=OUTCOMES)
-@CoverPoint("top.page.policy", xf=lambda outcome, policy: policy, bins=POLICIES)
-@CoverCross("top.page.outcome_policy", items=["top.page.outcome", "top.page.policy"])
+@Point("top.page.outcome", xf=lambda outcome, policy: outcome, bins=OUTCOMES)
+@Point("top.page.policy", xf=lambda outcome, policy: policy, bins=POLICIES)
+@Cross("top.page.outcome_policy", items=["top.page.outcome", "top.page.policy"])
 def sample_page(outcome, policy):
     pass
 
 
 # AXI
 
-@CoverPoint("top.axi.read.burst", xf=lambda burst, size, align: burst, bins=BURSTS)
-@CoverPoint("top.axi.read.size", xf=lambda burst, size, align: size, bins=SIZES)
-@CoverPoint("top.axi.read.alignment", xf=lambda burst, size, align: align, bins=ALIGNMENTS)
-@CoverCross("top.axi.read.shape", items=["top.axi.read.burst", "top.axi.read.size", "top.axi.read.alignment"],
+@Point("top.axi.read.burst", xf=lambda burst, size, align: burst, bins=BURSTS)
+@Point("top.axi.read.size", xf=lambda burst, size, align: size, bins=SIZES)
+@Point("top.axi.read.alignment", xf=lambda burst, size, align: align, bins=ALIGNMENTS)
+@Cross("top.axi.read.shape", items=["top.axi.read.burst", "top.axi.read.size", "top.axi.read.alignment"],
             ign_bins=SHAPE_IGNORED)
 def sample_read_shape(burst, size, align):
     pass
 
 
-@CoverPoint("top.axi.write.burst", xf=lambda burst, size, align: burst, bins=BURSTS)
-@CoverPoint("top.axi.write.size", xf=lambda burst, size, align: size, bins=SIZES)
-@CoverPoint("top.axi.write.alignment", xf=lambda burst, size, align: align, bins=ALIGNMENTS)
-@CoverCross("top.axi.write.shape", items=["top.axi.write.burst", "top.axi.write.size", "top.axi.write.alignment"],
+@Point("top.axi.write.burst", xf=lambda burst, size, align: burst, bins=BURSTS)
+@Point("top.axi.write.size", xf=lambda burst, size, align: size, bins=SIZES)
+@Point("top.axi.write.alignment", xf=lambda burst, size, align: align, bins=ALIGNMENTS)
+@Cross("top.axi.write.shape", items=["top.axi.write.burst", "top.axi.write.size", "top.axi.write.alignment"],
             ign_bins=SHAPE_IGNORED)
 def sample_write_shape(burst, size, align):
     pass
 
 
-@CoverPoint("top.axi.read.length", bins=LENGTHS)
+@Point("top.axi.read.length", bins=LENGTHS)
 def sample_read_length(bucket):
     pass
 
 
-@CoverPoint("top.axi.write.length", bins=LENGTHS)
+@Point("top.axi.write.length", bins=LENGTHS)
 def sample_write_length(bucket):
     pass
 
 
-@CoverPoint("top.axi.read.response", bins=RESPONSES)
+@Point("top.axi.read.response", bins=RESPONSES)
 def sample_read_response(response):
     pass
 
 
-@CoverPoint("top.axi.write.response", bins=RESPONSES)
+@Point("top.axi.write.response", bins=RESPONSES)
 def sample_write_response(response):
     pass
 
 
-@CoverPoint("top.axi.read.id_switch", bins=("after_last", "mid_burst"))
+@Point("top.axi.read.id_switch", bins=("after_last", "mid_burst"))
 def sample_id_switch(where):
     pass
 
 
-@CoverPoint("top.queue.ready_low_at_limit", bins=("AR", "AW"))
+@Point("top.queue.ready_low_at_limit", bins=("AR", "AW"))
 def sample_ready_low(channel):
     pass
 
 
-@CoverPoint("top.hazard.between_ports", bins=("RAW", "WAR", "WAW", "partial_next_to_full"))
+@Point("top.hazard.between_ports", bins=("RAW", "WAR", "WAW", "partial_next_to_full"))
 def sample_hazard(kind):
     pass
 
 
 # ECC
 
-@CoverPoint("top.ecc.access", xf=lambda access, status: access, bins=("read", "rmw_read"))
-@CoverPoint("top.ecc.status", xf=lambda access, status: status, bins=ECC_STATUS)
-@CoverCross("top.ecc.access_status", items=["top.ecc.access", "top.ecc.status"])
+@Point("top.ecc.access", xf=lambda access, status: access, bins=("read", "rmw_read"))
+@Point("top.ecc.status", xf=lambda access, status: status, bins=ECC_STATUS)
+@Cross("top.ecc.access_status", items=["top.ecc.access", "top.ecc.status"])
 def sample_ecc(access, status):
     pass
 
 
 # Stays empty until the patrol scrubber is built
-@CoverPoint("top.ecc.scrub_read", bins=ECC_STATUS)
+@Point("top.ecc.scrub_read", bins=ECC_STATUS)
 def sample_scrub(status):
     pass
 
 
 # Refresh, ABO and power
 
-@CoverPoint("top.refresh.kind", xf=lambda kind, timing: kind, bins=("REFab", "REFsb"))
-@CoverPoint("top.refresh.timing", xf=lambda kind, timing: timing, bins=REFRESH_TIMING)
-@CoverCross("top.refresh.kind_timing", items=["top.refresh.kind", "top.refresh.timing"])
+@Point("top.refresh.kind", xf=lambda kind, timing: kind, bins=("REFab", "REFsb"))
+@Point("top.refresh.timing", xf=lambda kind, timing: timing, bins=REFRESH_TIMING)
+@Cross("top.refresh.kind_timing", items=["top.refresh.kind", "top.refresh.timing"])
 def sample_refresh(kind, timing):
     pass
 
 
 # Stays empty until timing-safe mode is built
-@CoverPoint("top.refresh.cadence_rfm", bins=(True,))
+@Point("top.refresh.cadence_rfm", bins=(True,))
 def sample_cadence_rfm(seen):
     pass
 
 
-@CoverPoint("top.abo.rfms_per_alert", bins=(1, 2, 4))
+@Point("top.abo.rfms_per_alert", bins=(1, 2, 4))
 def sample_rfm_count(count):
     pass
 
 
-@CoverPoint("top.abo.alert_during_refresh", bins=("REFab", "REFsb"))
+@Point("top.abo.alert_during_refresh", bins=("REFab", "REFsb"))
 def sample_alert_in_refresh(kind):
     pass
 
 
-@CoverPoint("top.abo.second_alert_after_recovery", bins=(True,))
+@Point("top.abo.second_alert_after_recovery", bins=(True,))
 def sample_second_alert(seen):
     pass
 
 
-@CoverPoint("top.power.transition",
+@Point("top.power.transition",
             bins=("PDE", "PDX", "SRE", "SRX", "PDX_then_refresh", "SRX_then_refresh", "PDX_then_RFMab"))
 def sample_power(transition):
     pass
@@ -626,6 +668,17 @@ def table(points):
     return rows, sorted((name, hit, total) for name, (hit, total) in groups.items())
 
 
+def hit_by(paths):
+    """For every point, the run folders whose file has at least one of its bins hit."""
+    found = defaultdict(set)
+    for path in paths:
+        run = path.parent.name.removeprefix("run_")
+        for name, bins in merge([path]).items():
+            if any(hits > 0 for hits in bins.values()):
+                found[name].add(run)
+    return found
+
+
 def holes(points):
     return [(name, bin_name) for name in sorted(points) for bin_name, hits in points[name].items() if hits == 0]
 
@@ -634,6 +687,7 @@ def main(argv=None):
     parser = argparse.ArgumentParser(description="Merge the coverage files found under the given folders.")
     parser.add_argument("folders", nargs="+", type=Path)
     parser.add_argument("--holes", action="store_true", help="list every bin never hit")
+    parser.add_argument("--by-run", action="store_true", help="list the runs that hit each point")
     arguments = parser.parse_args(argv)
 
     paths = sorted(path for folder in arguments.folders for path in folder.rglob(COVERAGE_FILE))
@@ -657,6 +711,11 @@ def main(argv=None):
         print()
         for name, bin_name in holes(points):
             print(f"hole {name} {bin_name}")
+    if arguments.by_run:
+        print()
+        found = hit_by(paths)
+        for name, _, _ in rows:
+            print(f"{name:<{width}} {' '.join(sorted(found.get(name, ()))) or '-'}")
 
 
 if __name__ == "__main__":

@@ -1,0 +1,185 @@
+Test plan
+=========
+
+The top-level testbench measures functional coverage with cocotb-coverage.
+Every cover point is sampled by a monitor the environment already has, so
+coverage costs no extra per-cycle loop: the slot monitor of ``DmcEnv``
+samples the command slots, the cocotbext-axi channels of each port sample
+the AXI handshakes, and the DDR5 device model samples refresh and ABO events
+as it checks them. The points are defined in ``dv/tb/vt_cover.py``. A test
+never fails on a coverage hole, the holes are listed at the end of this
+document instead.
+
+Each simulation (one ``top_*.py`` module on one build, or one known-failure
+case) writes ``coverage.yml`` into its run folder, for example
+``<build>/sim/top_large/run_top_axi/coverage.yml``. The file is cocotb-coverage's
+YAML export and holds every point with its bin hit counts, so a point that a
+run never samples still appears with zero hits. The merge sums the hits of
+every file found under the given folders and prints one table:
+
+.. code-block:: sh
+
+   cd dv && ../.venv/bin/python -m tb.vt_cover <build>/sim --holes --by-run
+
+``--holes`` lists every bin that no run hit and ``--by-run`` names the runs
+that hit each point.
+
+Sampling
+--------
+
+.. list-table::
+   :header-rows: 1
+
+   * - where
+     - what it sees
+     - points
+   * - slot monitor (``DmcEnv._monitor``), each command
+     - decoded row and column commands with rank and phase, and the
+       device's RD events
+     - ``top.slot``, ``top.page``, ``top.power``, ``top.ecc``
+   * - AR, AW and W sources of each port, when a beat is driven
+     - burst shape, length, W strobes
+     - ``top.axi``, ``top.hazard``, ``top.queue``
+   * - R and B sinks of each port, on each handshake
+     - responses, read ID order, completions
+     - ``top.axi``, and the ends of outstanding requests
+   * - device model (``Ddr5Subchannel``), each refresh, alert and ABO release
+     - refresh debt, running refreshes, RFMs of each recovery
+     - ``top.refresh``, ``top.abo``
+
+Because the AXI hooks sit on the channels, they see traffic from both the
+``PortDriver`` of ``dv/tb/vt_traffic.py`` and direct ``AxiMaster`` use.
+
+Cover points
+------------
+
+Bins that a build cannot reach (rank 1 on the small build) count in the
+totals, so the figures are given per build and merged.
+
+.. list-table::
+   :header-rows: 1
+
+   * - point
+     - bins
+     - rule
+   * - ``top.slot.row.command_rank_phase``
+     - 11 row commands x 2 ranks x 8 phases (176)
+     - every decoded row command, with its rank and DRAM-clock phase
+   * - ``top.slot.column.command_rank_phase``
+     - RD, WR, MRR x 2 ranks x 8 phases (48)
+     - every decoded column command
+   * - ``top.page.outcome_policy``
+     - hit, miss on a closed bank, conflict x open, closed, adaptive (9)
+     - see page outcome below
+   * - ``top.axi.read.shape``, ``top.axi.write.shape``
+     - burst type x size x alignment, 28 legal combinations each
+     - each AR or AW
+   * - ``top.axi.read.length``, ``top.axi.write.length``
+     - 1, 2, 3-4, 5-8, 9-16, 17-64, 65-256 beats
+     - each AR or AW
+   * - ``top.axi.read.response``, ``top.axi.write.response``
+     - OKAY, SLVERR, DECERR
+     - each R beat, each B
+   * - ``top.axi.read.id_switch``
+     - after the last beat of a burst, in the middle of a burst
+     - an R beat whose ID differs from the port's previous R beat
+   * - ``top.hazard.between_ports``
+     - RAW, WAR, WAW, partial write next to a full write
+     - a new request to a line on which another port has a request
+       outstanding (AR or AW sent, last R or B not yet seen)
+   * - ``top.ecc.access_status``
+     - read, RMW read x clean, corrected, uncorrectable (6)
+     - each RD, decoded from the line the device returns
+   * - ``top.ecc.scrub_read``
+     - clean, corrected, uncorrectable
+     - patrol-scrub reads
+   * - ``top.refresh.kind_timing``
+     - REFab, REFsb x pulled in, due, postponed, urgent (8)
+     - each refresh, by the debt owed just before it
+   * - ``top.refresh.cadence_rfm``
+     - one bin
+     - cadence RFM of timing-safe mode
+   * - ``top.abo.rfms_per_alert``
+     - 1, 2, 4
+     - RFMs per rank when a recovery ends
+   * - ``top.abo.alert_during_refresh``
+     - REFab, REFsb
+     - ALERT_n raised at the device within ``T_RFC`` of a REFab or
+       ``T_RFCSB`` of a REFsb of a rank it covers
+   * - ``top.abo.second_alert_after_recovery``
+     - one bin
+     - ALERT_n raised again within 180 ns (576 tCK) of the previous
+       recovery's end
+   * - ``top.power.transition``
+     - PDE, PDX, SRE, SRX, PDX then refresh, SRX then refresh, PDX then RFMab
+     - row commands of a rank, and the command that follows a PDX or SRX
+   * - ``top.queue.ready_low_at_limit``
+     - AR, AW
+     - ``ARREADY`` (``AWREADY``) seen low with ``ARVALID`` high while the
+       port has 32 reads (16 writes) outstanding
+
+The single points that feed each cross (for example
+``top.slot.row.command``) are in the table of results as well.
+
+Page outcome
+   A column command is a row hit when its row has already served a column
+   command since its ACT. The first column command after an ACT is a
+   conflict when the bank was closed by a single-bank PRE of a different row
+   no more than ``T_RC`` before that ACT, and a miss on a closed bank
+   otherwise. The policy is ``CTRL.PAGE_POLICY`` at the column command.
+
+Refresh timing
+   With ``d`` refreshes owed just before a refresh (in refreshes of the
+   current mode), the refresh is pulled in for ``d < 1``, due for ``d = 1``,
+   urgent for ``d`` at or above ``POSTPONE - U`` (at least 1, ``U`` is 1 in
+   REFab and 4 in REFsb mode) and postponed in between.
+
+ECC access
+   An RD counts as an RMW read when its line has a partial write outstanding
+   at a port and no read, and as a read the other way round. An RD whose
+   line has both, or neither, is not sampled.
+
+Hazards
+   A write is classified full or partial per line once all its W beats have
+   been driven, from ``WSTRB``, so its write hazards are sampled then.
+
+Directed stimulus
+-----------------
+
+``dv/tests/top/top_cover.py`` drives the cases that no other module reaches.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus
+     - checks
+   * - ``outstanding_limits``
+     - 36 reads with ``RREADY`` held low, then 20 writes with ``BREADY``
+       held low, on port 0
+     - exactly 32 AR and 16 AW handshakes, then ``ARREADY`` and ``AWREADY``
+       low with the address valid; data through the model
+   * - ``alert_with_one_rfm``, ``alert_with_two_rfms_refsb``,
+       ``alert_with_four_rfms``
+     - a row hammer on one bank with the device's alert threshold at 16,
+       random traffic on the other ports, ``RFM_COUNT`` 1, 2 (REFsb mode)
+       and 4
+     - device-model ABO and timing checks, every alert recovered, data
+       through the model
+   * - ``self_refresh_entry_and_exit``
+     - ``SR_EN`` with ``SR_IDLE`` 256, four idle periods with traffic between
+     - every rank in self-refresh in each idle period, data of the traffic,
+       device-model checks
+   * - ``partial_write_over_corrected_line``
+     - a single-bit error injected before each of eight partial writes
+     - merged data read back through the model
+
+Results
+-------
+
+Results go here.
+
+Holes
+-----
+
+Holes go here.
