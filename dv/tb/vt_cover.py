@@ -506,7 +506,7 @@ class Coverage:
         self._track(request, "read", lines)
         self.reads[port, int(ar.arid)].append(request)
         self.read_count[port] += 1
-        if self.read_count[port] > READ_LIMIT:
+        if self._at_limit(port, "AR"):
             self.waiting[port, "AR"] = True
 
     def _aw(self, port, aw):
@@ -521,7 +521,7 @@ class Coverage:
             self.by_line[line].append(request)
         self.writes[port, int(aw.awid)].append(request)
         self.write_count[port] += 1
-        if self.write_count[port] > WRITE_LIMIT:
+        if self._at_limit(port, "AW"):
             self.waiting[port, "AW"] = True
         self.pending_aw[port].append((request, beats, accesses))
         self._match_w(port)
@@ -614,17 +614,19 @@ class Coverage:
             self._retire(queue.popleft())
             self.write_count[port] -= 1
 
+    def _at_limit(self, port, channel):
+        """True when every address but the one on the bus is accepted and they fill the limit."""
+        if channel == "AR":
+            return self.read_count[port] - 1 == READ_LIMIT
+        return self.write_count[port] - 1 == WRITE_LIMIT
+
     def poll_ready(self):
         """Called each monitored cycle while a port has an address waiting at its limit."""
         dut = self.env.dut
         for (port, channel) in list(self.waiting):
-            if channel == "AR":
-                at_limit = self.read_count[port] > READ_LIMIT
-                valid, ready = f"s{port}_axi_arvalid", f"s{port}_axi_arready"
-            else:
-                at_limit = self.write_count[port] > WRITE_LIMIT
-                valid, ready = f"s{port}_axi_awvalid", f"s{port}_axi_awready"
-            if not at_limit:
+            prefix = f"s{port}_axi_{channel.lower()}"
+            valid, ready = prefix + "valid", prefix + "ready"
+            if not self._at_limit(port, channel):
                 del self.waiting[port, channel]
                 continue
             if int(getattr(dut, ready).value):

@@ -1,12 +1,11 @@
 """Directed stimulus for cover points that the other top-level tests leave open."""
 
-import itertools
 import random
 
 import cocotb
-from cocotb.triggers import ClockCycles, RisingEdge
+from cocotb.triggers import ClockCycles, FallingEdge
 
-from tb.vt_env import DmcEnv
+from tb.vt_env import BUILDS, DmcEnv, build_of
 from tb.vt_model import LINE_BYTES
 from tb.vt_traffic import Bench, HammerTraffic, RandomTraffic, fill_lines, named_seed
 
@@ -14,6 +13,7 @@ READ_LIMIT = 32
 WRITE_LIMIT = 16
 SR_IDLE = 256
 RECOVERY_WAIT = 4096
+HAMMER_READS = 48
 
 
 def lines_of(bench, rng, count, rows):
@@ -28,8 +28,9 @@ def lines_of(bench, rng, count, rows):
 
 
 async def count_handshakes(dut, valid, ready, counter):
+    # Sampled mid-cycle, where both sides hold what the next rising edge takes
     while True:
-        await RisingEdge(dut.clk)
+        await FallingEdge(dut.clk)
         if int(valid.value) and int(ready.value):
             counter[0] += 1
 
@@ -53,25 +54,25 @@ async def outstanding_limits(dut):
     driver.max_writes = WRITE_LIMIT + 4
     accepted = [0]
     watcher = cocotb.start_soon(count_handshakes(dut, dut.s0_axi_arvalid, dut.s0_axi_arready, accepted))
-    master.read_if.r_channel.set_pause_generator(itertools.repeat(True))
+    master.read_if.r_channel.pause = True
     for line in lines[:READ_LIMIT + 4]:
         driver.issue_read(line, length=2, ident=rng.randrange(8))
     await ClockCycles(dut.clk, 2000)
     assert accepted[0] == READ_LIMIT, f"port 0 accepted {accepted[0]} reads with R held, limit {READ_LIMIT}"
     assert int(dut.s0_axi_arvalid.value) and not int(dut.s0_axi_arready.value), "ARREADY high beyond the read limit"
-    master.read_if.r_channel.set_pause_generator(None)
+    master.read_if.r_channel.pause = False
     watcher.cancel()
     await driver.drain()
 
     accepted = [0]
     watcher = cocotb.start_soon(count_handshakes(dut, dut.s0_axi_awvalid, dut.s0_axi_awready, accepted))
-    master.write_if.b_channel.set_pause_generator(itertools.repeat(True))
+    master.write_if.b_channel.pause = True
     for line in lines[READ_LIMIT + 4:READ_LIMIT + 4 + WRITE_LIMIT + 4]:
         driver.issue_write(line, rng.randbytes(LINE_BYTES), length=2, ident=rng.randrange(8))
     await ClockCycles(dut.clk, 2000)
     assert accepted[0] == WRITE_LIMIT, f"port 0 accepted {accepted[0]} writes with B held, limit {WRITE_LIMIT}"
     assert int(dut.s0_axi_awvalid.value) and not int(dut.s0_axi_awready.value), "AWREADY high beyond the write limit"
-    master.write_if.b_channel.set_pause_generator(None)
+    master.write_if.b_channel.pause = False
     watcher.cancel()
 
     for line in lines:
@@ -109,10 +110,15 @@ async def hammer_with_alerts(dut, name, ctrl, cycles=20000):
 
     alerts = [alert for device in env.dev for alert in device.alerts]
     assert alerts, "the hammer raised no alert"
+    await wait_recovered(env, alerts)
+
+
+async def wait_recovered(env, alerts):
+    alerts = list(alerts)
     for _ in range(RECOVERY_WAIT // 64):
         if all(alert.release is not None for alert in alerts):
             break
-        await ClockCycles(dut.clk, 64)
+        await ClockCycles(env.dut.clk, 64)
     open_alerts = [alert.cycle for alert in alerts if alert.release is None]
     assert not open_alerts, f"alerts at cycles {open_alerts} not recovered {RECOVERY_WAIT} cycles after the traffic"
     env.check()
@@ -131,6 +137,46 @@ async def alert_with_two_rfms_refsb(dut):
 @cocotb.test()
 async def alert_with_four_rfms(dut):
     await hammer_with_alerts(dut, "cover-abo-rfm4", {"RFM_COUNT": 2})
+
+
+# ALERT_n during a refresh: a hammer read goes out each time a refresh starts,
+# so the row close that trips the alert falls inside the refresh. REFab blocks
+# its whole rank, so the large build refreshes rank 1 while rank 0 is hammered.
+# The small build has one rank and uses REFsb. With PD_EN the idle rank also
+# has to be woken for the RFMs.
+
+async def next_refresh(env, device, ranks_watched, limit):
+    counts = [len(device.ranks[rank].refresh_log) for rank in ranks_watched]
+    for _ in range(limit):
+        await ClockCycles(env.dut.clk, 1)
+        if [len(device.ranks[rank].refresh_log) for rank in ranks_watched] != counts:
+            return
+    raise AssertionError(f"no refresh on ranks {list(ranks_watched)} within {limit} cycles")
+
+
+@cocotb.test()
+async def alert_during_refresh(dut):
+    name = "cover-abo-in-refresh"
+    two_ranks = BUILDS[build_of(dut)]["ranks"] > 1
+    ctrl = {"PD_EN": 1, "REFSB_MODE": 0 if two_ranks else 1}
+    bench = await Bench(dut, name).start(ctrl=ctrl)
+    env = bench.env
+    env.watchdog(600000)
+    device = env.dev[0]
+    device.alert_threshold = 16
+
+    rows = (0x611, 0xA32)
+    hammer = [bench.model.map.address(bank_group=5, bank=2, row=row) for row in rows]
+    await fill_lines(bench.ports[0], hammer, f"{name}-fill")
+    watched = (1,) if two_ranks else (0,)
+    interval = env.timing_shadow["T_REFI"] if two_ranks else env.timing_shadow["T_REFISB"]
+
+    for index in range(HAMMER_READS):
+        await next_refresh(env, device, watched, 4 * interval)
+        await bench.ports[0].read(hammer[index % 2], length=2, ident=0)
+    await bench.finish()
+    assert device.alerts, f"{HAMMER_READS} hammer reads raised no alert"
+    await wait_recovered(env, device.alerts)
 
 
 # Self-refresh: every rank enters after SR_IDLE idle cycles and leaves for traffic
