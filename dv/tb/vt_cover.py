@@ -1,8 +1,10 @@
 """Functional cover points of the top-level test plan (doc/test_plan.rst)."""
 
 import argparse
+import itertools
 import sys
 from collections import Counter, defaultdict, deque
+from functools import wraps
 from pathlib import Path
 
 from cocotb_coverage.coverage import CoverCross, CoverPoint, coverage_db
@@ -56,8 +58,10 @@ class Hits(dict):
             self.covered += 1
 
 
-# cocotb-coverage recounts every bin of an item twice per sample, which made a
-# slot sample cost as much as the rest of the monitor. These keep the count.
+# cocotb-coverage recounts every bin of an item twice per sample and searches
+# the bins one by one, which made a slot sample cost as much as the rest of the
+# monitor. These keep the covered count and look the bin up directly. They
+# support only what this file uses: equality bins, no callbacks, no labels.
 
 class Point(CoverPoint):
     def __init__(self, name, **kwargs):
@@ -70,6 +74,25 @@ class Point(CoverPoint):
     def coverage(self):
         return self._weight * self._hits.covered
 
+    def __call__(self, function):
+        transform = self._transformation
+
+        @wraps(function)
+        def sample(*args):
+            result = transform(*args) if transform else (args if len(args) > 1 else args[0])
+            hits = self._hits
+            if result in hits:
+                covered = hits.covered
+                hits[result] += 1
+                self._new_hits = [result]
+                if hits.covered != covered:
+                    self._parent._update_coverage(self._weight * (hits.covered - covered))
+            else:
+                self._new_hits = []
+            return function(*args)
+
+        return sample
+
 
 class Cross(CoverCross):
     def __init__(self, name, **kwargs):
@@ -81,6 +104,24 @@ class Cross(CoverCross):
     @property
     def coverage(self):
         return self._weight * self._hits.covered
+
+    def __call__(self, function):
+        items = [coverage_db[name] for name in self._items]
+
+        @wraps(function)
+        def sample(*args):
+            hits = self._hits
+            self._new_hits = []
+            for key in itertools.product(*(item._new_hits for item in items)):
+                if key in hits:
+                    covered = hits.covered
+                    hits[key] += 1
+                    self._new_hits.append(key)
+                    if hits.covered != covered:
+                        self._parent._update_coverage(self._weight * (hits.covered - covered))
+            return function(*args)
+
+        return sample
 
 
 # Impossible shapes: a full-width beat is never narrow, a byte beat never
