@@ -726,11 +726,24 @@ def holes(points):
     return [(name, bin_name) for name in sorted(points) for bin_name, hits in points[name].items() if hits == 0]
 
 
+def print_rst(rows, groups):
+    for title, first, entries in (("Points", "point", rows), ("Groups", "group", groups)):
+        print(f".. list-table:: {title}\n   :header-rows: 1\n")
+        print(f"   * - {first}\n     - bins hit\n     - bins")
+        for name, hit, total in entries:
+            print(f"   * - ``{name}``\n     - {hit}\n     - {total}")
+        print()
+    hit = sum(row[1] for row in rows)
+    total = sum(row[2] for row in rows)
+    print(f"{len(rows)} points, {hit} of {total} bins hit")
+
+
 def main(argv=None):
     parser = argparse.ArgumentParser(description="Merge the coverage files found under the given folders.")
     parser.add_argument("folders", nargs="+", type=Path)
     parser.add_argument("--holes", action="store_true", help="list every bin never hit")
     parser.add_argument("--by-run", action="store_true", help="list the runs that hit each point")
+    parser.add_argument("--rst", action="store_true", help="print the tables as reStructuredText list tables")
     arguments = parser.parse_args(argv)
 
     paths = sorted(path for folder in arguments.folders for path in folder.rglob(COVERAGE_FILE))
@@ -738,6 +751,9 @@ def main(argv=None):
         sys.exit(f"no {COVERAGE_FILE} under {' '.join(map(str, arguments.folders))}")
     points = merge(paths)
     rows, groups = table(points)
+    if arguments.rst:
+        print_rst(rows, groups)
+        return
     width = max(len(name) for name, _, _ in rows + groups)
     print(f"{len(paths)} coverage files, {len(rows)} points")
     print(f"{'point':<{width}}  hit  total")
