@@ -146,7 +146,9 @@ Hazards
 Directed stimulus
 -----------------
 
-``dv/tests/top/top_cover.py`` drives the cases that no other module reaches.
+``dv/tests/top/top_cover.py`` drives the cases that no other module reached.
+Its checks come from the specification and the models, like every other
+top-level test.
 
 .. list-table::
    :header-rows: 1
@@ -158,28 +160,281 @@ Directed stimulus
      - 36 reads with ``RREADY`` held low, then 20 writes with ``BREADY``
        held low, on port 0
      - exactly 32 AR and 16 AW handshakes, then ``ARREADY`` and ``AWREADY``
-       low with the address valid; data through the model
+       low with the address valid, data through the model
    * - ``alert_with_one_rfm``, ``alert_with_two_rfms_refsb``,
        ``alert_with_four_rfms``
      - a row hammer on one bank with the device's alert threshold at 16,
-       random traffic on the other ports, ``RFM_COUNT`` 1, 2 (REFsb mode)
+       random traffic on the other ports, ``RFM_COUNT`` 1, 2 (in REFsb mode)
        and 4
      - device-model ABO and timing checks, every alert recovered, data
        through the model
+   * - ``alert_during_refresh``
+     - one hammer read each time a refresh starts, so that the row close
+       which trips the alert falls inside the refresh (REFab of rank 1
+       with ``PD_EN`` on the large build, REFsb on the small build)
+     - as above
    * - ``self_refresh_entry_and_exit``
-     - ``SR_EN`` with ``SR_IDLE`` 256, four idle periods with traffic between
+     - ``SR_EN`` with ``SR_IDLE`` 256, four idle periods with traffic
+       between them
      - every rank in self-refresh in each idle period, data of the traffic,
        device-model checks
    * - ``partial_write_over_corrected_line``
      - a single-bit error injected before each of eight partial writes
      - merged data read back through the model
 
+``outstanding_limits`` fails on both builds. With ``BREADY`` held low the
+port takes a 17th write address (``port 0 accepted 17 writes with B held,
+limit 16``), while the AXI behavior section allows 16 writes outstanding.
+The read side takes exactly 32. The case is not in
+``dv/tests/known_failures.txt``, so ``test_top[<build>-top_cover]`` fails
+until the port is fixed or the case is listed there.
+
 Results
 -------
 
-Results go here.
+The figures below come from one pass over ``dv/tests/top`` on both builds
+with the hooks in place, split over three ``make test`` calls so that it
+finished within the afternoon. The first ran the whole folder and was
+stopped once the large-build modules were done, the second ran
+``top_cover`` on both builds and the third the small-build modules and the
+five known-failure cases:
+
+.. code-block:: sh
+
+   make test VENV=/work/venv BUILD=/work/build/cover JOBS=2 TESTS=dv/tests/top
+   make test VENV=/work/venv BUILD=/work/build/cover JOBS=2 \
+     "TESTS=dv/tests/top/test_top.py::test_top[small-top_cover] dv/tests/top/test_top.py::test_top[large-top_cover]"
+   make test VENV=/work/venv BUILD=/work/build/cover/part2 JOBS=2 "TESTS=dv/tests/top -k 'small or known'"
+   cd dv && /work/venv/bin/python -m tb.vt_cover /work/build/cover/sim/top_large /work/build/cover/part2/sim
+
+Every module that passed before still passes, the five cases of
+``dv/tests/known_failures.txt`` still fail (xfailed), and the only failure
+is the new ``top_cover::outstanding_limits`` on both builds. The merge read
+31 coverage files, 16 of the large build and 15 of the small one.
+
+.. list-table:: Bins hit per group
+   :header-rows: 1
+
+   * - group
+     - large
+     - small
+     - both builds
+     - bins
+   * - ``top.abo``
+     - 4
+     - 5
+     - 5
+     - 6
+   * - ``top.axi``
+     - 102
+     - 102
+     - 102
+     - 102
+   * - ``top.ecc``
+     - 11
+     - 11
+     - 11
+     - 14
+   * - ``top.hazard``
+     - 4
+     - 4
+     - 4
+     - 4
+   * - ``top.page``
+     - 15
+     - 15
+     - 15
+     - 15
+   * - ``top.power``
+     - 6
+     - 6
+     - 6
+     - 7
+   * - ``top.queue``
+     - 1
+     - 1
+     - 1
+     - 2
+   * - ``top.refresh``
+     - 14
+     - 14
+     - 14
+     - 15
+   * - ``top.slot``
+     - 153
+     - 78
+     - 153
+     - 258
+   * - all 38 points
+     - 310
+     - 236
+     - 311
+     - 423
+
+The small build has one rank, so 112 of its slot bins (rank 1) cannot be
+hit there. Per point, over both builds:
+
+.. list-table:: Points
+   :header-rows: 1
+
+   * - point
+     - bins hit
+     - bins
+   * - ``top.abo.alert_during_refresh``
+     - 1
+     - 2
+   * - ``top.abo.rfms_per_alert``
+     - 3
+     - 3
+   * - ``top.abo.second_alert_after_recovery``
+     - 1
+     - 1
+   * - ``top.axi.read.alignment``
+     - 3
+     - 3
+   * - ``top.axi.read.burst``
+     - 3
+     - 3
+   * - ``top.axi.read.id_switch``
+     - 2
+     - 2
+   * - ``top.axi.read.length``
+     - 7
+     - 7
+   * - ``top.axi.read.response``
+     - 3
+     - 3
+   * - ``top.axi.read.shape``
+     - 28
+     - 28
+   * - ``top.axi.read.size``
+     - 6
+     - 6
+   * - ``top.axi.write.alignment``
+     - 3
+     - 3
+   * - ``top.axi.write.burst``
+     - 3
+     - 3
+   * - ``top.axi.write.length``
+     - 7
+     - 7
+   * - ``top.axi.write.response``
+     - 3
+     - 3
+   * - ``top.axi.write.shape``
+     - 28
+     - 28
+   * - ``top.axi.write.size``
+     - 6
+     - 6
+   * - ``top.ecc.access``
+     - 2
+     - 2
+   * - ``top.ecc.access_status``
+     - 6
+     - 6
+   * - ``top.ecc.scrub_read``
+     - 0
+     - 3
+   * - ``top.ecc.status``
+     - 3
+     - 3
+   * - ``top.hazard.between_ports``
+     - 4
+     - 4
+   * - ``top.page.outcome``
+     - 3
+     - 3
+   * - ``top.page.outcome_policy``
+     - 9
+     - 9
+   * - ``top.page.policy``
+     - 3
+     - 3
+   * - ``top.power.transition``
+     - 6
+     - 7
+   * - ``top.queue.ready_low_at_limit``
+     - 1
+     - 2
+   * - ``top.refresh.cadence_rfm``
+     - 0
+     - 1
+   * - ``top.refresh.kind``
+     - 2
+     - 2
+   * - ``top.refresh.kind_timing``
+     - 8
+     - 8
+   * - ``top.refresh.timing``
+     - 4
+     - 4
+   * - ``top.slot.column.command``
+     - 3
+     - 3
+   * - ``top.slot.column.command_rank_phase``
+     - 33
+     - 48
+   * - ``top.slot.column.phase``
+     - 8
+     - 8
+   * - ``top.slot.column.rank``
+     - 2
+     - 2
+   * - ``top.slot.row.command``
+     - 11
+     - 11
+   * - ``top.slot.row.command_rank_phase``
+     - 86
+     - 176
+   * - ``top.slot.row.phase``
+     - 8
+     - 8
+   * - ``top.slot.row.rank``
+     - 2
+     - 2
+
+The hooks cost little run time. ``top_perf`` of the small build was run
+side by side with and without them (``pytest`` on
+``test_top[small-top_perf]``, the same compiled model, on the shared
+machine): ``row_hit_streams_one_rank`` took 119.1 s against 114.6 s and
+``row_hit_streams_two_ranks`` 49.5 s against 47.9 s, about 4%. Most of that
+is the per-beat R sampling and the per-command slot sampling.
 
 Holes
 -----
 
-Holes go here.
+Every hole of the merged run is listed here with its reason.
+
+.. list-table::
+   :header-rows: 1
+
+   * - point and bins
+     - reason
+   * - ``top.ecc.scrub_read``, all 3
+     - the patrol scrubber is not built yet
+   * - ``top.refresh.cadence_rfm``
+     - timing-safe mode is not built yet
+   * - ``top.queue.ready_low_at_limit`` AW
+     - the port takes a 17th write with 16 B responses held, so ``AWREADY``
+       is never seen low at exactly 16 (``top_cover::outstanding_limits``
+       fails on it)
+   * - ``top.abo.alert_during_refresh`` REFab
+     - not hit. ``alert_during_refresh`` on the large build sends a hammer
+       read to rank 0 at each REFab of rank 1, but in this run no alert
+       was raised inside a REFab.
+   * - ``top.power.transition`` PDX then RFMab
+     - not hit. It needs an alert while a rank is in power-down. The
+       large-build ``alert_during_refresh`` sets ``PD_EN``, but no RFMab
+       followed a PDX in this run.
+   * - ``top.slot.row.command_rank_phase``, 90 of 176
+     - not hit by the current tests. MRW, SRE and SRX were seen only at
+       phase 0, PDE at phases 0, 2 and 4 (rank 0) or 0 and 2 (rank 1),
+       PDX at 0 (rank 0) or 0 and 2 (rank 1), REFsb and RFMab only at even
+       phases, REFab and PREab at six of the eight phases of each rank.
+       ACT and PRE were seen at every phase of both ranks.
+   * - ``top.slot.column.command_rank_phase``, 15 of 48
+     - MRR was seen only on rank 0 at phase 0. The init table of
+       ``DmcEnv`` sends its MRR to rank 0 only. RD and WR were seen at
+       every phase of both ranks.

@@ -324,12 +324,10 @@ class Coverage:
 
     # Slots and page outcome
 
-    def reset_banks(self, subchannel=None):
-        subchannels = range(self.env.subchannel_count) if subchannel is None else (subchannel,)
-        if subchannel is None:
-            self.banks = {}
-            self.last_row_command = {}
-        for k in subchannels:
+    def reset_banks(self):
+        self.banks = {}
+        self.last_row_command = {}
+        for k in range(self.env.subchannel_count):
             for rank in range(self.env.rank_count):
                 self.banks[k, rank] = [Bank() for _ in range(BANKS)]
                 self.last_row_command[k, rank] = None
