@@ -3,11 +3,11 @@ Test plan
 
 The top-level testbench measures functional coverage with cocotb-coverage.
 Every cover point is sampled by a monitor the environment already has, so
-coverage costs no extra per-cycle loop: the slot monitor of ``DmcEnv``
+coverage adds no per-cycle loop of its own: the slot monitor of ``DmcEnv``
 samples the command slots, the cocotbext-axi channels of each port sample
 the AXI handshakes, and the DDR5 device model samples refresh and ABO events
 as it checks them. The points are defined in ``dv/tb/vt_cover.py``. A test
-never fails on a coverage hole, the holes are listed at the end of this
+never fails on a coverage hole. The holes are listed at the end of this
 document instead.
 
 Each simulation (one ``top_*.py`` module on one build, or one known-failure
@@ -137,7 +137,10 @@ Refresh timing
 ECC access
    An RD counts as an RMW read when its line has a partial write outstanding
    at a port and no read, and as a read the other way round. An RD whose
-   line has both, or neither, is not sampled.
+   line has both, or neither, is not sampled. The PHY model checks the ECC
+   lanes of every write, so a stored line is clean unless a test changed it
+   with ``inject_error``. Only those lines are decoded, with the Hsiao code
+   of the specification, which keeps the decode off the row-hit streams.
 
 Hazards
    A write is classified full or partial per line once all its W beats have
