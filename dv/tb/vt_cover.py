@@ -317,7 +317,7 @@ class Coverage:
         _register_export()
         self.reset_banks()
         self.drop_outstanding()
-        for k, device in enumerate(env.dev):
+        for device in env.dev:
             device.cover = self
         for port, master in enumerate(env.axi):
             self._hook_port(port, master)
