@@ -1,0 +1,443 @@
+Test plan
+=========
+
+The top-level testbench measures functional coverage with cocotb-coverage.
+Every cover point is sampled by a monitor the environment already has, so
+coverage adds no per-cycle loop of its own: the slot monitor of ``DmcEnv``
+samples the command slots, the cocotbext-axi channels of each port sample
+the AXI handshakes, and the DDR5 device model samples refresh and ABO events
+as it checks them. The points are defined in ``dv/tb/vt_cover.py``. A test
+never fails on a coverage hole. The holes are listed at the end of this
+document instead.
+
+Each simulation (one ``top_*.py`` module on one build, or one known-failure
+case) writes ``coverage.yml`` into its run folder, for example
+``<build>/sim/top_large/run_top_axi/coverage.yml``. The file is cocotb-coverage's
+YAML export and holds every point with its bin hit counts, so a point that a
+run never samples still appears with zero hits. The merge sums the hits of
+every file found under the given folders and prints one table:
+
+.. code-block:: sh
+
+   cd dv && ../.venv/bin/python -m tb.vt_cover <build>/sim --holes --by-run
+
+``--holes`` lists every bin that no run hit and ``--by-run`` names the runs
+that hit each point.
+
+Sampling
+--------
+
+.. list-table::
+   :header-rows: 1
+
+   * - where
+     - what it sees
+     - points
+   * - slot monitor (``DmcEnv._monitor``), each command
+     - decoded row and column commands with rank and phase, and the
+       device's RD events
+     - ``top.slot``, ``top.page``, ``top.power``, ``top.ecc``
+   * - AR, AW and W sources of each port, when a beat is driven
+     - burst shape, length, W strobes
+     - ``top.axi``, ``top.hazard``, ``top.queue``
+   * - R and B sinks of each port, on each handshake
+     - responses, read ID order, completions
+     - ``top.axi``, and the ends of outstanding requests
+   * - device model (``Ddr5Subchannel``), each refresh, alert and ABO release
+     - refresh debt, running refreshes, RFMs of each recovery
+     - ``top.refresh``, ``top.abo``
+
+Because the AXI hooks sit on the channels, they see traffic from both the
+``PortDriver`` of ``dv/tb/vt_traffic.py`` and direct ``AxiMaster`` use.
+
+Cover points
+------------
+
+Bins that a build cannot reach (rank 1 on the small build) count in the
+totals, so the figures are given per build and merged.
+
+.. list-table::
+   :header-rows: 1
+
+   * - point
+     - bins
+     - rule
+   * - ``top.slot.row.command_rank_phase``
+     - 11 row commands x 2 ranks x 8 phases (176)
+     - every decoded row command, with its rank and DRAM-clock phase
+   * - ``top.slot.column.command_rank_phase``
+     - RD, WR, MRR x 2 ranks x 8 phases (48)
+     - every decoded column command
+   * - ``top.page.outcome_policy``
+     - hit, miss on a closed bank, conflict x open, closed, adaptive (9)
+     - see page outcome below
+   * - ``top.axi.read.shape``, ``top.axi.write.shape``
+     - burst type x size x alignment, 28 legal combinations each
+     - each AR or AW
+   * - ``top.axi.read.length``, ``top.axi.write.length``
+     - 1, 2, 3-4, 5-8, 9-16, 17-64, 65-256 beats
+     - each AR or AW
+   * - ``top.axi.read.response``, ``top.axi.write.response``
+     - OKAY, SLVERR, DECERR
+     - each R beat, each B
+   * - ``top.axi.read.id_switch``
+     - after the last beat of a burst, in the middle of a burst
+     - an R beat whose ID differs from the port's previous R beat
+   * - ``top.hazard.between_ports``
+     - RAW, WAR, WAW, partial write next to a full write
+     - a new request to a line on which another port has a request
+       outstanding (AR or AW sent, last R or B not yet seen)
+   * - ``top.ecc.access_status``
+     - read, RMW read x clean, corrected, uncorrectable (6)
+     - each RD, decoded from the line the device returns
+   * - ``top.ecc.scrub_read``
+     - clean, corrected, uncorrectable
+     - patrol-scrub reads
+   * - ``top.refresh.kind_timing``
+     - REFab, REFsb x pulled in, due, postponed, urgent (8)
+     - each refresh, by the debt owed just before it
+   * - ``top.refresh.cadence_rfm``
+     - one bin
+     - cadence RFM of timing-safe mode
+   * - ``top.abo.rfms_per_alert``
+     - 1, 2, 4
+     - RFMs per rank when a recovery ends
+   * - ``top.abo.alert_during_refresh``
+     - REFab, REFsb
+     - ALERT_n raised at the device within ``T_RFC`` of a REFab or
+       ``T_RFCSB`` of a REFsb of a rank it covers
+   * - ``top.abo.second_alert_after_recovery``
+     - one bin
+     - ALERT_n raised again within 180 ns (576 tCK) of the previous
+       recovery's end
+   * - ``top.power.transition``
+     - PDE, PDX, SRE, SRX, PDX then refresh, SRX then refresh, PDX then RFMab
+     - row commands of a rank, and the command that follows a PDX or SRX
+   * - ``top.queue.ready_low_at_limit``
+     - AR, AW
+     - ``ARREADY`` (``AWREADY``) seen low with ``ARVALID`` high while the
+       port has 32 reads (16 writes) outstanding
+
+The single points that feed each cross (for example
+``top.slot.row.command``) are in the table of results as well.
+
+Page outcome
+   A column command is a row hit when its row has already served a column
+   command since its ACT. The first column command after an ACT is a
+   conflict when the bank was closed by a single-bank PRE of a different row
+   no more than ``T_RC`` before that ACT, and a miss on a closed bank
+   otherwise. The policy is ``CTRL.PAGE_POLICY`` at the column command.
+
+Refresh timing
+   With ``d`` refreshes owed just before a refresh (in refreshes of the
+   current mode), the refresh is pulled in for ``d < 1``, due for ``d = 1``,
+   urgent for ``d`` at or above ``POSTPONE - U`` (at least 1, ``U`` is 1 in
+   REFab and 4 in REFsb mode) and postponed in between.
+
+ECC access
+   An RD counts as an RMW read when its line has a partial write outstanding
+   at a port and no read, and as a read the other way round. An RD whose
+   line has both, or neither, is not sampled. The PHY model checks the ECC
+   lanes of every write, so a stored line is clean unless a test changed it
+   with ``inject_error``. Only those lines are decoded, with the Hsiao code
+   of the specification, which keeps the decode off the row-hit streams.
+
+Hazards
+   A write is classified full or partial per line once all its W beats have
+   been driven, from ``WSTRB``, so its write hazards are sampled then.
+
+Directed stimulus
+-----------------
+
+``dv/tests/top/top_cover.py`` drives the cases that no other module reached.
+Its checks come from the specification and the models, like every other
+top-level test.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus
+     - checks
+   * - ``outstanding_limits``
+     - 36 reads with ``RREADY`` held low, then 20 writes with ``BREADY``
+       held low, on port 0
+     - exactly 32 AR and 16 AW handshakes, then ``ARREADY`` and ``AWREADY``
+       low with the address valid, data through the model
+   * - ``alert_with_one_rfm``, ``alert_with_two_rfms_refsb``,
+       ``alert_with_four_rfms``
+     - a row hammer on one bank with the device's alert threshold at 16,
+       random traffic on the other ports, ``RFM_COUNT`` 1, 2 (in REFsb mode)
+       and 4
+     - device-model ABO and timing checks, every alert recovered, data
+       through the model
+   * - ``alert_during_refresh``
+     - one hammer read each time a refresh starts, so that the row close
+       which trips the alert falls inside the refresh (REFab of rank 1
+       with ``PD_EN`` on the large build, REFsb on the small build)
+     - as above
+   * - ``self_refresh_entry_and_exit``
+     - ``SR_EN`` with ``SR_IDLE`` 256, four idle periods with traffic
+       between them
+     - every rank in self-refresh in each idle period, data of the traffic,
+       device-model checks
+   * - ``partial_write_over_corrected_line``
+     - a single-bit error injected before each of eight partial writes
+     - merged data read back through the model
+
+``outstanding_limits`` fails on both builds. With ``BREADY`` held low the
+port takes a 17th write address (``port 0 accepted 17 writes with B held,
+limit 16``), while the AXI behavior section allows 16 writes outstanding.
+The read side takes exactly 32. The case is not in
+``dv/tests/known_failures.txt``, so ``test_top[<build>-top_cover]`` fails
+until the port is fixed or the case is listed there.
+
+Results
+-------
+
+The figures below come from one pass over ``dv/tests/top`` on both builds
+with the hooks in place, split over three ``make test`` calls so that it
+finished within the afternoon. The first ran the whole folder and was
+stopped once the large-build modules were done, the second ran
+``top_cover`` on both builds and the third the small-build modules and the
+five known-failure cases:
+
+.. code-block:: sh
+
+   make test VENV=/work/venv BUILD=/work/build/cover JOBS=2 TESTS=dv/tests/top
+   make test VENV=/work/venv BUILD=/work/build/cover JOBS=2 \
+     "TESTS=dv/tests/top/test_top.py::test_top[small-top_cover] dv/tests/top/test_top.py::test_top[large-top_cover]"
+   make test VENV=/work/venv BUILD=/work/build/cover/part2 JOBS=2 "TESTS=dv/tests/top -k 'small or known'"
+   cd dv && /work/venv/bin/python -m tb.vt_cover /work/build/cover/sim/top_large /work/build/cover/part2/sim
+
+Every module that passed before still passes, the five cases of
+``dv/tests/known_failures.txt`` still fail (xfailed), and the only failure
+is the new ``top_cover::outstanding_limits`` on both builds. The merge read
+31 coverage files, 16 of the large build and 15 of the small one.
+
+.. list-table:: Bins hit per group
+   :header-rows: 1
+
+   * - group
+     - large
+     - small
+     - both builds
+     - bins
+   * - ``top.abo``
+     - 4
+     - 5
+     - 5
+     - 6
+   * - ``top.axi``
+     - 102
+     - 102
+     - 102
+     - 102
+   * - ``top.ecc``
+     - 11
+     - 11
+     - 11
+     - 14
+   * - ``top.hazard``
+     - 4
+     - 4
+     - 4
+     - 4
+   * - ``top.page``
+     - 15
+     - 15
+     - 15
+     - 15
+   * - ``top.power``
+     - 6
+     - 6
+     - 6
+     - 7
+   * - ``top.queue``
+     - 1
+     - 1
+     - 1
+     - 2
+   * - ``top.refresh``
+     - 14
+     - 14
+     - 14
+     - 15
+   * - ``top.slot``
+     - 153
+     - 78
+     - 153
+     - 258
+   * - all 38 points
+     - 310
+     - 236
+     - 311
+     - 423
+
+The small build has one rank, so 112 of its slot bins (rank 1) cannot be
+hit there. Per point, over both builds:
+
+.. list-table:: Points
+   :header-rows: 1
+
+   * - point
+     - bins hit
+     - bins
+   * - ``top.abo.alert_during_refresh``
+     - 1
+     - 2
+   * - ``top.abo.rfms_per_alert``
+     - 3
+     - 3
+   * - ``top.abo.second_alert_after_recovery``
+     - 1
+     - 1
+   * - ``top.axi.read.alignment``
+     - 3
+     - 3
+   * - ``top.axi.read.burst``
+     - 3
+     - 3
+   * - ``top.axi.read.id_switch``
+     - 2
+     - 2
+   * - ``top.axi.read.length``
+     - 7
+     - 7
+   * - ``top.axi.read.response``
+     - 3
+     - 3
+   * - ``top.axi.read.shape``
+     - 28
+     - 28
+   * - ``top.axi.read.size``
+     - 6
+     - 6
+   * - ``top.axi.write.alignment``
+     - 3
+     - 3
+   * - ``top.axi.write.burst``
+     - 3
+     - 3
+   * - ``top.axi.write.length``
+     - 7
+     - 7
+   * - ``top.axi.write.response``
+     - 3
+     - 3
+   * - ``top.axi.write.shape``
+     - 28
+     - 28
+   * - ``top.axi.write.size``
+     - 6
+     - 6
+   * - ``top.ecc.access``
+     - 2
+     - 2
+   * - ``top.ecc.access_status``
+     - 6
+     - 6
+   * - ``top.ecc.scrub_read``
+     - 0
+     - 3
+   * - ``top.ecc.status``
+     - 3
+     - 3
+   * - ``top.hazard.between_ports``
+     - 4
+     - 4
+   * - ``top.page.outcome``
+     - 3
+     - 3
+   * - ``top.page.outcome_policy``
+     - 9
+     - 9
+   * - ``top.page.policy``
+     - 3
+     - 3
+   * - ``top.power.transition``
+     - 6
+     - 7
+   * - ``top.queue.ready_low_at_limit``
+     - 1
+     - 2
+   * - ``top.refresh.cadence_rfm``
+     - 0
+     - 1
+   * - ``top.refresh.kind``
+     - 2
+     - 2
+   * - ``top.refresh.kind_timing``
+     - 8
+     - 8
+   * - ``top.refresh.timing``
+     - 4
+     - 4
+   * - ``top.slot.column.command``
+     - 3
+     - 3
+   * - ``top.slot.column.command_rank_phase``
+     - 33
+     - 48
+   * - ``top.slot.column.phase``
+     - 8
+     - 8
+   * - ``top.slot.column.rank``
+     - 2
+     - 2
+   * - ``top.slot.row.command``
+     - 11
+     - 11
+   * - ``top.slot.row.command_rank_phase``
+     - 86
+     - 176
+   * - ``top.slot.row.phase``
+     - 8
+     - 8
+   * - ``top.slot.row.rank``
+     - 2
+     - 2
+
+The hooks cost little run time. ``top_perf`` of the small build was run
+side by side with and without them (``pytest`` on
+``test_top[small-top_perf]``, the same compiled model, on the shared
+machine): ``row_hit_streams_one_rank`` took 119.1 s against 114.6 s and
+``row_hit_streams_two_ranks`` 49.5 s against 47.9 s, about 4%. Most of that
+is the per-beat R sampling and the per-command slot sampling.
+
+Holes
+-----
+
+Every hole of the merged run is listed here with its reason.
+
+.. list-table::
+   :header-rows: 1
+
+   * - point and bins
+     - reason
+   * - ``top.ecc.scrub_read``, all 3
+     - the patrol scrubber is not built yet
+   * - ``top.refresh.cadence_rfm``
+     - timing-safe mode is not built yet
+   * - ``top.queue.ready_low_at_limit`` AW
+     - the port takes a 17th write with 16 B responses held, so ``AWREADY``
+       is never seen low at exactly 16 (``top_cover::outstanding_limits``
+       fails on it)
+   * - ``top.abo.alert_during_refresh`` REFab
+     - not hit. ``alert_during_refresh`` on the large build sends a hammer
+       read to rank 0 at each REFab of rank 1, but in this run no alert
+       was raised inside a REFab.
+   * - ``top.power.transition`` PDX then RFMab
+     - not hit. It needs an alert while a rank is in power-down. The
+       large-build ``alert_during_refresh`` sets ``PD_EN``, but no RFMab
+       followed a PDX in this run.
+   * - ``top.slot.row.command_rank_phase``, 90 of 176
+     - not hit by the current tests. MRW, SRE and SRX were seen only at
+       phase 0, PDE at phases 0, 2 and 4 (rank 0) or 0 and 2 (rank 1),
+       PDX at 0 (rank 0) or 0 and 2 (rank 1), REFsb and RFMab only at even
+       phases, REFab and PREab at six of the eight phases of each rank.
+       ACT and PRE were seen at every phase of both ranks.
+   * - ``top.slot.column.command_rank_phase``, 15 of 48
+     - MRR was seen only on rank 0 at phase 0. The init table of
+       ``DmcEnv`` sends its MRR to rank 0 only. RD and WR were seen at
+       every phase of both ranks.
