@@ -8,7 +8,7 @@ VERILATOR ?= verilator
 YOSYS ?= yosys
 export TMPDIR ?= /tmp
 
-.PHONY: all lint elab test model venv clean $(addprefix elab-,$(BUILDS))
+.PHONY: all lint elab test model venv clean synth $(addprefix elab-,$(BUILDS))
 
 all: lint elab test
 
@@ -52,3 +52,4 @@ clean:
 
 include dv/murphi/model.mk
 -include dv/mutants/mutants.mk
+-include syn/synth.mk

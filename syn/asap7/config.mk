@@ -1,0 +1,34 @@
+# OpenROAD-flow-scripts design config for vetiver-dmc on ASAP7
+
+export PLATFORM = asap7
+export DESIGN_NAME ?= vt_dmc_small
+export DESIGN_NICKNAME = $(DESIGN_NAME)
+
+VT_SYN_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+VT_ROOT := $(abspath $(VT_SYN_DIR)/../..)
+
+# Expand a .f file list, nested -f lists included
+vt_file_list = $(foreach word,$(shell cat $(VT_ROOT)/$(1)),$(if $(filter %.f,$(word)),$(call vt_file_list,$(word)),$(if $(filter -f,$(word)),,$(VT_ROOT)/$(word))))
+
+export VERILOG_FILES = $(call vt_file_list,rtl/$(DESIGN_NAME).f)
+export SDC_FILE = $(VT_SYN_DIR)/constraint.sdc
+
+# Front end
+export SYNTH_HDL_FRONTEND = slang
+export VERILOG_DEFINES = -D VT_ASAP7
+export SYNTH_ARGS = -noabc
+
+# Adders mapped by abc
+export ADDER_MAP_FILE :=
+
+# Register file macros behind vt_ram_1r1w
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_64x64.lef
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_64x64.lib
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# Corners
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)

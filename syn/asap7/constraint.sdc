@@ -1,0 +1,81 @@
+# vetiver-dmc timing constraints, ASAP7 (ps, fF)
+
+set clk_period 2500
+set pclk_period 2500
+
+create_clock -name clk -period $clk_period [get_ports clk]
+
+# The spec gives no APB clock frequency. We time the bridge with pclk as fast
+# as clk, which covers any slower APB clock.
+create_clock -name pclk -period $pclk_period [get_ports pclk]
+
+# pclk has no phase relation to clk. Every crossing goes through the APB
+# bridge handshake and vt_sync, with the payload held stable while req is
+# high, so no path between the two clocks is timed.
+set_clock_groups -name clk_pclk -asynchronous -group [get_clocks clk] -group [get_clocks pclk]
+
+# Port groups
+set apb_input_names {paddr psel penable pwrite pwdata pstrb pprot}
+set apb_output_names {pready prdata pslverr}
+set reset_names {rst_n presetn}
+set clock_names {clk pclk}
+
+proc vt_port_base { port } {
+  regsub {\[[0-9]+\]$} [get_name $port] {} base
+  return $base
+}
+
+set apb_inputs {}
+set clk_inputs {}
+foreach port [all_inputs] {
+  set base [vt_port_base $port]
+  if { [lsearch -exact $apb_input_names $base] >= 0 } {
+    lappend apb_inputs $port
+  } elseif { [lsearch -exact [concat $reset_names $clock_names] $base] < 0 } {
+    lappend clk_inputs $port
+  }
+}
+
+set apb_outputs {}
+set clk_outputs {}
+foreach port [all_outputs] {
+  if { [lsearch -exact $apb_output_names [vt_port_base $port]] >= 0 } {
+    lappend apb_outputs $port
+  } else {
+    lappend clk_outputs $port
+  }
+}
+
+# Input and output budgets
+# The AXI masters, the PHY and the APB master are registered on the same
+# clock as the port. Their launch or capture flop and the wire take 40% of
+# the period at the slow corner, so our own logic gets 60%. The earliest
+# input change is one upstream clock-to-output (50 ps), and outputs must
+# not change before the capturing edge (min 0).
+set input_max_fraction 0.4
+set output_max_fraction 0.4
+set input_min 50
+set output_min 0
+
+set_input_delay -clock clk -max [expr {$clk_period * $input_max_fraction}] $clk_inputs
+set_input_delay -clock clk -min $input_min $clk_inputs
+set_output_delay -clock clk -max [expr {$clk_period * $output_max_fraction}] $clk_outputs
+set_output_delay -clock clk -min $output_min $clk_outputs
+
+set_input_delay -clock pclk -max [expr {$pclk_period * $input_max_fraction}] $apb_inputs
+set_input_delay -clock pclk -min $input_min $apb_inputs
+set_output_delay -clock pclk -max [expr {$pclk_period * $output_max_fraction}] $apb_outputs
+set_output_delay -clock pclk -min $output_min $apb_outputs
+
+# Resets
+# rst_n and presetn are asserted asynchronously and released through
+# vt_sync_reset, so their arrival has no timing relation to either clock.
+set_input_delay -clock clk -max [expr {$clk_period * $input_max_fraction}] [get_ports rst_n]
+set_input_delay -clock clk -min $input_min [get_ports rst_n]
+set_input_delay -clock pclk -max [expr {$pclk_period * $input_max_fraction}] [get_ports presetn]
+set_input_delay -clock pclk -min $input_min [get_ports presetn]
+set_false_path -from [get_ports {rst_n presetn}]
+
+# Drive and load as assumed by the flow during mapping
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [all_inputs -no_clocks]
+set_load 3.898 [all_outputs]
