@@ -8,9 +8,9 @@ VT_SYN_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
 VT_ROOT := $(abspath $(VT_SYN_DIR)/../..)
 
 # Expand a .f file list, nested -f lists included
-vt_file_list = $(foreach word,$(shell cat $(VT_ROOT)/$(1)),$(if $(filter %.f,$(word)),$(call vt_file_list,$(word)),$(if $(filter -f,$(word)),,$(VT_ROOT)/$(word))))
+vt_file_list = $(if $(1),$(foreach entry,$(shell cat $(VT_ROOT)/$(1)),$(if $(filter %.f,$(entry)),$(call vt_file_list,$(entry)),$(if $(filter -f,$(entry)),,$(VT_ROOT)/$(entry)))))
 
-export VERILOG_FILES = $(call vt_file_list,rtl/$(DESIGN_NAME).f)
+export VERILOG_FILES := $(call vt_file_list,rtl/$(DESIGN_NAME).f)
 export SDC_FILE = $(VT_SYN_DIR)/constraint.sdc
 
 # Front end
