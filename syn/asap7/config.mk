@@ -18,6 +18,10 @@ export SYNTH_HDL_FRONTEND = slang
 export VERILOG_DEFINES = -D VT_ASAP7
 export SYNTH_ARGS = -noabc
 
+# abc's speed script ran for over 50 minutes on the small build without
+# finishing, so we map with the area script.
+export ABC_AREA = 1
+
 # Adders mapped by abc
 export ADDER_MAP_FILE :=
 
