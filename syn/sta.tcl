@@ -38,22 +38,19 @@ proc logic_depth { path_end } {
   set instances {}
   foreach point [get_property $path_end points] {
     set pin [get_property $point pin]
-    if { [get_property $pin is_port] } {
+    if { [$pin is_top_level_port] } {
       continue
     }
-    set instance [get_full_name [get_property $pin instance]]
+    set instance [get_full_name [get_cells -of_objects $pin]]
     if { [lsearch -exact $instances $instance] < 0 } {
       lappend instances $instance
     }
   }
-  set start_pin [get_property $path_end startpoint]
-  set end_pin [get_property $path_end endpoint]
   set depth [llength $instances]
-  if { ![get_property $start_pin is_port] } {
-    incr depth -1
-  }
-  if { ![get_property $end_pin is_port] } {
-    incr depth -1
+  foreach pin [list [get_property $path_end startpoint] [get_property $path_end endpoint]] {
+    if { ![$pin is_top_level_port] } {
+      incr depth -1
+    }
   }
   return $depth
 }
@@ -79,7 +76,7 @@ foreach path_end $worst_paths {
   incr rank
   puts $summary [format "%4d %9.1f %9.1f %6d  %s -> %s" $rank \
     [get_property $path_end slack] \
-    [get_property $path_end data_arrival_time] \
+    [get_property [lindex [get_property $path_end points] end] arrival] \
     [logic_depth $path_end] \
     [get_full_name [get_property $path_end startpoint]] \
     [get_full_name [get_property $path_end endpoint]]]
