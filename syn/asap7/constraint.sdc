@@ -5,8 +5,8 @@ set pclk_period 2500
 
 create_clock -name clk -period $clk_period [get_ports clk]
 
-# The spec gives no APB clock frequency. We time the bridge with pclk as fast
-# as clk, which covers any slower APB clock.
+# No APB clock frequency is fixed, so we time the bridge with pclk as fast as
+# clk, which covers any slower APB clock.
 create_clock -name pclk -period $pclk_period [get_ports pclk]
 
 # pclk has no phase relation to clk. Every crossing goes through the APB
