@@ -8,7 +8,7 @@ VERILATOR ?= verilator
 YOSYS ?= yosys
 export TMPDIR ?= /tmp
 
-.PHONY: all lint elab test model venv clean synth $(addprefix elab-,$(BUILDS))
+.PHONY: all lint elab test cover model venv clean synth $(addprefix elab-,$(BUILDS))
 
 all: lint elab test
 
@@ -29,7 +29,7 @@ lint:
 # No latch, no combinational loop, no undriven or multiply driven net
 elab: $(addprefix elab-,$(BUILDS))
 
-elab-%:
+$(addprefix elab-,$(BUILDS)): elab-%:
 	@mkdir -p $(BUILD)/elab
 	@echo "elab vt_dmc_$*"
 	@$(YOSYS) -q -l $(BUILD)/elab/vt_dmc_$*.log -p " \
@@ -46,6 +46,10 @@ TESTS ?= dv/tests
 JOBS ?= auto
 test: venv
 	VT_BUILD=$(BUILD)/sim VT_JOBS=2 $(PYTHON) -m pytest -q -rfEX -n $(JOBS) --dist worksteal $(TESTS)
+
+# Functional coverage of the last test run, merged over every run folder
+cover: venv
+	cd dv && $(PYTHON) -m tb.vt_cover $(BUILD)/sim --holes
 
 clean:
 	rm -rf $(BUILD)

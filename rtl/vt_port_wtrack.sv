@@ -64,7 +64,8 @@ module vt_port_wtrack
   assign aw_tag = alloc_ptr[WTAG_W-1:0];
   assign head_index = head_ptr[WTAG_W-1:0];
   assign writes_outstanding = alloc_ptr - head_ptr;
-  assign tracker_free = writes_outstanding < (WTAG_W + 1)'(ENTRIES);
+  // A response waiting in the B register still counts as outstanding
+  assign tracker_free = writes_outstanding + (WTAG_W + 1)'(s_axi_bvalid) < (WTAG_W + 1)'(ENTRIES);
 
   // Registered events
   logic event_line;

@@ -98,6 +98,10 @@ module vt_port_chk
   a_b_has_aw :
   assert property (bvalid |-> b_count < aw_count);
 
+  // Writes between AW and B handshakes, the B register included
+  a_write_handshake_limit :
+  assert property (aw_count - b_count <= COUNT_W'(AXI_MAX_WRITES));
+
   // Line FIFOs
   a_rd_line_overflow :
   assert property ((rd_line_push & rd_line_full) == '0);

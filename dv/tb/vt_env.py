@@ -439,8 +439,12 @@ class DmcEnv:
         for master in self.axi:
             r_seed = rng.getrandbits(32)
             b_seed = rng.getrandbits(32)
-            master.read_if.r_channel.set_pause_generator(pause_pattern(r_seed, r) if r else None)
-            master.write_if.b_channel.set_pause_generator(pause_pattern(b_seed, b) if b else None)
+            for channel, probability, seed_bits in ((master.read_if.r_channel, r, r_seed),
+                                                    (master.write_if.b_channel, b, b_seed)):
+                channel.set_pause_generator(pause_pattern(seed_bits, probability) if probability else None)
+                # Stopping the generator leaves the last pause state in place
+                if not probability:
+                    channel.pause = False
 
     async def traffic(self, port, operations, seed, base=None, span=1 << 20, narrow=True):
         """Random writes on one port, each read back and compared, in a region only it uses.

@@ -65,8 +65,9 @@ The test command is `make lint elab mutants test`. CI runs it through
 `bash .ci/run`, which builds the Python venv from `dv/requirements.txt`.
 
 Verification uses cocotb 2.1 with cocotbext-axi and cocotbext-apb on
-Verilator 5.052. cocotb-coverage is installed, but no cover points are
-defined yet. The testbench (`dv/tb`) has a transaction
+Verilator 5.052. The test plan's functional cover points
+(`doc/test_plan.rst`) are sampled with cocotb-coverage in every top-level run,
+and `make cover` merges them after `make test`. The testbench (`dv/tb`) has a transaction
 model of the controller, a DDR5 device model per subchannel that checks every
 timing rule of the specification independently and keeps PRAC counters, and a
 PHY model. Unit testbenches cover the hardest units (`vt_txq`, `vt_sched`,
@@ -91,6 +92,7 @@ that test. A build error or a wall-clock time-out is never counted as a kill.
 | the same with streams on both ranks (large) | at least 90% | 93.7% and 93.8% | `make test` (`top_perf::row_hit_streams_two_ranks`) |
 | partial-write stream, lines per cycle per subchannel | 0.5 | 0.257 (small), 0.463 (large) | `make test` (`top_review::dr16_partial_write_stream`) |
 | latency-class worst read under REFsb ABO recovery | 120 cycles plus one recovery | 657 cycles against 752 (small), 1159 against 1312 (large) | `make test` (`top_review::refsb_alert_recovery`) |
+| functional cover bins of the test plan hit, both builds | every bin | 311 of 423 | `make test cover` |
 | timing violations seen by the device model | zero | zero in every passing test | `make test` |
 | planted faults killed | 30, at most two waived | 28 killed, 2 waived as equivalent | `make mutants` |
 | Murphi line-protocol model | no error, under 5 minutes | 3,639,815 states, 49 s, no error | `make model` |
@@ -116,8 +118,9 @@ that test. A build error or a wall-clock time-out is never counted as a kill.
   and throttling (`QOS_ABO_COST` reads zero) and timing-safe mode are not
   built. The hammering-tenant and timing-safe histogram tests do not exist
   yet.
-- No functional cover points (cocotb-coverage) and no line or branch
-  coverage measurement exist yet.
+- No line or branch coverage is measured yet. Of the 423 functional cover
+  bins, 311 are hit over both builds. The holes and their reasons are listed
+  in `doc/test_plan.rst`.
 - `make test` takes about 25 minutes on 8 cores and `make mutants` about 15,
   well above the ten minutes CI aims at.
 - The patrol scrubber is not built. Its admission and return ports are open.
