@@ -4,7 +4,8 @@
 // (vt_sched_pick) corrects it for its own previous pick and picks per class with
 // the age matrices; stage 3 (vt_sched_issue) checks the winners against vt_tcheck
 // at tCK resolution, sets phases and registers the slots, dropping a winner that
-// would break a rule. vt_tcheck sees the commands as they enter the slot registers.
+// would break a rule. vt_tcheck registers the commands as they enter the slot
+// registers and folds them into its counters one cycle later.
 module vt_sched
   import vt_pkg::*;
   import vt_tcheck_pkg::*;
@@ -34,6 +35,12 @@ module vt_sched
   localparam logic [LOOK_W-1:0] AHEAD2 = LOOK_W'(3 * PHASES - 1);
   localparam logic [TCK_W-1:0] GAP2 = TCK_W'(2 * PHASES);
   localparam logic [TCK_W-1:0] GAP1 = TCK_W'(PHASES);
+
+  // Stage 2 takes a column command that can follow its previous pick in the
+  // next cycle if that pick lands at phase 0. Stage 3 knows the phase and
+  // drops the command when it cannot go, so a rank switch after an early
+  // column command costs no idle cycle.
+  localparam logic [TCK_W-1:0] COL_GAP1 = TCK_W'(2 * PHASES - 1);
 
   typedef logic [BI_W-1:0] bank_idx_t;
 
@@ -72,13 +79,38 @@ module vt_sched
   logic [NUM_RANKS-1:0] rank_closed;
   logic [BANKS-1:0] hit_pending_q;
 
+  logic [BANKS-1:0] act_soon;
+  logic [BANKS-1:0] pre_soon;
+  logic [BANKS-1:0] rd_soon;
+  logic [BANKS-1:0] wr_soon;
+  // Rank-level look-ahead for the maintenance side (vt_sched_maint compares
+  // tc.rank_rem itself for now)
+  // verilator lint_off UNUSEDSIGNAL
+  logic [NUM_RANKS-1:0][RK_CMDS-1:0] rank_soon;
+  // verilator lint_on UNUSEDSIGNAL
+  vt_held_t [BANKS-1:0][CLASSES-1:0] bank_held;
+  vt_held_t [NUM_RANKS-1:0][RK_CMDS-1:0] rank_held;
+  vt_held_t [NUM_RANKS-1:0][1:0] faw_held;
+  logic [NUM_RANKS-1:0] in_pd;
+  logic [NUM_RANKS-1:0] in_sr;
+
   vt_tcheck #(
       .NUM_RANKS(NUM_RANKS)
   ) u_tcheck (
       .clk(clk),
       .rst_n(rst_n),
       .cfg(cfg),
-      .tc(tc.tcheck)
+      .tc(tc.tcheck),
+      .act_soon(act_soon),
+      .pre_soon(pre_soon),
+      .rd_soon(rd_soon),
+      .wr_soon(wr_soon),
+      .rank_soon(rank_soon),
+      .bank_held(bank_held),
+      .rank_held(rank_held),
+      .faw_held(faw_held),
+      .in_pd(in_pd),
+      .in_sr(in_sr)
   );
 
   vt_bank #(
@@ -95,6 +127,14 @@ module vt_sched
       .close_req(close_req),
       .rank_closed(rank_closed)
   );
+
+  // The checker's per-bank ok and phase outputs are read by monitors only, as
+  // the issue stage forms its own from the held counters
+  // verilator lint_off UNUSEDSIGNAL
+  logic tc_monitor_only;
+  assign tc_monitor_only = ^{tc.act_ok, tc.pre_ok, tc.rd_ok, tc.wr_ok, tc.act_phase, tc.pre_phase,
+                             tc.rd_phase, tc.wr_phase, tc.rank_ok, tc.rank_phase};
+  // verilator lint_on UNUSEDSIGNAL
 
   assign q.bank_open = bank_open;
   assign q.bank_row  = bank_row;
@@ -114,7 +154,7 @@ module vt_sched
     end else begin
       for (int unsigned rel = 0; rel < COL_REL; rel++) begin
         col_ok16_q[rel] <= col_gap(cfg.timing, 4'(rel)) <= GAP2;
-        col_ok8_q[rel]  <= col_gap(cfg.timing, 4'(rel)) <= GAP1;
+        col_ok8_q[rel]  <= col_gap(cfg.timing, 4'(rel)) <= COL_GAP1;
       end
       act_ok16_q <= {cfg.timing.t_rrd_l <= GAP2, cfg.timing.t_rrd_s <= GAP2};
       act_ok8_q  <= {cfg.timing.t_rrd_l <= GAP1, cfg.timing.t_rrd_s <= GAP1};
@@ -235,18 +275,6 @@ module vt_sched
         mode_q <= MODE_READ;
         drain_high_q <= 1'b0;
       end
-    end
-  end
-
-  // Banks whose commands can go two cycles ahead, compared once per bank
-  logic [BANKS-1:0] act_soon, pre_soon, rd_soon, wr_soon;
-
-  always_comb begin
-    for (int unsigned b = 0; b < BANKS; b++) begin
-      act_soon[b] = tc.act_rem[b] <= AHEAD2;
-      pre_soon[b] = tc.pre_rem[b] <= AHEAD2;
-      rd_soon[b]  = tc.rd_rem[b] <= AHEAD2;
-      wr_soon[b]  = tc.wr_rem[b] <= AHEAD2;
     end
   end
 
@@ -493,6 +521,7 @@ module vt_sched
   ) u_issue (
       .clk(clk),
       .rst_n(rst_n),
+      .cfg(cfg),
       .row_pick(w2_row),
       .col_pick(w2_col),
       .block_act(block_any),
@@ -506,6 +535,11 @@ module vt_sched
       .wq_scrub(q.wq_scrub),
       .wq_promote(q.wq_promote),
       .wq_promote_port(q.wq_promote_port),
+      .bank_held(bank_held),
+      .rank_held(rank_held),
+      .faw_held(faw_held),
+      .in_pd(in_pd),
+      .in_sr(in_sr),
       .tc(tc.sched),
       .credit_cancel(credit_cancel),
       .slot_row(slot_row),

@@ -1,8 +1,11 @@
 // Scheduler stage 3: full commands, final timing check and the slot registers.
-// The stage 2 winners are checked against vt_tcheck for this cycle, which has
-// seen every earlier command, and get their earliest phases. When the row and
-// column commands would overlap on the CA bus we try the column first, then the
-// row first, and otherwise drop one of them (the queue's, before maintenance).
+// The stage 2 winners are checked at tCK resolution and get their earliest
+// phases. vt_tcheck's counters hold every command up to two cycles back, and we
+// add the rules of the previous cycle's commands (still in the slot registers)
+// for the two winners only, with rules cut to 16 tCK so that the adders stay
+// narrow. When the row and column commands would overlap on the CA bus we try
+// the column first, then the row first, and otherwise drop one of them (the
+// queue's, before maintenance).
 module vt_sched_issue
   import vt_pkg::*;
   import vt_tcheck_pkg::*;
@@ -14,6 +17,10 @@ module vt_sched_issue
 ) (
     input  logic                                          clk,
     input  logic                                          rst_n,
+    // verilator lint_off UNUSEDSIGNAL
+    // Only the timing set is used
+    input  vt_pkg::vt_cfg_t                               cfg,
+    // verilator lint_on UNUSEDSIGNAL
     input  vt_row_pick_t                                  row_pick,
     input  vt_col_pick_t                                  col_pick,
     input  logic              [NUM_RANKS-1:0]             block_act,
@@ -27,6 +34,11 @@ module vt_sched_issue
     input  logic              [ WQ_DEPTH-1:0]             wq_scrub,
     input  logic              [ WQ_DEPTH-1:0]             wq_promote,
     input  logic              [ WQ_DEPTH-1:0][PORT_W-1:0] wq_promote_port,
+    input  vt_held_t [NUM_RANKS*BANKS_PER_RANK-1:0][CLASSES-1:0] bank_held,
+    input  vt_held_t [NUM_RANKS-1:0][RK_CMDS-1:0]         rank_held,
+    input  vt_held_t [NUM_RANKS-1:0][1:0]                 faw_held,
+    input  logic              [NUM_RANKS-1:0]             in_pd,
+    input  logic              [NUM_RANKS-1:0]             in_sr,
            vt_tcheck_if.sched                             tc,
     output logic                                          credit_cancel,
     output vt_row_pick_t                                  slot_row,
@@ -85,6 +97,72 @@ module vt_sched_issue
     col_bank = BI_W'({col_pick.rank, col_pick.bg, col_pick.bank});
   end
 
+  // Rules cut to 16 tCK
+  localparam logic [TCK_W-1:0] SHORT_CAP = TCK_W'(2 * PHASES);
+
+  // verilator lint_off UNUSEDSIGNAL
+  vt_timing_t t_short_q;
+  // verilator lint_on UNUSEDSIGNAL
+  logic [TCK_W-1:0] rc_rrd_short_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      t_short_q <= '0;
+      rc_rrd_short_q <= '0;
+    end else begin
+      t_short_q <= capped_rules(cfg.timing, SHORT_CAP);
+      rc_rrd_short_q <= (cfg.timing.t_rc > cfg.timing.t_rrd_l)
+          ? ((cfg.timing.t_rc > SHORT_CAP) ? SHORT_CAP : cfg.timing.t_rc)
+          : ((cfg.timing.t_rrd_l > SHORT_CAP) ? SHORT_CAP : cfg.timing.t_rrd_l);
+    end
+  end
+
+  // A cut rule fits in SHORT_W bits, so the load of the previous cycle's
+  // command is a narrow sum
+  localparam int unsigned SHORT_W = $clog2(2 * PHASES) + 1;
+
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic vt_held_t short_wait(logic [PHASE_W-1:0] phase, logic [TCK_W-1:0] rule);
+    logic [SHORT_W:0] sum;
+    sum = {1'b0, rule[SHORT_W-1:0]} + (SHORT_W + 1)'(phase);
+    return '{late: sum >= (SHORT_W + 1)'(2 * PHASES),
+             phase: (sum >= (SHORT_W + 1)'(PHASES)) ? sum[PHASE_W-1:0] : '0};
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  // Phases a command may take: a thermometer, so several waits combine by AND
+  function automatic logic [PHASES-1:0] allowed(vt_held_t wait_for);
+    logic [PHASES-1:0] mask;
+    for (int unsigned k = 0; k < PHASES; k++) mask[k] = !wait_for.late && PHASE_W'(k) >= wait_for.phase;
+    return mask;
+  endfunction
+
+  function automatic logic [PHASE_W-1:0] first(logic [PHASES-1:0] mask);
+    logic [PHASE_W-1:0] phase;
+    phase = '0;
+    for (int unsigned k = PHASES; k > 0; k--) if (mask[k-1]) phase = PHASE_W'(k - 1);
+    return phase;
+  endfunction
+
+  // Previous cycle's commands, as vt_tcheck sees them
+  logic prev_long7;
+  logic [NUM_RANKS-1:0] pd_now;
+  logic [NUM_RANKS-1:0] sr_now;
+
+  always_comb begin
+    prev_long7 = (row_cmd.valid && row_cmd_is_long(row_cmd.cmd) && row_cmd.phase == PHASE_W'(PHASES - 1))
+        || (col_cmd.valid && col_cmd.phase == PHASE_W'(PHASES - 1));
+    for (int unsigned r = 0; r < NUM_RANKS; r++) begin
+      automatic logic here = row_cmd.valid && row_cmd.rank == RANK_W'(r);
+      pd_now[r] = in_pd[r];
+      sr_now[r] = in_sr[r];
+      if (here && row_cmd.cmd == ROW_PDE) pd_now[r] = 1'b1;
+      if (here && row_cmd.cmd == ROW_PDX) pd_now[r] = 1'b0;
+      if (here && row_cmd.cmd == ROW_SRE) sr_now[r] = 1'b1;
+      if (here && row_cmd.cmd == ROW_SRX) sr_now[r] = 1'b0;
+    end
+  end
+
   // Readiness this cycle
   logic row_ok;
   logic col_ok;
@@ -92,34 +170,74 @@ module vt_sched_issue
   logic [PHASE_W-1:0] col_phase;
 
   always_comb begin
-    case (row_pick.cmd)
-      ROW_ACT: begin
-        row_ok = tc.act_ok[row_bank] && !block_act[row_pick.rank];
-        row_phase = tc.act_phase[row_bank];
-      end
-      ROW_PRE: begin
-        row_ok = tc.pre_ok[row_bank];
-        row_phase = tc.pre_phase[row_bank];
-      end
-      default: begin
-        row_ok = tc.rank_ok[row_pick.rank][rank_cmd_of_row(row_pick.cmd, row_pick.bank)];
-        row_phase = tc.rank_phase[row_pick.rank][rank_cmd_of_row(row_pick.cmd, row_pick.bank)];
-      end
-    endcase
-    case (col_pick.cmd)
-      COL_RD: begin
-        col_ok = tc.rd_ok[col_bank];
-        col_phase = tc.rd_phase[col_bank];
-      end
-      COL_WR: begin
-        col_ok = tc.wr_ok[col_bank];
-        col_phase = tc.wr_phase[col_bank];
-      end
-      default: begin
-        col_ok = tc.rank_ok[col_pick.rank][RK_MRR];
-        col_phase = tc.rank_phase[col_pick.rank][RK_MRR];
-      end
-    endcase
+    automatic vt_held_t floor0 = '{late: 1'b0, phase: PHASE_W'(prev_long7)};
+    automatic vt_held_t wait_row;
+    automatic vt_held_t wait_col;
+    automatic logic [TCK_W-1:0] rule_row;
+    automatic logic [TCK_W-1:0] rule_col;
+    automatic logic legal;
+    automatic logic [PHASES-1:0] mask;
+    automatic vt_class_e cls;
+    automatic vt_rank_cmd_e kind;
+    automatic logic row_same_rank = row_cmd.valid && row_cmd.rank == row_pick.rank;
+    automatic logic col_same_rank = col_cmd.rank == row_pick.rank;
+    automatic logic awake = !pd_now[row_pick.rank] && !sr_now[row_pick.rank];
+
+    // Row winner
+    cls = (row_pick.cmd == ROW_ACT) ? CLS_ACT : CLS_PRE;
+    kind = rank_cmd_of_row(row_pick.cmd, row_pick.bank);
+    if (row_is_bank_cmd(row_pick.cmd)) begin
+      wait_row = bank_held[row_bank][cls];
+      rule_row = row_same_rank ? row_rule_bank(
+          t_short_q, rc_rrd_short_q, cls, row_cmd.cmd, row_cmd.bg == row_pick.bg,
+          row_cmd.bg == row_pick.bg && row_cmd.bank == row_pick.bank, row_cmd.bank == row_pick.bank
+      ) : '0;
+      rule_col = col_cmd.valid ? col_rule_bank(
+          t_short_q, cls, col_cmd.cmd, col_same_rank, col_cmd.bg == row_pick.bg,
+          col_same_rank && col_cmd.bg == row_pick.bg && col_cmd.bank == row_pick.bank
+      ) : '0;
+      legal = awake;
+    end else begin
+      wait_row = rank_held[row_pick.rank][kind];
+      rule_row = row_same_rank ? row_rule_rank(t_short_q, kind, row_cmd.cmd, row_cmd.bank) : '0;
+      rule_col = col_cmd.valid ? col_rule_rank(t_short_q, kind, col_cmd.cmd, col_same_rank, col_cmd.bg == '0)
+          : '0;
+      legal = (kind == RK_PDX) ? pd_now[row_pick.rank] : (kind == RK_SRX) ? sr_now[row_pick.rank] : awake;
+    end
+    mask = allowed(wait_row) & allowed(short_wait(row_cmd.phase, rule_row))
+        & allowed(short_wait(col_cmd.phase, rule_col)) & allowed(floor0);
+    if (row_pick.cmd == ROW_ACT) begin
+      mask = mask & allowed(faw_held[row_pick.rank][(row_same_rank && row_cmd.cmd == ROW_ACT) ? 0 : 1]);
+    end
+    row_ok = legal && mask[PHASES-1];
+    if (row_pick.cmd == ROW_ACT && block_act[row_pick.rank]) row_ok = 1'b0;
+    row_phase = first(mask);
+
+    // Column winner; MRR is a rank-level command
+    row_same_rank = row_cmd.valid && row_cmd.rank == col_pick.rank;
+    col_same_rank = col_cmd.rank == col_pick.rank;
+    awake = !pd_now[col_pick.rank] && !sr_now[col_pick.rank];
+    cls = (col_pick.cmd == COL_WR) ? CLS_WR : CLS_RD;
+    if (col_pick.cmd != COL_MRR) begin
+      wait_col = bank_held[col_bank][cls];
+      rule_row = row_same_rank ? row_rule_bank(
+          t_short_q, rc_rrd_short_q, cls, row_cmd.cmd, row_cmd.bg == col_pick.bg,
+          row_cmd.bg == col_pick.bg && row_cmd.bank == col_pick.bank, row_cmd.bank == col_pick.bank
+      ) : '0;
+      rule_col = col_cmd.valid ? col_rule_bank(
+          t_short_q, cls, col_cmd.cmd, col_same_rank, col_cmd.bg == col_pick.bg,
+          col_same_rank && col_cmd.bg == col_pick.bg && col_cmd.bank == col_pick.bank
+      ) : '0;
+    end else begin
+      wait_col = rank_held[col_pick.rank][RK_MRR];
+      rule_row = row_same_rank ? row_rule_rank(t_short_q, RK_MRR, row_cmd.cmd, row_cmd.bank) : '0;
+      rule_col = col_cmd.valid ? col_rule_rank(t_short_q, RK_MRR, col_cmd.cmd, col_same_rank, col_cmd.bg == '0)
+          : '0;
+    end
+    mask = allowed(wait_col) & allowed(short_wait(row_cmd.phase, rule_row))
+        & allowed(short_wait(col_cmd.phase, rule_col)) & allowed(floor0);
+    col_ok = awake && mask[PHASES-1];
+    col_phase = first(mask);
   end
 
   // Commands and phases

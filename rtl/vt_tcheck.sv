@@ -1,43 +1,71 @@
 // Inter-command timing of one subchannel at tCK resolution.
-// Every rule is a down-counter holding the tCK still to wait, measured from the
-// start of the current cycle; it falls by eight each cycle and an issued command
-// raises it to phase + rule - 8. A command can go this cycle when the largest
-// counter that applies to it is below eight, and that value is its earliest phase.
+// We keep one down-counter per bank and command class, and per rank and
+// rank-level command, holding the tCK still to wait from the start of the
+// cycle; it falls by eight each cycle. Issued commands are registered first and
+// fold into the counters a cycle later, so the outputs add the loads of the
+// registered command to the counters. Every counter is already the largest of
+// the rules that apply to its command, so no output needs a chain of maxima.
 module vt_tcheck
   import vt_pkg::*;
   import vt_tcheck_pkg::*;
 #(
-    parameter int unsigned NUM_RANKS = 2
+    parameter int unsigned NUM_RANKS = 2,
+    localparam int unsigned BANKS = NUM_RANKS * BANKS_PER_RANK
 ) (
-    input logic clk,
-    input logic rst_n,
+    input  logic                  clk,
+    input  logic                  rst_n,
     // verilator lint_off UNUSEDSIGNAL
     // Only the timing set is used
-    input vt_pkg::vt_cfg_t cfg,
+    input  vt_pkg::vt_cfg_t       cfg,
     // verilator lint_on UNUSEDSIGNAL
-    vt_tcheck_if.tcheck tc
+           vt_tcheck_if.tcheck    tc,
+    // Can go within two cycles (remaining time at most AHEAD2)
+    output logic      [BANKS-1:0] act_soon,
+    output logic      [BANKS-1:0] pre_soon,
+    output logic      [BANKS-1:0] rd_soon,
+    output logic      [BANKS-1:0] wr_soon,
+    output logic [NUM_RANKS-1:0][RK_CMDS-1:0] rank_soon,
+    // Counters without the previous cycle's commands, for the issue stage
+    output vt_held_t [BANKS-1:0][CLASSES-1:0] bank_held,
+    output vt_held_t [NUM_RANKS-1:0][RK_CMDS-1:0] rank_held,
+    // Third and fourth most recent ACT of the window
+    output vt_held_t [NUM_RANKS-1:0][1:0] faw_held,
+    output logic [NUM_RANKS-1:0] in_pd,
+    output logic [NUM_RANKS-1:0] in_sr
 );
 
-  localparam int unsigned BANKS = NUM_RANKS * BANKS_PER_RANK;
   localparam logic [TCK_W-1:0] CYCLE_TCK = TCK_W'(PHASES);
+  localparam logic [TCK_W-1:0] AHEAD2 = TCK_W'(3 * PHASES - 1);
+  localparam logic [TCK_W-1:0] SOON_CAP = TCK_W'(4 * PHASES);
 
   typedef logic [TCK_W-1:0] tck_t;
 
   // The refresh intervals belong to the refresh owner
   // verilator lint_off UNUSEDSIGNAL
   vt_timing_t t;
+  vt_timing_t t_soon_q;
   // verilator lint_on UNUSEDSIGNAL
   assign t = cfg.timing;
 
-  // Counter step and command load
+  // Rule pairs that one command sets at once, and the cut copy for the look-ahead
+  tck_t rc_rrd_q;
+  tck_t rc_rrd_soon_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rc_rrd_q <= '0;
+      rc_rrd_soon_q <= '0;
+      t_soon_q <= '0;
+    end else begin
+      rc_rrd_q <= (t.t_rc > t.t_rrd_l) ? t.t_rc : t.t_rrd_l;
+      rc_rrd_soon_q <= (t.t_rc > t.t_rrd_l) ? ((t.t_rc > SOON_CAP) ? SOON_CAP : t.t_rc)
+          : ((t.t_rrd_l > SOON_CAP) ? SOON_CAP : t.t_rrd_l);
+      t_soon_q <= capped_rules(t, SOON_CAP);
+    end
+  end
+
   function automatic tck_t fall(tck_t value);
     return (value > CYCLE_TCK) ? value - CYCLE_TCK : '0;
-  endfunction
-
-  function automatic tck_t load(logic [PHASE_W-1:0] phase, tck_t rule);
-    logic [TCK_W:0] sum;
-    sum = {1'b0, rule} + (TCK_W + 1)'(phase);
-    return (sum > (TCK_W + 1)'(CYCLE_TCK)) ? tck_t'(sum - (TCK_W + 1)'(CYCLE_TCK)) : '0;
   endfunction
 
   function automatic tck_t max2(tck_t a, tck_t b);
@@ -48,278 +76,215 @@ module vt_tcheck
     return (a > b) ? a : b;
   endfunction
 
-  // State
-  tck_t [BANKS-1:0] act_q, act_d;
-  tck_t [BANKS-1:0] pre_q, pre_d;
-  tck_t [BANKS-1:0] col_q, col_d;
-  tck_t [NUM_RANKS-1:0][BANK_GROUPS-1:0] rrd_q, rrd_d;
-  tck_t [NUM_RANKS-1:0][BANK_GROUPS-1:0] rd_q, rd_d;
-  tck_t [NUM_RANKS-1:0][BANK_GROUPS-1:0] wr_q, wr_d;
+  // A rule cut to SOON_CAP fits in SOON_W bits. The command one cycle back
+  // allows the look-ahead when phase + rule - 8 <= AHEAD2.
+  localparam int unsigned SOON_W = $clog2(4 * PHASES) + 1;
+
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic logic soon_after(logic [PHASE_W-1:0] phase, tck_t rule);
+    logic [SOON_W:0] sum;
+    sum = {1'b0, rule[SOON_W-1:0]} + (SOON_W + 1)'(phase);
+    return sum <= (SOON_W + 1)'(AHEAD2 + CYCLE_TCK);
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  // Rank-wide waits behind rank_timer
+  function automatic tck_t timer_rule(vt_row_cmd_e cmd);
+    return (cmd == ROW_REFSB) ? t.t_rfcsb : rank_any(t, cmd, 1'b1);
+  endfunction
+
+  // Commands of the previous cycle; the address fields are not timing inputs
+  // verilator lint_off UNUSEDSIGNAL
+  vt_row_slot_t x_row;
+  vt_col_slot_t x_col;
+  // verilator lint_on UNUSEDSIGNAL
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      x_row <= '0;
+      x_col <= '0;
+    end else begin
+      x_row <= tc.row;
+      x_col <= tc.col;
+    end
+  end
+
+  // Counters without the previous cycle's commands
+  tck_t [BANKS-1:0][CLASSES-1:0] bank_q, bank_d;
+  tck_t [NUM_RANKS-1:0][RK_CMDS-1:0] rank_q, rank_d;
   tck_t [NUM_RANKS-1:0][FAW_ACTS-1:0] faw_q, faw_d;
-  tck_t [NUM_RANKS-1:0] prea_q, prea_d;
-  tck_t [NUM_RANKS-1:0] base_q, base_d;
-  tck_t [NUM_RANKS-1:0] mrd_q, mrd_d;
-  tck_t [NUM_RANKS-1:0] mrw_q, mrw_d;
-  tck_t [NUM_RANKS-1:0] rp_any_q, rp_any_d;
-  tck_t [NUM_RANKS-1:0][BANK_IDX-1:0] rp_idx_q, rp_idx_d;
-  tck_t [NUM_RANKS-1:0] refsb_q, refsb_d;
-  tck_t [NUM_RANKS-1:0] pd_q, pd_d;
-  tck_t [NUM_RANKS-1:0] csr_q, csr_d;
-  tck_t [NUM_RANKS-1:0] rank_col_q, rank_col_d;
-  tck_t rtw_q, rtw_d;
+  tck_t [NUM_RANKS-1:0] timer_q, timer_d;
   logic [NUM_RANKS-1:0] in_pd_q, in_pd_d;
   logic [NUM_RANKS-1:0] in_sr_q, in_sr_d;
-  logic busy0_q, busy0_d;
 
-  // Issued commands
-  vt_row_slot_t row;
-  vt_col_slot_t col;
-  logic row_act, row_pre, row_preab, row_refab, row_refsb, row_rfmab, row_mrw;
-  logic row_pde, row_pdx, row_sre, row_srx;
-  logic col_rd, col_wr, col_mrr;
+  // Loads of the previous cycle's commands, per bank and class
+  tck_t [BANKS-1:0][CLASSES-1:0] bank_row1, bank_row2, bank_col1, bank_col2;
+  tck_t [NUM_RANKS-1:0][RK_CMDS-1:0] rank_row1, rank_row2, rank_col1, rank_col2;
+  tck_t [NUM_RANKS-1:0] timer1, timer2;
+  logic [NUM_RANKS-1:0] faw_shift;
+  logic [BANKS-1:0][CLASSES-1:0] bank_new_soon;
+  logic [NUM_RANKS-1:0][RK_CMDS-1:0] rank_new_soon;
 
-  assign row = tc.row;
-  assign col = tc.col;
-  assign row_act = row.valid && row.cmd == ROW_ACT;
-  assign row_pre = row.valid && row.cmd == ROW_PRE;
-  assign row_preab = row.valid && row.cmd == ROW_PREAB;
-  assign row_refab = row.valid && row.cmd == ROW_REFAB;
-  assign row_refsb = row.valid && row.cmd == ROW_REFSB;
-  assign row_rfmab = row.valid && row.cmd == ROW_RFMAB;
-  assign row_mrw = row.valid && row.cmd == ROW_MRW;
-  assign row_pde = row.valid && row.cmd == ROW_PDE;
-  assign row_pdx = row.valid && row.cmd == ROW_PDX;
-  assign row_sre = row.valid && row.cmd == ROW_SRE;
-  assign row_srx = row.valid && row.cmd == ROW_SRX;
-  assign col_rd = col.valid && col.cmd == COL_RD;
-  assign col_wr = col.valid && col.cmd == COL_WR;
-  assign col_mrr = col.valid && col.cmd == COL_MRR;
-
-  // Next state
   always_comb begin
-    logic rank_row;
-    logic rank_col;
-    logic bank_row;
-    logic bank_col;
-    int unsigned b;
-
     for (int unsigned r = 0; r < NUM_RANKS; r++) begin
-      rank_row = row.rank == RANK_W'(r);
-      rank_col = col.rank == RANK_W'(r);
+      automatic logic row_here = x_row.valid && x_row.rank == RANK_W'(r);
+      automatic logic col_here = x_col.rank == RANK_W'(r);
 
-      // Bank rules
       for (int unsigned g = 0; g < BANK_GROUPS; g++) begin
         for (int unsigned k = 0; k < BANK_IDX; k++) begin
-          b = r * BANKS_PER_RANK + g * BANK_IDX + k;
-          bank_row = rank_row && row.bg == BG_W'(g) && row.bank == BA_W'(k);
-          bank_col = rank_col && col.bg == BG_W'(g) && col.bank == BA_W'(k);
-          act_d[b] = fall(act_q[b]);
-          pre_d[b] = fall(pre_q[b]);
-          col_d[b] = fall(col_q[b]);
-          if (row_act && bank_row) begin
-            act_d[b] = max2(act_d[b], load(row.phase, t.t_rc));
-            pre_d[b] = max2(pre_d[b], load(row.phase, t.t_ras));
-            col_d[b] = max2(col_d[b], load(row.phase, t.t_rcd));
+          automatic int unsigned b = r * BANKS_PER_RANK + g * BANK_IDX + k;
+          automatic logic row_bg = x_row.bg == BG_W'(g);
+          automatic logic row_idx = x_row.bank == BA_W'(k);
+          automatic logic col_bg = x_col.bg == BG_W'(g);
+          automatic logic col_bank = col_here && col_bg && x_col.bank == BA_W'(k);
+          for (int unsigned c = 0; c < CLASSES; c++) begin
+            automatic tck_t row_rule = row_here ? row_rule_bank(
+                t, rc_rrd_q, vt_class_e'(c), x_row.cmd, row_bg, row_bg && row_idx, row_idx
+            ) : '0;
+            automatic tck_t col_rule = x_col.valid ? col_rule_bank(
+                t, vt_class_e'(c), x_col.cmd, col_here, col_bg, col_bank
+            ) : '0;
+            automatic tck_t row_soon = row_here ? row_rule_bank(
+                t_soon_q, rc_rrd_soon_q, vt_class_e'(c), x_row.cmd, row_bg, row_bg && row_idx, row_idx
+            ) : '0;
+            automatic tck_t col_soon = x_col.valid ? col_rule_bank(
+                t_soon_q, vt_class_e'(c), x_col.cmd, col_here, col_bg, col_bank
+            ) : '0;
+            bank_row1[b][c] = load_at(x_row.phase, row_rule, 1);
+            bank_row2[b][c] = load_at(x_row.phase, row_rule, 2);
+            bank_col1[b][c] = load_at(x_col.phase, col_rule, 1);
+            bank_col2[b][c] = load_at(x_col.phase, col_rule, 2);
+            bank_new_soon[b][c] = soon_after(x_row.phase, row_soon) && soon_after(x_col.phase, col_soon);
           end
-          if ((row_pre && bank_row) || (row_preab && rank_row)) begin
-            act_d[b] = max2(act_d[b], load(row.phase, t.t_rp));
-          end
-          if (row_refsb && rank_row && row.bank == BA_W'(k)) begin
-            act_d[b] = max2(act_d[b], load(row.phase, t.t_rfcsb));
-          end
-          if (col_rd && bank_col) pre_d[b] = max2(pre_d[b], load(col.phase, t.t_rtp));
-          if (col_wr && bank_col) pre_d[b] = max2(pre_d[b], load(col.phase, t.t_wrp));
         end
       end
 
-      // Bank-group rules
-      for (int unsigned g = 0; g < BANK_GROUPS; g++) begin
-        rrd_d[r][g] = fall(rrd_q[r][g]);
-        rd_d[r][g]  = fall(rd_q[r][g]);
-        wr_d[r][g]  = fall(wr_q[r][g]);
-        if (row_act && rank_row) begin
-          rrd_d[r][g] =
-              max2(rrd_d[r][g], load(row.phase, (row.bg == BG_W'(g)) ? t.t_rrd_l : t.t_rrd_s));
-        end
-        if ((col_rd || col_mrr) && rank_col) begin
-          rd_d[r][g] =
-              max2(rd_d[r][g], load(col.phase, (col.bg == BG_W'(g)) ? t.t_ccd_l_rd : t.t_ccd_s_rd));
-        end
-        if (col_wr && rank_col) begin
-          rd_d[r][g] =
-              max2(rd_d[r][g], load(col.phase, (col.bg == BG_W'(g)) ? t.t_wtr_l : t.t_wtr_s));
-          wr_d[r][g] =
-              max2(wr_d[r][g], load(col.phase, (col.bg == BG_W'(g)) ? t.t_ccd_l_wr : t.t_ccd_s_wr));
-        end
+      for (int unsigned c = 0; c < RK_CMDS; c++) begin
+        automatic tck_t row_rule = row_here ? row_rule_rank(t, vt_rank_cmd_e'(c), x_row.cmd, x_row.bank) : '0;
+        automatic tck_t col_rule = x_col.valid ? col_rule_rank(
+            t, vt_rank_cmd_e'(c), x_col.cmd, col_here, x_col.bg == '0
+        ) : '0;
+        automatic tck_t row_soon = row_here ? row_rule_rank(t_soon_q, vt_rank_cmd_e'(c), x_row.cmd, x_row.bank)
+            : '0;
+        automatic tck_t col_soon = x_col.valid ? col_rule_rank(
+            t_soon_q, vt_rank_cmd_e'(c), x_col.cmd, col_here, x_col.bg == '0
+        ) : '0;
+        rank_row1[r][c] = load_at(x_row.phase, row_rule, 1);
+        rank_row2[r][c] = load_at(x_row.phase, row_rule, 2);
+        rank_col1[r][c] = load_at(x_col.phase, col_rule, 1);
+        rank_col2[r][c] = load_at(x_col.phase, col_rule, 2);
+        rank_new_soon[r][c] = soon_after(x_row.phase, row_soon) && soon_after(x_col.phase, col_soon);
       end
 
-      // Four-ACT window, most recent first
-      for (int unsigned j = 0; j < FAW_ACTS; j++) faw_d[r][j] = fall(faw_q[r][j]);
-      if (row_act && rank_row) begin
-        faw_d[r][0] = load(row.phase, t.t_faw);
-        for (int unsigned j = 1; j < FAW_ACTS; j++) faw_d[r][j] = fall(faw_q[r][j-1]);
-      end
-
-      // Rank rules
-      prea_d[r] = fall(prea_q[r]);
-      if (row_act && rank_row) prea_d[r] = max2(prea_d[r], load(row.phase, t.t_ras));
-      if (col_rd && rank_col) prea_d[r] = max2(prea_d[r], load(col.phase, t.t_rtp));
-      if (col_wr && rank_col) prea_d[r] = max2(prea_d[r], load(col.phase, t.t_wrp));
-
-      base_d[r] = fall(base_q[r]);
-      if (row_refab && rank_row) base_d[r] = max2(base_d[r], load(row.phase, t.t_rfc));
-      if (row_rfmab && rank_row) base_d[r] = max2(base_d[r], load(row.phase, t.t_rfm));
-      if (row_pdx && rank_row) base_d[r] = max2(base_d[r], load(row.phase, t.t_xp));
-      if (row_srx && rank_row) base_d[r] = max2(base_d[r], load(row.phase, t.t_xs));
-
-      mrd_d[r] = fall(mrd_q[r]);
-      mrw_d[r] = fall(mrw_q[r]);
-      if (row_mrw && rank_row) begin
-        mrd_d[r] = max2(mrd_d[r], load(row.phase, t.t_mrd));
-        mrw_d[r] = max2(mrw_d[r], load(row.phase, t.t_mrw));
-      end
-
-      rp_any_d[r] = fall(rp_any_q[r]);
-      if ((row_pre || row_preab) && rank_row)
-        rp_any_d[r] = max2(rp_any_d[r], load(row.phase, t.t_rp));
-      for (int unsigned k = 0; k < BANK_IDX; k++) begin
-        rp_idx_d[r][k] = fall(rp_idx_q[r][k]);
-        if (((row_pre && row.bank == BA_W'(k)) || row_preab) && rank_row) begin
-          rp_idx_d[r][k] = max2(rp_idx_d[r][k], load(row.phase, t.t_rp));
-        end
-      end
-
-      refsb_d[r] = fall(refsb_q[r]);
-      if (row_refsb && rank_row) refsb_d[r] = max2(refsb_d[r], load(row.phase, t.t_rfcsb));
-      pd_d[r] = fall(pd_q[r]);
-      if (row_pde && rank_row) pd_d[r] = max2(pd_d[r], load(row.phase, t.t_pd));
-      csr_d[r] = fall(csr_q[r]);
-      if (row_sre && rank_row) csr_d[r] = max2(csr_d[r], load(row.phase, t.t_csr));
-
-      rank_col_d[r] = fall(rank_col_q[r]);
-      if (col.valid && !rank_col) rank_col_d[r] = max2(rank_col_d[r], load(col.phase, t.t_rank));
+      timer1[r] = row_here ? load_at(x_row.phase, timer_rule(x_row.cmd), 1) : '0;
+      timer2[r] = row_here ? load_at(x_row.phase, timer_rule(x_row.cmd), 2) : '0;
+      faw_shift[r] = row_here && x_row.cmd == ROW_ACT;
 
       // Power states
       in_pd_d[r] = in_pd_q[r];
       in_sr_d[r] = in_sr_q[r];
-      if (row_pde && rank_row) in_pd_d[r] = 1'b1;
-      if (row_pdx && rank_row) in_pd_d[r] = 1'b0;
-      if (row_sre && rank_row) in_sr_d[r] = 1'b1;
-      if (row_srx && rank_row) in_sr_d[r] = 1'b0;
+      if (row_here && x_row.cmd == ROW_PDE) in_pd_d[r] = 1'b1;
+      if (row_here && x_row.cmd == ROW_PDX) in_pd_d[r] = 1'b0;
+      if (row_here && x_row.cmd == ROW_SRE) in_sr_d[r] = 1'b1;
+      if (row_here && x_row.cmd == ROW_SRX) in_sr_d[r] = 1'b0;
     end
+  end
 
-    rtw_d = fall(rtw_q);
-    if (col_rd || col_mrr) rtw_d = max2(rtw_d, load(col.phase, t.t_rtw));
+  // Next state
+  always_comb begin
+    for (int unsigned b = 0; b < BANKS; b++) begin
+      for (int unsigned c = 0; c < CLASSES; c++) begin
+        bank_d[b][c] = max2(fall(bank_q[b][c]), max2(bank_row2[b][c], bank_col2[b][c]));
+      end
+    end
+    for (int unsigned r = 0; r < NUM_RANKS; r++) begin
+      for (int unsigned c = 0; c < RK_CMDS; c++) begin
+        rank_d[r][c] = max2(fall(rank_q[r][c]), max2(rank_row2[r][c], rank_col2[r][c]));
+      end
+      timer_d[r] = max2(fall(timer_q[r]), timer2[r]);
 
-    // A two-tCK command at phase 7 spills into phase 0
-    busy0_d = (row.valid && row_cmd_is_long(row.cmd) && row.phase == PHASE_W'(PHASES - 1)) ||
-        (col.valid && col.phase == PHASE_W'(PHASES - 1));
+      // Four-ACT window, most recent first
+      for (int unsigned j = 0; j < FAW_ACTS; j++) faw_d[r][j] = fall(faw_q[r][j]);
+      if (faw_shift[r]) begin
+        faw_d[r][0] = load_at(x_row.phase, t.t_faw, 2);
+        for (int unsigned j = 1; j < FAW_ACTS; j++) faw_d[r][j] = fall(faw_q[r][j-1]);
+      end
+    end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      act_q <= '0;
-      pre_q <= '0;
-      col_q <= '0;
-      rrd_q <= '0;
-      rd_q <= '0;
-      wr_q <= '0;
-      faw_q <= '0;
-      prea_q <= '0;
-      base_q <= '0;
-      mrd_q <= '0;
-      mrw_q <= '0;
-      rp_any_q <= '0;
-      rp_idx_q <= '0;
-      refsb_q <= '0;
-      pd_q <= '0;
-      csr_q <= '0;
-      rank_col_q <= '0;
-      rtw_q <= '0;
+      bank_q  <= '0;
+      rank_q  <= '0;
+      faw_q   <= '0;
+      timer_q <= '0;
       in_pd_q <= '0;
       in_sr_q <= '0;
-      busy0_q <= 1'b0;
     end else begin
-      act_q <= act_d;
-      pre_q <= pre_d;
-      col_q <= col_d;
-      rrd_q <= rrd_d;
-      rd_q <= rd_d;
-      wr_q <= wr_d;
-      faw_q <= faw_d;
-      prea_q <= prea_d;
-      base_q <= base_d;
-      mrd_q <= mrd_d;
-      mrw_q <= mrw_d;
-      rp_any_q <= rp_any_d;
-      rp_idx_q <= rp_idx_d;
-      refsb_q <= refsb_d;
-      pd_q <= pd_d;
-      csr_q <= csr_d;
-      rank_col_q <= rank_col_d;
-      rtw_q <= rtw_d;
+      bank_q  <= bank_d;
+      rank_q  <= rank_d;
+      faw_q   <= faw_d;
+      timer_q <= timer_d;
       in_pd_q <= in_pd_d;
       in_sr_q <= in_sr_d;
-      busy0_q <= busy0_d;
     end
   end
 
-  // Readiness. Values saturate before the max to keep the compare narrow.
+  // Readiness this cycle: counters and the previous cycle's loads
+  logic busy0;
   logic [LOOK_W-1:0] floor0;
-  assign floor0 = LOOK_W'(busy0_q);
+  tck_t [NUM_RANKS-1:0][FAW_ACTS-1:0] faw_now;
+
+  // A two-tCK command at phase 7 spills into phase 0
+  assign busy0 = (x_row.valid && row_cmd_is_long(x_row.cmd) && x_row.phase == PHASE_W'(PHASES - 1)) ||
+      (x_col.valid && x_col.phase == PHASE_W'(PHASES - 1));
+  assign floor0 = LOOK_W'(busy0);
 
   function automatic logic [LOOK_W-1:0] gate(logic [LOOK_W-1:0] rem, logic legal);
     return legal ? rem : LOOK_MAX;
   endfunction
 
+  function automatic logic [LOOK_W-1:0] now3(tck_t held, tck_t row_load, tck_t col_load,
+                                             logic [LOOK_W-1:0] extra);
+    return lmax(lmax(look(held), look(row_load)), lmax(look(col_load), extra));
+  endfunction
+
   always_comb begin
-    logic [LOOK_W-1:0] any_rem;
-    logic [LOOK_W-1:0] mr_rem;
-    logic [LOOK_W-1:0] rank_col_rem;
-    logic [LOOK_W-1:0] rem;
-    logic awake;
-    int unsigned b;
-
     for (int unsigned r = 0; r < NUM_RANKS; r++) begin
-      any_rem = lmax(lmax(look(base_q[r]), look(mrd_q[r])), floor0);
-      mr_rem = lmax(lmax(look(base_q[r]), look(mrw_q[r])), floor0);
-      rank_col_rem = look(rank_col_q[r]);
-      awake = !in_pd_q[r] && !in_sr_q[r];
-
-      for (int unsigned g = 0; g < BANK_GROUPS; g++) begin
-        for (int unsigned k = 0; k < BANK_IDX; k++) begin
-          b = r * BANKS_PER_RANK + g * BANK_IDX + k;
-          rem = lmax(lmax(look(act_q[b]), look(rrd_q[r][g])),
-                     lmax(look(faw_q[r][FAW_ACTS-1]), any_rem));
-          tc.act_rem[b] = gate(rem, awake);
-          tc.pre_rem[b] = gate(lmax(look(pre_q[b]), any_rem), awake);
-          rem = lmax(lmax(look(col_q[b]), look(rd_q[r][g])), lmax(rank_col_rem, any_rem));
-          tc.rd_rem[b] = gate(rem, awake);
-          rem = lmax(lmax(look(col_q[b]), look(wr_q[r][g])),
-                     lmax(lmax(rank_col_rem, look(rtw_q)), any_rem));
-          tc.wr_rem[b] = gate(rem, awake);
-        end
+      for (int unsigned j = 0; j < FAW_ACTS; j++) begin
+        if (!faw_shift[r]) faw_now[r][j] = faw_q[r][j];
+        else if (j == 0) faw_now[r][j] = load_at(x_row.phase, t.t_faw, 1);
+        else faw_now[r][j] = faw_q[r][j-1];
       end
-
-      tc.rank_rem[r][RK_PREAB] = gate(lmax(look(prea_q[r]), any_rem), awake);
-      tc.rank_rem[r][RK_REFAB] = gate(lmax(look(rp_any_q[r]), any_rem), awake);
-      for (int unsigned k = 0; k < BANK_IDX; k++) begin
-        tc.rank_rem[r][refsb_cmd(BA_W'(k))] =
-            gate(lmax(lmax(look(rp_idx_q[r][k]), look(refsb_q[r])), any_rem), awake);
-      end
-      tc.rank_rem[r][RK_RFMAB] = gate(lmax(look(rp_any_q[r]), any_rem), awake);
-      tc.rank_rem[r][RK_MRW]   = gate(lmax(mr_rem, look(rp_any_q[r])), awake);
-      tc.rank_rem[r][RK_MRR]   = gate(lmax(lmax(mr_rem, look(rd_q[r][0])), rank_col_rem), awake);
-      tc.rank_rem[r][RK_PDE]   = gate(lmax(look(rp_any_q[r]), any_rem), awake);
-      tc.rank_rem[r][RK_PDX]   = gate(lmax(any_rem, look(pd_q[r])), in_pd_q[r]);
-      tc.rank_rem[r][RK_SRE]   = gate(lmax(look(rp_any_q[r]), any_rem), awake);
-      tc.rank_rem[r][RK_SRX]   = gate(lmax(any_rem, look(csr_q[r])), in_sr_q[r]);
-
-      for (int unsigned j = 0; j < FAW_ACTS; j++) tc.faw_rem[r][j] = look(faw_q[r][j]);
     end
   end
 
-  // Can go this cycle, earliest phase
+  always_comb begin
+    for (int unsigned r = 0; r < NUM_RANKS; r++) begin
+      automatic logic awake = !in_pd_d[r] && !in_sr_d[r];
+      automatic logic [LOOK_W-1:0] faw_last = lmax(look(faw_now[r][FAW_ACTS-1]), floor0);
+      for (int unsigned i = 0; i < BANKS_PER_RANK; i++) begin
+        automatic int unsigned b = r * BANKS_PER_RANK + i;
+        tc.act_rem[b] = gate(now3(bank_q[b][CLS_ACT], bank_row1[b][CLS_ACT], bank_col1[b][CLS_ACT], faw_last),
+                             awake);
+        tc.pre_rem[b] = gate(now3(bank_q[b][CLS_PRE], bank_row1[b][CLS_PRE], bank_col1[b][CLS_PRE], floor0),
+                             awake);
+        tc.rd_rem[b] = gate(now3(bank_q[b][CLS_RD], bank_row1[b][CLS_RD], bank_col1[b][CLS_RD], floor0),
+                            awake);
+        tc.wr_rem[b] = gate(now3(bank_q[b][CLS_WR], bank_row1[b][CLS_WR], bank_col1[b][CLS_WR], floor0),
+                            awake);
+      end
+      for (int unsigned c = 0; c < RK_CMDS; c++) begin
+        automatic vt_rank_cmd_e kind = vt_rank_cmd_e'(c);
+        automatic logic legal = (kind == RK_PDX) ? in_pd_d[r] : (kind == RK_SRX) ? in_sr_d[r] : awake;
+        tc.rank_rem[r][c] = gate(now3(rank_q[r][c], rank_row1[r][c], rank_col1[r][c], floor0), legal);
+      end
+      for (int unsigned j = 0; j < FAW_ACTS; j++) tc.faw_rem[r][j] = look(faw_now[r][j]);
+      tc.rank_timer[r] = timer_q[r] != '0 || timer1[r] != '0;
+    end
+  end
+
+  // Can go this cycle, earliest phase, and the two-cycle look-ahead
   always_comb begin
     for (int unsigned b = 0; b < BANKS; b++) begin
       tc.act_ok[b] = tc.act_rem[b] < LOOK_W'(PHASES);
@@ -339,13 +304,42 @@ module vt_tcheck
     end
   end
 
-  assign tc.busy0 = busy0_q;
-
+  // Look-ahead by parts: each part is compared on its own, so no maximum is
+  // formed, and the previous cycle's loads use the cut rules
   always_comb begin
     for (int unsigned r = 0; r < NUM_RANKS; r++) begin
-      tc.rank_timer[r] = base_q[r] != '0 || mrd_q[r] != '0 || refsb_q[r] != '0;
+      automatic logic awake = !in_pd_d[r] && !in_sr_d[r];
+      automatic logic faw_soon = faw_now[r][FAW_ACTS-1] <= AHEAD2;
+      for (int unsigned i = 0; i < BANKS_PER_RANK; i++) begin
+        automatic int unsigned b = r * BANKS_PER_RANK + i;
+        act_soon[b] = awake && faw_soon && bank_q[b][CLS_ACT] <= AHEAD2 && bank_new_soon[b][CLS_ACT];
+        pre_soon[b] = awake && bank_q[b][CLS_PRE] <= AHEAD2 && bank_new_soon[b][CLS_PRE];
+        rd_soon[b]  = awake && bank_q[b][CLS_RD] <= AHEAD2 && bank_new_soon[b][CLS_RD];
+        wr_soon[b]  = awake && bank_q[b][CLS_WR] <= AHEAD2 && bank_new_soon[b][CLS_WR];
+      end
+      for (int unsigned c = 0; c < RK_CMDS; c++) begin
+        automatic vt_rank_cmd_e kind = vt_rank_cmd_e'(c);
+        automatic logic legal = (kind == RK_PDX) ? in_pd_d[r] : (kind == RK_SRX) ? in_sr_d[r] : awake;
+        rank_soon[r][c] = legal && rank_q[r][c] <= AHEAD2 && rank_new_soon[r][c];
+      end
     end
   end
-  assign tc.pair_ok = pair_legal(row, col);
+
+  // Counters for the issue stage, which adds the previous cycle's loads itself
+  always_comb begin
+    for (int unsigned b = 0; b < BANKS; b++) begin
+      for (int unsigned c = 0; c < CLASSES; c++) bank_held[b][c] = held_of(bank_q[b][c]);
+    end
+    for (int unsigned r = 0; r < NUM_RANKS; r++) begin
+      for (int unsigned c = 0; c < RK_CMDS; c++) rank_held[r][c] = held_of(rank_q[r][c]);
+      faw_held[r][0] = held_of(faw_q[r][FAW_ACTS-2]);
+      faw_held[r][1] = held_of(faw_q[r][FAW_ACTS-1]);
+    end
+  end
+
+  assign in_pd = in_pd_q;
+  assign in_sr = in_sr_q;
+  assign tc.busy0 = busy0;
+  assign tc.pair_ok = pair_legal(tc.row, tc.col);
 
 endmodule

@@ -84,4 +84,168 @@ package vt_tcheck_pkg;
     return (value >= TCK_W'(LOOK_MAX)) ? LOOK_MAX : value[LOOK_W-1:0];
   endfunction
 
+  // Command classes of one bank
+  typedef enum logic [1:0] {
+    CLS_ACT = 2'd0,
+    CLS_PRE = 2'd1,
+    CLS_RD  = 2'd2,
+    CLS_WR  = 2'd3
+  } vt_class_e;
+
+  localparam int unsigned CLASSES = 4;
+
+  // Remaining time within this cycle: late (eight or more), else the phase
+  typedef struct packed {
+    logic               late;
+    logic [PHASE_W-1:0] phase;
+  } vt_held_t;
+
+  function automatic vt_held_t held_of(logic [TCK_W-1:0] value);
+    return '{late: value >= TCK_W'(PHASES), phase: value[PHASE_W-1:0]};
+  endfunction
+
+  // Load of a rule set by a command at this phase, from the start of the
+  // cycle `ahead` cycles after the command's own
+  function automatic logic [TCK_W-1:0] load_at(logic [PHASE_W-1:0] phase, logic [TCK_W-1:0] rule,
+                                               int unsigned ahead);
+    logic [TCK_W:0] sum;
+    sum = {1'b0, rule} + (TCK_W + 1)'(phase);
+    return (sum > (TCK_W + 1)'(ahead * PHASES)) ? TCK_W'(sum - (TCK_W + 1)'(ahead * PHASES)) : '0;
+  endfunction
+
+  // verilator lint_off UNUSEDSIGNAL
+  // Each rule reads a few fields of the timing set
+
+  // Column-to-column rule; MRR counts as a read to bank group 0
+  function automatic logic [TCK_W-1:0] col_gap_rule(vt_timing_t t, logic prev_write, logic write,
+                                                    logic same_rank, logic same_bg);
+    logic [TCK_W-1:0] gap;
+    gap = '0;
+    if (!same_rank) begin
+      gap = t.t_rank;
+      if (!prev_write && write && t.t_rtw > gap) gap = t.t_rtw;
+    end else if (!prev_write && !write) begin
+      gap = same_bg ? t.t_ccd_l_rd : t.t_ccd_s_rd;
+    end else if (prev_write && write) begin
+      gap = same_bg ? t.t_ccd_l_wr : t.t_ccd_s_wr;
+    end else if (prev_write) begin
+      gap = same_bg ? t.t_wtr_l : t.t_wtr_s;
+    end else begin
+      gap = t.t_rtw;
+    end
+    return gap;
+  endfunction
+
+  // Rules a row command sets for every command of its rank
+  function automatic logic [TCK_W-1:0] rank_any(vt_timing_t t, vt_row_cmd_e cmd, logic with_mrd);
+    case (cmd)
+      ROW_REFAB: return t.t_rfc;
+      ROW_RFMAB: return t.t_rfm;
+      ROW_PDX:   return t.t_xp;
+      ROW_SRX:   return t.t_xs;
+      ROW_MRW:   return with_mrd ? t.t_mrd : '0;
+      default:   return '0;
+    endcase
+  endfunction
+
+  // Row command to a bank command of the same rank; rc_rrd is the larger of
+  // tRC and tRRD_L
+  function automatic logic [TCK_W-1:0] row_rule_bank(vt_timing_t t, logic [TCK_W-1:0] rc_rrd,
+                                                     vt_class_e cls, vt_row_cmd_e cmd, logic same_bg,
+                                                     logic same_bank, logic same_idx);
+    case (cmd)
+      ROW_ACT: begin
+        case (cls)
+          CLS_ACT: return same_bank ? rc_rrd : same_bg ? t.t_rrd_l : t.t_rrd_s;
+          CLS_PRE: return same_bank ? t.t_ras : '0;
+          default: return same_bank ? t.t_rcd : '0;
+        endcase
+      end
+      ROW_PRE:   return (cls == CLS_ACT && same_bank) ? t.t_rp : '0;
+      ROW_PREAB: return (cls == CLS_ACT) ? t.t_rp : '0;
+      ROW_REFSB: return (cls == CLS_ACT && same_idx) ? t.t_rfcsb : '0;
+      default:   return rank_any(t, cmd, 1'b1);
+    endcase
+  endfunction
+
+  // Column command to a bank command
+  function automatic logic [TCK_W-1:0] col_rule_bank(vt_timing_t t, vt_class_e cls, vt_col_cmd_e cmd,
+                                                     logic same_rank, logic same_bg, logic same_bank);
+    case (cls)
+      CLS_RD:  return col_gap_rule(t, cmd == COL_WR, 1'b0, same_rank, same_bg);
+      CLS_WR:  return col_gap_rule(t, cmd == COL_WR, 1'b1, same_rank, same_bg);
+      CLS_PRE: return !same_bank ? '0 : (cmd == COL_RD) ? t.t_rtp : (cmd == COL_WR) ? t.t_wrp : '0;
+      default: return '0;
+    endcase
+  endfunction
+
+  // Row command to a rank-level command of the same rank
+  function automatic logic [TCK_W-1:0] row_rule_rank(vt_timing_t t, vt_rank_cmd_e kind, vt_row_cmd_e cmd,
+                                                     logic [BA_W-1:0] bank);
+    logic pre_any;
+    pre_any = cmd == ROW_PRE || cmd == ROW_PREAB;
+    case (kind)
+      RK_PREAB: return (cmd == ROW_ACT) ? t.t_ras : rank_any(t, cmd, 1'b1);
+      RK_REFAB, RK_RFMAB, RK_PDE, RK_SRE: return pre_any ? t.t_rp : rank_any(t, cmd, 1'b1);
+      RK_REFSB0, RK_REFSB1, RK_REFSB2, RK_REFSB3: begin
+        if (cmd == ROW_PREAB || (cmd == ROW_PRE && refsb_cmd(bank) == kind)) return t.t_rp;
+        if (cmd == ROW_REFSB) return t.t_rfcsb;
+        return rank_any(t, cmd, 1'b1);
+      end
+      RK_MRW: return pre_any ? t.t_rp : (cmd == ROW_MRW) ? t.t_mrw : rank_any(t, cmd, 1'b0);
+      RK_MRR: return (cmd == ROW_MRW) ? t.t_mrw : rank_any(t, cmd, 1'b0);
+      RK_PDX: return (cmd == ROW_PDE) ? t.t_pd : rank_any(t, cmd, 1'b1);
+      RK_SRX: return (cmd == ROW_SRE) ? t.t_csr : rank_any(t, cmd, 1'b1);
+      default: return '0;
+    endcase
+  endfunction
+
+  // Column command to a rank-level command
+  function automatic logic [TCK_W-1:0] col_rule_rank(vt_timing_t t, vt_rank_cmd_e kind, vt_col_cmd_e cmd,
+                                                     logic same_rank, logic bg_zero);
+    case (kind)
+      RK_PREAB: return !same_rank ? '0 : (cmd == COL_RD) ? t.t_rtp : (cmd == COL_WR) ? t.t_wrp : '0;
+      RK_MRR:   return col_gap_rule(t, cmd == COL_WR, 1'b0, same_rank, bg_zero);
+      default:  return '0;
+    endcase
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  // Timing set with every rule cut to a cap. A rule at the cap or above
+  // holds the next command past the look-ahead that the cap is chosen for,
+  // so the cut copy decides the same and needs narrow adders only.
+  function automatic vt_timing_t capped_rules(vt_timing_t t, logic [TCK_W-1:0] cap);
+    vt_timing_t s;
+    s = t;
+    s.t_rcd = (t.t_rcd > cap) ? cap : t.t_rcd;
+    s.t_rp = (t.t_rp > cap) ? cap : t.t_rp;
+    s.t_ras = (t.t_ras > cap) ? cap : t.t_ras;
+    s.t_rc = (t.t_rc > cap) ? cap : t.t_rc;
+    s.t_rtp = (t.t_rtp > cap) ? cap : t.t_rtp;
+    s.t_wrp = (t.t_wrp > cap) ? cap : t.t_wrp;
+    s.t_rrd_s = (t.t_rrd_s > cap) ? cap : t.t_rrd_s;
+    s.t_rrd_l = (t.t_rrd_l > cap) ? cap : t.t_rrd_l;
+    s.t_faw = (t.t_faw > cap) ? cap : t.t_faw;
+    s.t_ccd_s_rd = (t.t_ccd_s_rd > cap) ? cap : t.t_ccd_s_rd;
+    s.t_ccd_l_rd = (t.t_ccd_l_rd > cap) ? cap : t.t_ccd_l_rd;
+    s.t_ccd_s_wr = (t.t_ccd_s_wr > cap) ? cap : t.t_ccd_s_wr;
+    s.t_ccd_l_wr = (t.t_ccd_l_wr > cap) ? cap : t.t_ccd_l_wr;
+    s.t_wtr_s = (t.t_wtr_s > cap) ? cap : t.t_wtr_s;
+    s.t_wtr_l = (t.t_wtr_l > cap) ? cap : t.t_wtr_l;
+    s.t_rtw = (t.t_rtw > cap) ? cap : t.t_rtw;
+    s.t_rank = (t.t_rank > cap) ? cap : t.t_rank;
+    s.t_rfc = (t.t_rfc > cap) ? cap : t.t_rfc;
+    s.t_rfcsb = (t.t_rfcsb > cap) ? cap : t.t_rfcsb;
+    s.t_rfm = (t.t_rfm > cap) ? cap : t.t_rfm;
+    s.t_xp = (t.t_xp > cap) ? cap : t.t_xp;
+    s.t_xs = (t.t_xs > cap) ? cap : t.t_xs;
+    s.t_mrw = (t.t_mrw > cap) ? cap : t.t_mrw;
+    s.t_mrd = (t.t_mrd > cap) ? cap : t.t_mrd;
+    s.t_pd = (t.t_pd > cap) ? cap : t.t_pd;
+    s.t_csr = (t.t_csr > cap) ? cap : t.t_csr;
+    s.t_refi_cyc = '0;
+    s.t_refisb_cyc = '0;
+    return s;
+  endfunction
+
 endpackage

@@ -33,11 +33,24 @@ module tb_vt_tcheck
     output logic       [       NUM_RANKS*RK_CMDS*PHASE_W-1:0] rank_phase,
     output logic       [       NUM_RANKS*FAW_ACTS*LOOK_W-1:0] faw_rem,
     output logic                                              busy0,
-    output logic                                              pair_ok
+    output logic                                              pair_ok,
+    output logic       [        NUM_RANKS*BANKS_PER_RANK-1:0] act_soon,
+    output logic       [        NUM_RANKS*BANKS_PER_RANK-1:0] pre_soon,
+    output logic       [        NUM_RANKS*BANKS_PER_RANK-1:0] rd_soon,
+    output logic       [        NUM_RANKS*BANKS_PER_RANK-1:0] wr_soon,
+    output logic       [               NUM_RANKS*RK_CMDS-1:0] rank_soon
 );
 
   vt_cfg_t cfg;
   vt_tcheck_if #(.NUM_RANKS(NUM_RANKS)) tc ();
+  // The issue-stage outputs are covered by the scheduler tests
+  // verilator lint_off UNUSEDSIGNAL
+  vt_held_t [NUM_RANKS*BANKS_PER_RANK-1:0][CLASSES-1:0] bank_held;
+  vt_held_t [NUM_RANKS-1:0][RK_CMDS-1:0] rank_held;
+  vt_held_t [NUM_RANKS-1:0][1:0] faw_held;
+  logic [NUM_RANKS-1:0] in_pd;
+  logic [NUM_RANKS-1:0] in_sr;
+  // verilator lint_on UNUSEDSIGNAL
 
   always_comb begin
     cfg = '0;
@@ -69,7 +82,17 @@ module tb_vt_tcheck
       .clk(clk),
       .rst_n(rst_n),
       .cfg(cfg),
-      .tc(tc.tcheck)
+      .tc(tc.tcheck),
+      .act_soon(act_soon),
+      .pre_soon(pre_soon),
+      .rd_soon(rd_soon),
+      .wr_soon(wr_soon),
+      .rank_soon(rank_soon),
+      .bank_held(bank_held),
+      .rank_held(rank_held),
+      .faw_held(faw_held),
+      .in_pd(in_pd),
+      .in_sr(in_sr)
   );
 
   assign act_rem = tc.act_rem;

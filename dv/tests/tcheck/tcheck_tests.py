@@ -11,6 +11,8 @@ from timing_model import (BANK_GROUPS, BANKS_PER_GROUP, BANKS_PER_RANK, COL_CODE
                           RESET_TIMING, ROW_CODES, TIMING_FIELDS, Cmd, TimingModel, pack_timing, pair_legal)
 
 LOOK_W = 6
+# Two-cycle look-ahead of the scheduler's first stage, in tCK
+AHEAD2 = 3 * PHASES - 1
 
 # Every rule the table names, as the model labels it; each must bind at least once
 ALL_RULES = {
@@ -72,7 +74,8 @@ class Bench:
         model, cycle = self.model, self.cycle
         got = {name: self.read(name) for name in ("act_rem", "pre_rem", "rd_rem", "wr_rem", "rank_rem",
                                                   "faw_rem", "act_ok", "act_phase", "rd_ok", "rd_phase",
-                                                  "rank_ok", "rank_phase", "busy0")}
+                                                  "rank_ok", "rank_phase", "busy0", "act_soon", "pre_soon",
+                                                  "rd_soon", "wr_soon", "rank_soon")}
         expect_busy0 = 1 if model.busy0_cycle == cycle else 0
         assert got["busy0"] == expect_busy0, f"cycle {cycle}: busy0 {got['busy0']} expected {expect_busy0}"
         ready = {"row": [], "col": []}
@@ -85,6 +88,10 @@ class Bench:
                 assert value == expect, (
                     f"cycle {cycle}: {kind} rank {rank} bank {index % BANKS_PER_RANK} remaining {value} "
                     f"expected {expect}")
+                soon = field(got[kind.lower() + "_soon"], index, 1)
+                assert soon == (expect <= AHEAD2), (
+                    f"cycle {cycle}: {kind} rank {rank} bank {index % BANKS_PER_RANK} look-ahead {soon}, "
+                    f"remaining {expect}")
                 if expect < PHASES:
                     ready["col" if kind in ("RD", "WR") else "row"].append((cmd, expect))
             for kind, okname, phname, remname in (("ACT", "act_ok", "act_phase", "act_rem"),
@@ -100,6 +107,8 @@ class Bench:
                 flat = rank * len(RANK_CMDS) + pos
                 value = field(got["rank_rem"], flat, LOOK_W)
                 assert value == expect, f"cycle {cycle}: {name} rank {rank} remaining {value} expected {expect}"
+                soon = field(got["rank_soon"], flat, 1)
+                assert soon == (expect <= AHEAD2), f"cycle {cycle}: {name} rank {rank} look-ahead {soon}, remaining {expect}"
                 assert field(got["rank_ok"], flat, 1) == (expect < PHASES)
                 if expect < PHASES:
                     assert field(got["rank_phase"], flat, 3) == expect
