@@ -57,7 +57,6 @@ module vt_sched_issue
   localparam int unsigned BI_W = $clog2(NUM_RANKS * BANKS_PER_RANK);
   localparam int unsigned RQ_W = $clog2(RQ_DEPTH);
   localparam int unsigned WQ_W = $clog2(WQ_DEPTH);
-  localparam logic [PHASE_W:0] LAST_PHASE = (PHASE_W + 1)'(PHASES - 1);
 
   // Entry fields of the winners; only the row of row_addr is used
   // verilator lint_off UNUSEDSIGNAL
@@ -168,6 +167,8 @@ module vt_sched_issue
   logic col_ok;
   logic [PHASE_W-1:0] row_phase;
   logic [PHASE_W-1:0] col_phase;
+  logic [PHASES-1:0] row_mask;
+  logic [PHASES-1:0] col_mask;
 
   always_comb begin
     automatic vt_held_t floor0 = '{late: 1'b0, phase: PHASE_W'(prev_long7)};
@@ -211,6 +212,7 @@ module vt_sched_issue
     end
     row_ok = legal && mask[PHASES-1];
     if (row_pick.cmd == ROW_ACT && block_act[row_pick.rank]) row_ok = 1'b0;
+    row_mask = mask;
     row_phase = first(mask);
 
     // Column winner; MRR is a rank-level command
@@ -237,6 +239,7 @@ module vt_sched_issue
     mask = allowed(wait_col) & allowed(short_wait(row_cmd.phase, rule_row))
         & allowed(short_wait(col_cmd.phase, rule_col)) & allowed(floor0);
     col_ok = awake && mask[PHASES-1];
+    col_mask = mask;
     col_phase = first(mask);
   end
 
@@ -246,20 +249,20 @@ module vt_sched_issue
   logic row_go;
   logic col_go;
 
+  // Same-cycle pair. The masks are thermometers, so a command lies wholly
+  // after the other one when its mask is inside the other's mask shifted by
+  // the other's length, and the earliest phase after it is the first bit of
+  // the intersection.
   always_comb begin
-    automatic logic [PHASE_W:0] row_start = {1'b0, row_phase};
-    automatic logic [PHASE_W:0] col_start = {1'b0, col_phase};
-    automatic
-    logic [PHASE_W:0]
-    row_after = (row_start > col_start + COL_LEN) ? row_start : col_start + COL_LEN;
-    automatic
-    logic [PHASE_W:0]
-    col_after = (col_start > row_start + row_len(
-        row_pick.cmd
-    )) ? col_start : row_start + row_len(
-        row_pick.cmd
-    );
     automatic logic row_first = row_pick.src != SRC_QUEUE && row_pick.src != SRC_IDLE;
+    automatic logic [PHASES-1:0] after_col = col_mask << COL_LEN;
+    automatic logic [PHASES-1:0] after_row = row_cmd_is_long(row_pick.cmd) ? row_mask << 2 : row_mask << 1;
+    automatic logic [PHASES-1:0] row_late = row_mask & after_col;
+    automatic logic [PHASES-1:0] col_late = col_mask & after_row;
+    automatic logic apart = !(|(row_mask & ~after_col)) || !(|(col_mask & ~after_row));
+    automatic logic same_rank = row_pick.rank == col_pick.rank;
+    automatic logic clash = (same_rank && !row_is_bank_cmd(row_pick.cmd))
+        || (row_pick.cmd == ROW_PRE && same_rank && row_pick.bg == col_pick.bg && row_pick.bank == col_pick.bank);
 
     row_go = row_pick.valid && row_entry_live && row_ok;
     col_go = col_pick.valid && col_entry_live && col_ok;
@@ -270,13 +273,7 @@ module vt_sched_issue
         rank: row_pick.rank,
         bg: row_pick.bg,
         bank: row_pick.bank,
-        addr:
-        (
-        row_pick.cmd == ROW_ACT && row_pick.src == SRC_QUEUE
-        ) ?
-        row_addr.row
-        :
-        row_pick.addr,
+        addr: (row_pick.cmd == ROW_ACT && row_pick.src == SRC_QUEUE) ? row_addr.row : row_pick.addr,
         phase: row_phase
     };
     col_d = '{
@@ -289,33 +286,11 @@ module vt_sched_issue
         phase: col_phase
     };
 
-    if (row_go && col_go && !pair_legal(row_d, col_d)) begin
-      if (row_after <= LAST_PHASE && pair_legal(
-              '{
-                  valid: 1'b1,
-                  cmd: row_d.cmd,
-                  rank: row_d.rank,
-                  bg: row_d.bg,
-                  bank: row_d.bank,
-                  addr: row_d.addr,
-                  phase: row_after[PHASE_W-1:0]
-              },
-              col_d
-          )) begin
-        row_d.phase = row_after[PHASE_W-1:0];
-      end else if (col_after <= LAST_PHASE && pair_legal(
-              row_d,
-              '{
-                  valid: 1'b1,
-                  cmd: col_d.cmd,
-                  rank: col_d.rank,
-                  bg: col_d.bg,
-                  bank: col_d.bank,
-                  addr: col_d.addr,
-                  phase: col_after[PHASE_W-1:0]
-              }
-          )) begin
-        col_d.phase = col_after[PHASE_W-1:0];
+    if (row_go && col_go && (clash || !apart)) begin
+      if (!clash && row_late[PHASES-1]) begin
+        row_d.phase = first(row_late);
+      end else if (!clash && col_late[PHASES-1]) begin
+        col_d.phase = first(col_late);
       end else if (row_first) begin
         col_d.valid = 1'b0;
       end else begin

@@ -72,6 +72,17 @@ module vt_tcheck
     return (a > b) ? a : b;
   endfunction
 
+  // Three-way maximum with the compares side by side
+  function automatic tck_t max3(tck_t a, tck_t b, tck_t c);
+    logic ab;
+    logic ac;
+    logic bc;
+    ab = a >= b;
+    ac = a >= c;
+    bc = b >= c;
+    return (ab && ac) ? a : bc ? b : c;
+  endfunction
+
   function automatic logic [LOOK_W-1:0] lmax(logic [LOOK_W-1:0] a, logic [LOOK_W-1:0] b);
     return (a > b) ? a : b;
   endfunction
@@ -194,12 +205,12 @@ module vt_tcheck
   always_comb begin
     for (int unsigned b = 0; b < BANKS; b++) begin
       for (int unsigned c = 0; c < CLASSES; c++) begin
-        bank_d[b][c] = max2(fall(bank_q[b][c]), max2(bank_row2[b][c], bank_col2[b][c]));
+        bank_d[b][c] = max3(fall(bank_q[b][c]), bank_row2[b][c], bank_col2[b][c]);
       end
     end
     for (int unsigned r = 0; r < NUM_RANKS; r++) begin
       for (int unsigned c = 0; c < RK_CMDS; c++) begin
-        rank_d[r][c] = max2(fall(rank_q[r][c]), max2(rank_row2[r][c], rank_col2[r][c]));
+        rank_d[r][c] = max3(fall(rank_q[r][c]), rank_row2[r][c], rank_col2[r][c]);
       end
       timer_d[r] = max2(fall(timer_q[r]), timer2[r]);
 
