@@ -301,7 +301,6 @@ module vt_sched_issue
 
   assign tc.row = row_d;
   assign tc.col = col_d;
-  assign credit_cancel = col_pick.valid && col_pick.cmd != COL_WR && !col_d.valid;
 
   // Slot registers
   always_ff @(posedge clk) begin
@@ -311,6 +310,7 @@ module vt_sched_issue
       slot_row <= '0;
       slot_col <= '0;
       col_push <= 1'b0;
+      credit_cancel <= 1'b0;
       col_tag <= '0;
       act_valid <= 1'b0;
       act_port <= '0;
@@ -325,6 +325,9 @@ module vt_sched_issue
       slot_col <= col_pick;
       slot_col.valid <= col_d.valid;
       col_push <= col_d.valid && col_d.cmd != COL_WR;
+      // A dropped read gives its credit back a cycle later, which keeps the
+      // drop decision out of the credit sum
+      credit_cancel <= col_pick.valid && col_pick.cmd != COL_WR && !col_d.valid;
       col_tag.kind <= (col_pick.src != SRC_QUEUE) ? RDTAG_MRR
           : !col_pick.from_wq ? RDTAG_PORT : wq_scrub[WQ_W'(col_pick.idx)] ? RDTAG_SCRUB : RDTAG_RMW;
       col_tag.port <= (col_pick.src == SRC_QUEUE) ? col_port : '0;

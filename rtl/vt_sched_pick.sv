@@ -118,8 +118,13 @@ module vt_sched_pick
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
+  // A read's credit leaves the count while its pick is in the pick register,
+  // so the count never waits on this cycle's pick; a pick sees the credits
+  // left after the one in flight
+  logic credit_take;
   logic credit_ok;
-  assign credit_ok = credits_q != '0;
+  assign credit_take = col_q.valid && col_q.cmd != COL_WR;
+  assign credit_ok = credits_q > CREDIT_W'(credit_take);
 
   logic [MAX_RQ-1:0] rq_c, rq_r, rq_act_ok, rq_c_raw, rq_r_raw;
   logic [MAX_RQ-1:0] wq_c, wq_r, wq_act_ok, wq_c_raw, wq_r_raw;
@@ -328,8 +333,6 @@ module vt_sched_pick
   end
 
   // Pick registers, RDQ credits and the rank run
-  logic credit_take;
-  assign credit_take = col_d.valid && col_d.cmd != COL_WR;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
