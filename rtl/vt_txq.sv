@@ -90,7 +90,6 @@ module vt_txq
   logic          [WQ_DEPTH-1:0][     TAG_W-1:0] wq_tag_q;
   logic          [WQ_DEPTH-1:0]                 wq_partial_q;
   logic          [WQ_DEPTH-1:0]                 wq_scrub_q;
-  logic          [WQ_DEPTH-1:0][LINE_BYTES-1:0] wq_strb_q;
   logic          [WQ_DEPTH-1:0]                 wq_pred_valid_q;
   logic          [WQ_DEPTH-1:0]                 wq_pred_wq_q;
   logic          [WQ_DEPTH-1:0][     PTR_W-1:0] wq_pred_idx_q;
@@ -101,7 +100,6 @@ module vt_txq
   logic          [WQ_DEPTH-1:0]                 wq_waits_read_q;
   logic          [WQ_DEPTH-1:0]                 wq_promote_q;
   logic          [WQ_DEPTH-1:0][    PORT_W-1:0] wq_promote_port_q;
-  logic          [WQ_DEPTH-1:0]                 wq_data_wait_q;
 
   logic          [WQ_DEPTH-1:0]                 wq_pending;
   logic          [WQ_DEPTH-1:0]                 wq_free;
@@ -138,13 +136,12 @@ module vt_txq
   end
 
   // Merge of an RMW read, or retirement without a WR
-  logic [  WQ_DEPTH-1:0] merge_hit;
-  logic                  merge_partial;
-  logic                  merge_scrub;
-  logic [LINE_BYTES-1:0] merge_strb;
-  logic                  merge_keep;
-  logic [  WQ_DEPTH-1:0] merge_write;
-  logic [  WQ_DEPTH-1:0] merge_retire;
+  logic [WQ_DEPTH-1:0] merge_hit;
+  logic                merge_partial;
+  logic                merge_scrub;
+  logic                merge_keep;
+  logic [WQ_DEPTH-1:0] merge_write;
+  logic [WQ_DEPTH-1:0] merge_retire;
 
   for (genvar i = 0; i < WQ_DEPTH; i++) begin : g_merge_hit
     assign merge_hit[i] = merge.valid && merge.wq_idx == WQ_IDX_W'(i);
@@ -152,13 +149,6 @@ module vt_txq
 
   assign merge_partial = |(merge_hit & wq_partial_q);
   assign merge_scrub   = |(merge_hit & wq_scrub_q);
-
-  always_comb begin
-    merge_strb = '0;
-    for (int unsigned i = 0; i < WQ_DEPTH; i++) begin
-      if (merge_hit[i]) merge_strb |= wq_strb_q[i];
-    end
-  end
 
   // A partial write merges unless its read was uncorrectable; a scrub writes back only corrected data
   assign merge_keep = (merge_partial && merge.status != ECC_UNCORR)
@@ -174,11 +164,6 @@ module vt_txq
   assign wq_leave = wq_wr_issue | merge_retire;
 
   // WDB
-  logic            wdb_adm_valid;
-  logic            wdb_adm_staged;
-  logic            stage_write;
-  logic [WQ_W-1:0] stage_idx;
-  logic            stage_busy_next;
   logic            readout_valid;
   logic [WQ_W-1:0] readout_idx;
   logic [WQ_W-1:0] wq_alloc;
@@ -190,7 +175,6 @@ module vt_txq
 
   // Releases: read-out first, a retired entry when the port is free
   logic [WQ_DEPTH-1:0] wq_readout;
-  logic [WQ_DEPTH-1:0] retire_candidates;
   logic [WQ_DEPTH-1:0] retire_release;
   logic [WQ_DEPTH-1:0] wq_release;
 
@@ -198,14 +182,11 @@ module vt_txq
     assign wq_readout[i] = readout_valid && readout_idx == WQ_W'(i);
   end
 
-  // A retired entry with data still staged keeps its slot until the line is written
-  assign retire_candidates = wq_retired & ~wq_data_wait_q;
-
   always_comb begin
     retire_release = '0;
     if (!readout_valid) begin
       for (int i = WQ_DEPTH - 1; i >= 0; i--) begin
-        if (retire_candidates[i]) retire_release = WQ_DEPTH'(1) << i;
+        if (wq_retired[i]) retire_release = WQ_DEPTH'(1) << i;
       end
     end
   end
@@ -387,7 +368,6 @@ module vt_txq
         wq_aged_q[i]       <= 1'b0;
         wq_waits_read_q[i] <= 1'b0;
         wq_promote_q[i]    <= 1'b0;
-        wq_data_wait_q[i]  <= 1'b0;
       end else if (insert_here) begin
         wq_state_q[i]      <= WQ_FIRST;
         wq_pred_valid_q[i] <= ins_pred_valid;
@@ -397,11 +377,7 @@ module vt_txq
         wq_aged_q[i]       <= 1'b0;
         wq_waits_read_q[i] <= ins_waits_read;
         wq_promote_q[i]    <= 1'b0;
-        wq_data_wait_q[i]  <= wdb_adm_staged;
       end else begin
-        // staged line written
-        if (stage_write && stage_idx == WQ_W'(i)) wq_data_wait_q[i] <= 1'b0;
-
         // state
         unique case (wq_state_q[i])
           WQ_FIRST: begin
@@ -452,7 +428,6 @@ module vt_txq
         wq_tag_q[i]      <= admit.req.tag;
         wq_partial_q[i]  <= admit.req.partial && !admit.req.scrub;
         wq_scrub_q[i]    <= admit.req.scrub;
-        wq_strb_q[i]     <= admit.req.scrub ? '0 : admit.strb;
         wq_pred_wq_q[i]  <= ins_pred_wq;
         wq_pred_idx_q[i] <= ins_pred_idx;
       end
@@ -460,33 +435,34 @@ module vt_txq
     end
   end
 
-  // Write data buffer
-  assign wdb_adm_valid = ins_wq && !admit.req.scrub;
+  // Write data buffer. A scrub takes every byte from its merge, a full write none.
+  logic [LINE_BYTES-1:0] ins_select;
+
+  always_comb begin
+    ins_select = admit.strb;
+    if (admit.req.scrub) ins_select = '0;
+    else if (ins_full_write) ins_select = '1;
+  end
 
   vt_txq_wdb #(
       .WQ_DEPTH(WQ_DEPTH)
   ) u_wdb (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .wrlat          (cfg.phy_wrlat),
-      .adm_valid      (wdb_adm_valid),
-      .adm_idx        (wq_alloc),
-      .adm_data       (admit.data),
-      .adm_strb       (ins_full_write ? '1 : admit.strb),
-      .adm_staged     (wdb_adm_staged),
-      .stage_write    (stage_write),
-      .stage_idx      (stage_idx),
-      .stage_busy_next(stage_busy_next),
-      .mrg_valid      (merge.valid && merge_keep),
-      .mrg_idx        (merge_idx),
-      .mrg_data       (merge.data),
-      .mrg_be         (merge_scrub ? '1 : ~merge_strb),
-      .wr_issue       (col_wr),
-      .wr_idx         (wr_idx),
-      .ro_valid       (readout_valid),
-      .ro_idx         (readout_idx),
-      .wdb_valid      (wdb_valid),
-      .wdb_data       (wdb_data)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .wrlat     (cfg.phy_wrlat),
+      .adm_valid (ins_wq),
+      .adm_idx   (wq_alloc),
+      .adm_data  (admit.data),
+      .adm_select(ins_select),
+      .mrg_valid (merge.valid && merge_keep),
+      .mrg_idx   (merge_idx),
+      .mrg_data  (merge.data),
+      .wr_issue  (col_wr),
+      .wr_idx    (wr_idx),
+      .ro_valid  (readout_valid),
+      .ro_idx    (readout_idx),
+      .wdb_valid (wdb_valid),
+      .wdb_data  (wdb_data)
   );
 
   // Age matrices
@@ -513,7 +489,6 @@ module vt_txq
   // Free counts and releases
   logic [RQ_IDX_W:0] rq_free_q;
   logic [WQ_IDX_W:0] wq_free_q;
-  logic [WQ_IDX_W:0] wq_free_report_q;
   logic [RQ_IDX_W:0] rq_free_next;
   logic [WQ_IDX_W:0] wq_free_next;
 
@@ -522,18 +497,16 @@ module vt_txq
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      rq_free_q        <= (RQ_IDX_W + 1)'(RQ_DEPTH);
-      wq_free_q        <= (WQ_IDX_W + 1)'(WQ_DEPTH);
-      wq_free_report_q <= (WQ_IDX_W + 1)'(WQ_DEPTH);
+      rq_free_q <= (RQ_IDX_W + 1)'(RQ_DEPTH);
+      wq_free_q <= (WQ_IDX_W + 1)'(WQ_DEPTH);
     end else begin
-      rq_free_q        <= rq_free_next;
-      wq_free_q        <= wq_free_next;
-      wq_free_report_q <= stage_busy_next ? '0 : wq_free_next;
+      rq_free_q <= rq_free_next;
+      wq_free_q <= wq_free_next;
     end
   end
 
   assign admit.rq_free = rq_free_q;
-  assign admit.wq_free = wq_free_report_q;
+  assign admit.wq_free = wq_free_q;
   assign admit.rq_release = col_rd;
   assign admit.wq_release = |wq_release;
 
@@ -552,34 +525,11 @@ module vt_txq
     end
   end
 
-  // Partial-write commit or drop
-  logic              commit_valid_q;
-  logic [PORT_W-1:0] commit_port_q;
-  logic [ TAG_W-1:0] commit_tag_q;
-  logic              commit_err_q;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      commit_valid_q <= 1'b0;
-    end else begin
-      commit_valid_q <= merge_partial;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int unsigned i = 0; i < WQ_DEPTH; i++) begin
-      if (merge_hit[i]) begin
-        commit_port_q <= wq_port_q[i];
-        commit_tag_q  <= wq_tag_q[i];
-      end
-    end
-    commit_err_q <= merge.status == ECC_UNCORR;
-  end
-
-  assign wcommit.valid = commit_valid_q;
-  assign wcommit.port  = commit_port_q;
-  assign wcommit.tag   = commit_tag_q;
-  assign wcommit.err   = commit_err_q;
+  // Partial-write commit or drop, in the merge cycle. The port's tracker registers it on arrival.
+  assign wcommit.valid = merge_partial;
+  assign wcommit.port  = wq_port_q[merge_idx];
+  assign wcommit.tag   = wq_tag_q[merge_idx];
+  assign wcommit.err   = merge.status == ECC_UNCORR;
 
   // Scheduler view
   for (genvar i = 0; i < RQ_DEPTH; i++) begin : g_rq_out
@@ -605,8 +555,8 @@ module vt_txq
     assign sched.wq_aged[i] = wq_aged_q[i];
     assign sched.wq_need_rmw_rd[i]   = wq_state_q[i] == WQ_FIRST
         && (wq_partial_q[i] || wq_scrub_q[i]);
-    assign sched.wq_wr_ready[i]      = !wq_data_wait_q[i] && (wq_state_q[i] == WQ_MERGED
-        || (wq_state_q[i] == WQ_FIRST && !wq_partial_q[i] && !wq_scrub_q[i]));
+    assign sched.wq_wr_ready[i]      = merge_write[i] || wq_state_q[i] == WQ_MERGED
+        || (wq_state_q[i] == WQ_FIRST && !wq_partial_q[i] && !wq_scrub_q[i]);
     assign sched.wq_waits_on_read[i] = wq_pending[i] && wq_waits_read_q[i];
     assign sched.wq_promote[i] = wq_pending[i] && wq_promote_q[i];
     assign sched.wq_promote_port[i] = wq_promote_port_q[i];

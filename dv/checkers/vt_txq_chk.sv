@@ -26,7 +26,6 @@ module vt_txq_chk
     input logic [WQ_DEPTH-1:0]              wq_tail,
     input logic [WQ_DEPTH-1:0]              wq_partial,
     input logic [WQ_DEPTH-1:0]              wq_scrub,
-    input logic [WQ_DEPTH-1:0]              wq_data_wait,
 
     // insert
     input logic                ins_rq,
@@ -46,12 +45,7 @@ module vt_txq_chk
     input logic                col_valid,
     input logic                col_rd,
     input logic                col_rmw_rd,
-    input logic                col_wr,
-
-    // staging buffer
-    input logic [1:0] stage_valid,
-    input logic       adm_staged,
-    input logic       stage_pop
+    input logic                col_wr
 );
 
   // Mirrors the write-queue state encoding of vt_txq
@@ -87,9 +81,8 @@ module vt_txq_chk
     // RMW read, WR, merge and read-out each in the state that expects it
     assert property (@(posedge clk) !rst_n || !wq_rmw_issue[i]
         || wq_state[i] == WQ_FIRST && !wq_pred_valid[i] && (wq_partial[i] || wq_scrub[i]));
-    assert property (@(posedge clk) !rst_n || !wq_wr_issue[i] || !wq_data_wait[i]
-        && (wq_state[i] == WQ_MERGED
-            || wq_state[i] == WQ_FIRST && !wq_pred_valid[i] && !wq_partial[i] && !wq_scrub[i]));
+    assert property (@(posedge clk) !rst_n || !wq_wr_issue[i] || wq_state[i] == WQ_MERGED
+        || wq_state[i] == WQ_FIRST && !wq_pred_valid[i] && !wq_partial[i] && !wq_scrub[i]);
     assert property (@(posedge clk) !rst_n || !merge_hit[i] || wq_state[i] == WQ_RMW);
     assert property (@(posedge clk) !rst_n || !wq_readout[i] || wq_state[i] == WQ_WR_SENT);
   end
@@ -112,9 +105,6 @@ module vt_txq_chk
   assert property (@(posedge clk) !rst_n || !col_valid || $onehot0({col_rd, col_rmw_rd, col_wr}));
   assert property (@(posedge clk) !rst_n || $onehot0(wq_release));
   assert property (@(posedge clk) !rst_n || $onehot0(merge_hit));
-
-  // Staging buffer never overflows
-  assert property (@(posedge clk) !rst_n || !(adm_staged && &stage_valid && !stage_pop));
 
   function automatic logic [WQ_DEPTH-1:0] wq_state_is_free();
     logic [WQ_DEPTH-1:0] free;
@@ -143,7 +133,6 @@ bind vt_txq vt_txq_chk #(
     .wq_tail      (wq_tail_q),
     .wq_partial   (wq_partial_q),
     .wq_scrub     (wq_scrub_q),
-    .wq_data_wait (wq_data_wait_q),
     .ins_rq       (ins_rq),
     .ins_wq       (ins_wq),
     .rq_match     (rq_match),
@@ -159,8 +148,5 @@ bind vt_txq vt_txq_chk #(
     .col_valid    (sched.col_issued.valid),
     .col_rd       (col_rd),
     .col_rmw_rd   (col_rmw_rd),
-    .col_wr       (col_wr),
-    .stage_valid  (u_wdb.stage_valid_q),
-    .adm_staged   (wdb_adm_staged),
-    .stage_pop    (u_wdb.stage_pop)
+    .col_wr       (col_wr)
 );

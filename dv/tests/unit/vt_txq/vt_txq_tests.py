@@ -209,8 +209,8 @@ async def partial_waits_for_previous_wr(dut):
 
 
 @cocotb.test()
-async def merge_wins_write_port(dut):
-    """Merges and admissions in the same cycles: staged lines keep their data and their WR waits."""
+async def merge_and_admission_same_cycle(dut):
+    """Merges and admissions in the same cycles: both lines land at once and no room is held back."""
     bench = TxqBench(dut, seed=SEED)
     await bench.start()
     await open_row(bench, LINE_A)
@@ -220,15 +220,19 @@ async def merge_wins_write_port(dut):
     await bench.step(col=first)
     await bench.step(col=second)
     await until_merge(bench, first)
-    full_a = await bench.step(admit=(FULL, LINE_D, 1))
-    full_b = await bench.step(admit=(FULL, LINE_C, 1))
-    bench.check(bench.sample["wq_free"] == 0, "wq_free must read 0 while lines are staged")
-    bench.check(not bench.entry(full_b).wr_ready, "WR ready before its line is in the WDB")
+    fulls = []
+    for line in (LINE_D, LINE_C):
+        full = await bench.step(admit=(FULL, line, 1))
+        fulls.append(full)
+        queued = sum(1 for e in bench.entries.values() if e.queue == "wq")
+        bench.check(bench.sample["wq_free"] == bench.wq_depth - queued,
+                    "wq_free must count every free entry after a merge and an admission")
+        bench.check(bench.entry(full).wr_ready, "full write admitted with a merge is not ready")
     for _ in range(100):
         await bench.step(row=bench.random_row(), pick=bench.random_pick)
         if not bench.outstanding():
             break
-    bench.check(first.complete and second.complete and full_a.complete and full_b.complete,
+    bench.check(first.complete and second.complete and all(full.complete for full in fulls),
                 "writes left over")
 
 
