@@ -1,7 +1,8 @@
 // Register block of the controller: APB bridge, register file, timing commit
 // and the init and ZQ table sequencer. The table sequencer and the commit
 // share each subchannel's table claim, so either one blocks ACTs and closes
-// banks through the same maint.tbl_block_act and maint.tbl_close bits.
+// banks through the same maint.tbl_block_act and maint.tbl_close bits. While
+// the commit runs, table requests are held back with those of the other owners.
 module vt_init
   import vt_pkg::*;
   import vt_init_pkg::*;
@@ -119,12 +120,19 @@ module vt_init
   vt_maint_req_t [NUM_SUBCH-1:0]                tbl_req;
   logic          [NUM_RANKS-1:0]                table_claim;
   logic          [NUM_RANKS-1:0]                commit_claim;
+  logic                                         commit_hold;
 
   for (genvar k = 0; k < NUM_SUBCH; k++) begin : g_maint
     assign row_issued[k]          = maint[k].row_issued;
     assign col_issued[k]          = maint[k].col_issued;
     assign rank_closed[k]         = maint[k].rank_closed;
-    assign maint[k].tbl_req       = tbl_req[k];
+    assign maint[k].commit_hold   = commit_hold;
+
+    always_comb begin
+      maint[k].tbl_req = tbl_req[k];
+      if (commit_hold) maint[k].tbl_req.valid = 1'b0;
+    end
+
     assign maint[k].tbl_block_act = table_claim | commit_claim;
     assign maint[k].tbl_close     = table_claim | commit_claim;
 
@@ -153,6 +161,7 @@ module vt_init
   logic                             commit_busy;
   logic                             commit_apply;
   logic                             commit_done;
+  vt_timing_t                       timing_next;
 
   vt_regfile #(
       .NUM_PORTS     (NUM_PORTS),
@@ -189,6 +198,7 @@ module vt_init
       .commit_busy,
       .commit_apply,
       .commit_done,
+      .timing_next,
       .subch_status,
       .ecc_ce_count,
       .ecc_ue_count,
@@ -248,13 +258,15 @@ module vt_init
       .clk,
       .rst_n,
       .commit_start,
-      .t_rp (cfg.timing.t_rp),
-      .t_rfc(cfg.timing.t_rfc),
+      .timing_live(cfg.timing),
+      .timing_next,
+      .row_issued,
       .rank_closed,
-      .busy (commit_busy),
-      .claim(commit_claim),
-      .apply(commit_apply),
-      .done (commit_done)
+      .busy       (commit_busy),
+      .hold       (commit_hold),
+      .claim      (commit_claim),
+      .apply      (commit_apply),
+      .done       (commit_done)
   );
 
 endmodule

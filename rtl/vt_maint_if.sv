@@ -31,6 +31,9 @@ interface vt_maint_if
   logic [NUM_RANKS-1:0]  pwr_block_act;
   logic [NUM_RANKS-1:0]  pwr_close;
 
+  // Timing commit under way: refresh, table and power entry requests wait
+  logic                  commit_hold;
+
   // Column drain window after an alert, then column candidates of claimed ranks are masked
   logic                  abo_col_allow;
 
@@ -48,12 +51,18 @@ interface vt_maint_if
 
   modport refm(
       output abo_req, ref_req, ref_urgent, abo_block_act, abo_close, ref_block_act, ref_close, abo_col_allow,
-      input row_issued, col_issued, rank_closed, rank_demand, rank_busy, lat_wait
+      input commit_hold, row_issued, col_issued, rank_closed, rank_demand, rank_busy, lat_wait
   );
 
-  modport init(output tbl_req, tbl_block_act, tbl_close, input row_issued, col_issued, rank_closed, rank_demand, rank_busy);
+  modport init(
+      output tbl_req, tbl_block_act, tbl_close, commit_hold,
+      input row_issued, col_issued, rank_closed, rank_demand, rank_busy
+  );
 
-  modport pwr(output pwr_req, pwr_block_act, pwr_close, input row_issued, col_issued, rank_closed, rank_demand, rank_busy);
+  modport pwr(
+      output pwr_req, pwr_block_act, pwr_close,
+      input commit_hold, tbl_close, row_issued, col_issued, rank_closed, rank_demand, rank_busy
+  );
 
   modport sched(
       input abo_req, ref_req, ref_urgent, tbl_req, pwr_req,
@@ -65,7 +74,7 @@ interface vt_maint_if
   modport mon(
       input abo_req, ref_req, ref_urgent, tbl_req, pwr_req,
       input abo_block_act, abo_close, ref_block_act, ref_close, tbl_block_act, tbl_close, pwr_block_act, pwr_close,
-      input abo_col_allow, row_issued, col_issued, rank_closed, rank_demand, rank_busy, lat_wait
+      input abo_col_allow, commit_hold, row_issued, col_issued, rank_closed, rank_demand, rank_busy, lat_wait
   );
 
 endinterface

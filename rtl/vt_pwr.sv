@@ -117,19 +117,25 @@ module vt_pwr
       end
     end
 
-    // Exits: new traffic, a refresh wanted, an alert, or the mode turned off
-    // A pulled-in refresh wakes the rank as well. Otherwise a sleeping rank
-    // would drift from -PULLIN up to one owed and then take the whole pull-in
-    // as a burst, so refreshes would stop for PULLIN intervals at a time.
+    // Exits: new traffic, a refresh wanted, an alert, a claim on open banks, or
+    // the mode turned off. A pulled-in refresh wakes the rank as well. Otherwise
+    // a sleeping rank would drift from -PULLIN up to one owed and then take the
+    // whole pull-in as a burst, so refreshes would stop for PULLIN intervals at
+    // a time. During a timing commit a rank leaves power-down only to close its
+    // banks or for an alert's RFMs, and none leaves self-refresh, so exit times
+    // do not stretch the commit.
     always_comb begin
       want_exit[r] = 1'b0;
       exit_cmd[r]  = ROW_PDX;
-      if (state[r] == PWR_PD) begin
+      if (state[r] == PWR_PD && maint.commit_hold) begin
+        want_exit[r] = !maint.rank_closed[r] || alert_seen;
+      end else if (state[r] == PWR_PD) begin
         want_exit[r] = maint.rank_demand[r] || ref_pending[r] || alert_seen || sr_idle[r] ||
-            !cfg.pd_en || !enable;
+            (maint.tbl_close[r] && !maint.rank_closed[r]) || !cfg.pd_en || !enable;
       end else if (state[r] == PWR_SR) begin
         exit_cmd[r]  = ROW_SRX;
-        want_exit[r] = !abo_active && (maint.rank_demand[r] || !cfg.sr_en || !enable);
+        want_exit[r] = !abo_active && !maint.commit_hold &&
+            (maint.rank_demand[r] || !cfg.sr_en || !enable);
       end
       if (issued[r] && maint.row_issued.cmd == exit_cmd[r]) want_exit[r] = 1'b0;
     end
@@ -138,7 +144,9 @@ module vt_pwr
     always_comb begin
       want_entry[r] = 1'b0;
       entry_cmd[r]  = ROW_PDE;
-      if (state[r] == PWR_ON) begin
+      if (maint.commit_hold) begin
+        want_entry[r] = 1'b0;
+      end else if (state[r] == PWR_ON) begin
         want_entry[r] = enable && pd_idle[r] && !sr_idle[r] && !alert_seen && !ref_pending[r] &&
             !maint.rank_busy[r];
       end else if (state[r] == PWR_SR_ENTRY) begin

@@ -228,9 +228,11 @@ module vt_refm
     end
   end
 
+  // A timing commit holds the request until its set is applied. The debt keeps
+  // counting, and the commit is far shorter than one interval.
   always_comb begin
     maint.ref_req         = '0;
-    maint.ref_req.valid   = pick_class != CLASS_NONE;
+    maint.ref_req.valid   = pick_class != CLASS_NONE && !maint.commit_hold;
     maint.ref_req.slot    = MAINT_ROW;
     maint.ref_req.row_cmd = cfg.refsb_mode ? ROW_REFSB : ROW_REFAB;
     maint.ref_req.rank    = pick;

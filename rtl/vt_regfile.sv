@@ -46,10 +46,11 @@ module vt_regfile
     input  vt_mrr_data_t                     mrr_data,
 
     // Timing commit
-    output logic commit_start,
-    input  logic commit_busy,
-    input  logic commit_apply,
-    input  logic commit_done,
+    output logic       commit_start,
+    input  logic       commit_busy,
+    input  logic       commit_apply,
+    input  logic       commit_done,
+    output vt_timing_t timing_next,
 
     // Unit status
     input vt_subch_status_t [NUM_SUBCH-1:0] subch_status,
@@ -644,6 +645,9 @@ module vt_regfile
       reg_err   <= !hit;
     end
   end
+
+  // Shadow set for the commit's settle time
+  assign timing_next = timing_cfg(timing_shadow_q);
 
   // Configuration out
   always_comb begin

@@ -19,7 +19,7 @@ CLK_NS = 2.5
 PCLK_NS = 7.3
 PHASES = 8
 ACTGOV_LATENCY = 4
-ROW_MRW, COL_MRR = 6, 2
+ROW_REFAB, ROW_RFMAB, ROW_MRW, COL_MRR = 3, 5, 6, 2
 TBL_MRW, TBL_MRR, TBL_WAIT, TBL_END = 0, 1, 2, 3
 INT_ECC_CE, INT_ECC_UE, INT_ABO, INT_ALERT_STUCK, INT_INIT_DONE, INT_COMMIT_DONE = (1 << b for b in range(6))
 
@@ -55,6 +55,9 @@ class Bench:
         self.ecc_clear_pulses = [0] * CFG["subch"]
         self.abo_max_clear_pulses = 0
         self.timing_changes = []
+        # Row commands of other owners to drive next cycle: (subchannel, command, rank)
+        self.inject = []
+        self.injected = []
 
     async def start(self):
         dut = self.dut
@@ -176,6 +179,13 @@ class Bench:
                     row_valid |= 1 << k
                     row_cmd |= ROW_MRW << 4 * k
                     row_rank |= rank << k
+            for k, cmd, rank in self.inject:
+                if not (row_valid >> k) & 1:
+                    row_valid |= 1 << k
+                    row_cmd |= cmd << 4 * k
+                    row_rank |= rank << k
+                    self.injected.append((get_sim_time("ns"), k, cmd, rank))
+            self.inject = []
             if self.close_delay is not None:
                 self.drive_closed()
             dut.row_valid.value = row_valid
@@ -594,6 +604,72 @@ async def timing_commit(dut):
         await bench.write(HDR.VT_INT_STATUS, INT_COMMIT_DONE)
         live = shadow
     bench.close_delay = None
+
+
+@cocotb.test()
+async def commit_waits_for_rank_commands(dut):
+    """A REFab or RFMab that starts during the settle wait delays the new set until it has run
+    out under the larger of the old and new value."""
+    bench = Bench(dut, seed=14)
+    await bench.start()
+    live = {name: reset for name, reset in TIMING}
+    for trial, (cmd, name, late) in enumerate(((ROW_REFAB, "T_RFC", 60), (ROW_RFMAB, "T_RFM", 40),
+                                               (ROW_REFAB, "T_RFC", 5))):
+        new = live[name] + 48 if trial != 1 else live[name] - 200
+        await bench.write(HDR.value("VT_" + name), new)
+        bench.timing_changes.clear()
+        bench.injected.clear()
+        await bench.write(HDR.VT_TIMING_COMMIT, HDR.VT_TIMING_COMMIT_COMMIT)
+        while int(dut.tbl_block_act.value) == 0:
+            await RisingEdge(dut.clk)
+        await bench.clk_cycles(late)
+        assert not bench.timing_changes, f"trial {trial}: applied {late} cycles into the commit"
+        k = trial % CFG["subch"]
+        bench.inject.append((k, cmd, CFG["ranks"] - 1))
+        for _ in range(4000):
+            if bench.timing_changes:
+                break
+            await RisingEdge(dut.clk)
+        assert bench.timing_changes, "commit never applied"
+        issued_at = bench.injected[0][0]
+        need = max(live[name], new)
+        applied_at = bench.timing_changes[0][0]
+        assert applied_at - issued_at >= need / PHASES * CLK_NS, \
+            f"trial {trial}: applied {applied_at - issued_at} ns after the command, {name} is {need} tCK"
+        assert timing_fields(bench.timing_changes[0][1])[[n for n, _ in TIMING].index(name)] == new
+        await bench.clk_cycles(2)
+        assert await bench.read(HDR.VT_TIMING_COMMIT) == 0
+        live[name] = new
+
+
+@cocotb.test()
+async def commit_holds_table_requests(dut):
+    """A ZQ run that falls due during a commit issues nothing until the set is applied."""
+    bench = Bench(dut, seed=15)
+    await bench.start()
+    await load_table(bench, HDR.value("VT_INIT_TABLE(0)"), [(table_word0(TBL_END), 0)])
+    await load_table(bench, HDR.value("VT_ZQ_TABLE(0)"),
+                     [(table_word0(TBL_MRW, 0b11, 0x05, 0x01), 4), (table_word0(TBL_END), 0)])
+    await bench.write(HDR.VT_ZQ_INTERVAL, 200)
+    dut.phy_ready.value = 1
+    await bench.write(HDR.VT_INIT_CTRL, HDR.VT_INIT_CTRL_START | HDR.VT_INIT_CTRL_ZQ_EN)
+    while not int(dut.init_done.value):
+        await RisingEdge(dut.clk)
+    await bench.write(HDR.VT_T_RFC, 4000)
+    bench.timing_changes.clear()
+    await bench.write(HDR.VT_TIMING_COMMIT, HDR.VT_TIMING_COMMIT_COMMIT)
+    while int(dut.u_init.commit_busy.value) == 0:
+        await RisingEdge(dut.clk)
+    await RisingEdge(dut.clk)
+    start = len(bench.issued)
+    while not bench.timing_changes:
+        assert int(dut.tbl_valid.value) == 0, "table request during a commit"
+        await RisingEdge(dut.clk)
+        assert bench.cycle < 100000
+    assert len(bench.issued) == start, bench.issued[start:]
+    assert not bench.claim_errors
+    await bench.clk_cycles(400)
+    assert len(bench.issued) > start, "ZQ run lost after the commit"
 
 
 @cocotb.test()

@@ -49,6 +49,8 @@ class Bench:
         self.issued = []
         self.hold_row = None
         self.cfg_dirty = False
+        # Timing commit under way: every rank claimed, maintenance requests held
+        self.commit_hold = 0
         # Bank indices per rank where a latency-class read waits
         self.lat_wait = [[0] * 4 for _ in range(self.n)]
 
@@ -98,6 +100,7 @@ class Bench:
         dut.rank_busy.value = sum(int(self.cycle < b) << r for r, b in enumerate(self.busy_until))
         dut.lat_wait.value = sum(bit << (4 * r + i) for r, row in enumerate(self.lat_wait)
                                  for i, bit in enumerate(row))
+        dut.commit_hold.value = self.commit_hold
 
     def sample(self):
         dut = self.dut
@@ -121,6 +124,7 @@ class Bench:
             alert_stuck=v("alert_stuck"), abo_event=v("abo_event"),
             ref_debt=[(v("ref_debt") >> (4 * r)) & 0xF for r in range(n)],
             pd_state=bits(v("pd_state"), n), sr_state=bits(v("sr_state"), n),
+            commit_hold=self.commit_hold,
         )
 
     # Scheduler decisions, from the previous cycle's requests
@@ -175,7 +179,7 @@ class Bench:
         # no claim) has its bank index closed; at rank level that is a close too.
         for r in range(self.n):
             claim = (p["ref_close"][r] or p["pwr_close"][r] or self.catch_up_request(p, r)
-                     or (p["abo_close"][r] and not p["abo_col_allow"]))
+                     or (p["abo_close"][r] and not p["abo_col_allow"]) or p["commit_hold"])
             if claim and not self.closed[r] and not self.pd[r] and self.cycle >= self.busy_until[r]:
                 if self.close_wait[r] is None:
                     self.close_wait[r] = self.rng.randint(0, 3)
@@ -188,7 +192,7 @@ class Bench:
         # Open rows for waiting traffic where no one blocks
         for r in range(self.n):
             blocked = (p["abo_block_act"][r] or p["ref_block_act"][r] or p["pwr_block_act"][r]
-                       or self.catch_up_request(p, r))
+                       or self.catch_up_request(p, r) or p["commit_hold"])
             if (self.demand[r] and self.closed[r] and not blocked and not self.pd[r] and not self.sr[r]
                     and self.cycle >= self.busy_until[r] and self.rng.random() < self.act_prob):
                 return (ROW["ACT"], r, 0, 0)
@@ -242,6 +246,7 @@ class Bench:
         await ReadOnly()
         out = self.sample()
         inp = dict(enable=self.enable, alert_n=self.alert_n, demand=list(self.demand),
+                   commit_hold=self.commit_hold,
                    closed=list(self.closed), lat_wait=[list(row) for row in self.lat_wait],
                    cmd=None if issue is None else issue[0],
                    rank=None if issue is None else issue[1],

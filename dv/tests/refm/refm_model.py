@@ -188,6 +188,7 @@ class RefmModel:
         enable = inp["enable"]
         alert_n = inp["alert_n"]
         lat_wait = inp.get("lat_wait", [[0] * 4 for _ in range(n)])
+        commit = inp.get("commit_hold", 0)
 
         # A mode change restates the debt in refreshes of the new mode at once
         if cfg.refsb_mode != self.refsb_mode:
@@ -262,6 +263,8 @@ class RefmModel:
                     self.error(k, f"refresh requested for rank {r} in power-down or self-refresh")
                 if hold:
                     self.error(k, "refresh requested between an alert and the first RFMs")
+                if commit:
+                    self.error(k, "refresh requested during a timing commit")
                 if not (self.due(r) or self.pull_ok(r, demand)):
                     self.error(k, f"refresh requested for rank {r} at debt {self.debt[r]} "
                                   f"with demand {demand[r]}")
@@ -302,7 +305,7 @@ class RefmModel:
             if claimed and not urgent and demand[r] and not closed[r]:
                 self.error(k, f"rank {r} claimed for a postponable refresh while traffic waits")
         # During an ABO the unit may hold pulled-in refreshes back
-        if any_want and not out["ref_req_valid"] and a is None:
+        if any_want and not out["ref_req_valid"] and a is None and not commit:
             self.error(k, "refresh wanted but not requested")
 
         # Power-state requests
@@ -328,6 +331,11 @@ class RefmModel:
                 if self.alert_high[r] <= cfg.alert_lat:
                     self.error(k, f"SRE for rank {r} only {self.alert_high[r]} cycles after "
                                   "the last precharge or alert")
+            # A commit lets a rank leave power-down only to close it or for an alert
+            if commit and c in (ROW["PDE"], ROW["SRE"], ROW["SRX"]):
+                self.error(k, f"{ROW_NAME[c]} requested for rank {r} during a timing commit")
+            if commit and c == ROW["PDX"] and closed[r] and alert_n and a is None:
+                self.error(k, f"PDX requested for closed rank {r} during a timing commit")
             if c == ROW["PDX"] and not self.pd[r]:
                 self.error(k, f"PDX for rank {r} not in power-down")
             if c == ROW["SRX"] and not self.sr[r]:
@@ -337,7 +345,8 @@ class RefmModel:
         exit_requested = out["pwr_req_valid"] and out["pwr_req_cmd"] in (ROW["PDX"], ROW["SRX"])
         for r in range(n):
             waking = cmd == ROW["PDX"] and rank == r
-            if self.pd[r] and not waking and (self.due(r) or self.pull_ok(r, demand)) and not exit_requested:
+            owes = self.due(r) or self.pull_ok(r, demand)
+            if self.pd[r] and not waking and not exit_requested and ((owes and not commit) or (commit and not closed[r])):
                 self.error(k, f"rank {r} in power-down at debt {self.debt[r]} with no exit requested")
 
         # RFM requests

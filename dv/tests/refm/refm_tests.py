@@ -508,3 +508,58 @@ async def refsb_random_alerts_and_lat_reads(dut):
         await bench.run(rng.randint(20, 300))
     bench.check()
     assert bench.model.stats.alerts >= 3
+
+
+# Timing commit
+
+
+def commit_cycles(cfg, t_ras=52):
+    """The specification's commit bound in clk cycles for this timing set."""
+    return -(-(t_ras + cfg.t_wrp + cfg.t_rp + cfg.t_rfc) // 8) + 64
+
+
+@cocotb.test()
+async def commit_holds_urgent_refresh(dut):
+    """No refresh starts while a commit holds, and one urgent at the start goes right after."""
+    for mode, interval in ((0, 200), (1, 200)):
+        bench = await started(dut, seed=41 + mode, refsb_mode=mode, t_refi_cyc=interval,
+                              t_refisb_cyc=interval, ref_postpone=8)
+        set_demand(bench, 1)
+        level = bench.cfg.urgent_level
+        await wait_for(bench, lambda: bench.model.debt[0] >= level, interval * 12, "urgent level")
+        hold = commit_cycles(bench.cfg)
+        bench.commit_hold = 1
+        start = bench.cycle
+        await bench.run(hold)
+        assert bench.count(ROW["REFAB"], since=start) + bench.count(ROW["REFSB"], since=start) <= 1 * bench.n, \
+            bench.issued[-6:]
+        # Only a refresh picked before the hold may still issue, in the first cycles
+        late = [c for c, x, r in bench.issued
+                if c >= start + 4 and x in (ROW["REFAB"], ROW["REFSB"])]
+        assert not late, late
+        bench.commit_hold = 0
+        release = bench.cycle
+        await wait_for(bench, lambda: bench.count(ROW["REFAB"], 0, since=release)
+                       + bench.count(ROW["REFSB"], 0, since=release) > 0, 40, "refresh after the commit")
+        await bench.run(interval * 3)
+        bench.check()
+        assert max(bench.model.stats.max_debt) <= bench.cfg.ref_postpone, bench.model.stats.max_debt
+
+
+@cocotb.test()
+async def commit_holds_power_entry(dut):
+    """Idle ranks do not enter power-down during a commit and do once it ends."""
+    bench = await started(dut, seed=43, pd_en=1, pd_idle_cyc=32, t_refi_cyc=600, ref_pullin=1)
+    await wait_for(bench, lambda: all(bench.model.debt[r] <= -1 for r in range(bench.n)), 3000,
+                   "pull-in")
+    set_demand(bench, 1)
+    await bench.run(20)
+    set_demand(bench, 0)
+    bench.commit_hold = 1
+    start = bench.cycle
+    await bench.run(commit_cycles(bench.cfg))
+    assert bench.count(ROW["PDE"], since=start) == 0, bench.issued[-6:]
+    assert not any(bench.pd)
+    bench.commit_hold = 0
+    await wait_for(bench, lambda: all(bench.pd), 200, "power-down after the commit")
+    bench.check()

@@ -37,6 +37,7 @@ module tb_refm
     input logic [  NUM_RANKS-1:0] rank_demand,
     input logic [  NUM_RANKS-1:0] rank_busy,
     input logic [NUM_RANKS*4-1:0] lat_wait,
+    input logic                   commit_hold,
 
     // Requests and claims
     output logic                 abo_req_valid,
@@ -109,8 +110,9 @@ module tb_refm
   assign maint.rank_busy     = rank_busy;
   assign maint.lat_wait      = lat_wait;
   assign maint.tbl_req       = '0;
-  assign maint.tbl_block_act = '0;
-  assign maint.tbl_close     = '0;
+  assign maint.tbl_block_act = {NUM_RANKS{commit_hold}};
+  assign maint.tbl_close     = {NUM_RANKS{commit_hold}};
+  assign maint.commit_hold   = commit_hold;
 
   vt_refm #(
       .NUM_RANKS(NUM_RANKS)
