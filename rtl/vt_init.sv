@@ -123,10 +123,10 @@ module vt_init
   logic                                         commit_hold;
 
   for (genvar k = 0; k < NUM_SUBCH; k++) begin : g_maint
-    assign row_issued[k]          = maint[k].row_issued;
-    assign col_issued[k]          = maint[k].col_issued;
-    assign rank_closed[k]         = maint[k].rank_closed;
-    assign maint[k].commit_hold   = commit_hold;
+    assign row_issued[k]        = maint[k].row_issued;
+    assign col_issued[k]        = maint[k].col_issued;
+    assign rank_closed[k]       = maint[k].rank_closed;
+    assign maint[k].commit_hold = commit_hold;
 
     always_comb begin
       maint[k].tbl_req = tbl_req[k];

@@ -13,19 +13,19 @@ module vt_init_commit
     input logic clk,
     input logic rst_n,
 
-    input  logic                                commit_start,
+    input  logic                                        commit_start,
     // verilator lint_off UNUSEDSIGNAL
     // Only the rank-level and precharge timings matter here
-    input  vt_timing_t                          timing_live,
-    input  vt_timing_t                          timing_next,
+    input  vt_timing_t                                  timing_live,
+    input  vt_timing_t                                  timing_next,
     // verilator lint_on UNUSEDSIGNAL
-    input  vt_row_slot_t  [NUM_SUBCH-1:0]       row_issued,
-    input  logic [NUM_SUBCH-1:0][NUM_RANKS-1:0] rank_closed,
-    output logic                                busy,
-    output logic                                hold,
-    output logic [NUM_RANKS-1:0]                claim,
-    output logic                                apply,
-    output logic                                done
+    input  vt_row_slot_t [NUM_SUBCH-1:0]                row_issued,
+    input  logic         [NUM_SUBCH-1:0][NUM_RANKS-1:0] rank_closed,
+    output logic                                        busy,
+    output logic                                        hold,
+    output logic         [NUM_RANKS-1:0]                claim,
+    output logic                                        apply,
+    output logic                                        done
 );
 
   localparam int unsigned CLAIM_GUARD = 4;
@@ -41,23 +41,23 @@ module vt_init_commit
     S_APPLY
   } state_e;
 
-  state_e                                 state_q;
-  logic       [         GUARD_W-1:0]      guard_q;
-  logic       [        SETTLE_W-1:0]      settle_q;
-  logic       [           TCK_W:0]        settle_tck;
-  logic       [           TCK_W-1:0]      worst_rp_q;
-  logic       [           TCK_W-1:0]      worst_rfc_q;
-  logic       [           TCK_W-1:0]      worst_rfcsb_q;
-  logic       [           TCK_W-1:0]      worst_rfm_q;
-  logic       [           TCK_W-1:0]      worst_xp_q;
-  logic       [           TCK_W-1:0]      worst_xs_q;
-  logic       [           TCK_W-1:0]      worst_mrd_q;
-  logic       [           TCK_W-1:0]      worst_pd_q;
-  logic       [           TCK_W-1:0]      worst_csr_q;
-  logic       [       NUM_SUBCH-1:0][TCK_W-1:0] rank_tck_q;
-  logic       [       NUM_SUBCH-1:0]      rank_cmd_q;
-  logic       [         QUIET_W-1:0]      quiet_q;
-  logic       [         QUIET_W-1:0]      quiet_load;
+  state_e                            state_q;
+  logic   [  GUARD_W-1:0]            guard_q;
+  logic   [ SETTLE_W-1:0]            settle_q;
+  logic   [      TCK_W:0]            settle_tck;
+  logic   [    TCK_W-1:0]            worst_rp_q;
+  logic   [    TCK_W-1:0]            worst_rfc_q;
+  logic   [    TCK_W-1:0]            worst_rfcsb_q;
+  logic   [    TCK_W-1:0]            worst_rfm_q;
+  logic   [    TCK_W-1:0]            worst_xp_q;
+  logic   [    TCK_W-1:0]            worst_xs_q;
+  logic   [    TCK_W-1:0]            worst_mrd_q;
+  logic   [    TCK_W-1:0]            worst_pd_q;
+  logic   [    TCK_W-1:0]            worst_csr_q;
+  logic   [NUM_SUBCH-1:0][TCK_W-1:0] rank_tck_q;
+  logic   [NUM_SUBCH-1:0]            rank_cmd_q;
+  logic   [  QUIET_W-1:0]            quiet_q;
+  logic   [  QUIET_W-1:0]            quiet_load;
 
   function automatic logic [TCK_W-1:0] larger(logic [TCK_W-1:0] a, logic [TCK_W-1:0] b);
     return (a > b) ? a : b;

@@ -133,7 +133,7 @@ module vt_pwr
         want_exit[r] = maint.rank_demand[r] || ref_pending[r] || alert_seen || sr_idle[r] ||
             (maint.tbl_close[r] && !maint.rank_closed[r]) || !cfg.pd_en || !enable;
       end else if (state[r] == PWR_SR) begin
-        exit_cmd[r]  = ROW_SRX;
+        exit_cmd[r] = ROW_SRX;
         want_exit[r] = !abo_active && !maint.commit_hold &&
             (maint.rank_demand[r] || !cfg.sr_en || !enable);
       end

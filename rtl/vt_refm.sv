@@ -238,7 +238,7 @@ module vt_refm
     maint.ref_req.rank    = pick;
     maint.ref_req.bank    = sb_bank[pick];
   end
-  assign maint.ref_urgent = pick_class == CLASS_URGENT;
+  assign maint.ref_urgent = pick_class == CLASS_URGENT && !maint.commit_hold;
 
   // Claim a rank when the refresh must close it: always when urgent, otherwise
   // only for the picked rank while it is idle or already closed. A catch-up

@@ -651,11 +651,16 @@ async def commit_holds_table_requests(dut):
     await load_table(bench, HDR.value("VT_ZQ_TABLE(0)"),
                      [(table_word0(TBL_MRW, 0b11, 0x05, 0x01), 4), (table_word0(TBL_END), 0)])
     await bench.write(HDR.VT_ZQ_INTERVAL, 200)
+    # A long live T_RFC keeps the commit open for several ZQ intervals
+    await bench.write(HDR.VT_T_RFC, 4000)
+    await bench.write(HDR.VT_TIMING_COMMIT, HDR.VT_TIMING_COMMIT_COMMIT)
+    while await bench.read(HDR.VT_TIMING_COMMIT):
+        pass
     dut.phy_ready.value = 1
     await bench.write(HDR.VT_INIT_CTRL, HDR.VT_INIT_CTRL_START | HDR.VT_INIT_CTRL_ZQ_EN)
     while not int(dut.init_done.value):
         await RisingEdge(dut.clk)
-    await bench.write(HDR.VT_T_RFC, 4000)
+    await bench.write(HDR.VT_T_RCD, 60)
     bench.timing_changes.clear()
     await bench.write(HDR.VT_TIMING_COMMIT, HDR.VT_TIMING_COMMIT_COMMIT)
     while int(dut.u_init.commit_busy.value) == 0:

@@ -17,6 +17,7 @@ SOURCES = [REPO / path for path in (
     "rtl/vt_init_commit.sv",
     "rtl/vt_init.sv",
     "dv/checkers/vt_init_chk.sv",
+    "dv/checkers/vt_commit_chk.sv",
     "dv/tests/init/tb_init.sv",
 )]
 

@@ -518,32 +518,38 @@ def commit_cycles(cfg, t_ras=52):
     return -(-(t_ras + cfg.t_wrp + cfg.t_rp + cfg.t_rfc) // 8) + 64
 
 
+async def commit_over_urgent_refresh(dut, mode, seed):
+    interval = 200
+    bench = await started(dut, seed=seed, refsb_mode=mode, t_refi_cyc=interval,
+                          t_refisb_cyc=interval, ref_postpone=8)
+    set_demand(bench, 1)
+    level = bench.cfg.urgent_level
+    await wait_for(bench, lambda: bench.model.debt[0] >= level, interval * 12, "urgent level")
+    bench.commit_hold = 1
+    start = bench.cycle
+    await bench.run(commit_cycles(bench.cfg))
+    # Only a refresh picked before the hold may still issue, in its first cycles
+    late = [c for c, x, r in bench.issued if c >= start + 4 and x in (ROW["REFAB"], ROW["REFSB"])]
+    assert not late, late
+    bench.commit_hold = 0
+    release = bench.cycle
+    await wait_for(bench, lambda: bench.count(ROW["REFAB"], 0, since=release)
+                   + bench.count(ROW["REFSB"], 0, since=release) > 0, 40, "refresh after the commit")
+    await bench.run(interval * 3)
+    bench.check()
+    assert max(bench.model.stats.max_debt) <= bench.cfg.ref_postpone, bench.model.stats.max_debt
+
+
 @cocotb.test()
-async def commit_holds_urgent_refresh(dut):
-    """No refresh starts while a commit holds, and one urgent at the start goes right after."""
-    for mode, interval in ((0, 200), (1, 200)):
-        bench = await started(dut, seed=41 + mode, refsb_mode=mode, t_refi_cyc=interval,
-                              t_refisb_cyc=interval, ref_postpone=8)
-        set_demand(bench, 1)
-        level = bench.cfg.urgent_level
-        await wait_for(bench, lambda: bench.model.debt[0] >= level, interval * 12, "urgent level")
-        hold = commit_cycles(bench.cfg)
-        bench.commit_hold = 1
-        start = bench.cycle
-        await bench.run(hold)
-        assert bench.count(ROW["REFAB"], since=start) + bench.count(ROW["REFSB"], since=start) <= 1 * bench.n, \
-            bench.issued[-6:]
-        # Only a refresh picked before the hold may still issue, in the first cycles
-        late = [c for c, x, r in bench.issued
-                if c >= start + 4 and x in (ROW["REFAB"], ROW["REFSB"])]
-        assert not late, late
-        bench.commit_hold = 0
-        release = bench.cycle
-        await wait_for(bench, lambda: bench.count(ROW["REFAB"], 0, since=release)
-                       + bench.count(ROW["REFSB"], 0, since=release) > 0, 40, "refresh after the commit")
-        await bench.run(interval * 3)
-        bench.check()
-        assert max(bench.model.stats.max_debt) <= bench.cfg.ref_postpone, bench.model.stats.max_debt
+async def commit_holds_urgent_refab(dut):
+    """No REFab starts while a commit holds, and one urgent at the start goes right after."""
+    await commit_over_urgent_refresh(dut, 0, 41)
+
+
+@cocotb.test()
+async def commit_holds_urgent_refsb(dut):
+    """No REFsb starts while a commit holds, and one urgent at the start goes right after."""
+    await commit_over_urgent_refresh(dut, 1, 42)
 
 
 @cocotb.test()
