@@ -10,7 +10,9 @@ interface vt_maint_if
   // An owner holds valid until its command appears on row_issued or col_issued
   // (same command and rank) and drops it in that cycle; the scheduler never
   // issues one request twice. A request that needs closed banks is raised only
-  // after the owner's claim is in place and rank_closed is seen.
+  // after the owner's claim is in place and rank_closed is seen. While
+  // commit_hold is set the refresh, table and power owners drop their requests,
+  // except a PDX that a rank needs to close its banks or to take its RFMs.
   // An urgent REFsb request without a claim on its rank is a catch-up REFsb
   // after alert back-off. The scheduler blocks ACTs of that rank only once the
   // REFsb's own timing is within its look-ahead, and closes the banks of the

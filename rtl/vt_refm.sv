@@ -229,7 +229,7 @@ module vt_refm
   end
 
   // A timing commit holds the request until its set is applied. The debt keeps
-  // counting, and the commit is far shorter than one interval.
+  // counting meanwhile, so an owed refresh goes right after the commit.
   always_comb begin
     maint.ref_req         = '0;
     maint.ref_req.valid   = pick_class != CLASS_NONE && !maint.commit_hold;
