@@ -228,15 +228,17 @@ module vt_refm
     end
   end
 
+  // A timing commit holds the request until its set is applied. The debt keeps
+  // counting meanwhile, so an owed refresh goes right after the commit.
   always_comb begin
     maint.ref_req         = '0;
-    maint.ref_req.valid   = pick_class != CLASS_NONE;
+    maint.ref_req.valid   = pick_class != CLASS_NONE && !maint.commit_hold;
     maint.ref_req.slot    = MAINT_ROW;
     maint.ref_req.row_cmd = cfg.refsb_mode ? ROW_REFSB : ROW_REFAB;
     maint.ref_req.rank    = pick;
     maint.ref_req.bank    = sb_bank[pick];
   end
-  assign maint.ref_urgent = pick_class == CLASS_URGENT;
+  assign maint.ref_urgent = pick_class == CLASS_URGENT && !maint.commit_hold;
 
   // Claim a rank when the refresh must close it: always when urgent, otherwise
   // only for the picked rank while it is idle or already closed. A catch-up
