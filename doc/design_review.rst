@@ -169,15 +169,20 @@ Architecture review
        under steady open-page traffic with REFsb.
      - medium
      - The commit blocks ACTs, closes every bank and applies the set within
-       ``T_RAS + T_WRP + T_RP + T_RFC`` tCK plus 64 cycles.
+       ``T_RAS + T_WRP + T_RP + T_RFC`` tCK plus 64 cycles. It holds refresh,
+       table and power-state starts until the set is applied, so no command
+       runs under a mix of the two sets.
      - ``top_commit::commit_under_full_traffic``,
-       ``top_commit::commit_with_refsb_and_open_pages``
+       ``top_commit::commit_with_refsb_and_open_pages``,
+       ``init::commit_waits_for_rank_commands``,
+       ``refm::commit_holds_urgent_refab``
    * - DR16
      - Admission and read-modify-write merges share the write data buffer's
        write port, so a partial-write stream cannot move a line per cycle.
      - low
-     - Merges take priority and partial writes move half a line per cycle,
-       which matches their two bursts each.
+     - Merges and admissions write separate RAMs of the write buffer, so
+       neither waits for the other. Partial writes move at most half a line
+       per cycle, which matches their two bursts each.
      - ``top_review::dr16_partial_write_stream`` (data, and throughput
        against half a line per cycle per subchannel)
 

@@ -350,9 +350,10 @@ Write lines
    full write. A line with some
    strobes set is a partial write and costs a read-modify-write. A line with
    no strobe set touches no memory and completes at once with OKAY, unless
-   its address gets DECERR, which is checked first. Partial writes move at
-   half a line per cycle per subchannel, because merges of corrected read
-   data take the write buffer's port ahead of new admissions.
+   its address gets DECERR, which is checked first. A partial write
+   takes a read burst and a write burst, so partial writes move at most half
+   a line per cycle per subchannel. Bus turnarounds between the bursts keep a
+   sustained stream below that peak.
 
 Exclusive access
    Exclusive access is not supported. A transfer with ``AxLOCK`` set is
@@ -830,6 +831,17 @@ Timing commit
    counted from the completion of the APB write and taking the larger of
    the old and new value of each timing.
 
+   From the write until the set is applied, no refresh, table command, PDE,
+   SRE or SRX starts, and a rank leaves power-down only to close its banks or
+   for an alert. The set is applied only after every rank-level command
+   already issued has run its time under the larger of its old and new value.
+   A refresh that falls due waits at most the commit bound, which is shorter
+   than one refresh interval (161 cycles with the reset values against a
+   ``T_REFISB`` of 195 cycles), so the debt rises by at most one. An alert
+   during a commit is served at once and the set is applied after the last
+   RFM's ``T_RFM``, so such a commit can take one ABO recovery longer than
+   the bound.
+
 Registers
 ---------
 
@@ -1270,4 +1282,4 @@ Targets
      - ``make test`` (not built yet)
    * - controller clock
      - 400 MHz at the ASAP7 slow corner
-     - ``make synth`` (not built yet)
+     - ``make synth`` (small build)

@@ -75,20 +75,24 @@ Entry allocation
    ``rq_free`` and ``wq_free`` are registered and count every insert and
    release before the current cycle.
 
-Merges and admission on the WDB write port
-   A merge always gets the port. A write admitted in a merge cycle waits in a
-   two-line staging buffer and is written in the next cycle without a merge.
-   While the buffer holds a line, ``wq_free`` reads 0, so admission grants no
-   WQ request (scrubs included) even with entries free. The staged entry's WR
-   is not ready until its line is in the WDB. Two lines are enough because
-   admission grants one cycle ahead of the admit bus. Partial-write streams
-   move half a line per cycle through the port, matching their two bursts.
+Merges and admission in the WDB
+   The WDB holds each entry's admitted line with a byte-select mask in one
+   RAM and its corrected read line in a second RAM, so a merge and an
+   admission in the same cycle both write. At read-out each byte comes from
+   the admitted line where its select bit is set and from the merged line
+   elsewhere. A full write selects every admitted byte and a scrub none.
+   ``wq_free`` counts every free entry.
+
+Partial-write commit
+   A partial write is committed (``vt_wcommit_if`` with ``err`` low) in the
+   cycle of its merge, or dropped (``err`` high) in the cycle its
+   uncorrectable read data arrives at the queue. Its WR is ready from the
+   merge cycle on.
 
 Releases
    ``rq_release`` is asserted in the cycle of the RD. ``wq_release`` is
    asserted in the read-out cycle of a WR. A scrub retirement or partial-write
-   drop releases its entry in the first cycle without a read-out (and once its
-   own staged line, if any, is written), because the admission interface
+   drop releases its entry in the first cycle without a read-out, because the admission interface
    carries one WQ release per cycle.
 
 Age matrix
@@ -194,9 +198,9 @@ the bank and a line never shares a bank with a conflicting row in the queue.
 Timing rules are abstracted to "the row is open". The latency-class bank
 reservation and ACT-token holds are not modeled, and neither is read promotion
 (it changes priority only, and the model's pick already takes any order). In
-the pipeline model a write admission in a merge cycle is refused rather than
-staged, and the deferred release of a retired entry is not modeled. The
-staging buffer and release deferral are covered by the unit testbench
+the pipeline model a write admission in a merge cycle is refused, and the
+deferred release of a retired entry is not modeled. Same-cycle merges and
+admissions and the release deferral are covered by the unit testbench
 instead.
 
 Counterexamples

@@ -10,7 +10,6 @@ interface vt_admit_if
   logic [LINE_BYTES-1:0] strb;
 
   // Free entries, registered, counting every insert and release before this cycle.
-  // wq_free may read zero while entries are free (merge staging holds admissions back).
   logic [RQ_IDX_W:0]     rq_free;
   logic [WQ_IDX_W:0]     wq_free;
 

@@ -59,6 +59,8 @@ header is `sw/vt_dmc_regs.h`.
 | `make elab` | Yosys reads both builds and checks for latches, combinational loops, undriven and multiply driven nets |
 | `make test` | every unit and top-level cocotb test, on Verilator, with assertions on and random initial state |
 | `make mutants` | the planted-fault table against the units listed in `dv/mutants/ci_units.txt` |
+| `make cover` | merges the functional coverage of the last `make test` run and lists the holes |
+| `make synth` | ORFS synthesis of the small build at ASAP7 and OpenSTA at the slow and fast corners (not part of CI; about 35 minutes) |
 | `make model` | the Murphi models of same-line memory order (needs Debian's `rumur`; not part of CI) |
 
 The test command is `make lint elab mutants test`. CI runs it through
