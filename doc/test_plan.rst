@@ -185,35 +185,22 @@ top-level test.
      - a single-bit error injected before each of eight partial writes
      - merged data read back through the model
 
-``outstanding_limits`` fails on both builds. With ``BREADY`` held low the
-port takes a 17th write address (``port 0 accepted 17 writes with B held,
-limit 16``), while the AXI behavior section allows 16 writes outstanding.
-The read side takes exactly 32. The case is not in
-``dv/tests/known_failures.txt``, so ``test_top[<build>-top_cover]`` fails
-until the port is fixed or the case is listed there.
+``outstanding_limits`` found the port taking a 17th write address with
+``BREADY`` held low, because the response waiting in the B register was not
+counted. The port now holds ``AWREADY`` low at 16, and a checker assertion
+counts the writes between the AW and B handshakes.
 
 Results
 -------
 
-The figures below come from one pass over ``dv/tests/top`` on both builds
-with the hooks in place, split over three ``make test`` calls so that it
-finished within the afternoon. The first ran the whole folder and was
-stopped once the large-build modules were done, the second ran
-``top_cover`` on both builds and the third the small-build modules and the
-five known-failure cases:
+The figures below come from one ``make test`` run over every test on both
+builds, merged by ``make cover``. The merge reads one coverage file per
+top-level case.
 
 .. code-block:: sh
 
-   make test VENV=/work/venv BUILD=/work/build/cover JOBS=2 TESTS=dv/tests/top
-   make test VENV=/work/venv BUILD=/work/build/cover JOBS=2 \
-     "TESTS=dv/tests/top/test_top.py::test_top[small-top_cover] dv/tests/top/test_top.py::test_top[large-top_cover]"
-   make test VENV=/work/venv BUILD=/work/build/cover/part2 JOBS=2 "TESTS=dv/tests/top -k 'small or known'"
-   cd dv && /work/venv/bin/python -m tb.vt_cover /work/build/cover/sim/top_large /work/build/cover/part2/sim
-
-Every module that passed before still passes, the five cases of
-``dv/tests/known_failures.txt`` still fail (xfailed), and the only failure
-is the new ``top_cover::outstanding_limits`` on both builds. The merge read
-31 coverage files, 16 of the large build and 15 of the small one.
+   make test
+   make cover
 
 .. list-table:: Bins hit per group
    :header-rows: 1
@@ -254,9 +241,9 @@ is the new ``top_cover::outstanding_limits`` on both builds. The merge read
      - 6
      - 7
    * - ``top.queue``
-     - 1
-     - 1
-     - 1
+     - 2
+     - 2
+     - 2
      - 2
    * - ``top.refresh``
      - 14
@@ -264,14 +251,14 @@ is the new ``top_cover::outstanding_limits`` on both builds. The merge read
      - 14
      - 15
    * - ``top.slot``
-     - 153
-     - 78
-     - 153
+     - 149
+     - 72
+     - 149
      - 258
    * - all 38 points
-     - 310
-     - 236
-     - 311
+     - 307
+     - 231
+     - 308
      - 423
 
 The small build has one rank, so 112 of its slot bins (rank 1) cannot be
@@ -359,7 +346,7 @@ hit there. Per point, over both builds:
      - 6
      - 7
    * - ``top.queue.ready_low_at_limit``
-     - 1
+     - 2
      - 2
    * - ``top.refresh.cadence_rfm``
      - 0
@@ -389,7 +376,7 @@ hit there. Per point, over both builds:
      - 11
      - 11
    * - ``top.slot.row.command_rank_phase``
-     - 86
+     - 82
      - 176
    * - ``top.slot.row.phase``
      - 8
@@ -419,10 +406,6 @@ Every hole of the merged run is listed here with its reason.
      - the patrol scrubber is not built yet
    * - ``top.refresh.cadence_rfm``
      - timing-safe mode is not built yet
-   * - ``top.queue.ready_low_at_limit`` AW
-     - the port takes a 17th write with 16 B responses held, so ``AWREADY``
-       is never seen low at exactly 16 (``top_cover::outstanding_limits``
-       fails on it)
    * - ``top.abo.alert_during_refresh`` REFab
      - not hit. ``alert_during_refresh`` on the large build sends a hammer
        read to rank 0 at each REFab of rank 1, but in this run no alert
@@ -431,12 +414,12 @@ Every hole of the merged run is listed here with its reason.
      - not hit. It needs an alert while a rank is in power-down. The
        large-build ``alert_during_refresh`` sets ``PD_EN``, but no RFMab
        followed a PDX in this run.
-   * - ``top.slot.row.command_rank_phase``, 90 of 176
+   * - ``top.slot.row.command_rank_phase``, 94 of 176
      - not hit by the current tests. MRW, SRE and SRX were seen only at
-       phase 0, PDE at phases 0, 2 and 4 (rank 0) or 0 and 2 (rank 1),
-       PDX at 0 (rank 0) or 0 and 2 (rank 1), REFsb and RFMab only at even
-       phases, REFab and PREab at six of the eight phases of each rank.
-       ACT and PRE were seen at every phase of both ranks.
+       phase 0, PDE and PDX at two to four phases of each rank, REFsb and
+       RFMab mostly at even phases, REFab and PREab at five to seven of the
+       eight phases of each rank. ACT and PRE were seen at every phase of
+       both ranks.
    * - ``top.slot.column.command_rank_phase``, 15 of 48
      - MRR was seen only on rank 0 at phase 0. The init table of
        ``DmcEnv`` sends its MRR to rank 0 only. RD and WR were seen at

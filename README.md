@@ -60,7 +60,7 @@ header is `sw/vt_dmc_regs.h`.
 | `make test` | every unit and top-level cocotb test, on Verilator, with assertions on and random initial state |
 | `make mutants` | the planted-fault table against the units listed in `dv/mutants/ci_units.txt` |
 | `make cover` | merges the functional coverage of the last `make test` run and lists the holes |
-| `make synth` | ORFS synthesis of the small build at ASAP7 and OpenSTA at the slow and fast corners (not part of CI; about 35 minutes) |
+| `make synth` | ORFS synthesis of the small build at ASAP7 and OpenSTA at the slow and fast corners (not part of CI; about 20 minutes) |
 | `make model` | the Murphi models of same-line memory order (needs Debian's `rumur`; not part of CI) |
 
 The test command is `make lint elab mutants test`. CI runs it through
@@ -91,23 +91,36 @@ that test. A build error or a wall-clock time-out is never counted as a kill.
 |---|---|---|---|
 | row-hit read streams across bank groups, data-bus use per subchannel, one rank, refresh excluded (large) | at least 90% | 99.6% on both subchannels (92.9% with refresh time counted) | `make test` (`top_perf::row_hit_streams_one_rank`) |
 | the same, small build | at least 90% | 99.6% (92.9% with refresh time counted) | `make test` (`top_perf::row_hit_streams_one_rank`) |
-| the same with streams on both ranks (large) | at least 90% | 93.7% and 93.8% | `make test` (`top_perf::row_hit_streams_two_ranks`) |
-| partial-write stream, lines per cycle per subchannel | 0.5 | 0.257 (small), 0.463 (large) | `make test` (`top_review::dr16_partial_write_stream`) |
-| latency-class worst read under REFsb ABO recovery | 120 cycles plus one recovery | 657 cycles against 752 (small), 1159 against 1312 (large) | `make test` (`top_review::refsb_alert_recovery`) |
-| functional cover bins of the test plan hit, both builds | every bin | 311 of 423 | `make test cover` |
+| the same with streams on both ranks (large) | at least 90% | 96.5% on both subchannels (92.2% with refresh time counted) | `make test` (`top_perf::row_hit_streams_two_ranks`) |
+| partial-write stream, lines per cycle per subchannel | 0.5 | 0.265 (small), 0.466 (large) | `make test` (`top_review::dr16_partial_write_stream`) |
+| latency-class worst read under REFsb ABO recovery | 120 cycles plus one recovery | 657 cycles against 752 (small), 1207 against 1312 (large) | `make test` (`top_review::refsb_alert_recovery`) |
+| functional cover bins of the test plan hit, both builds | every bin | 308 of 423 | `make test cover` |
+| controller clock, small build, setup slack at the ASAP7 slow corner after synthesis | 400 MHz (2.5 ns) | +273.9 ps (hold at the fast corner -2.3 ps before placement) | `make synth` |
 | timing violations seen by the device model | zero | zero in every passing test | `make test` |
-| planted faults killed | 30, at most two waived | 28 killed, 2 waived as equivalent | `make mutants` |
+| planted faults killed | 30, at most two waived | 29 killed, 1 waived as equivalent | `make mutants` |
 | Murphi line-protocol model | no error, under 5 minutes | 3,639,815 states, 49 s, no error | `make model` |
 | Murphi queue-pipeline model | no error, under 5 minutes | 296,454 states, 84 s, no error | `make model` |
 
 ## Known issues
 
-- The scheduler's pick loop through the timing checker is about 114 gate
-  levels deep (Yosys generic gates on the small build), far beyond the 14 to
-  20 levels a 400 MHz stage allows at the ASAP7 slow corner. It has not been
-  restructured, and no synthesis run (`make synth`) exists yet.
-- A stream of partial writes moves 0.257 lines per cycle per subchannel in
-  the small build and 0.463 in the large build, against the specified 0.5.
+- The 400 MHz clock is met only as far as synthesis can tell. `make synth`
+  on the small build (238,667 cells, ASAP7 slow corner, before placement,
+  with ideal clocks and no wire parasitics) leaves 273.9 ps of setup slack, and
+  its worst paths run from the PHY configuration register into the
+  admission arbiter's queue counts. Hold at the fast corner misses by
+  2.3 ps at the register file macros' write-data pins, which placement
+  would normally fix with hold buffers. The large build has not been
+  synthesized (its elaboration alone is about 6.5 times the small one's),
+  and no placement or routing (`make pnr`) exists yet.
+- The flow's slang front end refuses `vt_subch` because its `maint` port is
+  an interface port without a modport, so `make synth` first elaborates each
+  build flat with Yosys and hands that netlist to the flow.
+- A stream of partial writes moves 0.265 lines per cycle per subchannel in
+  the small build and 0.466 in the large build, against the specified 0.5.
+  Each partial line needs a read and a write burst, so 0.5 is the data-bus
+  peak, and the read-to-write turnarounds of a sustained stream keep it
+  below that. The small build's single writer port is also held to 8 write
+  queue entries by the reset value of its queue cap.
 - In REFsb mode the refresh debt stays within the postpone limit only if
   the next alert comes after the previous recovery's catch-up REFsb have
   been paid. A catch-up REFsb waits for latency-class reads to its bank
@@ -115,21 +128,24 @@ that test. A build error or a wall-clock time-out is never counted as a kill.
   that time can take the debt one or more refreshes past the limit (a
   random unit test of `vt_refm` with unconstrained alert times reached 9
   against 8). The debt assertion would fire in that case.
+- The latency-class bound under REFsb ABO recovery holds on the test's fixed
+  seed with about 8% margin in the large build (1207 against 1312 cycles).
+  It is not proved, and scheduling changes elsewhere have moved this figure
+  by more than that margin.
 - The ACT governor counts ACTs per port and bank, but the ABO Max
   measurement (`ABO_MAX_RANK`, `ABO_MAX_BANK` read zero), ABO attribution
   and throttling (`QOS_ABO_COST` reads zero) and timing-safe mode are not
   built. The hammering-tenant and timing-safe histogram tests do not exist
   yet.
 - No line or branch coverage is measured yet. Of the 423 functional cover
-  bins, 311 are hit over both builds. The holes and their reasons are listed
+  bins, 308 are hit over both builds. The holes and their reasons are listed
   in `doc/test_plan.rst`.
-- `make test` takes about 25 minutes on 8 cores and `make mutants` about 15,
-  well above the ten minutes CI aims at.
+- `bash .ci/run` takes 31 minutes on 8 cores (15 of them in `make test`)
+  and 150 CPU minutes in all, well above the ten minutes CI aims at. On a
+  2-core machine it would take over an hour.
 - The patrol scrubber is not built. Its admission and return ports are open.
 - ACT tokens are debited when the ACT reaches the command slot, so a port can
   overshoot its ACT hold by up to three ACTs.
-- The scheduler's look-ahead assumes that a command not yet issued lands at
-  phase 7, so a rank switch costs about one idle cycle.
 - The refresh-debt and ABO properties of `vt_refm` and the starvation bound of
   `vt_qos` are written as one-expression assertions for SymbiYosys but have
   not been proved, and there is no `formal` or `coverage` target yet.
