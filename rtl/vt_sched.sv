@@ -152,9 +152,14 @@ module vt_sched
       act_ok16_q <= '0;
       act_ok8_q  <= '0;
     end else begin
+      // rel is {previous write, write, same rank, same bank group}
       for (int unsigned rel = 0; rel < COL_REL; rel++) begin
-        col_ok16_q[rel] <= col_gap(cfg.timing, 4'(rel)) <= GAP2;
-        col_ok8_q[rel]  <= col_gap(cfg.timing, 4'(rel)) <= COL_GAP1;
+        automatic logic [3:0] relation = 4'(rel);
+        automatic logic [TCK_W-1:0] gap = col_gap_rule(
+            cfg.timing, relation[3], relation[2], relation[1], relation[0]
+        );
+        col_ok16_q[rel] <= gap <= GAP2;
+        col_ok8_q[rel]  <= gap <= COL_GAP1;
       end
       act_ok16_q <= {cfg.timing.t_rrd_l <= GAP2, cfg.timing.t_rrd_s <= GAP2};
       act_ok8_q  <= {cfg.timing.t_rrd_l <= GAP1, cfg.timing.t_rrd_s <= GAP1};

@@ -153,12 +153,8 @@ module vt_sched_issue
         || (col_cmd.valid && col_cmd.phase == PHASE_W'(PHASES - 1));
     for (int unsigned r = 0; r < NUM_RANKS; r++) begin
       automatic logic here = row_cmd.valid && row_cmd.rank == RANK_W'(r);
-      pd_now[r] = in_pd[r];
-      sr_now[r] = in_sr[r];
-      if (here && row_cmd.cmd == ROW_PDE) pd_now[r] = 1'b1;
-      if (here && row_cmd.cmd == ROW_PDX) pd_now[r] = 1'b0;
-      if (here && row_cmd.cmd == ROW_SRE) sr_now[r] = 1'b1;
-      if (here && row_cmd.cmd == ROW_SRX) sr_now[r] = 1'b0;
+      pd_now[r] = here ? pd_after(in_pd[r], row_cmd.cmd) : in_pd[r];
+      sr_now[r] = here ? sr_after(in_sr[r], row_cmd.cmd) : in_sr[r];
     end
   end
 

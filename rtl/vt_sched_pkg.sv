@@ -47,31 +47,6 @@ package vt_sched_pkg;
   // {prev_write, write, same_rank, same_bg}.
   localparam int unsigned COL_REL = 16;
 
-  // verilator lint_off UNUSEDSIGNAL
-  function automatic logic [TCK_W-1:0] col_gap(vt_timing_t t, logic [3:0] rel);
-    logic prev_write;
-    logic write;
-    logic same_rank;
-    logic same_bg;
-    logic [TCK_W-1:0] gap;
-    {prev_write, write, same_rank, same_bg} = rel;
-    gap = '0;
-    if (!same_rank) begin
-      gap = t.t_rank;
-      if (!prev_write && write && t.t_rtw > gap) gap = t.t_rtw;
-    end else if (!prev_write && !write) begin
-      gap = same_bg ? t.t_ccd_l_rd : t.t_ccd_s_rd;
-    end else if (prev_write && write) begin
-      gap = same_bg ? t.t_ccd_l_wr : t.t_ccd_s_wr;
-    end else if (prev_write) begin
-      gap = same_bg ? t.t_wtr_l : t.t_wtr_s;
-    end else begin
-      gap = t.t_rtw;
-    end
-    return gap;
-  endfunction
-  // verilator lint_on UNUSEDSIGNAL
-
   // Oldest requester: older[i][j] is set when entry i is older than entry j
   function automatic logic [MAX_RQ-1:0] oldest(
       logic [MAX_RQ-1:0] req, logic [MAX_RQ-1:0][MAX_RQ-1:0] older, int unsigned depth);

@@ -192,12 +192,8 @@ module vt_tcheck
       faw_shift[r] = row_here && x_row.cmd == ROW_ACT;
 
       // Power states
-      in_pd_d[r] = in_pd_q[r];
-      in_sr_d[r] = in_sr_q[r];
-      if (row_here && x_row.cmd == ROW_PDE) in_pd_d[r] = 1'b1;
-      if (row_here && x_row.cmd == ROW_PDX) in_pd_d[r] = 1'b0;
-      if (row_here && x_row.cmd == ROW_SRE) in_sr_d[r] = 1'b1;
-      if (row_here && x_row.cmd == ROW_SRX) in_sr_d[r] = 1'b0;
+      in_pd_d[r] = row_here ? pd_after(in_pd_q[r], x_row.cmd) : in_pd_q[r];
+      in_sr_d[r] = row_here ? sr_after(in_sr_q[r], x_row.cmd) : in_sr_q[r];
     end
   end
 

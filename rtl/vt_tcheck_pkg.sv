@@ -116,6 +116,23 @@ package vt_tcheck_pkg;
   // verilator lint_off UNUSEDSIGNAL
   // Each rule reads a few fields of the timing set
 
+  // Power-down and self-refresh state after a row command to the rank
+  function automatic logic pd_after(logic pd, vt_row_cmd_e cmd);
+    case (cmd)
+      ROW_PDE: return 1'b1;
+      ROW_PDX: return 1'b0;
+      default: return pd;
+    endcase
+  endfunction
+
+  function automatic logic sr_after(logic sr, vt_row_cmd_e cmd);
+    case (cmd)
+      ROW_SRE: return 1'b1;
+      ROW_SRX: return 1'b0;
+      default: return sr;
+    endcase
+  endfunction
+
   // Column-to-column rule; MRR counts as a read to bank group 0
   function automatic logic [TCK_W-1:0] col_gap_rule(vt_timing_t t, logic prev_write, logic write,
                                                     logic same_rank, logic same_bg);

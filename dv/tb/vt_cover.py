@@ -63,7 +63,9 @@ class Hits(dict):
 # monitor. These keep the covered count and look the bin up directly. They
 # support only what this file uses: equality bins, no callbacks, no labels.
 
-class Point(CoverPoint):
+class CountedHits:
+    """Replaces an item's bin table by a Hits table that keeps its covered count."""
+
     def __init__(self, name, **kwargs):
         fresh = name not in coverage_db
         super().__init__(name, **kwargs)
@@ -74,6 +76,8 @@ class Point(CoverPoint):
     def coverage(self):
         return self._weight * self._hits.covered
 
+
+class Point(CountedHits, CoverPoint):
     def __call__(self, function):
         transform = self._transformation
 
@@ -94,17 +98,7 @@ class Point(CoverPoint):
         return sample
 
 
-class Cross(CoverCross):
-    def __init__(self, name, **kwargs):
-        fresh = name not in coverage_db
-        super().__init__(name, **kwargs)
-        if fresh:
-            self._hits = Hits(self._hits, self._at_least)
-
-    @property
-    def coverage(self):
-        return self._weight * self._hits.covered
-
+class Cross(CountedHits, CoverCross):
     def __call__(self, function):
         items = [coverage_db[name] for name in self._items]
 
