@@ -606,6 +606,76 @@ return SLVERR and count in ``ECC_UE_COUNT``. The first line of each class
 since the last clear has its address and syndrome logged and raises the
 interrupt bit.
 
+Every line read from the DRAM is graded, whether it was read for a port, for
+a partial write or for the patrol scrubber, and counts once in the log of its
+subchannel. A partial write over a corrected line merges its bytes over the
+corrected data, so the line is repaired by the write. A partial write over an
+uncorrectable line is dropped, memory keeps its old contents and B carries
+SLVERR.
+
+Patrol scrub
+------------
+
+Each subchannel has its own patrol scrubber. It reads every line of the
+subchannel below ``CAPACITY`` in increasing address order and writes back
+the lines it finds with a single-bit error. Line ``n`` of subchannel ``k`` is
+the line at byte address ``(n * S + k) * 64``, where ``S`` is the number of
+subchannels of the build. The scrubber runs while ``CTRL.SCRUB_EN`` is set,
+``CTRL.TIMING_SAFE`` is clear and the init sequence has completed.
+
+The scrubber enters one line every ``SCRUB_INTERVAL`` cycles (0 acts as 1)
+into the write queue as a read-modify-write entry, counting from the cycle
+its previous line was admitted. It is admitted only in a cycle in which no
+port is granted and the write queue has a free entry, so a scrub can wait
+behind port traffic for any time. At most a quarter of the write queue (8
+entries in the large build, 4 in the small) holds scrubs whose read has not
+yet returned, and the scrubber stops while that many are out. Scrub entries
+do not count against any port's ``WQ_CAP``.
+
+A scrub is an entry of memory order like any other (see memory order). Its
+read sees every write of the line admitted before it, and its write-back
+goes before every write of the line admitted after it. A read admitted after
+the scrub returns the data as the scrub left it. The outcome depends on the
+grade of the scrub read:
+
+.. list-table::
+   :header-rows: 1
+
+   * - scrub read
+     - memory
+     - log and interrupt
+   * - clean
+     - not written
+     - nothing
+   * - corrected
+     - the whole line is written back with the corrected data and fresh
+       check bits
+     - counts in ``ECC_CE_COUNT``, first-line log and ``ECC_CE``
+   * - uncorrectable
+     - not written
+     - counts in ``ECC_UE_COUNT``, first-line log and ``ECC_UE``
+
+A scrub never produces an AXI response and never changes the data or the
+response of a port's request. Its row commands are scheduled like those of a
+port write, and its ACTs are counted for port 0 (``QOS_ACT_COUNT`` and the
+ACT governor of port 0), whose ACT tokens they also need.
+
+``SCRUB_ADDR<k>`` holds the next line the scrubber of subchannel ``k`` will
+enter, and moves on when that line is admitted. After the last line below the
+capacity has been admitted, the scrubber waits until the reads of all its
+scrubs have returned, then increments ``SCRUB_PASS<k>`` and starts again at
+line 0. If ``CAPACITY`` is lowered to or below ``SCRUB_ADDR<k>``, the current
+pass ends the same way. For example, in the small build with ``CAPACITY`` 1
+(16384 lines), ``SCRUB_ADDR0`` steps from 0 to 16383 and then reads 0 again
+once ``SCRUB_PASS0`` has been incremented.
+
+Clearing ``SCRUB_EN`` or setting ``TIMING_SAFE`` stops the scrubber from
+entering lines in the next cycle. Scrubs already admitted complete as above.
+``SCRUB_ADDR<k>`` and ``SCRUB_PASS<k>`` keep their values, and when the
+scrubber runs again it goes on from ``SCRUB_ADDR<k>`` with a fresh interval.
+The scrubber has no slots in the timing-safe schedule, so it stays off in
+that mode. A ``clk`` reset returns both registers to 0.
+
 Timing values
 -------------
 
@@ -1007,6 +1077,36 @@ table.
      - ``SAFE_ACT_CAP``
      - [7:0] ACTs per port and bank per cadence period in timing-safe mode
      - 8
+
+.. list-table:: Patrol-scrub status
+   :header-rows: 1
+
+   * - offset
+     - name
+     - access
+     - fields
+     - reset
+   * - 0x0260
+     - ``SCRUB_ADDR0``
+     - RO
+     - [31:0] byte address bits 37:6 of the next line the scrubber of
+       subchannel 0 enters
+     - 0
+   * - 0x0264
+     - ``SCRUB_ADDR1``
+     - RO
+     - the same for subchannel 1 (its lines have address bit 6 set)
+     - 0
+   * - 0x0268
+     - ``SCRUB_PASS0``
+     - RO
+     - [31:0] completed passes of subchannel 0, saturating
+     - 0
+   * - 0x026C
+     - ``SCRUB_PASS1``
+     - RO
+     - the same for subchannel 1
+     - 0
 
 .. list-table:: Per-port QoS, port ``n`` at ``0x0400 + 0x20 * n``
    :header-rows: 1
