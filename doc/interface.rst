@@ -623,13 +623,17 @@ the line at byte address ``(n * S + k) * 64``, where ``S`` is the number of
 subchannels of the build. The scrubber runs while ``CTRL.SCRUB_EN`` is set,
 ``CTRL.TIMING_SAFE`` is clear and the init sequence has completed.
 
-The scrubber enters one line every ``SCRUB_INTERVAL`` cycles (0 acts as 1)
-into the write queue as a read-modify-write entry, counting from the cycle
-its previous line was admitted. It is admitted only in a cycle in which no
-port is granted and the write queue has a free entry, so a scrub can wait
-behind port traffic for any time. At most a quarter of the write queue (8
-entries in the large build, 4 in the small) holds scrubs whose read has not
-yet returned, and the scrubber stops while that many are out. Scrub entries
+The scrubber offers one line at a time to admission, which enters it into
+the write queue as a read-modify-write entry. A line is offered
+``SCRUB_INTERVAL`` cycles after the previous line was admitted (or after the
+scrubber started to run), and never in the cycle right after an admission, so
+``SCRUB_INTERVAL`` values 0, 1 and 2 all give at most one line every two
+cycles. A new ``SCRUB_INTERVAL`` takes effect at the next admission. The
+line is admitted only in a cycle in which no port is granted and the write
+queue has a free entry, so a scrub can wait behind port traffic for any time.
+At most a quarter of the write queue (8 entries in the large build, 4 in the
+small) holds scrubs whose read has not yet returned, and the scrubber stops
+while that many are out. Scrub entries
 do not count against any port's ``WQ_CAP``.
 
 A scrub is an entry of memory order like any other (see memory order). Its

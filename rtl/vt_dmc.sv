@@ -188,8 +188,14 @@ module vt_dmc
   // Admission
   logic [NUM_PORTS-1:0][REG_W-1:0] qos_act_count;
 
-  // The patrol scrubber is not built yet, so its request and return ports stay open
-  /* verilator lint_off PINCONNECTEMPTY */
+  // Patrol scrub, one scrubber per subchannel
+  logic    [NUM_SUBCH-1:0]            scrub_valid;
+  vt_req_t [NUM_SUBCH-1:0]            scrub_req;
+  logic    [NUM_SUBCH-1:0]            scrub_ready;
+  logic    [NUM_SUBCH-1:0]            scrub_done;
+  logic    [NUM_SUBCH-1:0][REG_W-1:0] scrub_addr;
+  logic    [NUM_SUBCH-1:0][REG_W-1:0] scrub_passes;
+
   vt_qos #(
       .NUM_PORTS(NUM_PORTS),
       .NUM_SUBCH(NUM_SUBCH)
@@ -200,12 +206,11 @@ module vt_dmc
       .req        (linereq),
       .admit      (admit),
       .act        (act),
-      .scrub_valid('0),
-      .scrub_req  ('0),
-      .scrub_ready(),
+      .scrub_valid(scrub_valid),
+      .scrub_req  (scrub_req),
+      .scrub_ready(scrub_ready),
       .act_count  (qos_act_count)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
 
   // Subchannels
   vt_subch_status_t [NUM_SUBCH-1:0] subch_status;
@@ -217,6 +222,8 @@ module vt_dmc
   for (genvar k = 0; k < NUM_SUBCH; k++) begin : g_subch
     vt_subch #(
         .NUM_PORTS  (NUM_PORTS),
+        .NUM_SUBCH  (NUM_SUBCH),
+        .SUBCH_INDEX(k),
         .NUM_RANKS  (NUM_RANKS),
         .RQ_DEPTH   (RQ_DEPTH),
         .WQ_DEPTH   (WQ_DEPTH)
@@ -241,6 +248,12 @@ module vt_dmc
         .rd_data          (phy_rd_data[k]),
         .rd_ecc           (phy_rd_ecc[k]),
         .alert_n          (phy_alert_n[k]),
+        .scrub_valid      (scrub_valid[k]),
+        .scrub_req        (scrub_req[k]),
+        .scrub_ready      (scrub_ready[k]),
+        .scrub_done       (scrub_done[k]),
+        .scrub_addr       (scrub_addr[k]),
+        .scrub_passes     (scrub_passes[k]),
         .status           (subch_status[k]),
         .abo_event        (abo_event[k]),
         .alert_stuck_event(alert_stuck_event[k])
@@ -262,7 +275,8 @@ module vt_dmc
     assign phy_col_phase[k] = col_cmd[k].phase;
   end
 
-  // Read return
+  // Read return. The scrubber needs only the return of each scrub read, because its
+  // corrected data goes back to the write queue on the merge bus.
   /* verilator lint_off PINCONNECTEMPTY */
   vt_rdret #(
       .NUM_PORTS(NUM_PORTS),
@@ -284,7 +298,7 @@ module vt_dmc
       .merge       (merge),
       .eccev       (eccev),
       .mrr         (mrr),
-      .scrub_valid (),
+      .scrub_valid (scrub_done),
       .scrub_status(),
       .scrub_data  ()
   );
@@ -403,6 +417,8 @@ module vt_dmc
       .ecc_ce_irq       (ecc_ce_irq),
       .ecc_ue_irq       (ecc_ue_irq),
       .ecc_clear        (ecc_clear),
+      .scrub_addr       (scrub_addr),
+      .scrub_passes     (scrub_passes),
       .qos_act_count    (qos_act_count),
       .qos_abo_cost     (qos_abo_cost),
       .actgov_sel       (actgov_sel),

@@ -50,6 +50,8 @@ rtl/vt_actgov.sv
 rtl/vt_ecc_enc.sv
 rtl/vt_ecc_dec.sv
 rtl/vt_ecc_log.sv
+rtl/vt_ecc_scrub.sv
+rtl/vt_ecc.sv
 rtl/vt_apb_bridge.sv
 rtl/vt_regfile.sv
 rtl/vt_tblseq.sv

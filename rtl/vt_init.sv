@@ -59,6 +59,9 @@ module vt_init
     input  logic          [NUM_SUBCH-1:0]                  ecc_ue_irq,
     output logic          [NUM_SUBCH-1:0]                  ecc_clear,
 
+    input logic [NUM_SUBCH-1:0][APB_DATA_W-1:0] scrub_addr,
+    input logic [NUM_SUBCH-1:0][APB_DATA_W-1:0] scrub_passes,
+
     input logic [NUM_PORTS-1:0][APB_DATA_W-1:0] qos_act_count,
     input logic [NUM_PORTS-1:0][APB_DATA_W-1:0] qos_abo_cost,
 
@@ -211,6 +214,8 @@ module vt_init
       .ecc_ce_irq,
       .ecc_ue_irq,
       .ecc_clear,
+      .scrub_addr,
+      .scrub_passes,
       .qos_act_count,
       .qos_abo_cost,
       .actgov_sel,

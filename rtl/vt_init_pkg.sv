@@ -111,6 +111,11 @@ package vt_init_pkg;
     32'h0000_00FF
   };
 
+  // Patrol-scrub status, by word index from 0x0200: addresses, then passes
+  localparam int unsigned SCRUB_STATUS_FIRST = 24;
+  localparam int unsigned SCRUB_STATUS_REGS = 4;
+  localparam int unsigned SCRUB_PASS_OFFSET = 2;
+
   // Per-port QoS block, by word index from 0x0400 + 0x20 * port
   typedef enum logic [2:0] {
     QOS_QUANTUM    = 3'd0,

@@ -146,7 +146,9 @@ module vt_rdret_rdq
   assign status_unused = exit_word[RAM_W-1:LINE_W+$bits(vt_ecc_status_e)];
 
   // Read-modify-write and scrub deliveries
-  assign merge.valid = out_valid && out_kind == RDTAG_RMW;
+  // A scrub merges like a partial write with no bytes of its own, so the write queue
+  // writes back a corrected line and retires a clean or uncorrectable one
+  assign merge.valid = out_valid && (out_kind == RDTAG_RMW || out_kind == RDTAG_SCRUB);
   assign merge.wq_idx = out_tag[WQ_IDX_W-1:0];
   assign merge.data = out_data;
   assign merge.status = out_status;

@@ -67,6 +67,9 @@ module vt_regfile
     input  logic          [NUM_SUBCH-1:0]                  ecc_ue_irq,
     output logic          [NUM_SUBCH-1:0]                  ecc_clear,
 
+    input logic [NUM_SUBCH-1:0][APB_DATA_W-1:0] scrub_addr,
+    input logic [NUM_SUBCH-1:0][APB_DATA_W-1:0] scrub_passes,
+
     input logic [NUM_PORTS-1:0][APB_DATA_W-1:0] qos_act_count,
     input logic [NUM_PORTS-1:0][APB_DATA_W-1:0] qos_abo_cost,
 
@@ -224,6 +227,7 @@ module vt_regfile
     logic       init_table;
     logic       zq_table;
     logic       mrr;
+    logic       scrub;
     logic [5:0] word;
     logic [2:0] port;
     logic [1:0] subch;
@@ -259,6 +263,8 @@ module vt_regfile
     dec.init_table = block == BLOCK_INIT_TABLE;
     dec.zq_table = block == BLOCK_ZQ_TABLE && 32'(reg_addr[7:3]) < ZQ_ENTRIES;
     dec.mrr = block == BLOCK_MRR && word == '0;
+    dec.scrub = block == BLOCK_POLICY && 32'(word) >= SCRUB_STATUS_FIRST
+        && 32'(word) < SCRUB_STATUS_FIRST + SCRUB_STATUS_REGS;
   end
 
   always_comb begin
@@ -626,6 +632,15 @@ module vt_regfile
       end
     end else if (dec_q.mrr) begin
       block_word = mrr_data;
+    end else if (dec_q.scrub) begin
+      for (int unsigned k = 0; k < NUM_SUBCH; k++) begin
+        if (32'(dec_q.word) == SCRUB_STATUS_FIRST + k) begin
+          block_word = scrub_addr[k];
+        end
+        if (32'(dec_q.word) == SCRUB_STATUS_FIRST + SCRUB_PASS_OFFSET + k) begin
+          block_word = scrub_passes[k];
+        end
+      end
     end else begin
       hit = 1'b0;
     end

@@ -1,9 +1,11 @@
 // One subchannel: queues, scheduler with timing and bank state, refresh and ABO,
-// power states, and the ECC encoder and decoder between the queues and the PHY.
+// power states, and the ECC unit between the queues and the PHY with its patrol scrubber.
 module vt_subch
   import vt_pkg::*;
 #(
     parameter int unsigned NUM_PORTS   = 8,
+    parameter int unsigned NUM_SUBCH   = 2,
+    parameter int unsigned SUBCH_INDEX = 0,
     parameter int unsigned NUM_RANKS   = 2,
     parameter int unsigned RQ_DEPTH    = 64,
     parameter int unsigned WQ_DEPTH    = 32
@@ -30,6 +32,13 @@ module vt_subch
     input  logic [LINE_W-1:0]       rd_data,
     input  logic [ECC_LANE_W-1:0]   rd_ecc,
     input  logic                    alert_n,
+
+    output logic                    scrub_valid,
+    output vt_req_t                 scrub_req,
+    input  logic                    scrub_ready,
+    input  logic                    scrub_done,
+    output logic [31:0]             scrub_addr,
+    output logic [31:0]             scrub_passes,
 
     output vt_subch_status_t        status,
     output logic                    abo_event,
@@ -128,25 +137,32 @@ module vt_subch
       .sr_state   (sr_state)
   );
 
-  // Write data encode
-  vt_ecc_enc u_ecc_enc (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (wdb_valid),
-      .in_data  (wdb_data),
-      .out_valid(wr_valid),
-      .out_data (wr_data),
-      .out_ecc  (wr_ecc)
-  );
-
-  // Read data decode
-  vt_ecc_dec u_ecc_dec (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .rd_valid(rd_valid),
-      .rd_data (rd_data),
-      .rd_ecc  (rd_ecc),
-      .line    (rdline)
+  // ECC and patrol scrub
+  vt_ecc #(
+      .NUM_SUBCH  (NUM_SUBCH),
+      .NUM_RANKS  (NUM_RANKS),
+      .SUBCH_INDEX(SUBCH_INDEX),
+      .WQ_DEPTH   (WQ_DEPTH)
+  ) u_ecc (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .cfg         (cfg),
+      .enable      (enable),
+      .wdb_valid   (wdb_valid),
+      .wdb_data    (wdb_data),
+      .wr_valid    (wr_valid),
+      .wr_data     (wr_data),
+      .wr_ecc      (wr_ecc),
+      .rd_valid    (rd_valid),
+      .rd_data     (rd_data),
+      .rd_ecc      (rd_ecc),
+      .rdline      (rdline),
+      .scrub_valid (scrub_valid),
+      .scrub_req   (scrub_req),
+      .scrub_ready (scrub_ready),
+      .scrub_done  (scrub_done),
+      .scrub_addr  (scrub_addr),
+      .scrub_passes(scrub_passes)
   );
 
   // Status

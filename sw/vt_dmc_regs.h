@@ -166,6 +166,10 @@
 #define VT_CADENCE_RESET          1560u
 #define VT_SAFE_ACT_CAP_RESET     8u
 
+/* Patrol-scrub status, per subchannel */
+#define VT_SCRUB_ADDR(k)          (0x0260u + 0x4u * (k))
+#define VT_SCRUB_PASS(k)          (0x0268u + 0x4u * (k))
+
 /* Per-port QoS */
 #define VT_QOS_BASE(n)            (0x0400u + 0x20u * (n))
 #define VT_QOS_QUANTUM(n)         (VT_QOS_BASE(n) + 0x00u)

@@ -67,3 +67,53 @@ bind vt_ecc_dec vt_ecc_dec_chk u_vt_ecc_dec_chk (
     .line_status  (line.status),
     .line_syndrome(line.syndrome)
 );
+
+// Patrol scrubber: its own count of reads out, and requests only inside the capacity
+module vt_ecc_scrub_chk
+  import vt_pkg::*;
+#(
+    parameter int unsigned WQ_DEPTH = 32
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic req_valid,
+    input logic req_ready,
+    input logic done,
+    input logic beyond_q,
+    input logic decoded_q
+);
+
+  localparam int unsigned OUTSTANDING_MAX = WQ_DEPTH / 4;
+
+  int unsigned outstanding;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      outstanding <= 0;
+    end else begin
+      outstanding <= outstanding + 32'(req_valid && req_ready) - 32'(done);
+    end
+  end
+
+  a_done_with_read_out :
+  assert property (@(posedge clk) disable iff (!rst_n) done |-> outstanding != 0);
+
+  a_outstanding_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) outstanding <= OUTSTANDING_MAX);
+
+  a_request_inside_capacity :
+  assert property (@(posedge clk) disable iff (!rst_n) req_valid |-> decoded_q && !beyond_q);
+
+endmodule
+
+bind vt_ecc_scrub vt_ecc_scrub_chk #(
+    .WQ_DEPTH(WQ_DEPTH)
+) u_vt_ecc_scrub_chk (
+    .clk,
+    .rst_n,
+    .req_valid,
+    .req_ready,
+    .done,
+    .beyond_q,
+    .decoded_q
+);
