@@ -897,6 +897,12 @@ Power-down and self-refresh
    pull-ins included. At SRX the debt is set to one and the timer restarts,
    so exactly one refresh follows SRX and ``T_XS``.
 
+   An alert seen during the self-refresh entry aborts it, and so does a new
+   queued entry for the rank. An SRE that the scheduler picked before the alert was seen is
+   still driven, at most two cycles after the cycle in which ``alert_n`` is
+   first seen low. That rank is then in self-refresh and the recovery skips
+   it, as it skips every rank in self-refresh.
+
 Timing commit
    Timing registers are written to a shadow copy. Setting
    ``TIMING_COMMIT.COMMIT`` blocks ACTs on every rank, lets issued commands

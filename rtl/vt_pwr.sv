@@ -86,28 +86,26 @@ module vt_pwr
     assign sr_abort[r] = state[r] == PWR_SR_ENTRY &&
         (alert_seen || maint.rank_demand[r] || !cfg.sr_en || !enable);
 
-    // State follows the issued commands
+    // State follows the issued commands. An entry picked before its request was
+    // withdrawn (by an alert, traffic or a move to SR_ENTRY) still issues up to two
+    // cycles later, so a PDE or SRE takes effect in every state.
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         state[r] <= PWR_ON;
+      end else if (issued[r] && maint.row_issued.cmd == ROW_PDE) begin
+        state[r] <= PWR_PD;
+      end else if (issued[r] && maint.row_issued.cmd == ROW_SRE) begin
+        state[r] <= PWR_SR;
       end else begin
         unique case (state[r])
           PWR_ON: begin
-            if (issued[r] && maint.row_issued.cmd == ROW_PDE) begin
-              state[r] <= PWR_PD;
-            end else if (enable && sr_idle[r] && !alert_seen && !ref_due[r]) begin
-              state[r] <= PWR_SR_ENTRY;
-            end
+            if (enable && sr_idle[r] && !alert_seen && !ref_due[r]) state[r] <= PWR_SR_ENTRY;
           end
           PWR_PD: begin
             if (issued[r] && maint.row_issued.cmd == ROW_PDX) state[r] <= PWR_ON;
           end
           PWR_SR_ENTRY: begin
-            if (issued[r] && maint.row_issued.cmd == ROW_SRE) begin
-              state[r] <= PWR_SR;
-            end else if (sr_abort[r]) begin
-              state[r] <= PWR_ON;
-            end
+            if (sr_abort[r]) state[r] <= PWR_ON;
           end
           PWR_SR: begin
             if (issued[r] && maint.row_issued.cmd == ROW_SRX) state[r] <= PWR_ON;

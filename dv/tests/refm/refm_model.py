@@ -457,7 +457,7 @@ class RefmModel:
             a.last_issue = k
             a.rfm_end = k + cycles(cfg.t_rfm, phase)
             a.high_since = False
-            served = [x for x in range(self.n) if a.served[x]]
+            served = [x for x in range(self.n) if a.served[x] and not self.sr[x]]
             if len(served) > 1:
                 spread = max(a.rfm_done[x] for x in served) - min(a.rfm_done[x] for x in served)
                 if spread > 1:
@@ -468,7 +468,8 @@ class RefmModel:
             self.pd[r] = False
         elif cmd == ROW["SRE"]:
             self.sr[r] = True
-            if a is not None:
+            # An SRE picked before the alert was seen is driven up to two cycles later
+            if a is not None and k > a.seen + 2:
                 self.error(k, f"SRE on rank {r} during an ABO")
         elif cmd == ROW["SRX"]:
             self.sr[r] = False

@@ -372,6 +372,38 @@ async def pwr_alert_aborts_self_refresh_entry(dut):
 
 
 @cocotb.test()
+async def pwr_alert_with_sre_in_flight(dut):
+    """An SRE picked before the alert is seen enters self-refresh, and that rank takes no RFM."""
+    bench = await started(dut, seed=24, sr_en=1, sr_idle_cyc=100, t_refi_cyc=2000, ref_pullin=0,
+                          alert_lat=6)
+    last = bench.n - 1
+    bench.demand = [1] * last + [0]
+    await wait_for(bench, lambda: bench.prev is not None and bench.prev["pwr_req_valid"]
+                   and bench.prev["pwr_req_cmd"] == ROW["SRE"], 3000, "SRE request")
+    # The alert withdraws the request in the cycle it is seen and the SRE follows a
+    # cycle later, as one already in the scheduler's pipeline would
+    rank = bench.prev["pwr_req_rank"]
+    bench.alert_n = 0
+    scheduler = bench.decide
+    bench.decide = lambda: None
+    await bench.step()
+    bench.decide = scheduler
+    bench.force_row(ROW["SRE"], rank)
+    await bench.step()
+    await bench.run(40)
+    assert bench.prev["sr_state"][last], "SRE issued but the rank is not in self-refresh"
+    bench.alert_n = 1
+    await wait_for(bench, lambda: bench.model.abo is None, 3000, "release")
+    assert bench.count(ROW["RFMAB"], last) == 0
+    for r in range(last):
+        assert bench.count(ROW["RFMAB"], r) >= 1
+    bench.demand[last] = 1
+    await wait_for(bench, lambda: not bench.prev["sr_state"][last], 300, "SRX on traffic")
+    await bench.run(100)
+    bench.check()
+
+
+@cocotb.test()
 async def abo_refresh_owed_at_alert(dut):
     """Refreshes owed (and one urgent) at the alert wait for the first RFMs, then go before ACTs."""
     # One interval must cover a whole recovery (four RFMs on two ranks here)
