@@ -601,3 +601,27 @@ async def commit_holds_power_entry(dut):
     bench.commit_hold = 0
     await wait_for(bench, lambda: all(bench.pd), 200, "power-down after the commit")
     bench.check()
+
+
+@cocotb.test()
+async def commit_holds_self_refresh(dut):
+    """Ranks in self-refresh stay there through a commit, traffic or not, and leave after it."""
+    bench = await started(dut, seed=44, sr_en=1, pd_en=1, pd_idle_cyc=20, sr_idle_cyc=300,
+                          t_refi_cyc=400, ref_pullin=1)
+    await wait_for(bench, lambda: all(bench.sr), 4000, "self-refresh")
+    at_sre = list(bench.model.debt)
+    bench.commit_hold = 1
+    start = bench.cycle
+    await bench.run(20)
+    set_demand(bench, 1)
+    await bench.run(commit_cycles(bench.cfg))
+    assert bench.count(ROW["SRX"], since=start) == 0, bench.issued[-6:]
+    assert all(bench.sr) and bench.model.debt == at_sre
+    bench.commit_hold = 0
+    await wait_for(bench, lambda: not any(bench.sr), 200, "SRX after the commit")
+    srx = max(c for c, x, _ in bench.issued if x == ROW["SRX"])
+    await bench.run(cycles(bench.cfg.t_xs) + 40)
+    for r in range(bench.n):
+        refs = [c for c, x, rr in bench.issued if x == ROW["REFAB"] and rr == r and c > srx]
+        assert refs, f"no refresh after SRX on rank {r}"
+    bench.check()
