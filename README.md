@@ -11,8 +11,8 @@ commands to the PHY through a command-slot interface. The specification is
  AXI s0..s7 --> vt_port (x P) --> vt_qos --> vt_txq (x S) --> vt_sched (x S) --> row/col command slots
                   |                 ^   ^       |   ^          |  (vt_tcheck, vt_bank)
                   |      vt_actgov -+   |       |   |          +<-- vt_refm, vt_pwr (x S), vt_init
-                  |                     |       +--> WDB --> vt_ecc_enc --> write data
- AXI R/B <--- vt_rdret <------- RDQ <-- vt_ecc_dec <-------------------------- read data
+                  |                     |       +--> WDB --> vt_ecc encode --> write data
+ AXI R/B <--- vt_rdret <------- RDQ <-- vt_ecc decode <------------------------ read data
  APB --> bridge (pclk) ==CDC==> vt_init registers (clk) --> configuration to every unit
 ```
 
@@ -47,7 +47,8 @@ header is `sw/vt_dmc_regs.h`.
   resolution.
 - Refresh in REFab or REFsb mode with postpone and pull-in, ALERT_n handling
   with 1, 2 or 4 RFMs per alert, power-down and self-refresh.
-- Hsiao (72,64) SEC-DED over each burst, with an error log and interrupt.
+- Hsiao (72,64) SEC-DED over each burst, with an error log and interrupt,
+  and a patrol scrubber per subchannel that writes corrected lines back.
 - APB4 registers on their own clock, shadowed timing registers with a commit
   that makes its own quiescent point, and software-loaded init and ZQ tables.
 
@@ -143,7 +144,8 @@ that test. A build error or a wall-clock time-out is never counted as a kill.
 - `bash .ci/run` takes 31 minutes on 8 cores (15 of them in `make test`)
   and 150 CPU minutes in all, well above the ten minutes CI aims at. On a
   2-core machine it would take over an hour.
-- The patrol scrubber is not built. Its admission and return ports are open.
+- A scrub entry carries port 0 in its port field, so its ACTs are counted for
+  port 0 and wait for port 0's ACT tokens.
 - ACT tokens are debited when the ACT reaches the command slot, so a port can
   overshoot its ACT hold by up to three ACTs.
 - The refresh-debt and ABO properties of `vt_refm` and the starvation bound of
