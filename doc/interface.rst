@@ -660,9 +660,11 @@ grade of the scrub read:
      - counts in ``ECC_UE_COUNT``, first-line log and ``ECC_UE``
 
 A scrub never produces an AXI response and never changes the data or the
-response of a port's request. Its row commands are scheduled like those of a
-port write, and its ACTs are counted for port 0 (``QOS_ACT_COUNT`` and the
-ACT governor of port 0), whose ACT tokens they also need.
+response of a port's request. A queued scrub counts as traffic for its rank,
+so it wakes the rank from power-down or self-refresh and restarts the idle
+count. Its row commands are scheduled like those of a port write, and its
+ACTs are counted for port 0 (``QOS_ACT_COUNT`` and the ACT governor of port
+0), whose ACT tokens they also need.
 
 ``SCRUB_ADDR<k>`` holds the next line the scrubber of subchannel ``k`` will
 enter, and moves on when that line is admitted. After the last line below the
