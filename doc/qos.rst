@@ -15,7 +15,23 @@ A request is eligible when all of the following hold:
   of this subchannel's queue,
 * the queue has a free entry after the insert that is under way in this
   cycle, and for a read from any port other than the latency-class port,
-  more than ``LAT_RESERVE`` free RQ entries (only while ``LAT_EN`` is set).
+  more than ``LAT_RESERVE`` free RQ entries (only while ``LAT_EN`` is set),
+* if the port already holds an entry of this queue, ``P - 1`` more free
+  entries on top of that, where ``P`` is the number of ports of the build.
+
+The last rule keeps one entry of every queue for each port that holds none
+of it. A port (other than the latency-class port) whose request finds its
+own count at zero is therefore never turned away for lack of room, however
+full the other ports keep the queue. The latency-class port is exempt
+because it has ``LAT_RESERVE``, and the scrubber always leaves the ``P - 1``
+entries free.
+
+``QOS_QCAP`` resets to the whole queue (``RQ_CAP`` 64 and ``WQ_CAP`` 32 in the
+large build, 32 and 16 in the small build). A port working alone should get
+the depth it needs for full throughput, which is up to the queue size less the
+reserve (31 of 32 RQ entries and 15 of 16 WQ entries in the small build), and
+the reserve already keeps one busy port from starving the others. Smaller caps
+are for software that wants to partition the queues between tenants.
 
 Among the eligible requesters the latency-class port always wins. The other
 ports share the remaining cycles by deficit round-robin. A port's turn adds
@@ -80,55 +96,71 @@ for the byte bucket), so a long run of such debits cannot wrap it.
 Starvation bound
 ~~~~~~~~~~~~~~~~
 
-The bound is counted in admission grants on one subchannel. We count the
-grants to other requesters between the cycle in which a request of a
-non-latency port *n* becomes eligible and the cycle in which port *n* is
-granted, while port *n* stays eligible. It assumes every quantum is at least
-64 bytes, so that each switch of the round-robin grants a line, and that the
+The admission bound is counted in cycles on one subchannel and direction,
+from the first cycle in which a request of a port *n* (not the latency-class
+port) is eligible to the cycle in which it is granted, while it stays
+eligible. By the reserve rule above, a request whose port holds no entry of
+that queue stays eligible as long as it has byte tokens and is within its
+cap, so for the oldest request of a port the bound covers its whole wait for
+admission. It assumes every quantum is at least 64 bytes and that the
 configuration does not change during the wait.
 
-The round-robin part comes from the turns of the other ports. Each of them
-gets at most one turn before port *n*, including the port whose turn is under
-way. A turn starts with a deficit below 64 bytes plus the quantum, so
+While port *n* is eligible, some port is granted in every cycle. Every other
+port gets at most one turn before port *n*, the one under way included, and
+a turn starts with a deficit below 64 bytes plus the quantum, so the other
+ports take at most
 
 .. math::
 
    D_n = \sum_{m \ne n,\ m \ne \mathrm{lat}} \left\lfloor \frac{Q_m + 63}{64} \right\rfloor
 
-The latency-class port is limited only by its byte bucket. With burst *B*
-bytes and rate *r* bytes per cycle (*r* below 64), every cycle of the wait
-grants someone, so the wait lasts ``D + L + 1`` cycles and the latency port
-can spend at most ``B + 64 (S - 1) + r (D + L + 1)`` bytes in it. Solving
-for its grant count gives
+grants. Port *n* may also be granted its other direction first, because its
+read and write alternate. When its quantum is 128 bytes or more both fit in
+one turn. With a quantum below 128 the request waits for the next turn, and
+the other ports can take ``D_n`` grants again. The cycles without a grant of
+the request, not counting latency-class grants, are therefore at most
 
 .. math::
 
-   L = \left\lfloor \frac{B + 64 (S - 1) + r (D_n + 1)}{64 - r} \right\rfloor
+   E_n = D_n + 1 \quad (Q_n \ge 128), \qquad E_n = 2 D_n + 1 \quad (Q_n < 128)
 
-and the bound is ``D_n + L`` grants. With ``LAT_EN`` clear, ``L`` is zero and
-the sum runs over every other port. With a latency rate of 64 bytes per cycle
-or more there is no bound: the latency port can take every cycle.
+The latency-class port is limited only by its byte bucket. With burst *B*
+bytes and rate *r* bytes per cycle (*r* below 64), it can spend at most
+``B + 64 (S - 1) + r (E_n + L + 1)`` bytes during the wait, where *S* is the
+number of subchannels. Solving for its grant count gives
 
-.. list-table::
+.. math::
+
+   L = \left\lfloor \frac{B + 64 (S - 1) + r (E_n + 1)}{64 - r} \right\rfloor
+
+and the request waits at most ``E_n + L`` cycles and is granted in the next
+one. With ``LAT_EN`` clear, ``L`` is zero and the sum runs over every other
+port. With a latency rate of 64 bytes per cycle or more there is no bound,
+because the latency port can take every cycle.
+
+.. list-table:: Admission bound in cycles, grant cycle included
    :header-rows: 1
 
    * - configuration
      - large build (8 ports, S = 2)
      - small build (2 ports, S = 1)
    * - reset values (``LAT_EN`` clear, quanta 256)
-     - 28
-     - 4
+     - 30 (``D_n`` = 28)
+     - 6 (``D_n`` = 4)
+   * - port *n* at quantum 64, the others at reset
+     - 58
+     - 10
    * - reset quanta and buckets, ``LAT_EN`` set
-     - 24 + 155 = 179
-     - 0 + 129 = 129
+     - 26 + 156 = 182
+     - 2 + 130 = 132
 
-The scrubber is never granted while port *n* is eligible, so it adds nothing.
-Port *n*'s own grants of the other direction (its write while its read waits)
-are not counted. The read and the write alternate, so at most one of them
-passes the other per turn.
+The scrubber is never granted while port *n* is eligible, so it adds
+nothing.
 
-The check is in the admission checker. Per port it counts the other grants
-and the latency-class grants while the port waits, asserts the round-robin
-part against ``D_n`` and the latency part against the bucket inequality (both
-as one-expression properties for a formal proof), and asserts the closed
-form in simulation.
+The admission checker counts, per port and direction, the cycles that an
+eligible request waits and the latency-class grants among them. It asserts
+the cycles without a latency-class grant against ``E_n`` and the bucket
+inequality for the latency port, both as one-expression properties for a
+formal proof, and the closed form ``E_n + L`` as a concurrent property. It
+also asserts, with ``LAT_EN`` clear, that a request whose port holds no entry
+of its queue and has tokens and cap room is eligible.

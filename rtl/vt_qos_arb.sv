@@ -1,7 +1,9 @@
 // Admission into one subchannel: one grant per cycle, registered into the queue's admit bus.
 // The latency-class port wins whenever it is eligible, the other ports share by deficit
 // round-robin in 64-byte lines, and the scrubber takes only cycles no port can use. Within a
-// port the read and the write alternate when both are eligible.
+// port the read and the write alternate when both are eligible. Every queue keeps one entry
+// per other port free for ports that hold none of it, so no port can be locked out of a
+// queue that the others keep full.
 module vt_qos_arb
   import vt_pkg::*;
 #(
@@ -47,17 +49,31 @@ module vt_qos_arb
 
   // Queue space, less the insert of this cycle. The write queue may report
   // zero free entries while an insert is under way, so compare, never subtract.
+  // A port that already holds entries of a queue, and the scrubber, leave
+  // NUM_PORTS - 1 entries free for the ports that hold none.
+  localparam int unsigned PORT_RESERVE = NUM_PORTS - 1;
+
   logic [RQ_CNT_W:0] rq_need_lat;
   logic [RQ_CNT_W:0] rq_need_other;
+  logic [RQ_CNT_W:0] rq_need_more;
+  logic [WQ_CNT_W:0] wq_need;
+  logic [WQ_CNT_W:0] wq_need_more;
   logic rq_space_lat;
   logic rq_space_other;
+  logic rq_space_more;
   logic wq_space;
+  logic wq_space_more;
 
   assign rq_need_lat = (RQ_CNT_W + 1)'(admit.valid && !admit.req.write);
   assign rq_need_other = rq_need_lat + (cfg.lat_en ? (RQ_CNT_W + 1)'(cfg.lat_reserve) : '0);
+  assign rq_need_more = rq_need_other + (RQ_CNT_W + 1)'(PORT_RESERVE);
   assign rq_space_lat = (RQ_CNT_W + 1)'(admit.rq_free) > rq_need_lat;
   assign rq_space_other = (RQ_CNT_W + 1)'(admit.rq_free) > rq_need_other;
-  assign wq_space = admit.wq_free > WQ_CNT_W'(admit.valid && admit.req.write);
+  assign rq_space_more = (RQ_CNT_W + 1)'(admit.rq_free) > rq_need_more;
+  assign wq_need = (WQ_CNT_W + 1)'(admit.valid && admit.req.write);
+  assign wq_need_more = wq_need + (WQ_CNT_W + 1)'(PORT_RESERVE);
+  assign wq_space = (WQ_CNT_W + 1)'(admit.wq_free) > wq_need;
+  assign wq_space_more = (WQ_CNT_W + 1)'(admit.wq_free) > wq_need_more;
 
   // Per-port occupancy of this subchannel's queues
   logic [NUM_PORTS-1:0][RQ_CNT_W-1:0] rq_count;
@@ -96,11 +112,17 @@ module vt_qos_arb
   logic [NUM_PORTS-1:0] drr_eligible;
   logic [NUM_PORTS-1:0] eligible;
 
+  logic [NUM_PORTS-1:0] rq_holds;
+  logic [NUM_PORTS-1:0] wq_holds;
+
   for (genvar n = 0; n < NUM_PORTS; n++) begin : g_eligible
     assign is_lat[n] = cfg.lat_en && cfg.lat_port == PORT_W'(n);
+    assign rq_holds[n] = rq_count[n] != '0;
+    assign wq_holds[n] = wq_count[n] != '0;
     assign rd_eligible[n] = rd_valid[n] && rq_room[n] && byte_ok[n] &&
-        (is_lat[n] ? rq_space_lat : rq_space_other);
-    assign wr_eligible[n] = wr_valid[n] && wq_room[n] && byte_ok[n] && wq_space;
+        (is_lat[n] ? rq_space_lat : (rq_holds[n] ? rq_space_more : rq_space_other));
+    assign wr_eligible[n] = wr_valid[n] && wq_room[n] && byte_ok[n] &&
+        ((wq_holds[n] && !is_lat[n]) ? wq_space_more : wq_space);
     assign eligible[n] = rd_eligible[n] || wr_eligible[n];
     assign pick_read[n] = rd_eligible[n] && (!wr_eligible[n] || !last_was_read[n]);
     assign drr_eligible[n] = eligible[n] && !is_lat[n];
@@ -178,7 +200,7 @@ module vt_qos_arb
   logic scrub_pick;
 
   assign grant = lat_pick | drr_pick;
-  assign scrub_pick = !(|grant) && scrub_valid && wq_space;
+  assign scrub_pick = !(|grant) && scrub_valid && wq_space_more;
   assign scrub_ready = scrub_pick;
   assign rq_grant = grant & pick_read;
   assign wq_grant = grant & ~pick_read;

@@ -107,7 +107,7 @@ module vt_regfile
       APB_DATA_W'(WQ_DEPTH * WM_HIGH_QUARTERS / WM_QUARTERS);
   localparam int unsigned QCAP_WQ_SHIFT = 8;
   localparam vt_reg_word_t QCAP_RESET =
-      APB_DATA_W'((WQ_DEPTH / 2) << QCAP_WQ_SHIFT) | APB_DATA_W'(RQ_DEPTH / 2);
+      APB_DATA_W'(WQ_DEPTH << QCAP_WQ_SHIFT) | APB_DATA_W'(RQ_DEPTH);
   localparam int unsigned SETTLE_W = $clog2(ACTGOV_LATENCY + 1);
 
   function automatic vt_policy_regs_t policy_reset();

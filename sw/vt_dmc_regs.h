@@ -184,8 +184,8 @@
 #define VT_QOS_ACT_BURST_RESET    32u
 #define VT_QOS_QCAP_RQ_SHIFT      0
 #define VT_QOS_QCAP_WQ_SHIFT      8
-#define VT_QOS_QCAP_RESET_LARGE   0x1020u
-#define VT_QOS_QCAP_RESET_SMALL   0x0810u
+#define VT_QOS_QCAP_RESET_LARGE   0x2040u
+#define VT_QOS_QCAP_RESET_SMALL   0x1020u
 
 /* ECC log, per subchannel */
 #define VT_ECC_BASE(k)            (0x0800u + 0x40u * (k))

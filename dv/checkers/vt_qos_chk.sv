@@ -12,6 +12,15 @@ module vt_qos_chk
     input vt_cfg_t                 cfg,
     // verilator lint_on UNUSEDSIGNAL
     input logic    [NUM_PORTS-1:0] eligible,
+    input logic    [NUM_PORTS-1:0] rd_valid,
+    input logic    [NUM_PORTS-1:0] wr_valid,
+    input logic    [NUM_PORTS-1:0] rd_eligible,
+    input logic    [NUM_PORTS-1:0] wr_eligible,
+    input logic    [NUM_PORTS-1:0] rq_room,
+    input logic    [NUM_PORTS-1:0] wq_room,
+    input logic    [NUM_PORTS-1:0] rq_holds,
+    input logic    [NUM_PORTS-1:0] wq_holds,
+    input logic    [NUM_PORTS-1:0] byte_ok,
     input logic    [NUM_PORTS-1:0] is_lat,
     input logic    [NUM_PORTS-1:0] grant,
     input logic    [NUM_PORTS-1:0] rq_grant,
@@ -117,6 +126,66 @@ module vt_qos_chk
     assert property (@(posedge clk) disable iff (!rst_n)
         waiting && !grant[n] && bounded |=> !waiting || other_count + lat_count <= bound);
 `endif
+
+    // Admission wait in cycles, per direction. The other direction of the same
+    // port may go once in the port's turn, so a port whose turn is a single line
+    // can see a whole round of the other ports twice.
+    logic [COUNT_W-1:0] cycle_bound;
+    logic [COUNT_W-1:0] cycle_lat;
+    logic [COUNT_W-1:0] cycle_total;
+    logic [PRODUCT_W-1:0] cycle_lat_budget;
+
+    assign cycle_bound = (turn[n] >= COUNT_W'(2)) ? drr_bound + 1'b1 : 2 * drr_bound + 1'b1;
+    assign cycle_lat_budget = lat_budget + lat_rate * PRODUCT_W'(cycle_bound + 1'b1);
+
+    always_comb begin
+      cycle_lat = '0;
+      if (|is_lat && bounded) begin
+        cycle_lat = COUNT_W'(cycle_lat_budget / (PRODUCT_W'(RATE_ONE_LINE) - lat_rate));
+      end
+      cycle_total = cycle_bound + cycle_lat;
+    end
+
+    for (genvar d = 0; d < 2; d++) begin : g_dir
+      logic dir_waiting;
+      logic dir_granted;
+      logic [COUNT_W-1:0] wait_cycles;
+      logic [COUNT_W-1:0] wait_lat;
+
+      assign dir_waiting = (d == 0 ? rd_eligible[n] : wr_eligible[n]) && !is_lat[n] &&
+          cfg.port[n].quantum >= 16'(LINE_BYTES);
+      assign dir_granted = d == 0 ? rq_grant[n] : wq_grant[n];
+
+      always_ff @(posedge clk) begin
+        if (!rst_n || !dir_waiting || dir_granted) begin
+          wait_cycles <= '0;
+          wait_lat    <= '0;
+        end else begin
+          wait_cycles <= wait_cycles + 1'b1;
+          wait_lat    <= wait_lat + COUNT_W'(lat_grant);
+        end
+      end
+
+      // One-expression form for the formal flow: cycles not taken by the latency port
+      f_admit_cycles :
+      assert property (@(posedge clk) !rst_n || !dir_waiting || wait_cycles - wait_lat <= cycle_bound);
+
+`ifndef FORMAL
+      a_admit_cycles :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          dir_waiting && !dir_granted && bounded |=> !dir_waiting || wait_cycles <= cycle_total)
+      else $error("port %0d waited %0d cycles for admission, bound %0d", n, wait_cycles, cycle_total);
+`endif
+    end
+
+    // With the latency class off, a port holding no entry of a queue always has
+    // room in it, so the wait above starts with the request
+    f_room_rd :
+    assert property (@(posedge clk) !rst_n || cfg.lat_en ||
+                     !(rd_valid[n] && rq_room[n] && byte_ok[n] && !rq_holds[n]) || rd_eligible[n]);
+    f_room_wr :
+    assert property (@(posedge clk) !rst_n || cfg.lat_en ||
+                     !(wr_valid[n] && wq_room[n] && byte_ok[n] && !wq_holds[n]) || wr_eligible[n]);
   end
 
 endmodule
@@ -128,6 +197,15 @@ bind vt_qos_arb vt_qos_chk #(
     .rst_n      (rst_n),
     .cfg        (cfg),
     .eligible   (eligible),
+    .rd_valid   (rd_valid),
+    .wr_valid   (wr_valid),
+    .rd_eligible(rd_eligible),
+    .wr_eligible(wr_eligible),
+    .rq_room    (rq_room),
+    .wq_room    (wq_room),
+    .rq_holds   (rq_holds),
+    .wq_holds   (wq_holds),
+    .byte_ok    (byte_ok),
     .is_lat     (is_lat),
     .grant      (grant),
     .rq_grant   (rq_grant),

@@ -48,7 +48,7 @@ class Build:
 
     @property
     def qcap_reset(self):
-        return (self.rq_depth // 2) | (self.wq_depth // 2) << 8
+        return self.rq_depth | self.wq_depth << 8
 
 
 BUILDS = {
