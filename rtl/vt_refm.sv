@@ -2,9 +2,11 @@
 // Every rank has a refresh timer and a debt. Refreshes are pulled in while the
 // rank has no queued entry, postponed while its traffic waits, and forced (ACT
 // block and close) once the debt reaches the urgent level. Alert back-off runs in
-// vt_refm_abo, which also holds refresh starts until every rank has its first RFM.
+// vt_refm_abo, which also holds a rank's refresh starts until its first RFM.
 // In REFsb mode the refreshes owed after an alert's RFMs are paid as catch-up
 // REFsb, which claim only their bank index and let latency-class reads go first.
+// A critical debt is paid inside a recovery with REFab in both modes, because
+// back-to-back alerts can leave room for only one refresh per RFM.
 module vt_refm
   import vt_pkg::*;
 #(
@@ -31,8 +33,10 @@ module vt_refm
 );
 
   localparam int unsigned DEBT_W = 8;
-  localparam int unsigned URGENT_MARGIN_AB = 1;
+  localparam int unsigned URGENT_MARGIN_AB = 2;
   localparam int unsigned URGENT_MARGIN_SB = 4;
+  localparam int unsigned CRITICAL_MARGIN_AB = 1;
+  localparam int unsigned CRITICAL_MARGIN_SB = 2;
   // 180 ns alert window at 2.5 ns per cycle
   localparam int unsigned ABO_WINDOW_CYC = 72;
   // Pick stages, scheduler output register and our own alert register
@@ -48,6 +52,8 @@ module vt_refm
 
   logic signed   [   DEBT_W-1:0]             urgent_level;
   logic          [   DEBT_W-1:0]             urgent_margin;
+  logic signed   [   DEBT_W-1:0]             critical_level;
+  logic          [   DEBT_W-1:0]             critical_margin;
   logic signed   [   DEBT_W-1:0]             pullin_floor;
   logic          [    CYC_W-1:0]             interval;
   logic          [  CLOSE_W-1:0]             window_spent;
@@ -68,7 +74,9 @@ module vt_refm
   logic          [NUM_RANKS-1:0]             catch_up_q;
   logic          [NUM_RANKS-1:0]             catch_up;
   logic          [NUM_RANKS-1:0]             lat_first;
-  logic          [NUM_RANKS-1:0]             below_postpone;
+  logic          [NUM_RANKS-1:0]             critical;
+  logic          [NUM_RANKS-1:0]             ref_critical;
+  logic          [NUM_RANKS-1:0]             wanted;
   logic          [NUM_RANKS-1:0]             lat_passed_q;
   vt_ref_class_e [NUM_RANKS-1:0]             rank_class;
   vt_ref_class_e                             pick_class;
@@ -78,24 +86,26 @@ module vt_refm
 
   logic                                      abo_gate;
   logic          [NUM_RANKS-1:0]             abo_close;
-  logic                                      refresh_hold;
-  logic                                      due_only;
+  logic          [NUM_RANKS-1:0]             refresh_hold;
   logic          [NUM_RANKS-1:0]             served;
   logic                                      refresh_due_served;
-  logic signed   [   DEBT_W-1:0]             postpone_level;
 
   // Thresholds from the configuration, registered
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       urgent_level <= DEBT_W'(1);
-      postpone_level <= '0;
+      critical_level <= DEBT_W'(1);
       pullin_floor <= '0;
       window_spent    <= '0;
       drain_budget <= '0;
       drain_len    <= '0;
     end else begin
-      pullin_floor   <= -DEBT_W'(cfg.ref_pullin);
-      postpone_level <= DEBT_W'(cfg.ref_postpone);
+      pullin_floor <= -DEBT_W'(cfg.ref_pullin);
+      if (DEBT_W'(cfg.ref_postpone) > critical_margin) begin
+        critical_level <= DEBT_W'(cfg.ref_postpone) - critical_margin;
+      end else begin
+        critical_level <= DEBT_W'(1);
+      end
       // Urgent at POSTPONE - U, never at a debt below one
       if (DEBT_W'(cfg.ref_postpone) > urgent_margin) begin
         urgent_level <= DEBT_W'(cfg.ref_postpone) - urgent_margin;
@@ -127,6 +137,7 @@ module vt_refm
 
   assign mode_change = cfg.refsb_mode != refsb_mode_q;
   assign urgent_margin = DEBT_W'(cfg.refsb_mode ? URGENT_MARGIN_SB : URGENT_MARGIN_AB);
+  assign critical_margin = DEBT_W'(cfg.refsb_mode ? CRITICAL_MARGIN_SB : CRITICAL_MARGIN_AB);
   assign interval = cfg.refsb_mode ? cfg.timing.t_refisb_cyc : cfg.timing.t_refi_cyc;
 
   // Per-rank timers and debts
@@ -155,6 +166,9 @@ module vt_refm
 
     assign due[r] = $signed(debt[r]) >= $signed(DEBT_W'(1));
     assign urgent[r] = $signed(debt[r]) >= $signed(urgent_level);
+    assign critical[r] = $signed(debt[r]) >= $signed(critical_level);
+    assign ref_critical[r] = enable && critical[r] && !pd_state[r] && !sr_state[r] &&
+        !maint.commit_hold;
     assign pull[r] = !maint.rank_demand[r] && $signed(debt[r]) > $signed(pullin_floor);
 
     // Catch-up from the alert until the debt is paid
@@ -169,9 +183,9 @@ module vt_refm
     end
     assign catch_up[r] = catch_up_q[r] && due[r];
 
-    // Latency-class reads waiting on the next bank index go first, unless one
-    // more interval would take the debt past the postpone limit. Once the index
-    // has been free of them, reads arriving later do not hold this REFsb.
+    // Latency-class reads waiting on the next bank index go first while the debt
+    // is below the critical level. Once the index has been free of them, reads
+    // arriving later do not hold this REFsb.
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         lat_passed_q[r] <= 1'b0;
@@ -182,16 +196,21 @@ module vt_refm
       end
     end
 
-    assign below_postpone[r] = $signed(debt[r]) < postpone_level;
-    assign lat_first[r] = catch_up[r] && !abo_active && below_postpone[r] && !lat_passed_q[r] &&
+    assign lat_first[r] = catch_up[r] && !abo_active && !critical[r] && !lat_passed_q[r] &&
         maint.lat_wait[r][sb_bank[r]];
 
-    // No refresh for a rank in power-down or self-refresh; vt_pwr wakes one that owes it
-    assign want[r] = enable && !pd_state[r] && !sr_state[r] && !refresh_hold &&
-        !refresh_issued[r] && !lat_first[r] && (due[r] || (pull[r] && !due_only));
+    // During a recovery only a critical refresh goes. No refresh for a rank in
+    // power-down or self-refresh; vt_pwr wakes one that owes it.
+    always_comb begin
+      if (abo_active) wanted[r] = critical[r];
+      else wanted[r] = due[r] || pull[r];
+    end
+
+    assign want[r] = enable && !pd_state[r] && !sr_state[r] && !refresh_hold[r] &&
+        !refresh_issued[r] && !lat_first[r] && wanted[r];
 
     always_comb begin
-      if (urgent[r] || catch_up[r]) rank_class[r] = CLASS_URGENT;
+      if (urgent[r] || catch_up[r] || abo_active) rank_class[r] = CLASS_URGENT;
       else if (due[r]) rank_class[r] = CLASS_DUE;
       else rank_class[r] = CLASS_PULL;
     end
@@ -234,7 +253,7 @@ module vt_refm
     maint.ref_req         = '0;
     maint.ref_req.valid   = pick_class != CLASS_NONE && !maint.commit_hold;
     maint.ref_req.slot    = MAINT_ROW;
-    maint.ref_req.row_cmd = cfg.refsb_mode ? ROW_REFSB : ROW_REFAB;
+    maint.ref_req.row_cmd = (cfg.refsb_mode && !abo_active) ? ROW_REFSB : ROW_REFAB;
     maint.ref_req.rank    = pick;
     maint.ref_req.bank    = sb_bank[pick];
   end
@@ -244,15 +263,16 @@ module vt_refm
   // only for the picked rank while it is idle or already closed. A catch-up
   // REFsb makes no claim, so the scheduler closes only its bank index.
   for (genvar r = 0; r < NUM_RANKS; r++) begin : g_claim
-    assign claim[r] = want[r] && !catch_up[r] &&
-        (urgent[r] || (pick == RANK_W'(r) && (!maint.rank_demand[r] || maint.rank_closed[r])));
+    assign claim[r] = want[r] && (abo_active || !catch_up[r]) &&
+        (urgent[r] || abo_active ||
+         (pick == RANK_W'(r) && (!maint.rank_demand[r] || maint.rank_closed[r])));
   end
   assign maint.ref_block_act = claim;
   assign maint.ref_close     = claim;
 
-  // Alert back-off. In REFab mode a refresh due at the end of the RFMs goes
-  // before ACTs resume; in REFsb mode it is paid as catch-up.
-  assign refresh_due_served  = !cfg.refsb_mode && |(due & served & ~sr_state);
+  // Alert back-off. A critical refresh at the end of the RFMs goes before ACTs
+  // resume, and the rest is paid after them (as catch-up in REFsb mode).
+  assign refresh_due_served  = |(ref_critical & served & ~sr_state);
 
   vt_refm_abo #(
       .NUM_RANKS(NUM_RANKS)
@@ -264,11 +284,16 @@ module vt_refm
       .drain_len   (drain_len),
       .stuck_cyc   (cfg.abo_stuck_cyc),
       .t_rfm       (cfg.timing.t_rfm),
+      .t_rfc       (cfg.timing.t_rfc),
+      .t_rfcsb     (cfg.timing.t_rfcsb),
       .rfm_count   (cfg.rfm_count),
       .power_down  (pd_state),
       .self_refresh(sr_state),
       .refresh_due (refresh_due_served),
+      .ref_critical(ref_critical),
       .rfm_issued  (maint.row_issued.valid && maint.row_issued.cmd == ROW_RFMAB),
+      .refab_issued(maint.row_issued.valid && maint.row_issued.cmd == ROW_REFAB),
+      .refsb_issued(maint.row_issued.valid && maint.row_issued.cmd == ROW_REFSB),
       .issued_rank (maint.row_issued.rank),
       .issued_phase(maint.row_issued.phase),
       .abo_req     (maint.abo_req),
@@ -277,7 +302,6 @@ module vt_refm
       .close       (abo_close),
       .col_allow   (maint.abo_col_allow),
       .refresh_hold(refresh_hold),
-      .due_only    (due_only),
       .served      (served),
       .alert_stuck (alert_stuck),
       .abo_event   (abo_event)

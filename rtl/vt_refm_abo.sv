@@ -2,7 +2,9 @@
 // A low alert_n blocks every ACT at once and starts a column drain window, after
 // which every rank that was not in self-refresh is closed and gets the configured
 // RFMab count, ranks interleaved. ACTs stay blocked until the last RFM's tRFM has
-// passed, alert_n has been high since that RFM and refresh_due is low.
+// passed, alert_n has been high since that RFM and refresh_due is low. A rank whose
+// refresh is critical takes it ahead of its next RFM, so that back-to-back alerts
+// cannot hold its refreshes off for longer than one RFM.
 module vt_refm_abo
   import vt_pkg::*;
 #(
@@ -18,8 +20,13 @@ module vt_refm_abo
     input  logic          [          1:0] rfm_count,
     input  logic          [NUM_RANKS-1:0] power_down,
     input  logic          [NUM_RANKS-1:0] self_refresh,
+    input  logic          [    TCK_W-1:0] t_rfc,
+    input  logic          [    TCK_W-1:0] t_rfcsb,
     input  logic                          refresh_due,
+    input  logic          [NUM_RANKS-1:0] ref_critical,
     input  logic                          rfm_issued,
+    input  logic                          refab_issued,
+    input  logic                          refsb_issued,
     input  logic          [   RANK_W-1:0] issued_rank,
     input  logic          [  PHASE_W-1:0] issued_phase,
     output vt_maint_req_t                 abo_req,
@@ -27,8 +34,7 @@ module vt_refm_abo
     output logic                          gate,
     output logic          [NUM_RANKS-1:0] close,
     output logic                          col_allow,
-    output logic                          refresh_hold,
-    output logic                          due_only,
+    output logic          [NUM_RANKS-1:0] refresh_hold,
     output logic          [NUM_RANKS-1:0] served,
     output logic                          alert_stuck,
     output logic                          abo_event
@@ -63,6 +69,15 @@ module vt_refm_abo
   logic          [ NUM_RANKS-1:0][RFM_LEFT_W-1:0] rfm_reload;
   logic          [ NUM_RANKS-1:0]                 served_now;
   logic          [RFM_WAIT_W-1:0]                 rfm_wait_load;
+  logic          [RFM_WAIT_W-1:0]                 busy_load;
+  logic          [ NUM_RANKS-1:0][RFM_WAIT_W-1:0] busy_left;
+  logic          [ NUM_RANKS-1:0]                 busy_rfm;
+  logic          [ NUM_RANKS-1:0]                 refreshing;
+  logic          [ NUM_RANKS-1:0]                 first_pending;
+  logic          [ NUM_RANKS-1:0]                 ref_first;
+  logic          [ NUM_RANKS-1:0]                 ref_first_now;
+  logic          [ NUM_RANKS-1:0]                 ref_issued_rank;
+  logic                                           new_alert_wait;
 
   // RFM_COUNT 0: 1, 1: 2, 2 and 3: 4
   always_comb begin
@@ -101,6 +116,48 @@ module vt_refm_abo
   assign rfm_wait_load = RFM_WAIT_W'(({1'b0, t_rfm} + TCK_W'(issued_phase) + TCK_W'(PHASES - 1)) >>
                                      PHASE_W);
 
+  // Per-rank RFM and refresh timers, in cycles from the command's phase
+  always_comb begin
+    busy_load = rfm_wait_load;
+    if (refab_issued) begin
+      busy_load = RFM_WAIT_W'(({1'b0, t_rfc} + TCK_W'(issued_phase) + TCK_W'(PHASES - 1)) >> PHASE_W);
+    end else if (refsb_issued) begin
+      busy_load = RFM_WAIT_W'(({1'b0, t_rfcsb} + TCK_W'(issued_phase) + TCK_W'(PHASES - 1)) >>
+                              PHASE_W);
+    end
+  end
+
+  for (genvar r = 0; r < NUM_RANKS; r++) begin : g_busy
+    assign ref_issued_rank[r] = (refab_issued || refsb_issued) && issued_rank == RANK_W'(r);
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || !enable) begin
+        busy_left[r] <= '0;
+        busy_rfm[r]  <= 1'b0;
+      end else if ((rfm_issued || refab_issued || refsb_issued) && issued_rank == RANK_W'(r)) begin
+        busy_left[r] <= busy_load - 1'b1;
+        busy_rfm[r]  <= rfm_issued;
+      end else if (busy_left[r] != '0) begin
+        busy_left[r] <= busy_left[r] - 1'b1;
+      end
+    end
+
+    assign refreshing[r] = busy_left[r] != '0 && !busy_rfm[r];
+  end
+
+  // New alert after the last RFM. A rank whose refresh is critical and that is not
+  // refreshing takes one refresh before its first RFM. An idle rank is closed, so
+  // its RFM still starts inside the window, and a rank still in its last tRFM
+  // cannot meet the window in any case. Without this, alerts that follow each
+  // other this closely would never let the rank refresh.
+  assign new_alert_wait = state == ABO_WAIT && high_since_rfm && !alert_n;
+
+  always_comb begin
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      ref_first_now[r] = served[r] && !self_refresh[r] && !refreshing[r] && ref_critical[r];
+    end
+  end
+
   // Sequencer
   always_ff @(posedge clk) begin
     if (!rst_n || !enable) begin
@@ -114,9 +171,13 @@ module vt_refm_abo
       high_since_rfm <= 1'b0;
       alert_stuck    <= 1'b0;
       abo_event      <= 1'b0;
+      first_pending  <= '0;
+      ref_first      <= '0;
     end else begin
       abo_event <= 1'b0;
       if (rfm_wait != '0) rfm_wait <= rfm_wait - 1'b1;
+      first_pending <= first_pending & ~rfm_issued_rank & ~self_refresh;
+      ref_first     <= ref_first & ~ref_issued_rank & ~self_refresh;
 
       unique case (state)
         ABO_IDLE: begin
@@ -125,6 +186,8 @@ module vt_refm_abo
             served         <= served_now;
             high_since_rfm <= 1'b0;
             stuck_count    <= '0;
+            first_pending  <= served_now;
+            ref_first      <= '0;
             for (int r = 0; r < NUM_RANKS; r++) begin
               rfm_left[r] <= served_now[r] ? rfm_num : '0;
             end
@@ -157,11 +220,12 @@ module vt_refm_abo
 
         ABO_WAIT: begin
           high_since_rfm <= high_now;
-          if (high_since_rfm && !alert_n) begin
-            // alert_n went high after the last RFM and is low again: a new alert
+          if (new_alert_wait) begin
             abo_event      <= 1'b1;
             high_since_rfm <= 1'b0;
             rfm_left       <= rfm_reload;
+            first_pending  <= served & ~self_refresh;
+            ref_first      <= ref_first_now;
             state          <= ABO_RFM;
           end else if (!high_now) begin
             stuck_count <= stuck_count + 1'b1;
@@ -184,7 +248,8 @@ module vt_refm_abo
   // RFM target: the preferred rank unless it is still waking or done
   always_comb begin
     for (int r = 0; r < NUM_RANKS; r++) begin
-      rfm_ready[r] = rfm_left[r] != '0 && !power_down[r] && !self_refresh[r] && !rfm_issued_rank[r];
+      rfm_ready[r] = rfm_left[r] != '0 && !power_down[r] && !self_refresh[r] &&
+          !rfm_issued_rank[r] && !ref_first[r] && !(ref_critical[r] && !first_pending[r]);
     end
     target = prefer;
     if (!rfm_ready[prefer]) begin
@@ -207,7 +272,13 @@ module vt_refm_abo
   assign gate = active || alert_seen;
   assign close = active ? served : '0;
   assign col_allow = (state == ABO_IDLE && !(alert_seen && drain_len == '0)) || state == ABO_DRAIN;
-  assign refresh_hold = alert_seen || state == ABO_DRAIN || state == ABO_RFM;
-  assign due_only = state == ABO_WAIT;
+  // No refresh between an alert and the rank's first RFM, except a critical one
+  // taken first on a free rank
+  always_comb begin
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      refresh_hold[r] = (state == ABO_IDLE && alert_seen) || (new_alert_wait && !ref_first_now[r]) ||
+          (first_pending[r] && !ref_first[r]);
+    end
+  end
 
 endmodule

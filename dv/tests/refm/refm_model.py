@@ -5,7 +5,9 @@ commands on the row slot and the inputs, keeps its own refresh debt per rank,
 and reports every cycle in which the unit's requests or claims break a rule.
 In REFsb mode the ranks an alert served owe catch-up REFsb from the alert until
 their debt is paid; those are urgent, claim no rank, and wait while a
-latency-class read holds a bank of the next index (below the postpone limit).
+latency-class read holds a bank of the next index (below the critical level).
+Inside a recovery only a critical refresh goes (a REFab in both modes), ahead of
+the rank's next RFM or before ACTs resume.
 """
 
 from dataclasses import dataclass, field
@@ -59,7 +61,12 @@ class Cfg:
 
     @property
     def urgent_level(self):
-        margin = 4 if self.refsb_mode else 1
+        margin = 4 if self.refsb_mode else 2
+        return max(self.ref_postpone - margin, 1)
+
+    @property
+    def critical_level(self):
+        margin = 2 if self.refsb_mode else 1
         return max(self.ref_postpone - margin, 1)
 
     @property
@@ -81,6 +88,8 @@ class Abo:
     low_since_rfm: bool = True
     ready_since: int = -1
     drain_end: int = -1
+    # Ranks that take a critical refresh before their first RFM
+    ref_first: list = None
 
 
 @dataclass
@@ -114,6 +123,10 @@ class RefmModel:
         self.idle = [0] * nranks
         self.alert_high = [0] * nranks
         self.abo = None
+        # Last RFM and last refresh or RFM of each rank: (issue cycle, end cycle)
+        self.rfm_at = [(-1, -1)] * nranks
+        self.busy_end = [-1] * nranks
+        self.commit = 0
         self.catch_up = [False] * nranks
         self.lat_passed = [False] * nranks
         self.enabled = False
@@ -143,12 +156,23 @@ class RefmModel:
     def avail(self, r):
         return not self.pd[r] and not self.sr[r]
 
-    def refresh_hold(self):
-        """No refresh starts between an alert and the first RFM of every rank."""
+    def refresh_hold(self, r):
+        """No refresh starts on a rank between an alert and its first RFM, except a
+        critical one that a free rank takes first."""
         a = self.abo
         if a is None:
             return False
-        return not all(a.first_rfm[r] or not a.served[r] for r in range(self.n))
+        return a.served[r] and not a.first_rfm[r] and not a.ref_first[r]
+
+    def critical(self, r):
+        return self.debt[r] >= self.cfg.critical_level
+
+    def ref_critical(self, r):
+        return self.critical(r) and self.avail(r) and not self.commit
+
+    def rfm_running(self, r, k):
+        at, end = self.rfm_at[r]
+        return at < k < end
 
     def rfms_done(self):
         a = self.abo
@@ -156,14 +180,13 @@ class RefmModel:
                    for r in range(self.n))
 
     def abo_ready(self, k, alert_n):
-        """Recovery complete: RFMs done, tRFM over, alert_n high since, and in REFab
-        mode no refresh due. In REFsb mode the owed REFsb are paid as catch-up."""
+        """Recovery complete: RFMs done, tRFM over, alert_n high since, and no
+        critical refresh owed. The rest is paid after the release."""
         a = self.abo
         # With every rank in self-refresh there is no RFM to wait for
         none_served = not any(a.served[r] and not self.sr[r] for r in range(self.n))
-        owed = not self.cfg.refsb_mode and any(
-            self.due(r) and self.prev_debt[r] >= 1 and a.served[r] and not self.sr[r]
-            for r in range(self.n))
+        owed = any(self.ref_critical(r) and self.prev_debt[r] >= self.cfg.critical_level
+                   and a.served[r] for r in range(self.n))
         return (self.rfms_done() and a.high_since and alert_n
                 and (a.last_issue >= 0 or none_served) and k >= a.rfm_end and not owed)
 
@@ -171,7 +194,7 @@ class RefmModel:
         """A catch-up REFsb waits for the latency-class reads on its bank index, unless
         one more interval would take the debt past the postpone limit. Once the index
         has been free of them after the alert, later reads do not hold it."""
-        return (self.catching(r) and self.abo is None and self.debt[r] < self.cfg.ref_postpone
+        return (self.catching(r) and self.abo is None and not self.critical(r)
                 and not self.lat_passed[r] and bool(lat_wait[r][self.sb_index[r]]))
 
     def catching(self, r):
@@ -189,6 +212,7 @@ class RefmModel:
         alert_n = inp["alert_n"]
         lat_wait = inp.get("lat_wait", [[0] * 4 for _ in range(n)])
         commit = inp.get("commit_hold", 0)
+        self.commit = commit
 
         # A mode change restates the debt in refreshes of the new mode at once
         if cfg.refsb_mode != self.refsb_mode:
@@ -216,12 +240,22 @@ class RefmModel:
             elif self.rfms_done() and a.high_since:
                 new_alert = True
         if new_alert:
+            old = a
             if a is None:
                 served = [not self.sr[r] for r in range(n)]
             else:
                 served = a.served
             self.abo = a = Abo(seen=k, served=served, rfm_done=[0] * n,
-                               first_rfm=[False] * n)
+                               first_rfm=[False] * n, ref_first=[False] * n)
+            if old is not None:
+                # After the last RFM: a rank with a critical refresh that is not
+                # refreshing takes it before its first RFM
+                for r in range(n):
+                    if not served[r] or self.sr[r]:
+                        continue
+                    refreshing = k < self.busy_end[r] and not self.rfm_running(r, k)
+                    if not refreshing and self.ref_critical(r):
+                        a.ref_first[r] = True
             self.stats.alerts += 1
 
         # ABO gate, released only once recovery has completed
@@ -253,7 +287,14 @@ class RefmModel:
             self.error(k, "ACT gate open while alert_n is low")
 
         # Requests against the rules
-        hold = self.refresh_hold() or (a is not None and not alert_n and a.last_issue < 0)
+        abo_on = a is not None and k > a.seen
+
+        def hold(r):
+            return self.refresh_hold(r) or (a is not None and k == a.seen and not a.ref_first[r])
+
+        def abo_wants(r):
+            return self.critical(r)
+
         if out["ref_req_valid"]:
             r = out["ref_req_rank"]
             if r >= n:
@@ -261,22 +302,24 @@ class RefmModel:
             else:
                 if not self.avail(r):
                     self.error(k, f"refresh requested for rank {r} in power-down or self-refresh")
-                if hold:
-                    self.error(k, "refresh requested between an alert and the first RFMs")
+                if hold(r):
+                    self.error(k, f"refresh requested for rank {r} between an alert and its first RFM")
+                if abo_on and not abo_wants(r):
+                    self.error(k, f"refresh requested for rank {r} during a recovery at debt {self.debt[r]}")
                 if commit:
                     self.error(k, "refresh requested during a timing commit")
                 if not (self.due(r) or self.pull_ok(r, demand)):
                     self.error(k, f"refresh requested for rank {r} at debt {self.debt[r]} "
                                   f"with demand {demand[r]}")
-                want_cmd = ROW["REFSB"] if cfg.refsb_mode else ROW["REFAB"]
+                want_cmd = ROW["REFSB"] if cfg.refsb_mode and not abo_on else ROW["REFAB"]
                 if out["ref_req_cmd"] != want_cmd:
                     self.error(k, f"refresh request type {out['ref_req_cmd']}")
-                if cfg.refsb_mode and out["ref_req_bank"] != self.sb_index[r]:
+                if want_cmd == ROW["REFSB"] and out["ref_req_bank"] != self.sb_index[r]:
                     self.error(k, f"REFsb bank {out['ref_req_bank']}, expected {self.sb_index[r]}")
                 if self.lat_first(r, lat_wait):
                     self.error(k, f"REFsb requested for rank {r} index {self.sb_index[r]} while a "
                                   "latency-class read waits there")
-                urgent = self.debt[r] >= cfg.urgent_level or self.catching(r)
+                urgent = self.debt[r] >= cfg.urgent_level or self.catching(r) or abo_on
                 if bool(out["ref_urgent"]) != urgent:
                     self.error(k, f"ref_urgent {out['ref_urgent']} at debt {self.debt[r]}, "
                                   f"catch-up {self.catching(r)}")
@@ -290,15 +333,23 @@ class RefmModel:
                 continue
             urgent = self.debt[r] >= cfg.urgent_level
             wants = self.due(r) or self.pull_ok(r, demand)
-            if self.avail(r) and not hold and wants and not self.lat_first(r, lat_wait):
+            if self.avail(r) and not hold(r) and wants and not self.lat_first(r, lat_wait):
                 any_want = True
             claimed = out["ref_block_act"][r] or out["ref_close"][r]
             if out["ref_block_act"][r] != out["ref_close"][r]:
                 self.error(k, f"rank {r} refresh block and close differ")
-            if self.catching(r):
+            if abo_on:
+                # Inside a recovery a refresh claims its rank, which the ABO has closed
+                if claimed and not abo_wants(r):
+                    self.error(k, f"rank {r} claimed during a recovery at debt {self.debt[r]}")
+                if (self.avail(r) and not hold(r) and self.critical(r) and not commit
+                        and not claimed):
+                    self.error(k, f"rank {r} critical at debt {self.debt[r]} during a recovery "
+                                  "but not claimed")
+            elif self.catching(r):
                 if claimed:
                     self.error(k, f"rank {r} claimed for a catch-up REFsb")
-            elif self.avail(r) and not hold and urgent and not claimed:
+            elif self.avail(r) and not hold(r) and urgent and not claimed:
                 self.error(k, f"rank {r} urgent at debt {self.debt[r]} but not claimed")
             if claimed and not wants:
                 self.error(k, f"rank {r} claimed with no refresh owed or pulled in")
@@ -358,6 +409,10 @@ class RefmModel:
                 self.error(k, f"ABO request type {out['abo_req_cmd']}")
             elif not a.served[r] or self.sr[r]:
                 self.error(k, f"RFM requested for rank {r} in self-refresh")
+            elif a.ref_first[r]:
+                self.error(k, f"RFM requested for rank {r} ahead of its critical refresh")
+            elif a.first_rfm[r] and self.ref_critical(r):
+                self.error(k, f"RFM requested for rank {r} at critical debt {self.debt[r]}")
 
         # Commands issued in this cycle
         sr_before = list(self.sr)
@@ -421,8 +476,11 @@ class RefmModel:
         cfg = self.cfg
         a = self.abo
         if cmd in (ROW["REFAB"], ROW["REFSB"]):
-            if a is not None and k > a.seen and self.refresh_hold():
-                self.error(k, f"refresh started on rank {r} before the first RFMs")
+            if a is not None and k > a.seen and self.refresh_hold(r):
+                self.error(k, f"refresh started on rank {r} before its first RFM")
+            if a is not None and a.ref_first is not None:
+                a.ref_first[r] = False
+            self.busy_end[r] = k + cycles(cfg.t_rfc if cmd == ROW["REFAB"] else cfg.t_rfcsb, phase)
             if cmd == ROW["REFSB"]:
                 self.sb_index[r] = (self.sb_index[r] + 1) % 4
             else:
@@ -456,6 +514,8 @@ class RefmModel:
             a.first_rfm[r] = True
             a.last_issue = k
             a.rfm_end = k + cycles(cfg.t_rfm, phase)
+            self.rfm_at[r] = (k, a.rfm_end)
+            self.busy_end[r] = a.rfm_end
             a.high_since = False
             served = [x for x in range(self.n) if a.served[x]]
             if len(served) > 1:

@@ -252,8 +252,8 @@ async def abo_during_refab(dut):
 
 @cocotb.test()
 async def abo_due_refresh_before_release(dut):
-    """A refresh that falls due during recovery goes before ACTs resume."""
-    bench = await started(dut, seed=13, t_refi_cyc=200, ref_pullin=0)
+    """A refresh that becomes critical during recovery goes before ACTs resume."""
+    bench = await started(dut, seed=13, t_refi_cyc=200, ref_postpone=2, ref_pullin=0)
     set_demand(bench, 1)
     await bench.run(150)
     await alert_pulse(bench)
@@ -373,17 +373,17 @@ async def pwr_alert_aborts_self_refresh_entry(dut):
 
 @cocotb.test()
 async def abo_refresh_owed_at_alert(dut):
-    """Refreshes owed (and one urgent) at the alert wait for the first RFMs, then go before ACTs."""
+    """Refreshes owed (and one urgent) at the alert wait for the first RFMs."""
     # One interval must cover a whole recovery (four RFMs on two ranks here)
     bench = await started(dut, seed=25, t_refi_cyc=700, ref_postpone=4, ref_pullin=0)
     set_demand(bench, 1)
     await wait_for(bench, lambda: min(bench.model.debt) >= 2, 3000, "refresh debt")
     # A short alert pulse, so that only the unit's own hold keeps refreshes back
     start = await alert_pulse(bench, low_cycles=2)
+    await bench.run(300)
     first_rfm = min(c for c, x, _ in bench.issued if x == ROW["RFMAB"] and c >= start)
     refs = [c for c, x, _ in bench.issued if x == ROW["REFAB"] and c > start]
     assert refs and refs[0] > first_rfm, (first_rfm, refs)
-    await bench.run(300)
     bench.check()
 
 
@@ -444,7 +444,7 @@ async def refsb_catch_up_after_alert(dut):
 @cocotb.test()
 async def refsb_catch_up_lat_read_first(dut):
     """A latency-class read on the next REFsb index holds the catch-up back until the
-    debt reaches the postpone limit; the other rank goes on."""
+    debt reaches the critical level; the other rank goes on."""
     held = 0
     bench = await refsb_alert_at_urgent(dut, 33, lat_rank=held)
     model = bench.model
@@ -453,14 +453,14 @@ async def refsb_catch_up_lat_read_first(dut):
     start = bench.cycle
     waited = 0
     while model.sb_index[held] == index:
-        assert bench.cycle - start < 200 * 12, "REFsb never went at the postpone limit"
+        assert bench.cycle - start < 200 * 12, "REFsb never went at the critical level"
         if model.lat_first(held, bench.lat_wait):
             waited += 1
         await bench.step()
     issued = [c for c, x, r in bench.issued if x == ROW["REFSB"] and r == held and c >= start]
     assert waited > 0 and issued
-    # The REFsb went only once the debt had reached the postpone limit
-    assert model.stats.ref_debt_at_issue[held][-1] == bench.cfg.ref_postpone, \
+    # The REFsb went only once the debt had reached the critical level
+    assert model.stats.ref_debt_at_issue[held][-1] == bench.cfg.critical_level, \
         model.stats.ref_debt_at_issue[held]
     for r in range(1, bench.n):
         assert bench.count(ROW["REFSB"], r, since=start) >= 1
@@ -481,7 +481,7 @@ async def refsb_catch_up_lat_read_released(dut):
     assert model.catching(rank), f"rank {rank} owes no catch-up, debt {model.debt}"
     index = model.sb_index[rank]
     await bench.run(40)
-    assert model.sb_index[rank] == index or model.debt[rank] >= bench.cfg.ref_postpone
+    assert model.sb_index[rank] == index or model.debt[rank] >= bench.cfg.critical_level
     bench.lat_wait[rank][index] = 0
     cleared = bench.cycle
     await bench.step()
@@ -508,6 +508,110 @@ async def refsb_random_alerts_and_lat_reads(dut):
         await bench.run(rng.randint(20, 300))
     bench.check()
     assert bench.model.stats.alerts >= 3
+
+
+async def alerts_any_time(dut, mode, seed):
+    """Alerts at random times with no regard to recovery or catch-up, random traffic and
+    latency-class reads; the model flags any debt above the postpone limit."""
+    bench = await started(dut, seed=seed, refsb_mode=mode, t_refi_cyc=780, t_refisb_cyc=195,
+                          ref_postpone=8, ref_pullin=2)
+    rng = bench.rng
+    for _ in range(60):
+        bench.demand = [rng.random() < 0.8 for _ in range(bench.n)]
+        bench.lat_wait = [[int(rng.random() < 0.3) for _ in range(4)] for _ in range(bench.n)]
+        if bench.model.abo is None and bench.alert_n and rng.random() < 0.3:
+            bench.set_cfg(rfm_count=rng.randrange(4))
+        bench.alert_n = int(rng.random() < 0.5)
+        await bench.run(rng.choice((1, 2, 5, 30, 150, 400)))
+    bench.alert_n = 1
+    await bench.run(3000)
+    bench.check()
+    assert bench.model.stats.alerts >= 5, bench.model.stats.alerts
+    assert max(bench.model.stats.max_debt) <= bench.cfg.ref_postpone
+
+
+@cocotb.test()
+async def refsb_alerts_any_time(dut):
+    """REFsb mode: the debt stays within the postpone limit whatever the alert spacing."""
+    await alerts_any_time(dut, 1, 39)
+
+
+@cocotb.test()
+async def refab_alerts_any_time(dut):
+    """REFab mode: the debt stays within the postpone limit whatever the alert spacing."""
+    await alerts_any_time(dut, 0, 40)
+
+
+async def alerts_back_to_back(dut, mode, seed, offset):
+    """A new alert as soon as each recovery's RFMs are out, `offset` cycles after the
+    last RFM's tRFM ends (negative: while it still runs), for many intervals."""
+    bench = await started(dut, seed=seed, refsb_mode=mode, rfm_count=0, t_refi_cyc=780,
+                          t_refisb_cyc=195, ref_postpone=8, ref_pullin=0)
+    set_demand(bench, 1)
+    await bench.run(200)
+    model = bench.model
+    start = bench.cycle
+    while bench.cycle - start < 40 * bench.cfg.interval:
+        bench.alert_n = 0
+        await wait_for(bench, lambda: model.abo is not None and model.rfms_done()
+                       and model.abo.last_issue >= 0, 3000, "RFMs")
+        bench.alert_n = 1
+        await bench.step()
+        end = max(model.abo.rfm_end, bench.cycle + 1) if model.abo is not None else bench.cycle
+        while bench.cycle < end + offset:
+            await bench.step()
+    bench.alert_n = 1
+    await bench.run(3000)
+    bench.check()
+    assert model.stats.alerts >= 20, model.stats.alerts
+    refs = bench.count(ROW["REFAB"], since=start) + bench.count(ROW["REFSB"], since=start)
+    assert refs > 0, "no refresh between back-to-back alerts"
+    assert max(model.stats.max_debt) <= bench.cfg.ref_postpone
+
+
+@cocotb.test()
+async def refsb_alerts_back_to_back(dut):
+    """REFsb mode, each new alert while the last RFM still runs."""
+    await alerts_back_to_back(dut, 1, 44, -3)
+
+
+@cocotb.test()
+async def refsb_alerts_at_rfm_end(dut):
+    """REFsb mode, each new alert in the cycle the last RFM's tRFM ends."""
+    await alerts_back_to_back(dut, 1, 45, 0)
+
+
+@cocotb.test()
+async def refab_alerts_at_rfm_end(dut):
+    """REFab mode, each new alert just after the last RFM's tRFM ends."""
+    await alerts_back_to_back(dut, 0, 46, 1)
+
+
+async def alert_stuck_long(dut, mode, seed):
+    bench = await started(dut, seed=seed, refsb_mode=mode, abo_stuck_cyc=300, t_refi_cyc=780,
+                          t_refisb_cyc=195, ref_postpone=8, ref_pullin=0)
+    set_demand(bench, 1)
+    await bench.run(300)
+    bench.alert_n = 0
+    await bench.run(30 * bench.cfg.interval)
+    assert bench.prev["alert_stuck"] == 1
+    bench.alert_n = 1
+    await wait_for(bench, lambda: bench.prev["abo_active"] == 0, 3000, "release")
+    await bench.run(500)
+    bench.check()
+    assert max(bench.model.stats.max_debt) <= bench.cfg.ref_postpone
+
+
+@cocotb.test()
+async def refsb_alert_stuck_long(dut):
+    """REFsb mode, alert_n held low for many intervals: repeats keep the debt in bound."""
+    await alert_stuck_long(dut, 1, 47)
+
+
+@cocotb.test()
+async def refab_alert_stuck_long(dut):
+    """REFab mode, alert_n held low for many intervals: repeats keep the debt in bound."""
+    await alert_stuck_long(dut, 0, 48)
 
 
 # Timing commit
