@@ -760,11 +760,12 @@ Refresh
    wants, a pulled-in one included. While traffic for the rank waits, a due
    refresh is postponed. A refresh becomes urgent, blocking new ACTs to the
    rank and closing its banks, when the debt reaches
-   ``REF_CFG.POSTPONE - U``, where ``U`` is 1 in REFab mode and 4 in REFsb
-   mode, and never below one owed refresh.
+   ``REF_CFG.POSTPONE - U``, where ``U`` is 2 in REFab mode and 4 in REFsb
+   mode, and never below one owed refresh. The urgent level sits below the
+   critical level defined next, so that an ABO recovery seldom has to fit a
+   refresh of its own.
 
-   In REFsb mode the urgent level covers one full ABO recovery and its
-   catch-up. Every rank that an alert served owes catch-up REFsb from the
+   In REFsb mode every rank that an alert served owes catch-up REFsb from the
    alert until its debt is back at zero, and ACTs resume after the RFMs
    without waiting for them. A catch-up REFsb is requested as urgent but
    claims no rank. The scheduler blocks new ACTs to the rank only from when
@@ -773,16 +774,23 @@ Refresh
    single-bank PRE, so ACTs go to the other banks while a REFsb is in
    progress. A catch-up REFsb waits while a latency-class read holds a bank
    of its index (the bank reservation under admission and scheduling) and
-   the debt is below ``REF_CFG.POSTPONE``. Once its index has been free of
-   such reads after the RFMs, reads that arrive later no longer hold it.
+   the debt is below the critical level ``C`` defined next. Once its index
+   has been free of such reads after the RFMs, reads that arrive later no
+   longer hold it.
 
-   The debt never exceeds ``REF_CFG.POSTPONE``. This holds only while one ABO
-   recovery with its catch-up refreshes is shorter than ``U`` intervals,
-   which is the condition ``T_RFM * RFM count * ranks + 180 ns < U *
-   interval``. With the reset values (4 RFMs of 350 ns on two interleaved
-   ranks, 1.58 us, against 1.95 us) it holds in both modes. In REFsb mode it
-   also needs the next alert to come after the previous catch-up has been
-   paid.
+   The debt never exceeds ``REF_CFG.POSTPONE``, whatever the spacing of the
+   alerts. A rank is critical when its debt is at least ``C``, which is
+   ``REF_CFG.POSTPONE - 1`` in REFab mode and ``REF_CFG.POSTPONE - 2`` in
+   REFsb mode, and never below one. Alerts can hold a critical refresh off
+   only for a bounded time (the ALERT_n rules below say how), and the
+   longest such wait is an alert seen while the rank is being closed for
+   that refresh: the close, the 180 ns window to the first RFM and that RFM's
+   ``T_RFM``. The bound therefore needs ``T_WRP + T_RP + T_RFM`` in cycles,
+   plus 72 cycles for the window and 12 for pick and output latency, to be
+   shorter than one interval in REFab mode and two intervals in REFsb mode.
+   With the reset values the wait is 251 cycles, against 780 and 390. A
+   timing commit holds refreshes for its own bound, so a commit that meets
+   an alert is not covered by this condition.
 
 ALERT_n and ABO
    When ``alert_n`` is seen low, every ACT and every refresh start of the
@@ -799,19 +807,44 @@ ALERT_n and ABO
    of every rank starts within 180 ns of the alert at the device. A refresh
    already running when the alert is seen finishes first, so the window
    needs ``T_RFC`` plus ``ALERT_LAT``, one cycle for a refresh picked as the
-   alert is registered and the command output latency to fit in 180 ns. No
-   refresh starts between an alert and the first RFM of every rank. ACTs stay
-   blocked until the last RFM's ``T_RFM`` has elapsed and ``alert_n`` has been
-   seen high since the last RFM. A low seen after that is a new alert, and a
-   low between the RFMs of one recovery is not. If ``alert_n`` stays low
-   ``ABO_STUCK`` cycles after the last RFM, every RFM is repeated and
-   ``STATUS.ALERT_STUCK`` is set until the ACT block lifts. In REFab mode a
-   refresh that is due when the RFMs complete is issued before ACTs resume.
-   In REFsb mode the owed REFsb are paid as catch-up after ACTs resume, as
-   described under refresh. During recovery only owed refreshes go, never
-   pull-ins. Column commands may go in
-   the alert cycle and ``ABO_DRAIN - 1`` more cycles, at most
-   ``72 - ALERT_LAT - ceil(T_WRP / 8) - ceil(T_RP / 8) - 5`` cycles.
+   alert is registered and the command output latency to fit in 180 ns.
+   ACTs stay blocked until the last RFM's ``T_RFM`` has elapsed and
+   ``alert_n`` has been seen high since the last RFM. A low seen after that
+   is a new alert, and a low between the RFMs of one recovery is not. If
+   ``alert_n`` stays low ``ABO_STUCK`` cycles after the last RFM, every RFM
+   is repeated and ``STATUS.ALERT_STUCK`` is set until the ACT block lifts.
+   Column commands may go in the alert cycle and ``ABO_DRAIN - 1`` more
+   cycles, at most ``72 - ALERT_LAT - ceil(T_WRP / 8) - ceil(T_RP / 8) - 5``
+   cycles.
+
+   No refresh starts on a rank between an alert and that rank's first RFM.
+   During a recovery only critical refreshes go. After its first RFM, a
+   critical rank takes one REFab ahead of its next RFM, and again while it
+   stays critical, and a rank that is critical when the RFMs complete is
+   refreshed before ACTs resume. Owed refreshes below the critical level are
+   paid after ACTs resume, in REFsb mode as catch-up as described under
+   refresh. A refresh inside a recovery is a REFab in both modes, because the
+   ranks are closed anyway and a REFab pays four REFsb in one ``T_RFC``. In
+   REFsb mode it restarts the bank walk at index 0.
+
+   Alerts that follow each other closely need one more rule. When a new
+   alert is seen after the RFMs of the previous one, a critical rank that is
+   not running a refresh takes one REFab before its first RFM. If the rank
+   is idle, its banks are already closed and the RFM starts inside the
+   window as long as ``ALERT_LAT + 6 + ceil(T_RFC / 8)`` is at most 72
+   cycles (72 with the reset values). If the rank is still in the ``T_RFM``
+   of its last RFM, the window for the new alert cannot be met in any case.
+   Without this rule, alerts raised as each ``T_RFM`` ends would keep the
+   rank in RFMs and its debt would grow without limit.
+
+   For the latency-class target, one ABO recovery lasts
+   ``R = 72 + N * (ceil(T_RFM / 8) + 1) + ranks - 1`` cycles, where ``N`` is
+   the RFM count and ``ranks`` the number of ranks of the subchannel that
+   are not in self-refresh. This is the window to the first RFM, then each
+   rank's ``N`` RFMs back to back with one cycle of phase slack each, with
+   the ranks one cycle apart. With the reset values (two RFMs) ``R`` is 354
+   cycles in the small build and 355 in the large build, and with four RFMs
+   636 and 637.
 
 Power-down and self-refresh
    A rank with no queued entry for ``PD_IDLE`` cycles enters power-down
@@ -1045,7 +1078,7 @@ table.
      - ``QOS_QCAP``
      - RW
      - [6:0] ``RQ_CAP``, [13:8] ``WQ_CAP`` (entries of each subchannel queue)
-     - half of each queue
+     - the whole queue, ``0x2040`` (large), ``0x1020`` (small)
    * - +0x18
      - ``QOS_ACT_COUNT``
      - RO
@@ -1213,15 +1246,51 @@ limit by reading back its own held writes.
 A queued latency-class read reserves its bank: no other entry may PRE or ACT
 that bank until the read issues. The reservation applies only while the read
 is not waiting on a predecessor and the latency-class port has an ACT token
-for it, so the entries of the read's own chain and promoted writes may use
-the bank. An ordinary (not urgent) refresh does not start on a bank that
-holds an open row a latency-class read hits. A read that a WQ entry waits on
-is promoted to the latency class's rank in the pick and may go during a
-drain.
+for it, so the entries of the read's own chain and promoted reads and writes
+may use the bank. An ordinary (not urgent) refresh does not start on a bank
+that holds an open row a latency-class read hits. A read that a WQ entry
+waits on, or that a latency-class read waits on directly, is promoted to the
+latency class's rank in the pick and may go during a drain.
+
+No queued entry precharges a bank while an entry that hits its open row and
+is latency-class, promoted or older than its age cap can issue. Without this
+rule two such entries to different rows of one bank close each other's row
+between the ACT and the column command, again and again.
 
 Within the row-hit class the pick prefers the rank of the last column
 command and switches rank only when that rank has no eligible hit or after
 ``RANK_SWITCH`` column commands.
+
+Issue bound
+   With the reset settings (``LAT_EN`` clear) and no alert, an RQ entry issues
+   its RD at most ``AGE_CAP + 320`` cycles (832) after its insert, plus one
+   bank cycle (24 cycles) for each older aged RQ entry to the same bank.
+   Once the entry is older than ``AGE_CAP`` it outranks row hits, so new hits
+   to its bank are held back and only older aged entries, promoted writes
+   and maintenance go first. The remaining time is the close of the open row
+   after its last column command (``ceil(T_WRP / 8)``, 12 cycles), ``T_RP``
+   and ``T_RCD`` (15 and 7), three pick stages for each of PRE, ACT and RD
+   (9), one write drain in front of each of the three commands (each at most
+   ``HIGH - LOW`` writes plus the ``T_WTR_L`` and ``T_RTW`` turnarounds, 30
+   cycles, so 90), and up to two REFab with their close (91 each, 182). That
+   is 315 cycles, rounded up to 320. A WQ entry is written at most
+   ``WR_AGE_CAP + 320`` cycles (1344) after its insert, because a drain starts
+   at the latest when it passes ``WR_AGE_CAP`` and the same terms follow. The
+   bound is derived, not proved.
+
+   Seen at the ports and the command slots, with the port's other requests
+   to that subchannel already issued (its previous RD, or its previous WR,
+   on the command slot), the starvation bounds add up as follows. The port
+   front end (split, decode and FIFO) takes 6 cycles, admission takes the
+   cycles of the admission bound (Starvation bound above, 58 in the large
+   build and 10 in the small build for a port at quantum 64 with the others
+   at reset), and the insert one more. So an AR handshake is followed by its
+   RD within 6 + 58 + 1 + 832 = 897 cycles in the large build and 849 in the
+   small build. A full write is answered with B at admission, within
+   6 + 58 + 1 = 65 and 17 cycles of its last W beat (the last cycle for the
+   B response), and its WR follows within 1344 cycles of B. A port whose earlier requests are still queued
+   is admitted as soon as the queue has room beyond the reserve, which the
+   bound does not cover.
 
 Maintenance claims
    An owner's ACT block raised in cycle ``c`` stops ACTs on the slots from
@@ -1278,8 +1347,19 @@ Targets
      - at least 90% per subchannel, refresh excluded
      - ``make test`` (throughput test)
    * - latency-class worst read
-     - at most 120 cycles plus one ABO recovery, under full mixed load
-     - ``make test`` (not built yet)
+     - at most ``120 + R`` cycles from the AR handshake to the last R beat,
+       under full mixed load, with ``R`` the recovery of the ALERT_n rules
+       and up to two one-line latency-class reads outstanding
+     - ``make test`` (``top_latency::worst_read_under_mixed_load``)
+   * - partial-write stream
+     - at least 95% of the line rate of the same lines written as a full-line
+       read followed by a full-line write of each line, same build and
+       settings
+     - ``make test`` (``top_review::dr16_partial_write_stream``)
+   * - starvation
+     - admission and issue within the starvation and issue bounds of
+       admission and scheduling
+     - ``make test`` (starvation test)
    * - controller clock
      - 400 MHz at the ASAP7 slow corner
      - ``make synth`` (small build)
