@@ -12,13 +12,16 @@ interface vt_act_if
   logic [BG_W-1:0]      act_bg;
   logic [BA_W-1:0]      act_bank;
 
+  // The pick register holds an ACT for a queued entry, not yet issued
+  logic                 pick_act;
+
   // Ports whose row misses are held back
   logic [NUM_PORTS-1:0] act_hold;
 
-  modport sched(output act_valid, act_port, act_rank, act_bg, act_bank, input act_hold);
+  modport sched(output act_valid, act_port, act_rank, act_bg, act_bank, pick_act, input act_hold);
 
-  modport qos(input act_valid, act_port, act_rank, act_bg, act_bank, output act_hold);
+  modport qos(input act_valid, act_port, act_rank, act_bg, act_bank, pick_act, output act_hold);
 
-  modport mon(input act_valid, act_port, act_rank, act_bg, act_bank, act_hold);
+  modport mon(input act_valid, act_port, act_rank, act_bg, act_bank, pick_act, act_hold);
 
 endinterface

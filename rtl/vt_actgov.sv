@@ -1,38 +1,40 @@
 // ACT governor, shared by the subchannels.
 // It counts every ACT per subchannel, port and bank in an epoch and keeps a
 // running hot-bank maximum per port, plus the maximum of the last complete epoch.
+// Those maxima decide which ports an ABO is charged to, and the charged ports have
+// their ACT rate stepped down. The measured Max of each alert is kept per rank.
 // The register read of one counter (ACTGOV_SEL / ACTGOV_COUNT) is served from a
 // copy of the counter RAM and is valid two cycles after sel changes.
 module vt_actgov
   import vt_pkg::*;
 #(
-    parameter  int unsigned NUM_PORTS = 8,
-    parameter  int unsigned NUM_SUBCH = 2,
-    parameter  int unsigned NUM_RANKS = 2,
+    parameter  int unsigned NUM_PORTS   = 8,
+    parameter  int unsigned NUM_SUBCH   = 2,
+    parameter  int unsigned NUM_RANKS   = 2,
     localparam int unsigned SEL_W       = 10,
     localparam int unsigned REG_W       = 32,
-    localparam int unsigned ABO_COUNT_W = 16
+    localparam int unsigned ABO_COUNT_W = 16,
+    localparam int unsigned ABO_MAX_W   = 8,
+    localparam int unsigned RATE_W      = 16
 ) (
-    input  logic                                    clk,
-    input  logic                                    rst_n,
+    input  logic                                          clk,
+    input  logic                                          rst_n,
     // verilator lint_off UNUSEDSIGNAL
     // Every unit reads only its own fields of the shared configuration
-    input  vt_cfg_t                                 cfg,
+    input  vt_cfg_t                                       cfg,
     // verilator lint_on UNUSEDSIGNAL
-           vt_act_if.mon                            act          [NUM_SUBCH],
-    // verilator lint_off UNUSEDSIGNAL
-    // ABO attribution and the Max measurement take these; neither is built yet
-    input  logic         [NUM_SUBCH-1:0]            alert_n,
-    input  vt_row_slot_t [NUM_SUBCH-1:0]            row_issued,
-    input  logic                                    abo_max_clear,
-    // verilator lint_on UNUSEDSIGNAL
-    input  logic         [NUM_SUBCH-1:0]            abo_event,
-    input  logic         [    SEL_W-1:0]            sel,
-    output logic         [    REG_W-1:0]            count,
-    output logic         [    REG_W-1:0]            abo_max_rank,
-    output logic         [    REG_W-1:0]            abo_max_bank,
-    output logic         [NUM_PORTS-1:0][REG_W-1:0] abo_cost,
-    output logic         [NUM_SUBCH-1:0][ABO_COUNT_W-1:0] abo_count
+           vt_act_if.mon                                  act          [NUM_SUBCH],
+    input  vt_row_slot_t [NUM_SUBCH-1:0]                  row_issued,
+    input  logic                                          abo_max_clear,
+    input  logic         [NUM_SUBCH-1:0]                  abo_event,
+    input  logic         [NUM_SUBCH-1:0]                  abo_active,
+    input  logic         [    SEL_W-1:0]                  sel,
+    output logic         [    REG_W-1:0]                  count,
+    output logic         [    REG_W-1:0]                  abo_max_rank,
+    output logic         [    REG_W-1:0]                  abo_max_bank,
+    output logic         [NUM_PORTS-1:0][      REG_W-1:0] abo_cost,
+    output logic         [NUM_SUBCH-1:0][ABO_COUNT_W-1:0] abo_count,
+    output logic         [NUM_PORTS-1:0][     RATE_W-1:0] act_rate
 );
 
   localparam int unsigned COUNT_W = 16;
@@ -60,10 +62,7 @@ module vt_actgov
   logic                                               sel_in_range_q;
   logic [  NUM_SUBCH-1:0][  COUNT_W-1:0]              sel_count;
   logic [  NUM_SUBCH-1:0][NUM_PORTS-1:0][COUNT_W-1:0] hot_max;
-  // verilator lint_off UNUSEDSIGNAL
-  // The previous epoch's maxima feed ABO attribution, which is not built yet
   logic [  NUM_SUBCH-1:0][NUM_PORTS-1:0][COUNT_W-1:0] hot_max_prev;
-  // verilator lint_on UNUSEDSIGNAL
 
   // Alerts per subchannel, saturating
   for (genvar k = 0; k < NUM_SUBCH; k++) begin : g_abo_count
@@ -135,8 +134,95 @@ module vt_actgov
     end
   end
 
-  assign abo_max_rank = '0;
-  assign abo_max_bank = '0;
-  assign abo_cost     = '0;
+  // ABO attribution and measured Max, per subchannel
+  localparam int unsigned COST_W = 32;
+  localparam int unsigned MAX_RANKS_WORD = REG_W / (ABO_MAX_W * NUM_SUBCH);
+
+  logic [NUM_SUBCH-1:0]                               attribute;
+  logic [NUM_SUBCH-1:0][NUM_PORTS-1:0]                attributed;
+  logic [NUM_SUBCH-1:0]                               charge;
+  logic [NUM_SUBCH-1:0][   COST_W-1:0]                charge_cycles;
+  logic [NUM_SUBCH-1:0][NUM_RANKS-1:0][ABO_MAX_W-1:0] max_rank;
+  logic [NUM_SUBCH-1:0][NUM_RANKS-1:0][ABO_MAX_W-1:0] max_bank;
+
+  for (genvar s = 0; s < NUM_SUBCH; s++) begin : g_abo
+    vt_actgov_abo #(
+        .NUM_PORTS(NUM_PORTS),
+        .COUNT_W  (COUNT_W)
+    ) u_abo (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .abo_event    (abo_event[s]),
+        .abo_active   (abo_active[s]),
+        .hot_max      (hot_max[s]),
+        .hot_max_prev (hot_max_prev[s]),
+        .attribute    (attribute[s]),
+        .attributed   (attributed[s]),
+        .charge       (charge[s]),
+        .charge_cycles(charge_cycles[s])
+    );
+
+    vt_actgov_max #(
+        .NUM_RANKS(NUM_RANKS),
+        .MAX_W    (ABO_MAX_W)
+    ) u_max (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .alert_lat (cfg.alert_lat),
+        .row_issued(row_issued[s]),
+        .abo_event (abo_event[s]),
+        .clear     (abo_max_clear),
+        .max_rank  (max_rank[s]),
+        .max_bank  (max_bank[s])
+    );
+  end
+
+  // One byte per subchannel and rank, two ranks to a subchannel
+  always_comb begin
+    abo_max_rank = '0;
+    abo_max_bank = '0;
+    for (int unsigned s = 0; s < NUM_SUBCH; s++) begin
+      for (int unsigned r = 0; r < NUM_RANKS; r++) begin
+        abo_max_rank[(MAX_RANKS_WORD*s+r)*ABO_MAX_W+:ABO_MAX_W] = max_rank[s][r];
+        abo_max_bank[(MAX_RANKS_WORD*s+r)*ABO_MAX_W+:ABO_MAX_W] = max_bank[s][r];
+      end
+    end
+  end
+
+  // Recovery cycles charged to each port, saturating
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_cost
+    logic [COST_W+1:0] cost_sum;
+
+    always_comb begin
+      cost_sum = (COST_W + 2)'(abo_cost[p]);
+      for (int unsigned s = 0; s < NUM_SUBCH; s++) begin
+        if (charge[s] && attributed[s][p]) cost_sum += (COST_W + 2)'(charge_cycles[s]);
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        abo_cost[p] <= '0;
+      end else if (cost_sum > (COST_W + 2)'({COST_W{1'b1}})) begin
+        abo_cost[p] <= '1;
+      end else begin
+        abo_cost[p] <= cost_sum[COST_W-1:0];
+      end
+    end
+  end
+
+  // Throttle
+  vt_actgov_throttle #(
+      .NUM_PORTS(NUM_PORTS),
+      .NUM_SUBCH(NUM_SUBCH)
+  ) u_throttle (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .cfg       (cfg),
+      .epoch_end (epoch_end),
+      .attribute (attribute),
+      .attributed(attributed),
+      .act_rate  (act_rate)
+  );
 
 endmodule

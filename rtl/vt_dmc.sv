@@ -104,6 +104,7 @@ module vt_dmc
   localparam int unsigned ABO_MAX_W = 8;
   localparam int unsigned ABO_COUNT_W = 16;
   localparam int unsigned REG_W = 32;
+  localparam int unsigned ACT_RATE_W = 16;
 
   // Reset synchronizers
   logic rst_sync_n;
@@ -187,6 +188,7 @@ module vt_dmc
 
   // Admission
   logic [NUM_PORTS-1:0][REG_W-1:0] qos_act_count;
+  logic [NUM_PORTS-1:0][ACT_RATE_W-1:0] act_rate;
 
   // The patrol scrubber is not built yet, so its request and return ports stay open
   /* verilator lint_off PINCONNECTEMPTY */
@@ -197,6 +199,7 @@ module vt_dmc
       .clk        (clk),
       .rst_n      (rst_sync_n),
       .cfg        (cfg),
+      .act_rate   (act_rate),
       .req        (linereq),
       .admit      (admit),
       .act        (act),
@@ -335,6 +338,11 @@ module vt_dmc
   logic [NUM_SUBCH-1:0][NUM_RANKS-1:0][ABO_MAX_W-1:0] abo_max_bank;
   logic [NUM_SUBCH-1:0][ABO_COUNT_W-1:0] abo_count;
   logic [NUM_PORTS-1:0][REG_W-1:0] qos_abo_cost;
+  logic [NUM_SUBCH-1:0] abo_active;
+
+  for (genvar k = 0; k < NUM_SUBCH; k++) begin : g_abo_active
+    assign abo_active[k] = subch_status[k].abo_active;
+  end
 
   vt_actgov #(
       .NUM_PORTS(NUM_PORTS),
@@ -345,16 +353,17 @@ module vt_dmc
       .rst_n        (rst_sync_n),
       .cfg          (cfg),
       .act          (act),
-      .alert_n      (phy_alert_n),
       .row_issued   (row_cmd),
       .abo_event    (abo_event),
+      .abo_active   (abo_active),
       .abo_max_clear(abo_max_clear),
       .sel          (actgov_sel),
       .count        (actgov_count),
       .abo_max_rank (abo_max_rank_word),
       .abo_max_bank (abo_max_bank_word),
       .abo_cost     (qos_abo_cost),
-      .abo_count    (abo_count)
+      .abo_count    (abo_count),
+      .act_rate     (act_rate)
   );
 
   // The register words hold one byte per subchannel and rank, lowest first
@@ -405,6 +414,7 @@ module vt_dmc
       .ecc_clear        (ecc_clear),
       .qos_act_count    (qos_act_count),
       .qos_abo_cost     (qos_abo_cost),
+      .throttle_rate    (act_rate),
       .actgov_sel       (actgov_sel),
       .actgov_count     (actgov_count),
       .abo_max_rank     (abo_max_rank),

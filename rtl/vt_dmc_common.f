@@ -46,6 +46,9 @@ rtl/vt_refm_abo.sv
 rtl/vt_refm.sv
 rtl/vt_pwr.sv
 rtl/vt_actgov_subch.sv
+rtl/vt_actgov_abo.sv
+rtl/vt_actgov_max.sv
+rtl/vt_actgov_throttle.sv
 rtl/vt_actgov.sv
 rtl/vt_ecc_enc.sv
 rtl/vt_ecc_dec.sv

@@ -61,6 +61,7 @@ module vt_init
 
     input logic [NUM_PORTS-1:0][APB_DATA_W-1:0] qos_act_count,
     input logic [NUM_PORTS-1:0][APB_DATA_W-1:0] qos_abo_cost,
+    input logic [NUM_PORTS-1:0][THROTTLE_RATE_W-1:0] throttle_rate,
 
     output logic         [ACTGOV_SEL_W-1:0]                                 actgov_sel,
     input  vt_reg_word_t                                                    actgov_count,
@@ -213,6 +214,7 @@ module vt_init
       .ecc_clear,
       .qos_act_count,
       .qos_abo_cost,
+      .throttle_rate,
       .actgov_sel,
       .actgov_count,
       .abo_max_rank,

@@ -155,6 +155,16 @@ package vt_init_pkg;
   localparam int unsigned ABO_MAX_W = 8;
   localparam int unsigned ABO_COUNT_W = 16;
 
+  // ACT throttle: THROTTLE at 0x023C, THROTTLE_RATE of port n at 0x0920 + 4 * n
+  localparam logic [5:0] THROTTLE_WORD = 6'h0F;
+  localparam logic [2:0] THROTTLE_RATE_GROUP = 3'd1;
+  localparam vt_reg_word_t THROTTLE_MASK = 32'h010F_FFFF;
+  localparam vt_reg_word_t THROTTLE_RESET = 32'h0102_0600;
+  localparam int unsigned THROTTLE_FLOOR = 0;
+  localparam int unsigned THROTTLE_STEP = 16;
+  localparam int unsigned THROTTLE_EN = 24;
+  localparam int unsigned THROTTLE_RATE_W = 16;
+
   // Field masks of the RW control registers
   localparam vt_reg_word_t CTRL_MASK = 32'h0003_73FF;
   localparam vt_reg_word_t CTRL_RESET = 32'h0001_0002;

@@ -265,6 +265,10 @@ package vt_pkg;
     logic [LONG_CYC_W-1:0]         scrub_interval_cyc;
     logic [CYC_W-1:0]              cadence_cyc;
     logic [7:0]                    safe_act_cap;
+    // ACT throttle (THROTTLE)
+    logic [15:0]                   throttle_floor;
+    logic [3:0]                    throttle_step;
+    logic                          throttle_en;
     vt_qos_port_cfg_t [MAX_PORTS-1:0] port;
   } vt_cfg_t;
 

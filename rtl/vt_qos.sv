@@ -1,17 +1,23 @@
 // Admission from the ports and the scrubbers into the subchannel queues, with the per-port
 // byte and ACT token buckets. Each subchannel has its own arbiter (vt_qos_arb); the byte
 // bucket of a port is shared by all subchannels and is debited by every admission of the
-// port, and the ACT bucket is debited by every ACT the schedulers issue for the port.
+// port. The ACT bucket is debited by every ACT the schedulers issue for the port, and each
+// scheduler's hold is taken from the tokens left after every ACT that may already be past
+// its pick, so a port never issues an ACT without a token.
 module vt_qos
   import vt_pkg::*;
 #(
     parameter  int unsigned NUM_PORTS   = 8,
     parameter  int unsigned NUM_SUBCH   = 2,
-    localparam int unsigned ACT_COUNT_W = 32
+    localparam int unsigned ACT_COUNT_W = 32,
+    localparam int unsigned ACT_RATE_W  = 16
 ) (
     input logic    clk,
     input logic    rst_n,
     input vt_cfg_t cfg,
+
+    // ACT rate in force per port, from the ACT governor
+    input logic [NUM_PORTS-1:0][ACT_RATE_W-1:0] act_rate,
 
     vt_linereq_if.qos req  [NUM_PORTS],
     vt_admit_if.qos   admit[NUM_SUBCH],
@@ -29,10 +35,18 @@ module vt_qos
   localparam int unsigned BYTE_RATE_W = $bits(cfg.port[0].byte_rate);
   localparam int unsigned BYTE_BURST_W = $bits(cfg.port[0].byte_burst);
   localparam int unsigned BYTE_FRAC_W = 8;
-  localparam int unsigned ACT_RATE_W = $bits(cfg.port[0].act_rate);
   localparam int unsigned ACT_BURST_W = $bits(cfg.port[0].act_burst);
   localparam int unsigned ACT_FRAC_W = 16;
   localparam int unsigned DEBIT_W = $clog2(NUM_SUBCH + 1);
+  // Up to three ACTs per subchannel are unseen by the bucket: the one reported this cycle,
+  // the one in the pick register and the one being picked
+  localparam int unsigned RESERVE_MAX = 3 * NUM_SUBCH;
+  localparam int unsigned RESERVE_W = $clog2(RESERVE_MAX + 1);
+  localparam int unsigned UNITS_W = $clog2(RESERVE_MAX + NUM_SUBCH + 1);
+  localparam int unsigned SPARE_W = UNITS_W + 1;
+  localparam int unsigned SUBCH_IDX_W = NUM_SUBCH > 1 ? $clog2(NUM_SUBCH) : 1;
+  localparam logic signed [SPARE_W-1:0] SPARE_ALL = SPARE_W'(NUM_SUBCH);
+  localparam logic signed [SPARE_W-1:0] SPARE_ONE = SPARE_W'(1);
 
   // Port heads, regrouped per subchannel
   logic    [NUM_SUBCH-1:0][NUM_PORTS-1:0]                 rd_valid;
@@ -94,27 +108,69 @@ module vt_qos
   // ACT reports from every scheduler
   logic [NUM_SUBCH-1:0] act_valid;
   logic [NUM_SUBCH-1:0][PORT_W-1:0] act_port;
-  logic [NUM_PORTS-1:0] act_hold;
+  logic [NUM_SUBCH-1:0] pick_act;
+  logic [NUM_SUBCH-1:0][NUM_PORTS-1:0] act_hold;
+  logic [NUM_SUBCH-1:0][NUM_PORTS-1:0] allowed;
+  logic [NUM_SUBCH-1:0][NUM_PORTS-1:0] allowed_q;
+  logic [NUM_SUBCH-1:0][NUM_PORTS-1:0] allowed_qq;
+  logic [SUBCH_IDX_W-1:0] turn;
 
   for (genvar k = 0; k < NUM_SUBCH; k++) begin : g_act
     assign act_valid[k] = act[k].act_valid;
     assign act_port[k] = act[k].act_port;
-    assign act[k].act_hold = act_hold;
+    assign pick_act[k] = act[k].pick_act;
+    assign act_hold[k] = ~allowed[k];
+    assign act[k].act_hold = act_hold[k];
+  end
+
+  // A subchannel that was allowed a port in the previous cycle may be picking one of its ACTs
+  // now, and one allowed two cycles ago may hold it in its pick register. Both count as
+  // taken until the report shows whether the ACT went. When one token is left over, the
+  // subchannels take turns at it.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      allowed_q  <= '0;
+      allowed_qq <= '0;
+      turn       <= '0;
+    end else begin
+      allowed_q  <= allowed;
+      allowed_qq <= allowed_q;
+      turn       <= (32'(turn) + 1 >= NUM_SUBCH) ? '0 : turn + 1'b1;
+    end
   end
 
   // Per-port buckets and ACT counters
   for (genvar n = 0; n < NUM_PORTS; n++) begin : g_bucket
     logic [DEBIT_W-1:0] byte_debits;
     logic [DEBIT_W-1:0] act_debits;
+    logic [RESERVE_W-1:0] reserved;
+    logic [UNITS_W-1:0] act_units;
+    logic signed [SPARE_W-1:0] spare;
+    logic [NUM_SUBCH-1:0] port_allowed;
+    // verilator lint_off UNUSEDSIGNAL
+    // Admission needs only the byte bucket's ok, the scheduler only the ACT bucket's units
+    logic byte_units;
     logic act_ok;
+    // verilator lint_on UNUSEDSIGNAL
 
     always_comb begin
       byte_debits = '0;
       act_debits  = '0;
+      reserved    = '0;
       for (int k = 0; k < NUM_SUBCH; k++) begin
         byte_debits += DEBIT_W'(grant[k][n]);
         act_debits += DEBIT_W'(act_valid[k] && act_port[k] == PORT_W'(n));
+        reserved += RESERVE_W'(allowed_q[k][n]) + RESERVE_W'(pick_act[k] && allowed_qq[k][n]);
       end
+      reserved += RESERVE_W'(act_debits);
+      spare = $signed(SPARE_W'(act_units)) - $signed(SPARE_W'(reserved));
+      for (int k = 0; k < NUM_SUBCH; k++) begin
+        port_allowed[k] = spare >= SPARE_ALL || (spare >= SPARE_ONE && turn == SUBCH_IDX_W'(k));
+      end
+    end
+
+    for (genvar k = 0; k < NUM_SUBCH; k++) begin : g_allowed
+      assign allowed[k][n] = port_allowed[k];
     end
 
     vt_qos_bucket #(
@@ -122,14 +178,16 @@ module vt_qos
         .FRAC_W    (BYTE_FRAC_W),
         .BURST_W   (BYTE_BURST_W),
         .UNIT      (LINE_BYTES),
-        .MAX_DEBITS(NUM_SUBCH)
+        .MAX_DEBITS(NUM_SUBCH),
+        .UNITS_W   (1)
     ) u_byte_bucket (
         .clk   (clk),
         .rst_n (rst_n),
         .rate  (cfg.port[n].byte_rate),
         .burst (cfg.port[n].byte_burst),
         .debits(byte_debits),
-        .ok    (byte_ok[n])
+        .ok    (byte_ok[n]),
+        .units (byte_units)
     );
 
     vt_qos_bucket #(
@@ -137,17 +195,17 @@ module vt_qos
         .FRAC_W    (ACT_FRAC_W),
         .BURST_W   (ACT_BURST_W),
         .UNIT      (1),
-        .MAX_DEBITS(NUM_SUBCH)
+        .MAX_DEBITS(NUM_SUBCH),
+        .UNITS_W   (UNITS_W)
     ) u_act_bucket (
         .clk   (clk),
         .rst_n (rst_n),
-        .rate  (cfg.port[n].act_rate),
+        .rate  (act_rate[n]),
         .burst (cfg.port[n].act_burst),
         .debits(act_debits),
-        .ok    (act_ok)
+        .ok    (act_ok),
+        .units (act_units)
     );
-
-    assign act_hold[n] = !act_ok;
 
     // Saturating ACT count
     logic [ACT_COUNT_W:0] act_sum;

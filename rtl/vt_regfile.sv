@@ -69,6 +69,7 @@ module vt_regfile
 
     input logic [NUM_PORTS-1:0][APB_DATA_W-1:0] qos_act_count,
     input logic [NUM_PORTS-1:0][APB_DATA_W-1:0] qos_abo_cost,
+    input logic [NUM_PORTS-1:0][THROTTLE_RATE_W-1:0] throttle_rate,
 
     output logic         [ACTGOV_SEL_W-1:0]                                 actgov_sel,
     input  vt_reg_word_t                                                    actgov_count,
@@ -224,6 +225,8 @@ module vt_regfile
     logic       init_table;
     logic       zq_table;
     logic       mrr;
+    logic       throttle;
+    logic       throttle_rate;
     logic [5:0] word;
     logic [2:0] port;
     logic [1:0] subch;
@@ -259,6 +262,9 @@ module vt_regfile
     dec.init_table = block == BLOCK_INIT_TABLE;
     dec.zq_table = block == BLOCK_ZQ_TABLE && 32'(reg_addr[7:3]) < ZQ_ENTRIES;
     dec.mrr = block == BLOCK_MRR && word == '0;
+    dec.throttle = block == BLOCK_POLICY && word == THROTTLE_WORD;
+    dec.throttle_rate = block == BLOCK_ACTGOV && word[5:3] == THROTTLE_RATE_GROUP &&
+        32'(word[2:0]) < NUM_PORTS;
   end
 
   always_comb begin
@@ -447,6 +453,17 @@ module vt_regfile
     end
   end
 
+  // ACT throttle
+  vt_reg_word_t throttle_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      throttle_q <= THROTTLE_RESET;
+    end else if (wr && dec_q.throttle) begin
+      throttle_q <= masked_write(throttle_q, reg_wdata, byte_mask, THROTTLE_MASK);
+    end
+  end
+
   // Init and ZQ tables
   vt_tbl_words_t [INIT_ENTRIES-1:0] init_words_q;
   vt_tbl_words_t [  ZQ_ENTRIES-1:0] zq_words_q;
@@ -626,6 +643,12 @@ module vt_regfile
       end
     end else if (dec_q.mrr) begin
       block_word = mrr_data;
+    end else if (dec_q.throttle) begin
+      block_word = throttle_q;
+    end else if (dec_q.throttle_rate) begin
+      for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+        if (32'(dec_q.word[2:0]) == p) block_word = APB_DATA_W'(throttle_rate[p]);
+      end
     end else begin
       hit = 1'b0;
     end
@@ -686,6 +709,9 @@ module vt_regfile
     cfg.scrub_interval_cyc = policy_q[POL_SCRUB_INTERVAL][LONG_CYC_W-1:0];
     cfg.cadence_cyc        = policy_q[POL_CADENCE][CYC_W-1:0];
     cfg.safe_act_cap       = policy_q[POL_SAFE_ACT_CAP][7:0];
+    cfg.throttle_floor     = throttle_q[THROTTLE_FLOOR+:16];
+    cfg.throttle_step      = throttle_q[THROTTLE_STEP+:4];
+    cfg.throttle_en        = throttle_q[THROTTLE_EN];
     for (int unsigned p = 0; p < MAX_PORTS; p++) begin
       cfg.port[p] = qos_cfg(QOS_RESET);
     end

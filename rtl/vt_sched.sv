@@ -518,6 +518,21 @@ module vt_sched
       .col_pick(w2_col)
   );
 
+  // ACT tokens are reserved from the pick on. The pick register's ACT is reported, and the
+  // issue stage debits a write's ACT to the port whose hold stage 1 checked, so a promotion
+  // that arrives after stage 1 cannot move the debit to a port that had no token.
+  logic [WQ_DEPTH-1:0] wq_prom_picked;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wq_prom_picked <= '0;
+    end else begin
+      wq_prom_picked <= wq_prom_q;
+    end
+  end
+
+  assign act.pick_act = w2_row.valid && w2_row.cmd == ROW_ACT && w2_row.src == SRC_QUEUE;
+
   // Stage 3
   vt_sched_issue #(
       .NUM_RANKS(NUM_RANKS),
@@ -538,7 +553,7 @@ module vt_sched
       .wq_addr(q.wq_addr),
       .wq_port(q.wq_port),
       .wq_scrub(q.wq_scrub),
-      .wq_promote(q.wq_promote),
+      .wq_promote(wq_prom_picked),
       .wq_promote_port(q.wq_promote_port),
       .bank_held(bank_held),
       .rank_held(rank_held),

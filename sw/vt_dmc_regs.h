@@ -208,6 +208,16 @@
 #define VT_ABO_MAX_CLEAR          0x0910u
 #define VT_ABO_COUNT              0x0914u
 
+/* ACT throttle */
+#define VT_THROTTLE               0x023Cu
+#define VT_THROTTLE_FLOOR_SHIFT   0
+#define VT_THROTTLE_FLOOR_MASK    0xFFFFu
+#define VT_THROTTLE_STEP_SHIFT    16
+#define VT_THROTTLE_STEP_MASK     (0xFu << 16)
+#define VT_THROTTLE_EN            (1u << 24)
+#define VT_THROTTLE_RESET         0x01020600u
+#define VT_THROTTLE_RATE(n)       (0x0920u + 4u * (n))
+
 /* Init and ZQ tables */
 #define VT_INIT_TABLE(n)          (0x1000u + 8u * (n))
 #define VT_ZQ_TABLE(n)            (0x1100u + 8u * (n))

@@ -9,8 +9,12 @@ SOURCES = [
     REPO / "rtl/vt_act_if.sv",
     REPO / "rtl/vt_ram_1r1w.sv",
     REPO / "rtl/vt_actgov_subch.sv",
+    REPO / "rtl/vt_actgov_abo.sv",
+    REPO / "rtl/vt_actgov_max.sv",
+    REPO / "rtl/vt_actgov_throttle.sv",
     REPO / "rtl/vt_actgov.sv",
     REPO / "dv/checkers/vt_actgov_chk.sv",
+    REPO / "dv/checkers/vt_actgov_throttle_chk.sv",
     REPO / "dv/tests/actgov/tb_actgov.sv",
 ]
 

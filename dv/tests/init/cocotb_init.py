@@ -71,6 +71,8 @@ class Bench:
                      "qos_act_count", "qos_abo_cost", "actgov_count", "abo_max_rank", "abo_max_bank",
                      "abo_count", "abo_event", "alert_stuck_event"):
             getattr(dut, name).value = 0
+        # The ACT governor's rates leave reset at 0xFFFF
+        dut.throttle_rate.value = (1 << (16 * CFG["ports"])) - 1
         self.drive_closed()
         dut.rst_n.value = 0
         dut.presetn.value = 0
@@ -341,7 +343,8 @@ async def status_inputs(dut):
                         ("ecc_ue_addr", 28 * subch), ("ecc_ce_syndrome", 64 * subch),
                         ("ecc_ue_syndrome", 64 * subch), ("qos_act_count", 32 * ports),
                         ("qos_abo_cost", 32 * ports), ("abo_max_rank", 8 * subch * ranks),
-                        ("abo_max_bank", 8 * subch * ranks), ("abo_count", 16 * subch)):
+                        ("abo_max_bank", 8 * subch * ranks), ("abo_count", 16 * subch),
+                        ("throttle_rate", 16 * ports)):
         values[name] = rng.getrandbits(width)
         getattr(dut, name).value = values[name]
     dut.phy_ready.value = 1
@@ -372,6 +375,7 @@ async def status_inputs(dut):
     for n in range(ports):
         assert await bench.read(HDR.value(f"VT_QOS_ACT_COUNT({n})")) == part("qos_act_count", n, 32)
         assert await bench.read(HDR.value(f"VT_QOS_ABO_COST({n})")) == part("qos_abo_cost", n, 32)
+        assert await bench.read(HDR.value(f"VT_THROTTLE_RATE({n})")) == part("throttle_rate", n, 16)
     for name, reg in (("abo_max_rank", HDR.VT_ABO_MAX_RANK), ("abo_max_bank", HDR.VT_ABO_MAX_BANK)):
         want = 0
         for k in range(subch):

@@ -67,6 +67,7 @@ def register_map(build):
         ("SCHED_CFG", 0x410, 0x1F | 0xF << 8), ("EPOCH", 4096, 0xFFFFFF),
         ("ZQ_INTERVAL", 262144, 0xFFFFFF), ("SCRUB_INTERVAL", 4096, 0xFFFFFF),
         ("CADENCE", 1560, 0xFFFF), ("SAFE_ACT_CAP", 8, 0xFF),
+        ("THROTTLE", 0x01020600, 0xFFFF | 0xF << 16 | 1 << 24),
     ]
     for name, reset, mask in policy:
         regs.append(Reg(name, h.value("VT_" + name), RW, reset, mask))
@@ -81,6 +82,7 @@ def register_map(build):
             Reg(f"QOS_QCAP{n}", h.value(f"VT_QOS_QCAP({n})"), RW, rq_cap | wq_cap << 8, 0x7F | 0x3F << 8),
             Reg(f"QOS_ACT_COUNT{n}", h.value(f"VT_QOS_ACT_COUNT({n})"), RO, 0),
             Reg(f"QOS_ABO_COST{n}", h.value(f"VT_QOS_ABO_COST({n})"), RO, 0),
+            Reg(f"THROTTLE_RATE{n}", h.value(f"VT_THROTTLE_RATE({n})"), RO, 0xFFFF),
         ]
     for k in range(b["subch"]):
         for name in ("CE_COUNT", "UE_COUNT", "CE_ADDR", "CE_SYND_LO", "CE_SYND_HI",
@@ -110,9 +112,10 @@ def register_map(build):
 
 def unmapped_offsets(build):
     b = BUILDS[build]
-    offsets = [0x0028, 0x00FC, 0x0170, 0x01FC, 0x023C, 0x0300, 0x0500, 0x05FC,
+    offsets = [0x0028, 0x00FC, 0x0170, 0x01FC, 0x0270, 0x0300, 0x0500, 0x05FC,
                0x0824, 0x083C, 0x0918, 0x09FC, 0x0A00, 0x1180, 0x11FC, 0x1204,
                0x1300, 0x2000, 0x8000, 0xFFFC]
     offsets += [0x0400 + 0x20 * n for n in range(b["ports"], 8)]
+    offsets += [0x0920 + 4 * n for n in range(b["ports"], 8)]
     offsets += [0x0800 + 0x40 * k for k in range(b["subch"], 4)]
     return offsets

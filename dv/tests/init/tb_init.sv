@@ -76,6 +76,7 @@ module tb_init
 
     input logic [NUM_PORTS-1:0][31:0] qos_act_count,
     input logic [NUM_PORTS-1:0][31:0] qos_abo_cost,
+    input logic [NUM_PORTS-1:0][15:0] throttle_rate,
 
     output logic [          9:0]                     actgov_sel,
     input  logic [         31:0]                     actgov_count,
@@ -181,6 +182,7 @@ module tb_init
       .ecc_clear,
       .qos_act_count,
       .qos_abo_cost,
+      .throttle_rate,
       .actgov_sel,
       .actgov_count,
       .abo_max_rank,

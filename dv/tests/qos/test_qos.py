@@ -13,6 +13,7 @@ SOURCES = [
     REPO / "rtl" / "vt_qos_arb.sv",
     REPO / "rtl" / "vt_qos.sv",
     REPO / "dv" / "checkers" / "vt_qos_chk.sv",
+    REPO / "dv" / "checkers" / "vt_act_token_chk.sv",
     REPO / "dv" / "tests" / "qos" / "vt_qos_tb.sv",
 ]
 

@@ -42,7 +42,8 @@ module vt_qos_tb
 
     input  logic [NUM_SUBCH-1:0]             act_valid,
     input  logic [NUM_SUBCH-1:0][PORT_W-1:0] act_port,
-    output logic [NUM_PORTS-1:0]             act_hold,
+    input  logic [NUM_SUBCH-1:0]             pick_act,
+    output logic [NUM_SUBCH-1:0][NUM_PORTS-1:0] act_hold,
 
     input  logic    [NUM_SUBCH-1:0] scrub_valid,
     input  vt_req_t [NUM_SUBCH-1:0] scrub_req,
@@ -101,9 +102,9 @@ module vt_qos_tb
     assign act[k].act_rank = '0;
     assign act[k].act_bg = '0;
     assign act[k].act_bank = '0;
+    assign act[k].pick_act = pick_act[k];
+    assign act_hold[k] = act[k].act_hold;
   end
-
-  assign act_hold = act[0].act_hold;
 
   vt_qos #(
       .NUM_PORTS(NUM_PORTS),
@@ -112,6 +113,7 @@ module vt_qos_tb
       .clk        (clk),
       .rst_n      (rst_n),
       .cfg        (cfg),
+      .act_rate   (act_rate),
       .req        (req),
       .admit      (admit),
       .act        (act),

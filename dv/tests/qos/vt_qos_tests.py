@@ -2,6 +2,7 @@
 buckets, weighted shares, round-robin order and latency-class priority, against models
 written from the admission section of the specification."""
 
+import math
 import random
 from collections import deque
 
@@ -53,8 +54,14 @@ class QosBench:
         # One clock edge passes between reset release and the first modelled cycle
         self.act_level = [min(cfg["act_rate"][n] / 65536.0, cfg["act_burst"][n])
                           for n in range(self.ports)]
-        self.act_hold_expect = None
         self.act_total = [0] * self.ports
+        # Reservation state: ports allowed one and two cycles ago, and the subchannel whose
+        # turn it is at a single spare token (one edge has passed since reset)
+        self.allowed_1 = [[False] * self.ports for _ in range(self.subch)]
+        self.allowed_2 = [[False] * self.ports for _ in range(self.subch)]
+        self.turn = 1 % self.subch
+        self.units_max = (1 << (4 * self.subch).bit_length()) - 1
+        self.pick_prob = 0.0
         self.scrub_pending = [0] * self.subch
         self.scrub_admits = 0
         self.lat_checks = 0
@@ -160,12 +167,9 @@ class QosBench:
         dut.wq_release_port.value = wq_rel_port
         dut.wq_release_scrub.value = wq_rel_scrub
 
-        # ACT bucket model: hold follows the level after the previous cycle's ACTs
-        hold = int(dut.act_hold.value)
-        if self.act_hold_expect is not None:
-            assert hold == self.act_hold_expect, f"act_hold {hold:#x} != model {self.act_hold_expect:#x}"
+        # ACT reports and pick-register ACTs of this cycle
         acts = [0] * self.ports
-        act_valid = act_port = 0
+        act_valid = act_port = pick_act = 0
         for k in range(self.subch):
             if rng.random() < self.act_prob:
                 n = rng.randrange(self.ports)
@@ -173,22 +177,43 @@ class QosBench:
                 act_port = put(act_port, k, 3, n)
                 acts[n] += 1
                 self.act_total[n] += 1
+            if rng.random() < self.pick_prob:
+                pick_act |= 1 << k
         dut.act_valid.value = act_valid
         dut.act_port.value = act_port
-        expect = 0
+        dut.pick_act.value = pick_act
+
+        # Hold per subchannel: whole tokens less every ACT that may be past a pick, with
+        # a single spare token going to the subchannel whose turn it is
+        allowed = [[False] * self.ports for _ in range(self.subch)]
+        for n in range(self.ports):
+            units = min(max(int(math.floor(self.act_level[n])), 0), self.units_max)
+            reserved = acts[n]
+            for k in range(self.subch):
+                reserved += int(self.allowed_1[k][n]) + int((pick_act >> k) & 1 and self.allowed_2[k][n])
+            spare = units - reserved
+            for k in range(self.subch):
+                allowed[k][n] = spare >= self.subch or (spare >= 1 and self.turn == k)
+        self.act_hold_expect = 0
+        for k in range(self.subch):
+            for n in range(self.ports):
+                if not allowed[k][n]:
+                    self.act_hold_expect |= 1 << (k * self.ports + n)
+        self.allowed_2 = self.allowed_1
+        self.allowed_1 = allowed
+        self.turn = (self.turn + 1) % self.subch
         for n in range(self.ports):
             rate = self.cfg["act_rate"][n] / 65536.0
             self.act_level[n] = min(self.act_level[n] + rate, self.cfg["act_burst"][n]) - acts[n]
             self.act_level[n] = max(self.act_level[n], -256.0)
-            if self.act_level[n] < 1.0:
-                expect |= 1 << n
-        self.act_hold_expect = expect
         counts = int(dut.act_count.value)
         for n in range(self.ports):
             assert field(counts, n, 32) == self.act_total[n] - acts[n], f"port {n}: act_count"
 
         self.drive_heads()
         await ReadOnly()
+        hold = int(dut.act_hold.value)
+        assert hold == self.act_hold_expect, f"act_hold {hold:#x} != model {self.act_hold_expect:#x}"
 
         # Grants of this cycle
         rd_ready = int(dut.rd_ready.value)
@@ -269,7 +294,7 @@ async def start(dut, cfg):
         getattr(dut, name).value = v
     for name in ("rd_valid", "wr_valid", "rd_req", "wr_req", "wr_data", "wr_strb",
                  "rq_release", "wq_release", "rq_release_port", "wq_release_port",
-                 "wq_release_scrub", "act_valid", "act_port", "scrub_valid", "scrub_req"):
+                 "wq_release_scrub", "act_valid", "act_port", "pick_act", "scrub_valid", "scrub_req"):
         getattr(dut, name).value = 0
     dut.rq_free.value = 0
     dut.wq_free.value = 0
@@ -301,6 +326,7 @@ async def random_mix(dut):
     rng = random.Random(3)
     bench = QosBench(dut, rng, cfg)
     bench.act_prob = 0.6
+    bench.pick_prob = 0.5
     bench.release_prob = 0.3
     for _ in range(3000):
         for n in range(ports):

@@ -36,7 +36,7 @@ def register_table(regs, build):
         ("SR_IDLE", 0xFFFF), ("ADAPT_IDLE", 0xFFFF), ("AGE_CAP", 0xFFFF),
         ("WR_AGE_CAP", 0xFFFF), ("WATERMARK", 0x3F3F), ("SCHED_CFG", 0xF1F),
         ("EPOCH", 0xFFFFFF), ("ZQ_INTERVAL", 0xFFFFFF), ("SCRUB_INTERVAL", 0xFFFFFF),
-        ("CADENCE", 0xFFFF), ("SAFE_ACT_CAP", 0xFF),
+        ("CADENCE", 0xFFFF), ("SAFE_ACT_CAP", 0xFF), ("THROTTLE", 0x010FFFFF),
     ]
     for name, mask in policy:
         reset = watermark if name == "WATERMARK" else regs[name + "_RESET"]
@@ -51,6 +51,7 @@ def register_table(regs, build):
         ("QOS_QCAP", "RW", 0x3F7F, build.qcap_reset),
         ("QOS_ACT_COUNT", "RO", 0, 0),
         ("QOS_ABO_COST", "RO", 0, 0),
+        ("THROTTLE_RATE", "RO", 0, 0xFFFF),
     ]
     for port in range(build.ports):
         for name, access, mask, reset in qos:
@@ -82,7 +83,7 @@ def register_table(regs, build):
 
 
 # Offsets that no register uses in either build; the small build adds its missing ports and subchannel
-UNMAPPED = (0x0028, 0x00FC, 0x0170, 0x01FC, 0x023C, 0x0300, 0x0600, 0x08FC, 0x0918,
+UNMAPPED = (0x0028, 0x00FC, 0x0170, 0x01FC, 0x0270, 0x0300, 0x0600, 0x08FC, 0x0918,
             0x0A00, 0x1204, 0x1300, 0x2000, 0x8000, 0xFFFC)
 
 
@@ -172,7 +173,7 @@ async def unmapped_addresses_give_pslverr(dut):
     regs = env.regs
     offsets = list(UNMAPPED)
     for port in range(build.ports, 8):
-        offsets += [regs["QOS_QUANTUM"](port), regs["QOS_ACT_COUNT"](port)]
+        offsets += [regs["QOS_QUANTUM"](port), regs["QOS_ACT_COUNT"](port), regs["THROTTLE_RATE"](port)]
     for subchannel in range(build.subchannels, 2):
         offsets += [regs["ECC_CE_COUNT"](subchannel), regs["ECC_CLEAR"](subchannel)]
     for offset in offsets:
