@@ -136,9 +136,9 @@ Architecture review
      - ACTs over the input latency are kept in a history, counting starts at
        the alert at the device, and the maximum is reported per rank and per
        bank against the README bounds.
-     - Hammer test comparing ``ABO_MAX_RANK`` and ``ABO_MAX_BANK`` with the
-       README bound and the device model's count (planned,
-       ``top_abo::measured_max``)
+     - Unit test ``actgov_tests::max_with_acts_inside_the_input_latency``.
+       Hammer test comparing ``ABO_MAX_RANK`` and ``ABO_MAX_BANK`` with the
+       README bound and the device model's count (planned, ``top_abo``)
    * - DR12
      - The second pick stage (correction, class priority, 64-wide age matrix,
        wide one-hot mux, phase fix) is about 23 gate levels, more than 2.5 ns
@@ -252,5 +252,6 @@ and ACT-governor rules and found six more cases.
        victims, because the attacker's hot-bank count was just reset.
      - medium
      - Attribution uses the larger of the current and the previous epoch's
-       hot-bank maximum. Attribution is not built yet.
-     - Planned, ``top_actgov::alert_after_epoch_boundary``
+       hot-bank maximum.
+     - Unit test ``actgov_tests::attribution_over_epoch_boundaries``. Top-level
+       case planned (``top_abo``)

@@ -851,9 +851,9 @@ W1S fields read as zero. A write to an RO register is ignored without
 in the cycle of an ``INT_STATUS`` write-one-to-clear stays set, and an ECC
 event in the cycle of an ``ECC_CLEAR`` counts as the first one after the
 clear. An access to an address not listed here returns
-``PSLVERR``, and so does an access to the QoS block of a port or the ECC log
-of a subchannel that the build does not have (ports 2 to 7 and subchannel 1
-in the small build). Offsets are
+``PSLVERR``, and so does an access to the QoS block or ``THROTTLE_RATE`` of a
+port or the ECC log of a subchannel that the build does not have (ports 2 to
+7 and subchannel 1 in the small build). Offsets are
 also in ``sw/vt_dmc_regs.h``.
 
 .. list-table:: Control and status
@@ -1007,6 +1007,12 @@ table.
      - ``SAFE_ACT_CAP``
      - [7:0] ACTs per port and bank per cadence period in timing-safe mode
      - 8
+   * - 0x023C
+     - ``THROTTLE``
+     - [15:0] ``FLOOR``, the lowest throttled ACT rate in ACTs per cycle,
+       unsigned 0.16; [19:16] ``STEP``, the shift of one throttle step;
+       [24] ``EN``
+     - ``0x01020600``
 
 .. list-table:: Per-port QoS, port ``n`` at ``0x0400 + 0x20 * n``
    :header-rows: 1
@@ -1144,6 +1150,11 @@ table.
      - [15:0] alerts on subchannel 0, [31:16] on subchannel 1, each
        saturating
      - 0
+   * - 0x0920 + 4 * n
+     - ``THROTTLE_RATE``
+     - RO
+     - [15:0] ACT rate in force of port ``n``, unsigned 0.16
+     - ``0xFFFF``
 
 Init and ZQ tables
    The init table has 32 entries at ``0x1000 + 8 * n`` and the ZQ table 16
@@ -1189,8 +1200,10 @@ latency-class port (``CTRL.LAT_PORT`` with ``CTRL.LAT_EN``) has strict
 priority within its byte-rate bucket. The other ports share by weighted
 deficit round-robin with byte quanta (``QOS_QUANTUM``). Byte tokens are
 debited at admission, ACT tokens when the scheduler issues an ACT for that
-port's entry. A port with no ACT token has its row misses held back in the
-scheduler while its row hits still go. Each port may hold at most
+port's entry. An ACT token is reserved from the scheduler's pick on, so a
+port never issues an ACT without one (token buckets above). A port with no
+ACT token has its row misses held back in the scheduler while its row hits
+still go. Each port may hold at most
 ``RQ_CAP`` and ``WQ_CAP`` entries of each subchannel queue, and
 ``LAT_RESERVE`` RQ entries are kept free for the latency-class port.
 
@@ -1208,7 +1221,9 @@ A WQ entry that is the chain predecessor of a waiting read takes that read's
 priority. It is exempt from its own port's ACT-token hold only while the
 waiting read's port has an ACT token, and its ACT is then debited to the
 waiting read's port. Without this a throttled port could escape its ACT
-limit by reading back its own held writes.
+limit by reading back its own held writes. A write promoted after the
+scheduler's stage 1 took its ACT under its own port's hold is debited to its
+own port.
 
 A queued latency-class read reserves its bank: no other entry may PRE or ACT
 that bank until the read issues. The reservation applies only while the read
@@ -1246,12 +1261,74 @@ ACT governor
    Per subchannel the governor counts ACTs per port and bank in an epoch and
    keeps a running hot-bank maximum per port, updated on each ACT. An ACT
    counts in the epoch that holds the cycle two cycles after it is driven,
-   and the counters saturate at 0xFFFF. The
-   maximum of the previous complete epoch is kept too. An ABO's recovery
-   time is attributed to every port whose hot-bank count, taken as the larger
-   of the current and the previous epoch's maximum, is at least half of the
-   highest, so an alert just after an epoch boundary is charged to the port
-   that built it. Attribution and throttling are not built yet.
+   and the counters saturate at 0xFFFF. The maximum of the previous complete
+   epoch is kept too. An ACT driven in cycle ``t`` is in the maxima from
+   cycle ``t + 4`` on. Epochs run back to back from the end of the
+   ``clk``-domain reset, each ``EPOCH`` cycles long. A write of ``EPOCH``
+   applies to the epoch in progress, which ends at once if it has already run
+   that long.
+
+   Attribution. Each alert seen on a subchannel (each ``ABO_COUNT`` step) is
+   one ABO. Its recovery time runs from the cycle ``a`` in which ``alert_n``
+   is first seen low to the cycle before the ACT gate opens, which is cycle
+   ``a`` plus every following cycle with ``STATUS.ABO_ACTIVE`` set. A new
+   alert seen during a recovery (after the RFMs, with ``alert_n`` high in
+   between) ends the previous ABO's time in the cycle before it and starts
+   its own. The time is added to ``QOS_ABO_COST`` of every port charged for
+   the ABO, within two cycles after it ends. A port is charged when its
+   hot-bank count on that subchannel is at least half of the highest count
+   of any port there and is not zero. A port's count is the larger of its
+   running and its previous epoch's maximum, taken in cycle ``a + 1``, so an
+   alert just after an epoch boundary is charged to the port that built the
+   hot row and not to ports that only started the new epoch. For example,
+   with counts 40 (port 0, previous epoch), 21 and 19 (ports 1 and 2,
+   current epoch), ports 0 and 1 are charged. Costs saturate at
+   2\ :sup:`32` - 1 and are attributed whatever ``THROTTLE`` holds.
+
+   Throttling. Every port has a throttled ACT rate, 0xFFFF after reset. The
+   rate in force, which fills the port's ACT bucket and reads in
+   ``THROTTLE_RATE``, is the smaller of the throttled rate and
+   ``QOS_ACT_RATE``, so throttling never raises a rate. Each ABO charged to
+   the port sets the throttled rate to the rate in force shifted right by
+   ``THROTTLE.STEP``, but not below ``THROTTLE.FLOOR``. Two ABOs charged in
+   one cycle (one per subchannel) shift it twice. Each epoch that ends with no
+   ABO charged to the port since the previous epoch end shifts the throttled
+   rate left by ``STEP``, up to 0xFFFF, so the rate in force climbs back to
+   ``QOS_ACT_RATE``. The rate in force changes at most eight cycles after the
+   alert is seen, and an ABO whose change lands in the last cycle of an epoch
+   counts in that epoch. With ``THROTTLE.EN`` clear or ``CTRL.TIMING_SAFE``
+   set every throttled rate returns to 0xFFFF, so the rate in force is
+   ``QOS_ACT_RATE``.
+
+   The reset values meet the hammering use case. A port alternating two rows
+   of one bank activates once per ``T_RC`` (0.048 ACT per cycle), and with
+   alert threshold 32 it raises an alert every 64 ACTs. Three charged ABOs
+   take it from 0xFFFF through 0x3FFF and 0x0FFF to the floor 0x0600 (0.0234
+   ACT per cycle), where an alert comes every 2731 cycles (6.8 us) or later.
+   The reset ``EPOCH`` of 4096 cycles is longer than that, so every epoch of
+   a hammering port holds a charged ABO and its rate stays at the floor.
+   Software that shortens ``EPOCH`` below the alert period at the floor lets
+   the rate step back up between alerts.
+
+   Measured Max. ``ABO_MAX_RANK`` and ``ABO_MAX_BANK`` hold, per subchannel
+   and rank, the worst number of ACTs driven to the rank, and to any one of
+   its banks, from cycle ``a - ALERT_LAT`` (the cycle the device drove
+   ``ALERT_n``) up to the rank's first RFMab of the recovery, over every
+   alert since the last ``ABO_MAX_CLEAR``. A rank that gets no RFMab (it is
+   in self-refresh) is not updated. The figures saturate at 255 and are
+   updated within 18 cycles after the rank's first RFMab. A window that
+   closes in the cycle of a clear counts after the clear. Because no ACT is
+   driven from ``a + 5`` until the RFMs complete, every ACT counted lies in
+   the window ``W`` of the ALERT_n rule, and the figures are bounded by
+
+   .. math::
+
+      \mathrm{rank} \le \min\left(\left\lceil \frac{W}{T_{RRD\_S}} \right\rceil,
+      4 \left\lceil \frac{W}{T_{FAW}} \right\rceil\right), \qquad
+      \mathrm{bank} \le \left\lceil \frac{W}{T_{RC}} \right\rceil
+
+   With the reset values (``ALERT_LAT`` 2, ``W`` = 56 tCK, ``T_RRD_S`` 8,
+   ``T_FAW`` 32, ``T_RC`` 167) the bounds are 7 ACTs per rank and 1 per bank.
 
 Targets
 -------
@@ -1269,8 +1346,9 @@ Targets
      - first RFM within 180 ns of the alert, no ACT until the RFMs complete
      - device model check in every ``make test`` run
    * - measured Max
-     - ``ABO_MAX_RANK`` and ``ABO_MAX_BANK`` within the README bound
-     - ``make test`` (not built yet)
+     - ``ABO_MAX_RANK`` and ``ABO_MAX_BANK`` within the bound of the ACT
+       governor paragraph
+     - ``make test`` (``top_abo`` cases)
    * - timing-safe mode
      - victim latency histogram within 2% in every bin
      - ``make test`` (not built yet)

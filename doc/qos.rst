@@ -57,22 +57,46 @@ starts empty after reset.
      - 64 bytes per admitted line
      - the port is not eligible for admission
    * - ACT
-     - ``QOS_ACT_RATE`` ACTs per cycle (0.16)
+     - the port's ``THROTTLE_RATE`` ACTs per cycle (0.16)
      - ``QOS_ACT_BURST`` ACTs
      - one per ACT the schedulers issue for the port
      - ``act_hold`` for the port is asserted
 
-Eligibility is decided from the level at the start of the cycle, so a port
-with one line of tokens can be admitted into every subchannel in the same
-cycle. The level then goes below zero by at most 64 bytes per extra
-subchannel (one ACT for the ACT bucket), and the port waits until it is paid
-back. Over any window of *T* cycles a port is admitted at most
-``(BYTE_BURST + 64 (S - 1) + BYTE_RATE * T) / 64`` lines, where *S* is the
-number of subchannels. ``QOS_BYTE_BURST`` must be at least 64, or the port is
-never admitted. ``act_hold`` is registered and follows a debit by one cycle.
-An ACT that is already past the scheduler's pick when the hold rises still
-debits the bucket. The level saturates at minus 256 ACTs (minus 65,536 bytes
-for the byte bucket), so a long run of such debits cannot wrap it.
+The ACT rate in force is ``QOS_ACT_RATE`` unless the ACT governor has
+throttled the port (see the ACT governor paragraph of the specification).
+
+Byte eligibility is decided from the level at the start of the cycle, so a
+port with one line of tokens can be admitted into every subchannel in the
+same cycle. The level then goes below zero by at most 64 bytes per extra
+subchannel, and the port waits until it is paid back. Over any window of *T*
+cycles a port is admitted at most ``(BYTE_BURST + 64 (S - 1) + BYTE_RATE * T)
+/ 64`` lines, where *S* is the number of subchannels. ``QOS_BYTE_BURST`` must
+be at least 64, or the port is never admitted. The level saturates at minus
+65,536 bytes, so a long run of such debits cannot wrap it.
+
+ACT tokens are exact: a port never has more ACTs issued than its bucket has
+earned, so over any window of *T* cycles it gets at most
+``ACT_BURST + rate * T`` ACTs, counting the promoted writes debited to it.
+The bucket is debited when an ACT is issued, which is three cycles after the
+scheduler's stage 1 decided that the entry may take one. To cover that gap,
+each scheduler's ``act_hold`` is taken, in the same cycle, from the whole
+tokens in the bucket less every ACT of the port that may already be past
+stage 1:
+
+* the ACTs issued for the port in this cycle (not yet in the level),
+* per subchannel, one ACT if the pick register holds a queued ACT and the
+  port was allowed two cycles ago,
+* per subchannel, one ACT if the port was allowed in the previous cycle (the
+  pick under way may be one of its ACTs).
+
+With *R* the tokens left after those, subchannel *k* is allowed the port when
+``R >= S``, or when ``R = 1`` and it is subchannel *k*'s turn. The turn moves
+to the next subchannel every cycle. For example, a throttled port with one
+token and a waiting row miss in the small build is allowed every other cycle
+until the ACT is picked, and is then held until the next token arrives. An
+ACT that is dropped after the pick gives its reservation back when its report
+would have come. The bucket level can still go below zero only if software
+lowers ``QOS_ACT_BURST`` under the level, and it saturates at minus 256 ACTs.
 
 ``QOS_ACT_COUNT`` counts every ACT reported for the port, saturating at
 2\ :sup:`32` - 1.

@@ -47,6 +47,12 @@ header is `sw/vt_dmc_regs.h`.
   resolution.
 - Refresh in REFab or REFsb mode with postpone and pull-in, ALERT_n handling
   with 1, 2 or 4 RFMs per alert, power-down and self-refresh.
+- An ACT governor that counts ACTs per port and bank in epochs, charges each
+  ABO's recovery time to the ports that built the hot row, steps their ACT
+  token rate down to a floor (and back up after quiet epochs), and measures
+  the ACTs that reach each rank and bank between ALERT_n and the first RFM.
+  ACT tokens are reserved from the scheduler's pick, so a port never issues
+  an ACT without one.
 - Hsiao (72,64) SEC-DED over each burst, with an error log and interrupt.
 - APB4 registers on their own clock, shadowed timing registers with a commit
   that makes its own quiescent point, and software-loaded init and ZQ tables.
@@ -96,10 +102,29 @@ that test. A build error or a wall-clock time-out is never counted as a kill.
 | latency-class worst read under REFsb ABO recovery | 120 cycles plus one recovery | 657 cycles against 752 (small), 1207 against 1312 (large) | `make test` (`top_review::refsb_alert_recovery`) |
 | functional cover bins of the test plan hit, both builds | every bin | 308 of 423 | `make test cover` |
 | controller clock, small build, setup slack at the ASAP7 slow corner after synthesis | 400 MHz (2.5 ns) | +273.9 ps (hold at the fast corner -2.3 ps before placement) | `make synth` |
+| ACTs per rank / per bank between ALERT_n at the device and the first RFM (`ABO_MAX_RANK` / `ABO_MAX_BANK`), reset settings | at most 7 / 1 (bound below) | not yet measured | `make test` (`top_abo` cases) |
 | timing violations seen by the device model | zero | zero in every passing test | `make test` |
 | planted faults killed | 30, at most two waived | 29 killed, 1 waived as equivalent | `make mutants` |
 | Murphi line-protocol model | no error, under 5 minutes | 3,639,815 states, 49 s, no error | `make model` |
 | Murphi queue-pipeline model | no error, under 5 minutes | 296,454 states, 84 s, no error | `make model` |
+
+## The Max bound
+
+The controller decides Max in the condition N + Max < T. After the device
+drives ALERT_n in cycle d, the controller sees it in cycle a = d + ALERT_LAT,
+ACTs already past the pick can still be driven up to cycle a + 4, and none is
+driven from a + 5 until the RFMs complete. So every ACT that reaches a rank
+before its first RFM is driven in a span of ALERT_LAT + 5 cycles, which is
+W = 8 (ALERT_LAT + 5) tCK. ACTs to one rank are at least tRRD_S apart and at
+most four fit in any tFAW, and ACTs to one bank are at least tRC apart, so
+
+- per rank: Max <= min(ceil(W / tRRD_S), 4 ceil(W / tFAW)),
+- per bank: Max <= ceil(W / tRC).
+
+With the test settings at reset (ALERT_LAT 2 cycles, W = 56 tCK, tRRD_S 8,
+tFAW 32 and tRC 167 tCK) that is min(7, 8) = 7 ACTs per rank and 1 per bank.
+`ABO_MAX_RANK` and `ABO_MAX_BANK` report the measured figures (see the ACT
+governor paragraph of the specification).
 
 ## Known issues
 
@@ -132,11 +157,11 @@ that test. A build error or a wall-clock time-out is never counted as a kill.
   seed with about 8% margin in the large build (1207 against 1312 cycles).
   It is not proved, and scheduling changes elsewhere have moved this figure
   by more than that margin.
-- The ACT governor counts ACTs per port and bank, but the ABO Max
-  measurement (`ABO_MAX_RANK`, `ABO_MAX_BANK` read zero), ABO attribution
-  and throttling (`QOS_ABO_COST` reads zero) and timing-safe mode are not
-  built. The hammering-tenant and timing-safe histogram tests do not exist
-  yet.
+- Timing-safe mode and its per-port ACT cap are not built, and the
+  timing-safe histogram test does not exist yet.
+- The ACT-token hold is now formed in the same cycle from the bucket level and
+  the ACTs past the pick (about ten gate levels in `vt_qos`) and feeds the
+  scheduler's stage 1. That path has not been through `make synth` yet.
 - No line or branch coverage is measured yet. Of the 423 functional cover
   bins, 308 are hit over both builds. The holes and their reasons are listed
   in `doc/test_plan.rst`.
@@ -144,8 +169,6 @@ that test. A build error or a wall-clock time-out is never counted as a kill.
   and 150 CPU minutes in all, well above the ten minutes CI aims at. On a
   2-core machine it would take over an hour.
 - The patrol scrubber is not built. Its admission and return ports are open.
-- ACT tokens are debited when the ACT reaches the command slot, so a port can
-  overshoot its ACT hold by up to three ACTs.
 - The refresh-debt and ABO properties of `vt_refm` and the starvation bound of
   `vt_qos` are written as one-expression assertions for SymbiYosys but have
   not been proved, and there is no `formal` or `coverage` target yet.
