@@ -657,6 +657,7 @@ module vt_regfile
         if (32'(dec_q.word) == SCRUB_STATUS_FIRST + SCRUB_PASS_OFFSET + k) begin
           block_word = scrub_passes[k];
         end
+      end
     end else if (dec_q.throttle) begin
       block_word = throttle_q;
     end else if (dec_q.throttle_rate) begin
