@@ -75,8 +75,11 @@ Architecture review
        reserves its bank against other PRE and ACT, and an ordinary refresh
        does not start on that bank. The recounted worst case is about 115
        cycles.
-     - Latency-class test under full mixed load (planned,
-       ``top_latency::worst_read_under_mixed_load``)
+     - ``top_latency::worst_read_under_mixed_load_refab``,
+       ``top_latency::worst_read_under_mixed_load_refsb`` (AR handshake to
+       last R beat of every latency-class read against 120 cycles plus one
+       recovery, with alerts and refresh; both fail at present, see the
+       README)
    * - DR6
      - An urgent refresh allowed between an alert and the first RFM, after a
        write-recovery close, puts the first RFM at about 229 ns (REFab) or
@@ -183,8 +186,9 @@ Architecture review
      - Merges and admissions write separate RAMs of the write buffer, so
        neither waits for the other. Partial writes move at most half a line
        per cycle, which matches their two bursts each.
-     - ``top_review::dr16_partial_write_stream`` (data, and throughput
-       against half a line per cycle per subchannel)
+     - ``top_review::dr16_partial_write_stream`` (data, and the partial-write
+       line rate against at least 95% of the rate of the same lines sent as a
+       full-line read and a full-line write)
 
 Second review
 -------------

@@ -117,6 +117,21 @@ totals, so the figures are given per build and merged.
      - AR, AW
      - ``ARREADY`` (``AWREADY``) seen low with ``ARVALID`` high while the
        port has 32 reads (16 writes) outstanding
+   * - ``top.latency.read_across_recovery``
+     - REFab, REFsb
+     - a latency-class read whose AR handshake and last R beat enclose an
+       alert at the device, by refresh mode (``top_latency``)
+   * - ``top.qos.starved_request``
+     - read, write
+     - a request of a port at ``QOS_QUANTUM`` 64 reaches the device while
+       the other ports keep both queues full of row hits (``top_qos``)
+   * - ``top.qos.write_queue_at_cap``
+     - one bin
+     - a single writer port holds as many write-queue entries as its
+       ``WQ_CAP`` and the reserve for the other ports allow (``top_qos``)
+
+The last three points are sampled by the tests named with them, from
+their own port probes, rather than by the environment's monitors.
 
 The single points that feed each cross (for example
 ``top.slot.row.command``) are in the table of results as well.

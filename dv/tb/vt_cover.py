@@ -257,6 +257,23 @@ def sample_power(transition):
     pass
 
 
+# Latency class and queue sharing, sampled by the tests that measure them
+
+@Point("top.latency.read_across_recovery", bins=("REFab", "REFsb"))
+def sample_latency_across_recovery(mode):
+    pass
+
+
+@Point("top.qos.starved_request", bins=("read", "write"))
+def sample_starved_request(kind):
+    pass
+
+
+@Point("top.qos.write_queue_at_cap", bins=(True,))
+def sample_write_queue_at_cap(seen):
+    pass
+
+
 def export(path=COVERAGE_FILE):
     coverage_db.export_to_yaml(str(path))
 

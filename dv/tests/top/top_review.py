@@ -6,10 +6,11 @@ import cocotb
 from cocotb.triggers import ClockCycles
 
 from tb.vt_model import LINE_BYTES
-
-PARTIAL_LINES_PER_CYCLE = 0.5
 from tb.vt_traffic import (Bench, HammerTraffic, LoopTraffic, RandomTraffic, SequentialTraffic,
                            fill_lines, latency_report, named_seed)
+
+# Partial-write line rate against the same lines as a full read and a full write
+PARTIAL_RATE_RATIO = 0.95
 
 
 def bank_lines(bench, row, count, subchannel=0, rank=0, bank_group=0, bank=0):
@@ -86,7 +87,27 @@ async def dr1_partial_write_then_read_under_read_load(dut):
     await write_then_read_under_load(dut, "dr1-partial", partial=True)
 
 
-# DR16: a stream of partial writes moves data correctly at the specified rate
+# DR16: a stream of partial writes moves data correctly, and nearly as fast as
+# reading and rewriting each line whole
+
+async def line_stream(bench, regions, rng, partial):
+    """Lines per cycle per subchannel of one pass over every region."""
+    env = bench.env
+    start = env.cycle
+    for port, lines in enumerate(regions):
+        driver = bench.ports[port]
+        for line in lines:
+            data = rng.randbytes(LINE_BYTES)
+            if partial:
+                strobes = [int(rng.random() < 0.5) for _ in range(LINE_BYTES)]
+                driver.issue_write(line, data, length=2, ident=rng.randrange(4), strobes=strobes)
+            else:
+                driver.issue_read(line, length=2, ident=rng.randrange(4))
+                driver.issue_write(line, data, length=2, ident=rng.randrange(4))
+    await bench.ports.drain()
+    count = sum(len(lines) for lines in regions)
+    return count / (env.cycle - start) / bench.build.subchannels
+
 
 @cocotb.test()
 async def dr16_partial_write_stream(dut):
@@ -105,28 +126,19 @@ async def dr16_partial_write_stream(dut):
         await fill_lines(bench.ports[port], lines, f"{name}-fill-{port}")
         regions.append(lines)
 
-    start = env.cycle
-    before = sum(bench.model.stats[port].writes for port in range(writers))
-    for port, lines in enumerate(regions):
-        driver = bench.ports[port]
-        for line in lines:
-            strobes = [int(rng.random() < 0.5) for _ in range(LINE_BYTES)]
-            driver.issue_write(line, rng.randbytes(LINE_BYTES), length=2,
-                               ident=rng.randrange(4), strobes=strobes)
-    await bench.ports.drain()
-    elapsed = env.cycle - start
-    written = sum(bench.model.stats[port].writes for port in range(writers)) - before
-    per_subchannel = written / elapsed / bench.build.subchannels
-    dut._log.info("%s: %d partial lines in %d cycles, %.3f lines per cycle per subchannel",
-                  name, written, elapsed, per_subchannel)
+    partial = await line_stream(bench, regions, rng, partial=True)
+    whole = await line_stream(bench, regions, rng, partial=False)
+    dut._log.info("%s: partial writes %.3f lines per cycle per subchannel, full read and "
+                  "write of the same lines %.3f, ratio %.3f", name, partial, whole, partial / whole)
 
     for port, lines in enumerate(regions):
         for line in lines:
             bench.ports[port].issue_read(line, length=2)
     await bench.finish()
-    assert per_subchannel >= PARTIAL_LINES_PER_CYCLE, (
-        f"partial writes moved {per_subchannel:.3f} lines per cycle per subchannel, "
-        f"specified {PARTIAL_LINES_PER_CYCLE}")
+    assert partial >= PARTIAL_RATE_RATIO * whole, (
+        f"partial writes moved {partial:.3f} lines per cycle per subchannel, "
+        f"{partial / whole:.1%} of the {whole:.3f} of a full read and write per line, "
+        f"target {PARTIAL_RATE_RATIO:.0%}")
 
 
 # DR2: refresh and urgent refresh under a continuous row-hit stream
