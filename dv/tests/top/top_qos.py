@@ -87,8 +87,9 @@ def admission_bound(quanta, port):
 class OneRequest:
     """Events of the single request the starved port has in flight."""
 
-    def __init__(self, kind, key):
+    def __init__(self, kind, line, key):
         self.kind = kind
+        self.line = line
         self.key = key
         self.started = None
         self.last_beat = None
@@ -166,7 +167,7 @@ async def starvation_bound_at_minimum_weight(dut):
     driver = bench.ports[STARVED_PORT]
     for index, line in enumerate(targets):
         kind = "read" if index % 2 == 0 else "write"
-        request = OneRequest(kind, line_key(env, line))
+        request = OneRequest(kind, line, line_key(env, line))
         current[0] = request
         if kind == "read":
             await driver.read(line, length=2, ident=index % 4)
@@ -187,6 +188,12 @@ async def starvation_bound_at_minimum_weight(dut):
     for task in tasks:
         await task
 
+    listing = "\n".join(
+        f"{request.kind} 0x{request.line:x} {request.key}: " + (
+            f"AR to RD {request.issued - request.started}" if request.kind == "read" else
+            f"last W to B {request.response - request.last_beat}, B to WR {request.issued - request.response}")
+        for request in done)
+    dut._log.info("%s: starved requests\n%s", name, listing)
     reads = [request.issued - request.started for request in done if request.kind == "read"]
     commits = [request.response - request.last_beat for request in done if request.kind == "write"]
     write_issues = [request.issued - request.response for request in done if request.kind == "write"]
