@@ -129,13 +129,6 @@ that test. A build error or a wall-clock time-out is never counted as a kill.
 - In the large build a read of a port at the smallest quantum, sent while
   the other ports keep both queues full of row hits, waited 2446 cycles from
   its AR to its RD against the specified 897 (`top_qos::starvation_bound_at_minimum_weight`).
-- In REFsb mode the refresh debt stays within the postpone limit only if
-  the next alert comes after the previous recovery's catch-up REFsb have
-  been paid. A catch-up REFsb waits for latency-class reads to its bank
-  index while the debt is below the limit, so an alert that follows within
-  that time can take the debt one or more refreshes past the limit (a
-  random unit test of `vt_refm` with unconstrained alert times reached 9
-  against 8). The debt assertion would fire in that case.
 - The latency-class bound under REFsb ABO recovery holds on the test's fixed
   seed with about 8% margin in the large build (1207 against 1312 cycles).
   It is not proved, and scheduling changes elsewhere have moved this figure
