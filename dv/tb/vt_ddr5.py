@@ -25,6 +25,13 @@ ALERT_THRESHOLD_DEFAULT = 1 << 30
 # controller first sees ALERT_n low
 ABO_ACT_DRAIN = 4
 
+# An SRE picked before the alert was seen may still be driven this many
+# cycles after the controller first sees ALERT_n low
+SRE_AFTER_ALERT = 2
+
+# Cycles the refresh timer may restart after the SRX reaches the slots
+SRX_TIMER_SLACK = 2
+
 TIMING_NAMES = (
     "T_RCD", "T_RP", "T_RAS", "T_RC", "T_RTP", "T_WRP", "T_RRD_S", "T_RRD_L",
     "T_FAW", "T_CCD_S_RD", "T_CCD_L_RD", "T_CCD_S_WR", "T_CCD_L_WR",
@@ -614,8 +621,7 @@ class Ddr5Subchannel:
             rank.mode = "active"
             rank.refsb_done.clear()
             if rank.refresh_started:
-                rank.debt = min(rank.debt, 0)
-                rank.next_due = command.cycle + -(-self.t("T_XS") // 8) + self.refresh_interval()
+                self._leave_self_refresh(rank, command)
         elif name in ("RD", "WR"):
             key = (command.rank, command.bg, command.bank, rank.open_row[command.bank_id], command.addr & 63)
             if name == "WR":
@@ -637,6 +643,14 @@ class Ddr5Subchannel:
         if name in ("RD", "MRR"):
             self.last_read = command
         return event
+
+    def _leave_self_refresh(self, rank, command):
+        """One refresh is owed at SRX and the timer restarts, so time in self-refresh owes nothing."""
+        rank.debt = self.refresh_unit()
+        rank.debt_max = max(rank.debt_max, 1)
+        rank.next_due = command.cycle + SRX_TIMER_SLACK + self.refresh_interval()
+        if rank.debt <= self.postpone * self.refresh_unit():
+            rank.over_limit = False
 
     def _close(self, rank, bank_id, command):
         row = rank.open_row[bank_id]
@@ -725,7 +739,14 @@ class Ddr5Subchannel:
             if command.cycle > alert.gate_cycle and waiting and alert.release is None:
                 self._violate("abo_refresh", None, command, f"refresh before the first RFMs of the alert at cycle {alert.cycle}")
         elif name == "SRE" and index in alert.ranks and alert.release is None:
-            if alert.rfms[index] < self.rfm_per_alert:
+            late_pick = command.cycle <= alert.cycle + self.alert_latency + SRE_AFTER_ALERT
+            if late_pick and alert.first_rfm[index] is None:
+                alert.ranks.remove(index)
+                # With every rank in self-refresh nothing is left to recover, so the device lets go
+                if not alert.ranks:
+                    alert.release = command.time
+                    self.alert_n = 1
+            elif alert.rfms[index] < self.rfm_per_alert:
                 self._violate("abo_self_refresh", None, command)
         elif name == "RFMab" and index in alert.ranks and alert.release is None:
             if alert.first_rfm[index] is None:

@@ -34,6 +34,7 @@ class PhyModel:
         self.alert_history = {}
         self.lines_written = 0
         self.lines_read = 0
+        self.read_flips = {}
 
     def busy(self):
         """True while a write's data or a read's return is outstanding."""
@@ -81,4 +82,16 @@ class PhyModel:
         if payload.data is None:
             self._violate("rd_before_write_data", cycle, command, "line read before its write data arrived")
             return 1, 0, 0, alert_n
-        return 1, payload.data, payload.ecc, alert_n
+        data, ecc = payload.data, payload.ecc
+        _, flips = self.read_flips.pop(id(payload), (None, ()))
+        for flip_data, flip_ecc in flips:
+            data ^= flip_data
+            ecc ^= flip_ecc
+        return 1, data, ecc, alert_n
+
+    def flip_next_read(self, line, data_bits=(), check_bits=()):
+        """Flip bits of the next return of a stored line on the read path only; memory keeps it clean."""
+        data = sum(1 << bit for bit in data_bits)
+        ecc = sum(1 << (16 * codeword + bit) for codeword, bit in check_bits)
+        # The entry holds the line itself, so its id cannot be reused while the flip waits
+        self.read_flips.setdefault(id(line), (line, []))[1].append((data, ecc))

@@ -417,13 +417,57 @@ def test_self_refresh_stops_debt_and_needs_it_paid():
         dev.step(cycle)
     assert dev.violations == []
     run(dev, [cmd(8 * 200, "SRX")])
-    assert dev.debt(0) == -1
+    assert dev.debt(0) == 1
     dev = device(ranks=1, T_REFI=10)
     dev.start_refresh(0)
     for cycle in range(1, 15):
         dev.step(cycle)
     run(dev, [cmd(8 * 15, "SRE")])
     assert rules(dev) == ["self_refresh_with_debt"]
+
+
+def test_refresh_owed_after_self_refresh_exit_is_kept():
+    dev = device(ranks=1, T_REFI=10, T_XS=16)
+    dev.postpone = 2
+    dev.start_refresh(0)
+    run(dev, [cmd(8 * 5, "REFab"), cmd(8 * 6, "SRE"), cmd(8 * 100, "SRX")])
+    for cycle in range(101, 122):
+        dev.step(cycle)
+    assert dev.violations == []
+    dev.step(122)
+    assert rules(dev) == ["refresh_debt"]
+
+
+def test_sre_picked_before_the_alert_was_seen_is_skipped():
+    dev = alert_device(rfms=1)
+    run(dev, hammer(dev, 40, 7))
+    alert = dev.alerts[0]
+    seen = alert.cycle + dev.alert_latency
+    run(dev, [cmd(8 * (seen + 2), "SRE", rank=1), cmd(8 * alert.cycle + 80, "RFMab")])
+    assert alert.ranks == [0]
+    assert dev.alert_n == 1
+    assert dev.violations == []
+
+
+def test_alert_ends_when_its_last_rank_enters_self_refresh():
+    dev = alert_device(rfms=1)
+    dev.rank_count = 1
+    dev.ranks = dev.ranks[:1]
+    run(dev, hammer(dev, 40, 7))
+    alert = dev.alerts[0]
+    run(dev, [cmd(8 * (alert.cycle + dev.alert_latency + 1), "SRE")])
+    assert alert.ranks == [] and alert.release is not None
+    assert dev.alert_n == 1
+    assert dev.violations == []
+
+
+def test_sre_after_the_alert_was_seen_is_flagged():
+    dev = alert_device(rfms=1)
+    run(dev, hammer(dev, 40, 7))
+    alert = dev.alerts[0]
+    seen = alert.cycle + dev.alert_latency
+    run(dev, [cmd(8 * (seen + 3), "SRE", rank=1)])
+    assert "abo_self_refresh" in rules(dev)
 
 
 def test_first_refresh_starts_the_timer():
