@@ -64,8 +64,7 @@ Architecture review
        entry.
      - Murphi pipeline model (``make model``); vt_txq unit test of retire and
        insert in one cycle (planned, ``txq_retire_insert_same_cycle``);
-       top-level scrub under same-line traffic (planned,
-       ``top_ecc::scrub_under_same_line_traffic``)
+       ``top_ecc::scrub_under_same_line_traffic``
    * - DR5
      - A latency-class read waits behind aged row misses of other ports to
        other rows of its bank, about 23 cycles each, and its worst latency goes

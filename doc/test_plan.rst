@@ -92,7 +92,8 @@ totals, so the figures are given per build and merged.
      - each RD, decoded from the line the device returns
    * - ``top.ecc.scrub_read``
      - clean, corrected, uncorrectable
-     - patrol-scrub reads
+     - patrol-scrub reads, graded from the stored line (sampled by the
+       ``top_ecc`` scrub tests, which know the lines the scrubber reads)
    * - ``top.refresh.kind_timing``
      - REFab, REFsb x pulled in, due, postponed, urgent (8)
      - each refresh, by the debt owed just before it
@@ -129,8 +130,17 @@ totals, so the figures are given per build and merged.
      - one bin
      - a single writer port holds as many write-queue entries as its
        ``WQ_CAP`` and the reserve for the other ports allow (``top_qos``)
+   * - ``top.power.alert_in_self_refresh_entry``
+     - aborted, picked before seen
+     - ALERT_n raised after the precharge of a self-refresh entry: the entry
+       is aborted and the rank takes its RFMs, or an SRE picked before the
+       alert was seen goes and the recovery skips the rank (``top_power``)
+   * - ``top.power.commit_in_self_refresh``
+     - one bin
+     - a timing commit completes while every rank is in self-refresh
+       (``top_power``)
 
-The last three points are sampled by the tests named with them, from
+The last five points are sampled by the tests named with them, from
 their own port probes, rather than by the environment's monitors.
 
 The single points that feed each cross (for example

@@ -215,7 +215,7 @@ def sample_ecc(access, status):
     pass
 
 
-# Stays empty until the patrol scrubber is built
+# Sampled by the scrub tests, which know the lines the scrubber reads
 @Point("top.ecc.scrub_read", bins=ECC_STATUS)
 def sample_scrub(status):
     pass
@@ -271,6 +271,16 @@ def sample_starved_request(kind):
 
 @Point("top.qos.write_queue_at_cap", bins=(True,))
 def sample_write_queue_at_cap(seen):
+    pass
+
+
+@Point("top.power.alert_in_self_refresh_entry", bins=("aborted", "picked_before_seen"))
+def sample_alert_in_entry(outcome):
+    pass
+
+
+@Point("top.power.commit_in_self_refresh", bins=(True,))
+def sample_commit_in_self_refresh(seen):
     pass
 
 
