@@ -1460,7 +1460,8 @@ Targets
      - at most ``120 + R`` cycles from the AR handshake to the last R beat,
        under full mixed load, with ``R`` the recovery of the ALERT_n rules
        and up to two one-line latency-class reads outstanding
-     - ``make test`` (``top_latency::worst_read_under_mixed_load``)
+     - ``make test`` (``top_latency::worst_read_under_mixed_load_refab``,
+       ``top_latency::worst_read_under_mixed_load_refsb``)
    * - partial-write stream
      - at least 95% of the line rate of the same lines written as a full-line
        read followed by a full-line write of each line, same build and
@@ -1469,7 +1470,7 @@ Targets
    * - starvation
      - admission and issue within the starvation and issue bounds of
        admission and scheduling
-     - ``make test`` (starvation test)
+     - ``make test`` (``top_qos::starvation_bound_at_minimum_weight``)
    * - controller clock
      - 400 MHz at the ASAP7 slow corner
      - ``make synth`` (small build)

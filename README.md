@@ -93,11 +93,12 @@ that test. A build error or a wall-clock time-out is never counted as a kill.
 | row-hit read streams across bank groups, data-bus use per subchannel, one rank, refresh excluded (large) | at least 90% | 99.6% on both subchannels (92.9% with refresh time counted) | `make test` (`top_perf::row_hit_streams_one_rank`) |
 | the same, small build | at least 90% | 99.6% (92.9% with refresh time counted) | `make test` (`top_perf::row_hit_streams_one_rank`) |
 | the same with streams on both ranks (large) | at least 90% | 96.5% on both subchannels (92.2% with refresh time counted) | `make test` (`top_perf::row_hit_streams_two_ranks`) |
-| partial-write stream, line rate against the same lines sent as a full-line read and a full-line write | at least 95% | 107% (small, 0.265 against 0.247 lines per cycle per subchannel), 102% (large, 0.466 against 0.455) | `make test` (`top_review::dr16_partial_write_stream`) |
-| latency-class worst read under full mixed load, REFab | 120 cycles plus one recovery (474 small, 475 large) | 734 (small), 1248 (large) | `make test` (`top_latency::worst_read_under_mixed_load_refab`) |
-| the same, REFsb | 120 cycles plus one recovery (474 small, 475 large) | 592 (small), 860 (large) | `make test` (`top_latency::worst_read_under_mixed_load_refsb`) |
-| starved port (quantum 64) against row-hit streams, AR to RD, last W to B, B to WR, in cycles | at most 897, 65, 1344 (large), 849, 17, 1344 (small) | 2446, 18, 1078 (large), 546, 8, 1028 (small) | `make test` (`top_qos::starvation_bound_at_minimum_weight`) |
-| single writer port, write-queue entries held | `WQ_CAP` reset, less one entry per other port | 16 of 32 (large), 8 of 16 (small) | `make test` (`top_qos::single_writer_fills_write_queue_to_cap`) |
+| partial-write stream, line rate against the same lines sent as a full-line read and a full-line write | at least 95% | 102% (small, 0.378 against 0.369 lines per cycle per subchannel), 97% (large, 0.441 against 0.454) | `make test` (`top_review::dr16_partial_write_stream`) |
+| latency-class worst read under full mixed load, REFab | 120 cycles plus one recovery (474 small, 475 large) | 700 (small), 1153 (large) | `make test` (`top_latency::worst_read_under_mixed_load_refab`) |
+| the same, REFsb | 120 cycles plus one recovery (474 small, 475 large) | 338 (small), 711 (large) | `make test` (`top_latency::worst_read_under_mixed_load_refsb`) |
+| starved port (quantum 64) against row-hit streams, AR to RD, last W to B, B to WR, in cycles | at most 897, 65, 1344 (large), 849, 17, 1344 (small) | 2497, 24, 1063 (large), 740, 8, 1051 (small) | `make test` (`top_qos::starvation_bound_at_minimum_weight`) |
+| single writer port, write-queue entries held | the whole queue less one entry per other port | 25 of 32 (large), 15 of 16 (small) | `make test` (`top_qos::single_writer_fills_write_queue_to_cap`) |
+| timing commit with every rank in self-refresh | the commit bound (161 cycles) | 81 (large), 80 (small) | `make test` (`top_power::timing_commit_in_self_refresh`) |
 | latency-class worst read under REFsb ABO recovery | 120 cycles plus one recovery | 657 cycles against 752 (small), 1207 against 1312 (large) | `make test` (`top_review::refsb_alert_recovery`) |
 | functional cover bins of the test plan hit, both builds | every bin | 308 of 423 | `make test cover` |
 | controller clock, small build, setup slack at the ASAP7 slow corner after synthesis | 400 MHz (2.5 ns) | +273.9 ps (hold at the fast corner -2.3 ps before placement) | `make synth` |
@@ -120,15 +121,17 @@ that test. A build error or a wall-clock time-out is never counted as a kill.
 - The flow's slang front end refuses `vt_subch` because its `maint` port is
   an interface port without a modport, so `make synth` first elaborates each
   build flat with Yosys and hands that netlist to the flow.
-- The latency-class target is missed under full mixed load in both refresh
-  modes and both builds (734 and 592 cycles in the small build, 1248 and 860
-  in the large build, against 474 and 475). Most slow reads follow another
-  port's read of the same line. In REFab mode every postponed REFab is also
-  paid after the RFMs before ACTs resume, six of them in the small build's
-  worst case.
+- The latency-class target is missed under full mixed load in three of the
+  four cases (700 cycles with REFab in the small build, 1153 and 711 with
+  REFab and REFsb in the large build, against 474 and 475). Slow reads follow
+  another port's read of the same line, or wait while the row they hit is
+  opened and closed again with no column command. In REFab mode every
+  postponed REFab is also paid after the RFMs before ACTs resume, six of them
+  in the small build's worst case.
 - In the large build a read of a port at the smallest quantum, sent while
-  the other ports keep both queues full of row hits, waited 2446 cycles from
-  its AR to its RD against the specified 897 (`top_qos::starvation_bound_at_minimum_weight`).
+  the other ports keep both queues full of row hits, waited 2497 cycles from
+  its AR to its RD against the specified 897
+  (`top_qos::starvation_bound_at_minimum_weight`).
 - The latency-class bound under REFsb ABO recovery holds on the test's fixed
   seed with about 8% margin in the large build (1207 against 1312 cycles).
   It is not proved, and scheduling changes elsewhere have moved this figure
