@@ -77,8 +77,8 @@ Architecture review
      - ``top_latency::worst_read_under_mixed_load_refab``,
        ``top_latency::worst_read_under_mixed_load_refsb`` (AR handshake to
        last R beat of every latency-class read against 120 cycles plus one
-       recovery, with alerts and refresh; both fail at present, see the
-       README)
+       recovery, with alerts and refresh; REFab fails in both builds and
+       REFsb in the large build, see the README)
    * - DR6
      - An urgent refresh allowed between an alert and the first RFM, after a
        write-recovery close, puts the first RFM at about 229 ns (REFab) or

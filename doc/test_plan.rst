@@ -428,7 +428,8 @@ Every hole of the merged run is listed here with its reason.
    * - point and bins
      - reason
    * - ``top.ecc.scrub_read``, all 3
-     - the patrol scrubber is not built yet
+     - the run above predates the patrol scrubber. The ``top_ecc`` scrub
+       tests now sample this point, but no merged run has been made since
    * - ``top.refresh.cadence_rfm``
      - timing-safe mode is not built yet
    * - ``top.abo.alert_during_refresh`` REFab
