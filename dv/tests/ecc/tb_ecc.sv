@@ -1,4 +1,4 @@
-// ECC unit testbench: encoder, decoder and error log with flat ports
+// ECC unit and error log testbench with flat ports
 module tb_ecc
   import vt_pkg::*;
   import vt_ecc_pkg::*;
@@ -40,25 +40,38 @@ module tb_ecc
     output logic [NUM_SUBCH-1:0]                  ue_irq
 );
 
-  vt_ecc_enc u_enc (
-      .clk,
-      .rst_n,
-      .in_valid (enc_in_valid),
-      .in_data  (enc_in_data),
-      .out_valid(enc_out_valid),
-      .out_data (enc_out_data),
-      .out_ecc  (enc_out_ecc)
-  );
-
+  // The unit with its scrubber idle; the scrubber has a bench of its own
+  vt_cfg_t cfg;
   vt_rdline_if line ();
+  logic scrub_valid;
+  vt_req_t scrub_req;
+  logic [31:0] scrub_addr;
+  logic [31:0] scrub_passes;
 
-  vt_ecc_dec u_dec (
+  assign cfg = '0;
+
+  vt_ecc #(
+      .NUM_SUBCH(NUM_SUBCH)
+  ) u_ecc (
       .clk,
       .rst_n,
-      .rd_valid(dec_in_valid),
-      .rd_data (dec_in_data),
-      .rd_ecc  (dec_in_ecc),
-      .line
+      .cfg,
+      .enable     (1'b0),
+      .wdb_valid  (enc_in_valid),
+      .wdb_data   (enc_in_data),
+      .wr_valid   (enc_out_valid),
+      .wr_data    (enc_out_data),
+      .wr_ecc     (enc_out_ecc),
+      .rd_valid   (dec_in_valid),
+      .rd_data    (dec_in_data),
+      .rd_ecc     (dec_in_ecc),
+      .rdline     (line),
+      .scrub_valid,
+      .scrub_req,
+      .scrub_ready(1'b0),
+      .scrub_done (1'b0),
+      .scrub_addr,
+      .scrub_passes
   );
 
   assign dec_out_valid    = line.valid;

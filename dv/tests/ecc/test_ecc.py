@@ -14,6 +14,7 @@ SOURCES = [REPO / path for path in (
     "rtl/vt_ecc_log.sv",
     "rtl/vt_port_decode.sv",
     "rtl/vt_ecc_scrub.sv",
+    "rtl/vt_ecc.sv",
     "dv/checkers/vt_ecc_chk.sv",
 )]
 
