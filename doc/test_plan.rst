@@ -92,7 +92,8 @@ totals, so the figures are given per build and merged.
      - each RD, decoded from the line the device returns
    * - ``top.ecc.scrub_read``
      - clean, corrected, uncorrectable
-     - patrol-scrub reads
+     - patrol-scrub reads, graded from the stored line (sampled by the
+       ``top_ecc`` scrub tests, which know the lines the scrubber reads)
    * - ``top.refresh.kind_timing``
      - REFab, REFsb x pulled in, due, postponed, urgent (8)
      - each refresh, by the debt owed just before it
@@ -117,6 +118,30 @@ totals, so the figures are given per build and merged.
      - AR, AW
      - ``ARREADY`` (``AWREADY``) seen low with ``ARVALID`` high while the
        port has 32 reads (16 writes) outstanding
+   * - ``top.latency.read_across_recovery``
+     - REFab, REFsb
+     - a latency-class read whose AR handshake and last R beat enclose an
+       alert at the device, by refresh mode (``top_latency``)
+   * - ``top.qos.starved_request``
+     - read, write
+     - a request of a port at ``QOS_QUANTUM`` 64 reaches the device while
+       the other ports keep both queues full of row hits (``top_qos``)
+   * - ``top.qos.write_queue_at_cap``
+     - one bin
+     - a single writer port holds as many write-queue entries as its
+       ``WQ_CAP`` and the reserve for the other ports allow (``top_qos``)
+   * - ``top.power.alert_in_self_refresh_entry``
+     - aborted, picked before seen
+     - ALERT_n raised after the precharge of a self-refresh entry: the entry
+       is aborted and the rank takes its RFMs, or an SRE picked before the
+       alert was seen goes and the recovery skips the rank (``top_power``)
+   * - ``top.power.commit_in_self_refresh``
+     - one bin
+     - a timing commit completes while every rank is in self-refresh
+       (``top_power``)
+
+The last five points are sampled by the tests named with them, from
+their own port probes, rather than by the environment's monitors.
 
 The single points that feed each cross (for example
 ``top.slot.row.command``) are in the table of results as well.
@@ -403,7 +428,8 @@ Every hole of the merged run is listed here with its reason.
    * - point and bins
      - reason
    * - ``top.ecc.scrub_read``, all 3
-     - the patrol scrubber is not built yet
+     - the run above predates the patrol scrubber. The ``top_ecc`` scrub
+       tests now sample this point, but no merged run has been made since
    * - ``top.refresh.cadence_rfm``
      - timing-safe mode is not built yet
    * - ``top.abo.alert_during_refresh`` REFab

@@ -215,7 +215,7 @@ def sample_ecc(access, status):
     pass
 
 
-# Stays empty until the patrol scrubber is built
+# Sampled by the scrub tests, which know the lines the scrubber reads
 @Point("top.ecc.scrub_read", bins=ECC_STATUS)
 def sample_scrub(status):
     pass
@@ -254,6 +254,33 @@ def sample_second_alert(seen):
 @Point("top.power.transition",
             bins=("PDE", "PDX", "SRE", "SRX", "PDX_then_refresh", "SRX_then_refresh", "PDX_then_RFMab"))
 def sample_power(transition):
+    pass
+
+
+# Latency class and queue sharing, sampled by the tests that measure them
+
+@Point("top.latency.read_across_recovery", bins=("REFab", "REFsb"))
+def sample_latency_across_recovery(mode):
+    pass
+
+
+@Point("top.qos.starved_request", bins=("read", "write"))
+def sample_starved_request(kind):
+    pass
+
+
+@Point("top.qos.write_queue_at_cap", bins=(True,))
+def sample_write_queue_at_cap(seen):
+    pass
+
+
+@Point("top.power.alert_in_self_refresh_entry", bins=("aborted", "picked_before_seen"))
+def sample_alert_in_entry(outcome):
+    pass
+
+
+@Point("top.power.commit_in_self_refresh", bins=(True,))
+def sample_commit_in_self_refresh(seen):
     pass
 
 
