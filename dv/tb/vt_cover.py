@@ -15,6 +15,7 @@ from .vt_model import FULL_LINE, LINE_BYTES, BurstType, burst_beats, line_access
 COVERAGE_FILE = "coverage.yml"
 READ_LIMIT = 32
 WRITE_LIMIT = 16
+WQ_DEPTH = {"large": 32, "small": 16}
 RANKS = (0, 1)
 PHASES = tuple(range(8))
 ROW_NAMES = ("ACT", "PRE", "PREab", "REFab", "REFsb", "RFMab", "MRW", "PDE", "PDX", "SRE", "SRX")
@@ -251,6 +252,34 @@ def sample_second_alert(seen):
     pass
 
 
+# ABO isolation
+
+@Point("top.abo.acts_to_first_rfm", bins=("0", "1", "2", "3-4", "5+"))
+def sample_acts_to_first_rfm(bucket):
+    pass
+
+
+@Point("top.abo.stuck_repeat", bins=(True,))
+def sample_stuck_repeat(seen):
+    pass
+
+
+@Point("top.abo.writes_after_release", bins=("none", "some", "half_queue"))
+def sample_writes_after_release(bucket):
+    pass
+
+
+@Point("top.abo.hazard_while_gated", bins=("RAW", "WAR", "WAW"))
+def sample_hazard_while_gated(kind):
+    pass
+
+
+def act_bucket(count):
+    if count >= 5:
+        return "5+"
+    return "3-4" if count >= 3 else str(count)
+
+
 @Point("top.power.transition",
             bins=("PDE", "PDX", "SRE", "SRX", "PDX_then_refresh", "SRX_then_refresh", "PDX_then_RFMab"))
 def sample_power(transition):
@@ -306,6 +335,7 @@ class Coverage:
         self.env = env
         self.regs = env.regs
         self.ports = env.port_count
+        self.wq_depth = WQ_DEPTH[env.build]
         self.faulted = False
         export()
         _register_export()
@@ -319,6 +349,7 @@ class Coverage:
     # Slots and page outcome
 
     def reset_banks(self):
+        self.released = [None] * self.env.subchannel_count
         self.banks = {}
         self.last_row_command = {}
         for k in range(self.env.subchannel_count):
@@ -341,6 +372,8 @@ class Coverage:
             name = COLUMN_COMMANDS.get(column[0])
             if name is not None:
                 sample_column(name, column[1], column[5])
+                if self.released[k] is not None:
+                    self._column_after_release(k, name)
                 if name != "MRR":
                     self._column_command(k, column)
         for kind, command, line in events:
@@ -452,6 +485,37 @@ class Coverage:
     def alert_released(self, device, alert):
         if alert.rfms:
             sample_rfm_count(min(alert.rfms.values()))
+        self._watch_release(device)
+
+    def abo_rfm(self, device, alert, rank):
+        """An RFMab of `alert` to `rank`, already counted in the alert."""
+        count = alert.rfms[rank]
+        if count == 1:
+            sample_acts_to_first_rfm(act_bucket(alert.acts_rank[rank]))
+        elif count == device.rfm_per_alert + 1:
+            sample_stuck_repeat(True)
+
+    def _watch_release(self, device):
+        """Count the WRs that follow a recovery on its subchannel until the first RD."""
+        self.released[device.index] = 0
+
+    def _column_after_release(self, k, name):
+        if name == "WR":
+            self.released[k] += 1
+            return
+        count = self.released[k]
+        self.released[k] = None
+        if 2 * count >= self.wq_depth:
+            sample_writes_after_release("half_queue")
+        else:
+            sample_writes_after_release("some" if count else "none")
+
+    def _hazard_while_gated(self, kind):
+        for device in self.env.dev:
+            alert = device.alert
+            if alert is not None and (alert.release is None or 8 * device.cycle < alert.release):
+                sample_hazard_while_gated(kind)
+                return
 
     # AXI channels
 
@@ -535,6 +599,7 @@ class Coverage:
         for line in lines:
             if any(other.write and other.port != port for other in self.by_line[line]):
                 sample_hazard("RAW")
+                self._hazard_while_gated("RAW")
                 break
         self._track(request, "read", lines)
         self.reads[port, int(ar.arid)].append(request)
@@ -601,6 +666,7 @@ class Coverage:
                     found.add("partial_next_to_full")
         for kind in sorted(found):
             sample_hazard(kind)
+            self._hazard_while_gated(kind)
 
     def _track(self, request, kind, lines, index=True):
         for line in lines:

@@ -277,6 +277,9 @@ class Alert:
         self.last_rfm = None
         self.release = None
         self.late_reported = False
+        self.forced = False
+        self.stuck_until = None
+        self.high_cycle = None
 
     def rfms_done(self, needed):
         return all(self.rfms[rank] >= needed for rank in self.ranks)
@@ -323,6 +326,8 @@ class Ddr5Subchannel:
         self.last_read = None
         self.alert_n = 1
         self.alert = None
+        self.alert_hold = 0
+        self._alert_request = False
         self.cycle = 0
 
     def set_timing(self, values, transition=False):
@@ -420,6 +425,7 @@ class Ddr5Subchannel:
             if event is not None:
                 events.append(event)
         self._tick(cycle)
+        self._alert_tick(cycle)
         return events
 
     def idle_in_reset(self, cycle, row_valid, column_valid):
@@ -736,8 +742,55 @@ class Ddr5Subchannel:
                 self.abo_max_bank[index] = max(self.abo_max_bank[index], max(alert.acts_bank[index]))
             alert.rfms[index] += 1
             alert.last_rfm = command
-            if alert.rfms_done(self.rfm_per_alert):
+            if self.cover is not None:
+                self.cover.abo_rfm(self, alert, index)
+            if alert.rfms_done(self.rfm_per_alert) and alert.stuck_until is None:
+                if self.alert_hold:
+                    alert.stuck_until = command.cycle + self.alert_hold
+                    return
                 alert.release = command.time + self.t("T_RFM")
+                alert.high_cycle = command.cycle + 1
                 self.alert_n = 1
                 if self.cover is not None:
                     self.cover.alert_released(self, alert)
+
+    # Alerts raised and held by a test
+
+    def force_alert(self, hold=0):
+        """Assert ALERT_n in the next cycle, as a counter at threshold would.
+
+        With `hold`, ALERT_n stays low that many cycles after the RFMs of the
+        alert are complete, as a stuck alert does.
+        """
+        assert self.alert_n, "ALERT_n is already low"
+        self._alert_request = True
+        self.alert_hold = hold
+
+    def _alert_tick(self, cycle):
+        if self._alert_request:
+            self._alert_request = False
+            if self.alert_n:
+                self._raise_alert(cycle)
+                self.alert.forced = True
+        alert = self.alert
+        if alert is None or alert.stuck_until is None or self.alert_n or cycle < alert.stuck_until:
+            return
+
+        # ALERT_n goes high in the next cycle. The controller sees it ALERT_LAT
+        # cycles later and may drive an ACT from the cycle after that.
+        self.alert_hold = 0
+        alert.high_cycle = cycle + 1
+        seen_high = alert.high_cycle + self.alert_latency
+        alert.release = max(8 * (seen_high + 1), alert.last_rfm.time + self.t("T_RFM"))
+        self.alert_n = 1
+        if self.cover is not None:
+            self.cover.alert_released(self, alert)
+
+    def rfm_rounds(self, alert):
+        """Complete sets of RFMs that every rank of an alert received."""
+        return min(alert.rfms[rank] for rank in alert.ranks) // self.rfm_per_alert if alert.ranks else 0
+
+    def clear_abo_max(self):
+        """ABO_MAX_CLEAR: both maxima back to zero."""
+        self.abo_max_rank = [0] * self.rank_count
+        self.abo_max_bank = [0] * self.rank_count

@@ -127,6 +127,41 @@ def test_hazards_between_ports(env):
     assert delta(before, "top.hazard.between_ports")["WAR"] == 1
 
 
+
+def test_abo_points(env):
+    cover = env.cover
+    device = env.dev[0]
+    device.alert_latency = 2
+    device.rfm_per_alert = 1
+    codes = {name: code for code, name in ROW_COMMANDS.items()}
+    before = {point: hits(point) for point in ("top.abo.acts_to_first_rfm", "top.abo.stuck_repeat",
+                                               "top.abo.writes_after_release",
+                                               "top.abo.hazard_while_gated")}
+
+    # Alert held past its RFM, three ACTs before the first RFM, a RAW while gated
+    device.force_alert(hold=400)
+    device.step(10)
+    device.step(11, (codes["ACT"], 0, 1, 0, 5, 0))
+    device.step(13, (codes["ACT"], 0, 2, 0, 5, 0))
+    device.step(15, (codes["ACT"], 0, 3, 0, 5, 0))
+    device.step(40, (codes["PREab"], 0, 0, 0, 0, 0))
+    device.step(60, (codes["RFMab"], 0, 0, 0, 0, 0))
+    cover._aw(0, request("aw", 0x3000))
+    cover._w(0, SimpleNamespace(wstrb=(1 << 32) - 1))
+    cover._w(0, SimpleNamespace(wstrb=(1 << 32) - 1))
+    cover._ar(1, request("ar", 0x3000))
+    device.step(400, (codes["RFMab"], 0, 0, 0, 0, 0))
+    device.step(461)
+    assert device.alert_n == 1
+
+    # Two WRs and then an RD after the release
+    for cycle, command in ((700, 1), (702, 1), (704, 0)):
+        cover.slots(0, cycle, None, (command, 0, 0, 0, 0, 0), [])
+    assert delta(before["top.abo.acts_to_first_rfm"], "top.abo.acts_to_first_rfm") == {"3-4": 1}
+    assert delta(before["top.abo.stuck_repeat"], "top.abo.stuck_repeat") == {True: 1}
+    assert delta(before["top.abo.hazard_while_gated"], "top.abo.hazard_while_gated") == {"RAW": 1}
+    assert delta(before["top.abo.writes_after_release"], "top.abo.writes_after_release") == {"some": 1}
+
 def test_read_interleave_and_responses(env):
     cover = env.cover
     switches = hits("top.axi.read.id_switch")

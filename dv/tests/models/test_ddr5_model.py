@@ -365,6 +365,63 @@ def test_rank_in_self_refresh_needs_no_rfm():
 
 # Refresh debt
 
+
+# Alerts raised and held by a test
+
+def test_forced_alert_drives_alert_n_in_the_next_cycle():
+    dev = alert_device(rfms=1)
+    run(dev, [act(40, bg=1)])
+    dev.force_alert()
+    assert dev.alert_n == 1
+    dev.step(6)
+    alert = dev.alerts[0]
+    assert alert.forced and alert.cycle == 7 and dev.alert_n == 0
+    start = 8 * alert.cycle
+    run(dev, [act(start, bg=2), cmd(start + 40, "PREab"), cmd(start + 48, "PREab", rank=1)])
+    run(dev, [cmd(start + 100, "RFMab"), cmd(start + 108, "RFMab", rank=1)])
+    assert dev.alert_n == 1 and alert.high_cycle == (start + 108) // 8 + 1
+    assert dev.abo_max_rank == [1, 0] and dev.abo_max_bank == [1, 0]
+    dev.clear_abo_max()
+    assert dev.abo_max_rank == [0, 0] and dev.abo_max_bank == [0, 0]
+    assert dev.violations == []
+
+
+def test_held_alert_repeats_rfms_and_gates_acts_until_seen_high():
+    dev = alert_device(rfms=1)
+    dev.force_alert(hold=80)
+    dev.step(4)
+    alert = dev.alerts[0]
+    start = 8 * alert.cycle
+    run(dev, [cmd(start + 80, "RFMab"), cmd(start + 88, "RFMab", rank=1)])
+    assert dev.alert_n == 0 and alert.release is None
+    assert alert.stuck_until == (start + 88) // 8 + 80
+
+    # Repeated RFMs while ALERT_n is still low
+    repeat = start + 88 + 400
+    run(dev, [cmd(repeat, "RFMab"), cmd(repeat + 8, "RFMab", rank=1)])
+    assert dev.rfm_rounds(alert) == 2 and dev.alert_n == 0
+    for cycle in range((repeat + 8) // 8 + 1, alert.stuck_until + 1):
+        dev.step(cycle)
+    assert dev.alert_n == 1
+    assert alert.high_cycle == alert.stuck_until + 1
+    earliest = 8 * (alert.high_cycle + dev.alert_latency + 1)
+    assert alert.release == max(earliest, repeat + 8 + 200)
+    assert dev.violations == []
+
+
+def test_act_before_held_alert_is_seen_high_is_flagged():
+    dev = alert_device(rfms=1)
+    dev.force_alert(hold=60)
+    dev.step(4)
+    alert = dev.alerts[0]
+    start = 8 * alert.cycle
+    run(dev, [cmd(start + 80, "RFMab"), cmd(start + 88, "RFMab", rank=1)])
+    for cycle in range((start + 88) // 8 + 1, alert.stuck_until + 1):
+        dev.step(cycle)
+    assert alert.release == 8 * (alert.high_cycle + dev.alert_latency + 1)
+    run(dev, [act(alert.release - 8, bg=3)])
+    assert rules(dev) == ["abo_act"]
+
 def test_refresh_debt_above_postpone_limit():
     dev = device(T_REFI=10)
     dev.postpone = 2
