@@ -1,5 +1,6 @@
 """cocotb environment of vt_dmc_large and vt_dmc_small."""
 
+import functools
 import logging
 import random
 from asyncio import CancelledError
@@ -32,6 +33,20 @@ class ApbAccessDropped(Exception):
 def build_of(dut):
     """Build name ("large" or "small") of a top-level handle."""
     return "large" if "large" in dut._name else "small"
+
+
+def only_on(build):
+    """Mark a top-level case as meaningful on one build; test_top.py makes no item for the other."""
+
+    def mark(function):
+        @functools.wraps(function)
+        async def case(dut, *args, **kwargs):
+            assert build_of(dut) == build, f"{function.__name__} runs on the {build} build only"
+            return await function(dut, *args, **kwargs)
+
+        return case
+
+    return mark
 
 
 def pause_pattern(seed, probability):

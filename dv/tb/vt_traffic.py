@@ -6,7 +6,7 @@ import zlib
 
 import cocotb
 from cocotb.queue import Queue
-from cocotb.triggers import Event
+from cocotb.triggers import Event, RisingEdge
 
 from tb.vt_env import DmcEnv
 from tb.vt_model import (BEAT_BYTES, LINE_BYTES, BurstType, TransactionModel, build_of,
@@ -476,6 +476,27 @@ class StreamTraffic(Traffic):
             return self.driver.issue_write(address, data, length=self.beats, ident=self.ident())
         return self.driver.issue_read(address, length=self.beats, ident=self.ident())
 
+
+class PacedTraffic(Traffic):
+    """Whole-line reads cycling through a list of lines, started at a fixed rate in requests per cycle."""
+
+    def __init__(self, driver, name, lines, rate, **kwargs):
+        super().__init__(driver, name, **kwargs)
+        self.lines = list(lines)
+        self.rate = rate
+        self.credit = 0.0
+
+    async def _room(self):
+        clock = self.driver.env.dut.clk
+        while self.credit < 1.0:
+            await RisingEdge(clock)
+            self.credit += self.rate
+        self.credit -= 1.0
+        await super()._room()
+
+    def next_request(self):
+        line = self.lines[self.issued % len(self.lines)]
+        return self.driver.issue_read(line, length=2, ident=self.ident())
 
 def latency_report(model, ports=None):
     """Text table of per-port request counts, bytes and latency figures in cycles."""

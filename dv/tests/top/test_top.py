@@ -1,4 +1,5 @@
-"""Top-level tests: each build is compiled once and every case of every top_*.py module runs on it.
+"""Top-level tests: each build is compiled once and every case of every top_*.py module runs on it,
+except a case marked for the other build.
 
 Cases listed in known_failures.txt run as expected failures.
 """
@@ -30,10 +31,15 @@ def known_failures():
 KNOWN = known_failures()
 
 
+# A case decorated with @only_on("large") (tb.vt_env) becomes an item of that
+# build alone. It fails if it is run on the other build anyway.
+CASE = re.compile(r'@cocotb\.test\([^)]*\)\s*\n(?:@only_on\("(\w+)"\)\s*\n)?async def (\w+)')
+
+
 def cocotb_cases(module):
-    """Names of the cocotb tests of a module, in file order."""
+    """(build or None, name) of the cocotb tests of a module, in file order."""
     text = (HERE / f"{module}.py").read_text()
-    return re.findall(r"@cocotb\.test\([^)]*\)\s*\nasync def (\w+)", text)
+    return [(build or None, name) for build, name in CASE.findall(text)]
 
 
 def sources(build):
@@ -44,7 +50,7 @@ def sources(build):
 # One pytest item per cocotb case, so the cases of a module spread over the
 # workers. The large build goes first because its cases run longest.
 CASES = [(build, module, case) for build in BUILDS for module in MODULES
-         for case in cocotb_cases(module)]
+         for only, case in cocotb_cases(module) if only in (None, build)]
 
 
 def case_param(build, module, case):
