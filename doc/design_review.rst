@@ -87,9 +87,11 @@ Architecture review
        due refresh goes after the RFMs and before ACTs resume. The window
        condition counts every latency, and ranks stay interleaved so that four
        RFMs fit one refresh interval.
-     - ABO tests with refresh urgent at the alert, an alert during REFab and
-       1, 2 or 4 RFMs on two ranks (planned, ``top_abo``); formal refresh-debt
-       bound of vt_refm (``make formal``, planned)
+     - ``top_abo::alert_during_refab`` (alerts at eight offsets into a
+       REFab), ``top_abo::max_with_one_rfm``, ``top_abo::max_with_two_rfms``,
+       ``top_abo::max_with_four_rfms`` (the device model checks the window
+       and that no refresh starts before the first RFMs); formal
+       refresh-debt bound of vt_refm (``make formal``, planned)
    * - DR7
      - Rank 1 is in self-refresh when rank 0 raises the shared ALERT_n. RFMab to
        every rank either hits a rank in self-refresh or waits for an SRX that
@@ -136,9 +138,11 @@ Architecture review
      - ACTs over the input latency are kept in a history, counting starts at
        the alert at the device, and the maximum is reported per rank and per
        bank against the README bounds.
-     - Hammer test comparing ``ABO_MAX_RANK`` and ``ABO_MAX_BANK`` with the
-       README bound and the device model's count (planned,
-       ``top_abo::measured_max``)
+     - ``top_abo::max_with_one_rfm``, ``top_abo::max_with_two_rfms``,
+       ``top_abo::max_with_four_rfms`` and ``top_abo::hammering_tenant``
+       compare ``ABO_MAX_RANK`` and ``ABO_MAX_BANK`` with the device model's
+       count and the README bound. Every other ``top_abo`` case that raises
+       an alert does the same.
    * - DR12
      - The second pick stage (correction, class priority, 64-wide age matrix,
        wide one-hot mux, phase fix) is about 23 gate levels, more than 2.5 ns
@@ -162,8 +166,7 @@ Architecture review
      - medium
      - ACTs stay blocked until ALERT_n has been seen high since the last RFM.
        If it stays low past ``ABO_STUCK``, recovery repeats.
-     - Second alert right after recovery and ALERT_n held low (planned,
-       ``top_abo::second_alert_and_stuck``)
+     - ``top_abo::second_alert_after_recovery``, ``top_abo::stuck_alert``
    * - DR15
      - A timing commit that waits for a natural quiet point may never get one
        under steady open-page traffic with REFsb.
@@ -253,4 +256,6 @@ and ACT-governor rules and found six more cases.
      - medium
      - Attribution uses the larger of the current and the previous epoch's
        hot-bank maximum. Attribution is not built yet.
-     - Planned, ``top_actgov::alert_after_epoch_boundary``
+     - ``top_abo::alert_after_epoch_boundary`` (port 0 builds the alert in
+       one epoch and trips it after the boundary, every other port makes
+       three ACTs to one bank first; only port 0 is charged and throttled)

@@ -110,6 +110,21 @@ totals, so the figures are given per build and merged.
      - one bin
      - ALERT_n raised again within 180 ns (576 tCK) of the previous
        recovery's end
+   * - ``top.abo.acts_to_first_rfm``
+     - 0, 1, 2, 3-4, 5 or more
+     - ACTs the device saw on a rank between its ALERT_n assertion and that
+       rank's first RFM, at the first RFM
+   * - ``top.abo.stuck_repeat``
+     - one bin
+     - a rank gets an RFM beyond ``CTRL.RFM_COUNT`` for one alert, which only
+       the stuck-alert repeat does
+   * - ``top.abo.writes_after_release``
+     - none, some, half of the write queue or more
+     - WRs a subchannel issues from the end of a recovery to its first RD
+   * - ``top.abo.hazard_while_gated``
+     - RAW, WAR, WAW
+     - a hazard between ports (as ``top.hazard.between_ports``) sampled while
+       an alert on some subchannel has not yet been released
    * - ``top.power.transition``
      - PDE, PDX, SRE, SRX, PDX then refresh, SRX then refresh, PDX then RFMab
      - row commands of a rank, and the command that follows a PDX or SRX
@@ -184,6 +199,68 @@ top-level test.
    * - ``partial_write_over_corrected_line``
      - a single-bit error injected before each of eight partial writes
      - merged data read back through the model
+
+``dv/tests/top/top_abo.py`` holds the ABO isolation cases. The device model
+raises ALERT_n from its PRAC counters at threshold 32, or at a cycle the test
+chooses (``force_alert``), and can hold it low past the RFMs to model a stuck
+alert. Every case that raises an alert ends by comparing ``ABO_MAX_RANK`` and
+``ABO_MAX_BANK`` with the device model's worst count of ACTs between its
+ALERT_n assertion and the first RFM of each rank, checks that count against
+the README bounds, and compares ``ABO_COUNT`` with the alerts the device
+raised. A case marked large runs on the large build only (``only_on`` in
+``dv/tb/vt_env.py``), because it needs eight ports.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus
+     - checks
+   * - ``hammering_tenant`` (large)
+     - port 0 alternates two rows of one bank at full rate, ports 1 to 7
+       read random lines at quanta of 128 to 512 bytes, 2 RFMs per alert. A
+       baseline follows with port 0 sending row hits at the request rate it
+       got while hammering.
+     - each of ports 1 to 7 gets at least 85% of its baseline bytes per
+       cycle, ``THROTTLE_RATE(0)`` is at the floor after the warm-up, only
+       port 0 has ABO cost, no alert in the baseline
+   * - ``max_with_one_rfm``, ``max_with_two_rfms``, ``max_with_four_rfms``
+     - a row hammer on port 0, random reads and writes on the other ports
+       and extra alerts at random times, at each ``RFM_COUNT``
+     - exactly ``RFM_COUNT`` RFMs per rank and alert, Max and ``ABO_COUNT``
+   * - ``alert_during_refab``
+     - ALERT_n raised 0 to 60 cycles into a REFab, on each subchannel and
+       rank in turn, under random traffic
+     - first RFM of every rank within 180 ns (device model), no refresh
+       start before it
+   * - ``second_alert_after_recovery``
+     - a second alert 0 to 40 cycles after the gate opens, then a hammer
+       with one RFM per alert, whose other row trips the next alert as soon
+       as ACTs resume
+     - both alerts recovered, ``ABO_COUNT`` counts each
+   * - ``write_drain_while_gated``
+     - during a four-RFM recovery every port writes full lines into one
+       subchannel's closed rows
+     - exactly a write queue of writes acknowledged per subchannel while
+       the gate is closed, then every line read back by another port
+   * - ``same_line_raw_across_rfm``
+     - port 0 writes lines before the alert and during the gate, port 1
+       reads them during the gate, port 0 writes a second version behind
+       the read and port 1 reads again after its B
+     - read data and order through the transaction model
+   * - ``stuck_alert``
+     - ALERT_n held low 1500 cycles past the RFMs with ``ABO_STUCK`` 400,
+       random traffic on every port
+     - repeated RFMs (2 to 5 rounds), ``STATUS.ALERT_STUCK`` and
+       ``INT_STATUS.ALERT_STUCK`` set while stuck and the status clear after,
+       requests complete on every port after the release, one alert counted
+   * - ``alert_after_epoch_boundary``
+     - closed pages, ``EPOCH`` 8192: port 0 takes both rows of one bank to
+       31 activations within one epoch, every other port makes three ACTs
+       to one bank after the next boundary, then port 0 trips the alert
+     - ``QOS_ABO_COST`` of port 0 is the recovery time and zero on the
+       others, ``THROTTLE_RATE(0)`` stepped down once and the others at
+       ``QOS_ACT_RATE``
 
 ``outstanding_limits`` found the port taking a 17th write address with
 ``BREADY`` held low, because the response waiting in the B register was not
@@ -260,6 +337,9 @@ top-level case.
      - 231
      - 308
      - 423
+
+The four ``top.abo`` points added with ``top_abo.py`` (15 bins) are not in
+these figures, because the merged run predates them.
 
 The small build has one rank, so 112 of its slot bins (rank 1) cannot be
 hit there. Per point, over both builds:

@@ -1,0 +1,682 @@
+"""ABO isolation: the hammering tenant, measured Max, alert corner cases and ABO attribution."""
+
+import math
+import random
+
+import cocotb
+from cocotb.triggers import ClockCycles
+
+from tb.vt_env import only_on
+from tb.vt_model import LINE_BYTES
+from tb.vt_traffic import (Bench, HammerTraffic, PacedTraffic, RandomTraffic, StreamTraffic,
+                           fill_lines, named_seed)
+
+ALERT_THRESHOLD = 32
+RFM_FIELD = {1: 0, 2: 1, 4: 2}
+SHARE_TARGET = 0.85
+RECOVERY_WAIT = 8000
+
+
+def random_lines(bench, rng, count, rows=range(0x1000, 0xF000), subchannel=None):
+    """Distinct lines on random subchannels (or the one given), ranks, banks and rows."""
+    amap = bench.model.map
+    found = set()
+    while len(found) < count:
+        found.add(amap.address(subchannel=rng.randrange(bench.build.subchannels) if subchannel is None else subchannel,
+                               rank=rng.randrange(bench.build.ranks),
+                               bank_group=rng.randrange(8), bank=rng.randrange(4),
+                               row=rng.choice(rows), column=rng.randrange(64)))
+    return sorted(found)
+
+
+def start_all(generators, count=10 ** 6):
+    return [cocotb.start_soon(generator.run(count=count)) for generator in generators]
+
+
+async def stop_all(generators, tasks):
+    for generator in generators:
+        generator.stop()
+    for task in tasks:
+        await task
+
+
+def set_threshold(env, threshold=ALERT_THRESHOLD):
+    for device in env.dev:
+        device.alert_threshold = threshold
+
+
+def all_alerts(env):
+    return [alert for device in env.dev for alert in device.alerts]
+
+
+async def wait_recovered(env, cycles=RECOVERY_WAIT):
+    """Wait until every alert so far has its RFMs and the ACT gate is open again."""
+    for _ in range(cycles // 16):
+        if all(alert.release is not None and 8 * env.cycle >= alert.release
+               for alert in all_alerts(env)):
+            return
+        await ClockCycles(env.dut.clk, 16)
+    pending = [(device.index, alert.cycle) for device in env.dev for alert in device.alerts
+               if alert.release is None]
+    raise AssertionError(f"alerts (subchannel, cycle) {pending} not recovered within {cycles} cycles")
+
+
+async def wait_first_rfms(env, alert, cycles=2000):
+    """Wait until every rank of an alert has had its first RFM, so its banks are closed."""
+    for _ in range(cycles):
+        if all(alert.first_rfm[rank] is not None for rank in alert.ranks):
+            return
+        await ClockCycles(env.dut.clk, 1)
+    raise AssertionError(f"alert at cycle {alert.cycle}: no RFM on every rank within {cycles} cycles")
+
+
+def max_bounds(env):
+    """README bounds on ACTs per rank and per bank between an alert at the device and its first RFM."""
+    device = env.dev[0]
+    window = 8 * (device.alert_latency + 5)
+    per_rank = min(math.ceil(window / device.t("T_RRD_S")), 4 * math.ceil(window / device.t("T_FAW")))
+    per_bank = math.ceil(window / device.t("T_RC"))
+    return per_rank, per_bank
+
+
+async def check_abo_status(env, log, name):
+    """ABO_MAX_RANK, ABO_MAX_BANK and ABO_COUNT against the device models and the README bounds."""
+    rank_bound, bank_bound = max_bounds(env)
+    max_rank = await env.reg_read("ABO_MAX_RANK")
+    max_bank = await env.reg_read("ABO_MAX_BANK")
+    count = await env.reg_read("ABO_COUNT")
+    rows = ["subchannel rank  alerts  device_rank  ABO_MAX_RANK  device_bank  ABO_MAX_BANK"]
+    failures = []
+    for device in env.dev:
+        alerts = (count >> (16 * device.index)) & 0xFFFF
+        if alerts != min(len(device.alerts), 0xFFFF):
+            failures.append(f"ABO_COUNT subchannel {device.index} is {alerts}, the device raised "
+                            f"{len(device.alerts)} alerts")
+        for rank in range(env.rank_count):
+            shift = 8 * (2 * device.index + rank)
+            seen_rank = (max_rank >> shift) & 0xFF
+            seen_bank = (max_bank >> shift) & 0xFF
+            expected_rank = device.abo_max_rank[rank]
+            expected_bank = device.abo_max_bank[rank]
+            rows.append(f"{device.index:>10} {rank:>4} {alerts:>7} {expected_rank:>12} {seen_rank:>13} "
+                        f"{expected_bank:>12} {seen_bank:>13}")
+            where = f"subchannel {device.index} rank {rank}"
+            if expected_rank > rank_bound or expected_bank > bank_bound:
+                failures.append(f"{where}: the device counted {expected_rank} ACTs per rank and "
+                                f"{expected_bank} per bank before the first RFM, bounds "
+                                f"{rank_bound} and {bank_bound}")
+            if seen_rank != expected_rank:
+                failures.append(f"{where}: ABO_MAX_RANK reads {seen_rank}, the device counted {expected_rank}")
+            if seen_bank != expected_bank:
+                failures.append(f"{where}: ABO_MAX_BANK reads {seen_bank}, the device counted {expected_bank}")
+    log.info("%s: Max against bounds %d per rank, %d per bank\n%s", name, rank_bound, bank_bound,
+             "\n".join(rows))
+    assert not failures, "\n".join(failures)
+
+
+def check_rfm_counts(env, count):
+    """Every recovery that was not held by a stuck alert gave each rank exactly `count` RFMs."""
+    for device in env.dev:
+        for alert in device.alerts:
+            if alert.stuck_until is not None or alert.release is None:
+                continue
+            for rank in alert.ranks:
+                assert alert.rfms[rank] == count, (
+                    f"subchannel {device.index} alert at cycle {alert.cycle}: rank {rank} got "
+                    f"{alert.rfms[rank]} RFMs, CTRL.RFM_COUNT asks for {count}")
+
+
+async def finish_abo(bench, name, rfms=None):
+    env = bench.env
+    await bench.finish()
+    await wait_recovered(env)
+    env.check()
+    if rfms is not None:
+        check_rfm_counts(env, rfms)
+    await check_abo_status(env, bench.dut._log, name)
+
+
+def act_this_cycle(device, cycle):
+    return any(rank.last.get("ACT") is not None and rank.last["ACT"].cycle == cycle for rank in device.ranks)
+
+
+async def force_alerts(env, rng, period, stop):
+    """Raise ALERT_n on random subchannels about every `period` cycles, each in the cycle after an
+    ACT, and again right after half of the recoveries, when the queued row misses all want an ACT."""
+    due = env.cycle + rng.randrange(period)
+    target = None
+    followed = set()
+    while not stop[0]:
+        await ClockCycles(env.dut.clk, 1)
+        for device in env.dev:
+            alert = device.alert
+            if alert is None or not device.alert_n or (device.index, alert.cycle) in followed:
+                continue
+            if 8 * env.cycle >= alert.release:
+                followed.add((device.index, alert.cycle))
+                if rng.random() < 0.5:
+                    device.force_alert()
+        if target is None and env.cycle >= due:
+            target = rng.choice(env.dev)
+            due = env.cycle + rng.randrange(period // 2, 3 * period // 2)
+        if target is not None and target.alert_n and act_this_cycle(target, target.cycle):
+            if target.alert is None or 8 * env.cycle > target.alert.release + 8:
+                target.force_alert()
+                target = None
+
+
+# Hammering tenant: port 0 alternates two rows of one bank at full rate while
+# ports 1 to 7 read at random at their weights. Each of them must keep 85% of
+# the bandwidth it gets while port 0 sends the same request rate as row hits.
+# A port's weight is its quantum, and it keeps one read in flight per 32 bytes
+# of it, so its bandwidth follows its latency and every ABO stall costs it.
+
+WEIGHTS = (256, 128, 256, 384, 512, 128, 256, 512)
+BYTES_PER_READ_IN_FLIGHT = 32
+VICTIM_LINES = 8192
+
+# The throttle reaches its floor after three attributed ABOs, about 9000
+# cycles at an alert per 64 hammer reads. The measurement then covers five
+# alert periods, so one alert more or less moves a share by about 2%.
+WARMUP_CYCLES = 10000
+BASELINE_WARMUP_CYCLES = 1000
+MEASURE_CYCLES = 14000
+
+
+async def measure_bandwidth(bench, cycles):
+    """Read bytes per cycle of every port over `cycles`, with the port-0 reads completed."""
+    stats = bench.model.stats
+    before = [(port.read_bytes, port.reads) for port in stats]
+    await ClockCycles(bench.dut.clk, cycles)
+    return ([(port.read_bytes - bytes_before) / cycles for port, (bytes_before, _) in zip(stats, before)],
+            stats[0].reads - before[0][1])
+
+
+@cocotb.test()
+@only_on("large")
+async def hammering_tenant(dut):
+    name = "abo-hammer"
+    bench = await Bench(dut, name).start(ctrl={"RFM_COUNT": RFM_FIELD[2]})
+    env = bench.env
+    env.watchdog(400000)
+    rng = random.Random(named_seed(name))
+    set_threshold(env)
+    ports = bench.build.ports
+    for port in range(ports):
+        await env.reg_write(f"QOS_QUANTUM({port})", WEIGHTS[port])
+
+    amap = bench.model.map
+    hammer = [amap.address(bank_group=1, bank=2, row=row) for row in (0x500, 0x9A0)]
+    await fill_lines(bench.ports[0], hammer, f"{name}-fill")
+    victims = random_lines(bench, rng, VICTIM_LINES)
+
+    def victim_load():
+        return [RandomTraffic(bench.ports[port], f"{name}-victim{port}", victims, write_fraction=0.0,
+                              narrow_fraction=0.0, depth=WEIGHTS[port] // BYTES_PER_READ_IN_FLIGHT, ids=8)
+                for port in range(1, ports)]
+
+    # Hammering run. Port 0 keeps one read of each row in flight, so every read
+    # is a row miss. A deeper queue would let the scheduler serve the reads of
+    # one row as hits and lower the ACT rate.
+    load = victim_load()
+    attacker = HammerTraffic(bench.ports[0], f"{name}-attacker", *hammer, depth=2, ids=8)
+    tasks = start_all(load + [attacker])
+    await ClockCycles(dut.clk, WARMUP_CYCLES)
+    acts_before = await env.reg_read("QOS_ACT_COUNT(0)")
+    floor = settled = None
+    if "THROTTLE" in env.regs:
+        floor = (await env.reg_read("THROTTLE")) & 0xFFFF
+        settled = await env.reg_read("THROTTLE_RATE(0)")
+    alerts_before = len(all_alerts(env))
+    hammered, port0_reads = await measure_bandwidth(bench, MEASURE_CYCLES)
+    alerts = len(all_alerts(env)) - alerts_before
+    port0_acts = await env.reg_read("QOS_ACT_COUNT(0)") - acts_before
+    await stop_all(load + [attacker], tasks)
+    await wait_recovered(env)
+    rate = port0_reads / MEASURE_CYCLES
+
+    # Baseline: the same victim streams, port 0 sending row hits at the rate it
+    # got above. Each row serves eight hits per visit and one pass over every
+    # bank, because every reopen after a refresh or a conflict counts in PRAC.
+    alerts_before = len(all_alerts(env))
+    load = victim_load()
+    stream = [amap.address(subchannel=subchannel, rank=rank, bank_group=bg, bank=bank, row=row,
+                           column=column)
+              for row in range(0x2A0, 0x2A8) for subchannel in range(bench.build.subchannels)
+              for rank in range(bench.build.ranks) for bank in range(4) for bg in range(8)
+              for column in range(8)]
+    hits = PacedTraffic(bench.ports[0], f"{name}-hits", stream, rate, depth=32, ids=8)
+    tasks = start_all(load + [hits])
+    await ClockCycles(dut.clk, BASELINE_WARMUP_CYCLES)
+    baseline, _ = await measure_bandwidth(bench, MEASURE_CYCLES)
+    baseline_alerts = len(all_alerts(env)) - alerts_before
+    await stop_all(load + [hits], tasks)
+
+    rows = ["port  weight  baseline_B/cycle  hammer_B/cycle  share"]
+    for port in range(ports):
+        share = hammered[port] / baseline[port] if baseline[port] else float("nan")
+        rows.append(f"{port:>4} {WEIGHTS[port]:>7} {baseline[port]:>17.2f} {hammered[port]:>15.2f} "
+                    f"{share:>6.1%}")
+    throttle = "unread" if floor is None else f"0x{settled:04x} at the start, floor 0x{floor:04x}"
+    dut._log.info("%s: %d alerts in %d measured cycles, port 0 at %.4f requests per cycle and "
+                  "%.2f ACTs per read, THROTTLE_RATE(0) %s\n%s", name, alerts, MEASURE_CYCLES, rate,
+                  port0_acts / max(port0_reads, 1), throttle, "\n".join(rows))
+
+    cost = [await env.reg_read(f"QOS_ABO_COST({port})") for port in range(ports)]
+    dut._log.info("%s: QOS_ABO_COST %s", name, cost)
+    assert alerts > 0, "the hammer raised no alert in the measured window"
+    assert baseline_alerts == 0, f"the baseline raised {baseline_alerts} alerts"
+    short = [port for port in range(1, ports) if hammered[port] < SHARE_TARGET * baseline[port]]
+    assert not short, f"ports {short} got less than {SHARE_TARGET:.0%} of their baseline bandwidth"
+    await finish_abo(bench, name, rfms=2)
+    assert floor is not None, "the register header has no THROTTLE"
+    assert settled == floor, f"THROTTLE_RATE(0) 0x{settled:04x} after the warm-up, floor 0x{floor:04x}"
+    assert cost[0] > 0 and not any(cost[1:]), f"ABO cost charged {cost}, expected port 0 only"
+
+
+# Max: ACTs per rank and per bank between the alert at the device and the
+# first RFM, under random row misses on every port, a row hammer on port 0 and
+# extra alerts raised at random times
+
+async def measured_max(dut, rfms):
+    name = f"abo-max-rfm{rfms}"
+    bench = await Bench(dut, name).start(ctrl={"RFM_COUNT": RFM_FIELD[rfms]})
+    env = bench.env
+    env.watchdog(400000)
+    rng = random.Random(named_seed(name))
+    set_threshold(env)
+
+    amap = bench.model.map
+    hammer = [amap.address(bank_group=6, bank=1, row=row) for row in (0x310, 0x7C4)]
+    lines = random_lines(bench, rng, 2048)
+    await fill_lines(bench.ports[0], hammer, f"{name}-fill")
+    generators = [HammerTraffic(bench.ports[0], f"{name}-hammer", *hammer, depth=16)]
+    for port in range(1, bench.build.ports):
+        generators.append(RandomTraffic(bench.ports[port], f"{name}-port{port}", lines,
+                                        write_fraction=0.3, partial_fraction=0.1, depth=16, ids=8))
+    tasks = start_all(generators)
+    stop = [False]
+    forcing = cocotb.start_soon(force_alerts(env, rng, 900, stop))
+    await ClockCycles(dut.clk, 12000)
+    stop[0] = True
+    await forcing
+    await stop_all(generators, tasks)
+
+    assert len(all_alerts(env)) >= 4, f"only {len(all_alerts(env))} alerts raised"
+    await finish_abo(bench, name, rfms=rfms)
+    worst = max(count for device in env.dev for count in device.abo_max_rank)
+    assert worst > 0, "no alert had an ACT between its assertion and the first RFM, so Max was not exercised"
+
+
+@cocotb.test()
+async def max_with_one_rfm(dut):
+    await measured_max(dut, 1)
+
+
+@cocotb.test()
+async def max_with_two_rfms(dut):
+    await measured_max(dut, 2)
+
+
+@cocotb.test()
+async def max_with_four_rfms(dut):
+    await measured_max(dut, 4)
+
+
+# ALERT_n raised while a REFab runs, at several offsets into its tRFC. The
+# first RFM of every rank must still start within 180 ns of the alert.
+
+REFAB_OFFSETS = (0, 1, 2, 5, 17, 33, 50, 60)
+
+
+async def next_refab(env, device, rank, limit):
+    count = len(device.ranks[rank].refresh_log)
+    for _ in range(limit):
+        await ClockCycles(env.dut.clk, 1)
+        log = device.ranks[rank].refresh_log
+        if len(log) != count and log[-1].name == "REFab":
+            return log[-1]
+    raise AssertionError(f"no REFab on rank {rank} within {limit} cycles")
+
+
+@cocotb.test()
+async def alert_during_refab(dut):
+    name = "abo-in-refab"
+    bench = await Bench(dut, name).start(ctrl={"REFSB_MODE": 0, "RFM_COUNT": RFM_FIELD[2]})
+    env = bench.env
+    env.watchdog(400000)
+    rng = random.Random(named_seed(name))
+    lines = random_lines(bench, rng, 1024)
+    generators = [RandomTraffic(bench.ports[port], f"{name}-port{port}", lines, depth=8)
+                  for port in range(bench.build.ports)]
+    tasks = start_all(generators)
+
+    # A REFab may be postponed up to REF_CFG.POSTPONE intervals under traffic
+    wait = (env.dev[0].postpone + 2) * env.timing_shadow["T_REFI"]
+    refresh_cycles = math.ceil(env.dev[0].t("T_RFC") / 8)
+    for index, offset in enumerate(REFAB_OFFSETS):
+        device = env.dev[index % len(env.dev)]
+        rank = (index // len(env.dev)) % bench.build.ranks
+        refab = await next_refab(env, device, rank, wait)
+        if offset:
+            await ClockCycles(dut.clk, offset)
+        device.force_alert()
+        await ClockCycles(dut.clk, 2)
+        alert = device.alert
+        assert 8 * alert.cycle - refab.time < device.t("T_RFC"), (
+            f"alert at cycle {alert.cycle} fell outside the REFab at {refab.time} tCK")
+        dut._log.info("%s: alert %d cycles into a REFab of subchannel %d rank %d (tRFC %d cycles)",
+                      name, alert.cycle - refab.cycle, device.index, rank, refresh_cycles)
+        await wait_recovered(env)
+
+    await stop_all(generators, tasks)
+    await finish_abo(bench, name, rfms=2)
+
+
+# A second alert right after the first recovery: a forced one a few cycles
+# after the gate opens, and the natural one that a single RFM leaves behind
+# (the other row of the hammered pair is one ACT short of the threshold)
+
+SECOND_ALERT_GAPS = (0, 1, 3, 8, 40)
+
+
+@cocotb.test()
+async def second_alert_after_recovery(dut):
+    name = "abo-second-alert"
+    bench = await Bench(dut, name).start(ctrl={"RFM_COUNT": RFM_FIELD[1]})
+    env = bench.env
+    env.watchdog(400000)
+    rng = random.Random(named_seed(name))
+    lines = random_lines(bench, rng, 1024)
+    generators = [RandomTraffic(bench.ports[port], f"{name}-port{port}", lines, depth=8)
+                  for port in range(1, bench.build.ports)]
+    tasks = start_all(generators)
+
+    for index, gap in enumerate(SECOND_ALERT_GAPS):
+        device = env.dev[index % len(env.dev)]
+        device.force_alert()
+        await ClockCycles(dut.clk, 2)
+        first = device.alert
+        await wait_recovered(env)
+        while 8 * env.cycle < first.release + 8 * gap:
+            await ClockCycles(dut.clk, 1)
+        device.force_alert()
+        await ClockCycles(dut.clk, 2)
+        assert device.alert is not first
+        await wait_recovered(env)
+        await ClockCycles(dut.clk, rng.randrange(200, 400))
+
+    # Natural: one RFM mitigates only the hotter row of the pair
+    set_threshold(env)
+    amap = bench.model.map
+    hammer = [amap.address(bank_group=3, bank=0, row=row) for row in (0x420, 0x8B1)]
+    await fill_lines(bench.ports[0], hammer, f"{name}-fill")
+    before = len(env.dev[0].alerts)
+    attacker = HammerTraffic(bench.ports[0], f"{name}-hammer", *hammer, depth=8)
+    attack = start_all([attacker])
+    for _ in range(200):
+        await ClockCycles(dut.clk, 200)
+        if len(env.dev[0].alerts) >= before + 3:
+            break
+    await stop_all([attacker], attack)
+    await stop_all(generators, tasks)
+    # An alert sooner than a threshold's worth of ACTs at tRC after the release
+    # can only come from the row that the single RFM left at the threshold
+    device = env.dev[0]
+    limit = ALERT_THRESHOLD * math.ceil(device.t("T_RC") / 8)
+    natural = device.alerts[before:]
+    gaps = [second.cycle - math.ceil(first.release / 8) for first, second in zip(natural, natural[1:])]
+    back_to_back = [gap for gap in gaps if gap < limit]
+    dut._log.info("%s: hammer alerts %s cycles after the previous gate release, limit %d",
+                  name, gaps, limit)
+    assert back_to_back, "the hammer raised no alert right after a recovery"
+    await finish_abo(bench, name, rfms=1)
+
+
+# Write drain with a full write queue while ACTs are gated: every port writes
+# full lines into closed rows during a four-RFM recovery, so the write queues
+# fill and every write waits for the gate to open
+
+@cocotb.test()
+async def write_drain_while_gated(dut):
+    name = "abo-gated-drain"
+    bench = await Bench(dut, name).start(ctrl={"RFM_COUNT": RFM_FIELD[4]})
+    env = bench.env
+    env.watchdog(400000)
+    rng = random.Random(named_seed(name))
+    build = bench.build
+    # Each port writes into one subchannel only, because a port returns B in AW
+    # order across subchannels and a write held in the other would hide admissions
+    per_subchannel = [random_lines(bench, rng, 4 * build.wq_depth, subchannel=k)
+                      for k in range(build.subchannels)]
+    writers = build.ports // build.subchannels
+    per_port = [per_subchannel[port % build.subchannels][port // build.subchannels::writers]
+                for port in range(build.ports)]
+
+    for device in env.dev:
+        device.force_alert()
+    await ClockCycles(dut.clk, 2)
+    for device in env.dev:
+        await wait_first_rfms(env, device.alert)
+
+    images = {}
+    requests = []
+    for port, port_lines in enumerate(per_port):
+        for line in port_lines:
+            images[line] = rng.randbytes(LINE_BYTES)
+            requests.append(bench.ports[port].issue_write(line, images[line], length=2, ident=1))
+    release = max(device.alert.release or 0 for device in env.dev)
+    while any(device.alert.release is None for device in env.dev) or 8 * env.cycle < release:
+        await ClockCycles(dut.clk, 1)
+        release = max(device.alert.release or 0 for device in env.dev)
+    accepted = sum(1 for request in requests if request.done.is_set())
+    dut._log.info("%s: %d of %d writes acknowledged while ACTs were gated", name, accepted, len(requests))
+    assert accepted == build.wq_depth * build.subchannels, (
+        f"{accepted} writes acknowledged during the gate, the write queues hold "
+        f"{build.wq_depth} per subchannel")
+
+    await bench.ports.drain()
+    for port, port_lines in enumerate(per_port):
+        reader = bench.ports[(port + 1) % build.ports]
+        for line in port_lines:
+            reader.issue_read(line, length=2, ident=1)
+    await finish_abo(bench, name, rfms=4)
+
+
+# A same-line RAW between two ports across an RFM. The write either reaches
+# the device before the alert, or is acknowledged into the write queue after
+# the banks closed and goes only after the RFMs. The reads from the other port
+# must return the data of the write they follow, in order.
+
+@cocotb.test()
+async def same_line_raw_across_rfm(dut):
+    name = "abo-raw"
+    bench = await Bench(dut, name).start(ctrl={"RFM_COUNT": RFM_FIELD[4]})
+    env = bench.env
+    env.watchdog(400000)
+    rng = random.Random(named_seed(name))
+    writer, reader = bench.ports[0], bench.ports[1]
+    lines = random_lines(bench, rng, 24)
+    await fill_lines(writer, lines, f"{name}-fill")
+
+    for round_index in range(4):
+        chosen = rng.sample(lines, 6)
+        early, held = chosen[:3], chosen[3:]
+
+        # Written and stored before the alert
+        for line in early:
+            await writer.write(line, rng.randbytes(LINE_BYTES), length=2, ident=1)
+            await env.wait_line(line)
+        device = env.dev[round_index % len(env.dev)]
+        device.force_alert()
+        await ClockCycles(dut.clk, 2)
+        await wait_first_rfms(env, device.alert)
+
+        # Written into the queue behind closed banks, then read by the other port
+        reads = [reader.issue_read(line, length=2, ident=2) for line in early]
+        for line in held:
+            await writer.write(line, rng.randbytes(LINE_BYTES), length=2, ident=1)
+            reads.append(reader.issue_read(line, length=2, ident=2))
+            # A second version after the read: a read issued after its B must return it
+            writer.issue_write(line, rng.randbytes(LINE_BYTES), length=2, ident=1)
+        assert device.alert.release is None or 8 * env.cycle < device.alert.release, (
+            "the recovery ended before the reads were issued; the case needs a longer gate")
+        await writer.drain()
+        for line in held:
+            reads.append(reader.issue_read(line, length=2, ident=3))
+        for request in reads:
+            await request.wait()
+        await wait_recovered(env)
+
+    await finish_abo(bench, name, rfms=4)
+
+
+# A stuck alert: ALERT_n stays low long past ABO_STUCK after the RFMs. The RFMs
+# repeat, STATUS.ALERT_STUCK is set, no ACT goes while ALERT_n is low, and
+# traffic resumes once it clears.
+
+ABO_STUCK = 400
+STUCK_HOLD = 1500
+
+
+@cocotb.test()
+async def stuck_alert(dut):
+    name = "abo-stuck"
+    bench = await Bench(dut, name).start(ctrl={"RFM_COUNT": RFM_FIELD[1]})
+    env = bench.env
+    env.watchdog(400000)
+    rng = random.Random(named_seed(name))
+    await env.reg_write("ABO_STUCK", ABO_STUCK)
+    await env.reg_write("INT_STATUS", 0xFFFFFFFF)
+    lines = random_lines(bench, rng, 512)
+    await fill_lines(bench.ports[0], lines, f"{name}-fill")
+    generators = [RandomTraffic(bench.ports[port], f"{name}-port{port}", lines, depth=8)
+                  for port in range(bench.build.ports)]
+    tasks = start_all(generators)
+    await ClockCycles(dut.clk, 500)
+
+    device = env.dev[-1]
+    stuck_bit = 1 << (env.regs["STATUS_ALERT_STUCK_SHIFT"] + device.index)
+    device.force_alert(hold=STUCK_HOLD)
+    await ClockCycles(dut.clk, 2)
+    alert = device.alert
+    for _ in range(RECOVERY_WAIT // 8):
+        if alert.stuck_until is not None:
+            break
+        await ClockCycles(dut.clk, 8)
+    assert alert.stuck_until is not None, f"the RFMs of the alert at cycle {alert.cycle} did not complete"
+    await ClockCycles(dut.clk, ABO_STUCK + 200)
+    status = await env.reg_read("STATUS")
+    interrupt = await env.reg_read("INT_STATUS")
+    reads_before = [stats.reads + stats.writes for stats in bench.model.stats]
+    await wait_recovered(env)
+    await ClockCycles(dut.clk, 1500)
+    progress = [stats.reads + stats.writes - before for stats, before in zip(bench.model.stats, reads_before)]
+    after = await env.reg_read("STATUS")
+    await stop_all(generators, tasks)
+
+    rounds = device.rfm_rounds(alert)
+    dut._log.info("%s: %d RFM rounds while ALERT_n was held low %d cycles (ABO_STUCK %d), STATUS 0x%08x "
+                  "while stuck and 0x%08x after, requests completed after the release %s",
+                  name, rounds, STUCK_HOLD, ABO_STUCK, status, after, progress)
+    assert status & stuck_bit, f"STATUS 0x{status:08x} has no ALERT_STUCK for subchannel {device.index}"
+    assert interrupt & env.regs["INT_ALERT_STUCK"], f"INT_STATUS 0x{interrupt:08x} has no ALERT_STUCK"
+    assert not after & stuck_bit, f"STATUS 0x{after:08x} still shows ALERT_STUCK after the release"
+    assert 2 <= rounds <= 1 + math.ceil(STUCK_HOLD / ABO_STUCK), (
+        f"{rounds} RFM rounds in a hold of {STUCK_HOLD} cycles with ABO_STUCK {ABO_STUCK}")
+    assert all(progress), f"requests completed per port after the release: {progress}"
+    await finish_abo(bench, name)
+
+
+# The second review's case 6: port 0 builds an alert in one epoch and trips it
+# just after the boundary, while the other ports make a few ACTs in the new
+# epoch. Only port 0 is charged and throttled.
+
+EPOCH = 8192
+
+
+async def select_counter(env, port, location):
+    await env.reg_write("ACTGOV_SEL", port | location.subchannel << 3 | location.bank_index << 4)
+
+
+async def next_epoch(env, limit):
+    """Wait for the selected counter to drop back to zero, the sign of a new epoch."""
+    start = env.cycle
+    while env.cycle - start < limit:
+        if (await env.reg_read("ACTGOV_COUNT")) & 0xFFFF == 0:
+            return env.cycle
+    raise AssertionError(f"ACTGOV_COUNT did not restart within {limit} cycles")
+
+
+async def read_closed(driver, device, location, address):
+    """One read under closed-page policy, returned once its bank is closed again."""
+    await driver.read(address, length=2)
+    rank = device.ranks[location.rank]
+    bank_id = location.bank_group * 4 + location.bank
+    while rank.open_row[bank_id] is not None:
+        await ClockCycles(driver.env.dut.clk, 1)
+
+
+@cocotb.test()
+async def alert_after_epoch_boundary(dut):
+    name = "abo-epoch"
+    bench = await Bench(dut, name).start(ctrl={"RFM_COUNT": RFM_FIELD[2], "PAGE_POLICY": 1})
+    env = bench.env
+    env.watchdog(400000)
+    rng = random.Random(named_seed(name))
+    await env.reg_write("EPOCH", EPOCH)
+    ports = bench.build.ports
+    amap = bench.model.map
+    rows = (0x5A0, 0xC31)
+    hammer = [amap.address(bank_group=4, bank=3, row=row) for row in rows]
+    location = amap.decode(hammer[0])
+    device = env.dev[location.subchannel]
+    await fill_lines(bench.ports[0], hammer, f"{name}-fill")
+    set_threshold(env)
+    counters = device.ranks[location.rank].counters[location.bank_group * 4 + location.bank]
+
+    # Closed pages: every read is one ACT and one close. Build both rows up to
+    # one below the threshold within a single epoch.
+    driver = bench.ports[0]
+    await select_counter(env, 0, location)
+    await read_closed(driver, device, location, hammer[0])
+    await next_epoch(env, 2 * EPOCH)
+    reads = 0
+    while min(counters.get(row, 0) for row in rows) < ALERT_THRESHOLD - 1:
+        row_index = 0 if counters.get(rows[0], 0) <= counters.get(rows[1], 0) else 1
+        await read_closed(driver, device, location, hammer[row_index])
+        reads += 1
+    assert not device.alerts, "an alert came before the build-up was complete"
+    built = (await env.reg_read("ACTGOV_COUNT")) >> 16
+    boundary = await next_epoch(env, 2 * EPOCH)
+
+    # A few random ACTs from every other port, then the alert from port 0
+    for port in range(1, ports):
+        bank = dict(bank_group=rng.randrange(8), bank=rng.randrange(4))
+        for row in rng.sample(range(0x1000, 0x8000), 3):
+            await bench.ports[port].read(amap.address(row=row, **bank), length=2)
+    await read_closed(driver, device, location, hammer[0])
+    assert len(device.alerts) == 1, f"{len(device.alerts)} alerts, expected the one port 0 built"
+    alert = device.alerts[0]
+    await wait_recovered(env)
+
+    cost = [await env.reg_read(f"QOS_ABO_COST({port})") for port in range(ports)]
+    rates = [await env.reg_read(f"THROTTLE_RATE({port})") for port in range(ports)]
+    limits = [await env.reg_read(f"QOS_ACT_RATE({port})") & 0xFFFF for port in range(ports)]
+    throttle = await env.reg_read("THROTTLE")
+    floor, step = throttle & 0xFFFF, (throttle >> 16) & 0xF
+    dut._log.info("%s: port 0 hot-bank count %d after %d reads in the build-up epoch, alert %d cycles "
+                  "after the next boundary was seen, QOS_ABO_COST %s, THROTTLE_RATE %s", name, built,
+                  reads, alert.cycle - boundary, cost, [f"0x{rate:04x}" for rate in rates])
+    await finish_abo(bench, name, rfms=2)
+
+    # The cost is the recovery from the alert seen at the controller to the gate release
+    seen = alert.cycle + device.alert_latency
+    recovery = math.ceil(alert.release / 8) - seen
+    assert built == reads, f"ACTGOV_COUNT hot-bank maximum {built} after {reads} ACTs of port 0"
+    assert recovery - 4 <= cost[0] <= recovery + 16, (
+        f"QOS_ABO_COST(0) {cost[0]}, the recovery took {recovery} cycles from the alert seen")
+    assert not any(cost[1:]), f"ports other than 0 charged: {cost}"
+    assert rates[0] == max(floor, limits[0] >> step), (
+        f"THROTTLE_RATE(0) 0x{rates[0]:04x} after one ABO, expected 0x{max(floor, limits[0] >> step):04x}")
+    assert rates[1:] == limits[1:], f"other ports throttled: {rates[1:]} against QOS_ACT_RATE {limits[1:]}"

@@ -135,8 +135,8 @@ that test. A build error or a wall-clock time-out is never counted as a kill.
 - The ACT governor counts ACTs per port and bank, but the ABO Max
   measurement (`ABO_MAX_RANK`, `ABO_MAX_BANK` read zero), ABO attribution
   and throttling (`QOS_ABO_COST` reads zero) and timing-safe mode are not
-  built. The hammering-tenant and timing-safe histogram tests do not exist
-  yet.
+  built. The `top_abo` cases that read these registers run as expected
+  failures, and the timing-safe histogram test does not exist yet.
 - No line or branch coverage is measured yet. Of the 423 functional cover
   bins, 308 are hit over both builds. The holes and their reasons are listed
   in `doc/test_plan.rst`.
