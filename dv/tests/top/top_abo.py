@@ -8,8 +8,7 @@ from cocotb.triggers import ClockCycles
 
 from tb.vt_env import only_on
 from tb.vt_model import LINE_BYTES
-from tb.vt_traffic import (Bench, HammerTraffic, PacedTraffic, RandomTraffic, StreamTraffic,
-                           fill_lines, named_seed)
+from tb.vt_traffic import Bench, HammerTraffic, PacedTraffic, RandomTraffic, fill_lines, named_seed
 
 ALERT_THRESHOLD = 32
 RFM_FIELD = {1: 0, 2: 1, 4: 2}
@@ -22,8 +21,8 @@ def random_lines(bench, rng, count, rows=range(0x1000, 0xF000), subchannel=None)
     amap = bench.model.map
     found = set()
     while len(found) < count:
-        found.add(amap.address(subchannel=rng.randrange(bench.build.subchannels) if subchannel is None else subchannel,
-                               rank=rng.randrange(bench.build.ranks),
+        where = rng.randrange(bench.build.subchannels) if subchannel is None else subchannel
+        found.add(amap.address(subchannel=where, rank=rng.randrange(bench.build.ranks),
                                bank_group=rng.randrange(8), bank=rng.randrange(4),
                                row=rng.choice(rows), column=rng.randrange(64)))
     return sorted(found)
