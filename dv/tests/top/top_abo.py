@@ -679,3 +679,51 @@ async def alert_after_epoch_boundary(dut):
     assert rates[0] == max(floor, limits[0] >> step), (
         f"THROTTLE_RATE(0) 0x{rates[0]:04x} after one ABO, expected 0x{max(floor, limits[0] >> step):04x}")
     assert rates[1:] == limits[1:], f"other ports throttled: {rates[1:]} against QOS_ACT_RATE {limits[1:]}"
+
+
+# ALERT_n around self-refresh entry and with ranks in power-down or
+# self-refresh. Traffic comes in short bursts to rank 0, so between bursts the
+# ranks power down and then enter self-refresh, and rank 1 of the large build
+# never wakes. Each idle period gets one alert at a random point of it, unless
+# every rank of the subchannel is already in self-refresh, where no ACT could
+# have raised it and no rank would take an RFM.
+
+SR_IDLE = 256
+PD_IDLE = 32
+IDLE_ROUNDS = 12
+
+
+@cocotb.test()
+async def alert_around_self_refresh_entry(dut):
+    name = "abo-asleep"
+    bench = await Bench(dut, name).start(ctrl={"SR_EN": 1, "PD_EN": 1, "RFM_COUNT": RFM_FIELD[2]})
+    env = bench.env
+    env.watchdog(400000)
+    rng = random.Random(named_seed(name))
+    await env.reg_write("SR_IDLE", SR_IDLE)
+    await env.reg_write("PD_IDLE", PD_IDLE)
+    lines = random_lines(bench, rng, 64)
+    lines = [line for line in lines if bench.model.map.decode(line).rank == 0]
+    driver = bench.ports[0]
+    await fill_lines(driver, lines, f"{name}-fill")
+
+    modes = {"active": 0, "pd": 0, "sr": 0}
+    for _ in range(IDLE_ROUNDS):
+        for line in rng.sample(lines, 8):
+            driver.issue_read(line, length=2, ident=rng.randrange(4))
+        await driver.drain()
+        await ClockCycles(dut.clk, rng.randrange(0, SR_IDLE + 400))
+        device = env.dev[rng.randrange(len(env.dev))]
+        if all(rank.mode == "sr" for rank in device.ranks):
+            modes["skipped"] = modes.get("skipped", 0) + 1
+            continue
+        for rank in device.ranks:
+            modes[rank.mode] += 1
+        device.force_alert()
+        await ClockCycles(dut.clk, 2)
+        await wait_recovered(env)
+
+    dut._log.info("%s: rank states at the alerts %s", name, modes)
+    needed = ("pd", "sr") if bench.build.ranks > 1 else ("pd",)
+    assert all(modes[mode] for mode in needed), f"rank states at the alerts {modes}, need {needed}"
+    await finish_abo(bench, name, rfms=2)
