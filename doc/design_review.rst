@@ -138,7 +138,8 @@ Architecture review
      - ACTs over the input latency are kept in a history, counting starts at
        the alert at the device, and the maximum is reported per rank and per
        bank against the README bounds.
-     - ``top_abo::max_with_one_rfm``, ``top_abo::max_with_two_rfms``,
+     - Unit test ``actgov_tests::max_with_acts_inside_the_input_latency``.
+       ``top_abo::max_with_one_rfm``, ``top_abo::max_with_two_rfms``,
        ``top_abo::max_with_four_rfms`` and ``top_abo::hammering_tenant``
        compare ``ABO_MAX_RANK`` and ``ABO_MAX_BANK`` with the device model's
        count and the README bound. Every other ``top_abo`` case that raises
@@ -255,7 +256,8 @@ and ACT-governor rules and found six more cases.
        victims, because the attacker's hot-bank count was just reset.
      - medium
      - Attribution uses the larger of the current and the previous epoch's
-       hot-bank maximum. Attribution is not built yet.
-     - ``top_abo::alert_after_epoch_boundary`` (port 0 builds the alert in
+       hot-bank maximum.
+     - Unit test ``actgov_tests::attribution_over_epoch_boundaries``.
+       ``top_abo::alert_after_epoch_boundary`` (port 0 builds the alert in
        one epoch and trips it after the boundary, every other port makes
        three ACTs to one bank first; only port 0 is charged and throttled)
