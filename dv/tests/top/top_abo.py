@@ -139,6 +139,20 @@ def act_this_cycle(device, cycle):
     return any(rank.last.get("ACT") is not None and rank.last["ACT"].cycle == cycle for rank in device.ranks)
 
 
+def cost_range(device, alerts):
+    """Bounds on the ABO cost of `alerts`: from the cycle the alert is seen to the gate opening.
+
+    The gate opens once the last RFM's tRFM has passed, or after one more REFab
+    when a refresh fell due during the recovery.
+    """
+    low = high = 0
+    for alert in alerts:
+        recovery = math.ceil(alert.release / 8) - (alert.cycle + device.alert_latency)
+        low += recovery - 4
+        high += recovery + math.ceil(device.t("T_RFC") / 8) + 16
+    return low, high
+
+
 async def force_alerts(env, rng, period, stop):
     """Raise ALERT_n on random subchannels about every `period` cycles, each in the cycle after an
     ACT, and again right after half of the recoveries, when the queued row misses all want an ACT."""
@@ -174,10 +188,10 @@ WEIGHTS = (256, 128, 256, 384, 512, 128, 256, 512)
 BYTES_PER_READ_IN_FLIGHT = 32
 VICTIM_LINES = 8192
 
-# The throttle reaches its floor after three attributed ABOs, about 9000
-# cycles at an alert per 64 hammer reads. The measurement then covers five
-# alert periods, so one alert more or less moves a share by about 2%.
-WARMUP_CYCLES = 10000
+# The throttle reaches its floor after three charged ABOs, about 10000 cycles
+# at an alert per 64 hammer reads. The measurement then covers five alert
+# periods, so one alert more or less moves a share by about 2%.
+WARMUP_CYCLES = 12000
 BASELINE_WARMUP_CYCLES = 1000
 MEASURE_CYCLES = 14000
 
@@ -262,7 +276,8 @@ async def hammering_tenant(dut):
                   port0_acts / max(port0_reads, 1), throttle, "\n".join(rows))
 
     cost = [await env.reg_read(f"QOS_ABO_COST({port})") for port in range(ports)]
-    dut._log.info("%s: QOS_ABO_COST %s", name, cost)
+    low, high = cost_range(env.dev[0], env.dev[0].alerts)
+    dut._log.info("%s: QOS_ABO_COST %s, port 0 expected %d to %d", name, cost, low, high)
     assert alerts > 0, "the hammer raised no alert in the measured window"
     assert baseline_alerts == 0, f"the baseline raised {baseline_alerts} alerts"
     short = [port for port in range(1, ports) if hammered[port] < SHARE_TARGET * baseline[port]]
@@ -270,7 +285,8 @@ async def hammering_tenant(dut):
     await finish_abo(bench, name, rfms=2)
     assert floor is not None, "the register header has no THROTTLE"
     assert settled == floor, f"THROTTLE_RATE(0) 0x{settled:04x} after the warm-up, floor 0x{floor:04x}"
-    assert cost[0] > 0 and not any(cost[1:]), f"ABO cost charged {cost}, expected port 0 only"
+    assert not any(cost[1:]), f"ABO cost charged {cost}, expected port 0 only"
+    assert low <= cost[0] <= high, f"QOS_ABO_COST(0) {cost[0]}, the recoveries add up to {low} to {high}"
 
 
 # Max: ACTs per rank and per bank between the alert at the device and the
@@ -305,6 +321,14 @@ async def measured_max(dut, rfms):
     await finish_abo(bench, name, rfms=rfms)
     worst = max(count for device in env.dev for count in device.abo_max_rank)
     assert worst > 0, "no alert had an ACT between its assertion and the first RFM, so Max was not exercised"
+
+    # ABO_MAX_CLEAR clears both maxima and leaves ABO_COUNT alone
+    count = await env.reg_read("ABO_COUNT")
+    await env.reg_write("ABO_MAX_CLEAR", 1)
+    for device in env.dev:
+        device.clear_abo_max()
+    cleared = [await env.reg_read(reg) for reg in ("ABO_MAX_RANK", "ABO_MAX_BANK", "ABO_COUNT")]
+    assert cleared == [0, 0, count], f"after ABO_MAX_CLEAR: {[hex(value) for value in cleared]}"
 
 
 @cocotb.test()
@@ -669,12 +693,9 @@ async def alert_after_epoch_boundary(dut):
                   reads, alert.cycle - boundary, cost, [f"0x{rate:04x}" for rate in rates])
     await finish_abo(bench, name, rfms=2)
 
-    # The cost is the recovery from the alert seen at the controller to the gate release
-    seen = alert.cycle + device.alert_latency
-    recovery = math.ceil(alert.release / 8) - seen
+    low, high = cost_range(device, [alert])
     assert built == reads, f"ACTGOV_COUNT hot-bank maximum {built} after {reads} ACTs of port 0"
-    assert recovery - 4 <= cost[0] <= recovery + 16, (
-        f"QOS_ABO_COST(0) {cost[0]}, the recovery took {recovery} cycles from the alert seen")
+    assert low <= cost[0] <= high, f"QOS_ABO_COST(0) {cost[0]}, the recovery gives {low} to {high}"
     assert not any(cost[1:]), f"ports other than 0 charged: {cost}"
     assert rates[0] == max(floor, limits[0] >> step), (
         f"THROTTLE_RATE(0) 0x{rates[0]:04x} after one ABO, expected 0x{max(floor, limits[0] >> step):04x}")
