@@ -99,8 +99,8 @@ Architecture review
      - high
      - Recovery skips ranks in self-refresh. A rank in power-down is woken
        with PDX first, and tXP counts in the window.
-     - Large-build alert with the other rank in self-refresh and in
-       power-down (planned, ``top_abo::alert_with_rank_in_self_refresh``)
+     - ``top_abo::alert_around_self_refresh_entry`` (alerts with rank 1 in
+       self-refresh and with ranks in power-down)
    * - DR8
      - The ``clk`` domain is reset alone in mid-traffic. The controller believes
        every bank is closed and no refresh is owed while the DRAM has open rows

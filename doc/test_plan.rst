@@ -217,10 +217,11 @@ raised. A case marked large runs on the large build only (``only_on`` in
      - stimulus
      - checks
    * - ``hammering_tenant`` (large)
-     - port 0 alternates two rows of one bank at full rate, ports 1 to 7
-       read random lines at quanta of 128 to 512 bytes, 2 RFMs per alert. A
-       baseline follows with port 0 sending row hits at the request rate it
-       got while hammering.
+     - port 0 keeps one read of each of two rows of one bank in flight, so
+       every read is an ACT. Ports 1 to 7 read random lines at quanta of 128
+       to 512 bytes, with one read in flight per 32 bytes of quantum. 2 RFMs
+       per alert. A baseline follows with port 0 sending row hits at the
+       request rate it got while hammering.
      - each of ports 1 to 7 gets at least 85% of its baseline bytes per
        cycle, ``THROTTLE_RATE(0)`` is at the floor after the warm-up, only
        port 0 has ABO cost, no alert in the baseline
@@ -261,6 +262,15 @@ raised. A case marked large runs on the large build only (``only_on`` in
      - ``QOS_ABO_COST`` of port 0 is the recovery time and zero on the
        others, ``THROTTLE_RATE(0)`` stepped down once and the others at
        ``QOS_ACT_RATE``
+   * - ``alert_around_self_refresh_entry``
+     - ``SR_EN`` and ``PD_EN`` with ``PD_IDLE`` 32, ``SR_IDLE`` 256 and no
+       pull-in, short read bursts to rank 0 and one alert at a random point
+       of each idle period (none when every rank of the subchannel is in
+       self-refresh)
+     - device-model checks (no RFM or SRE to a rank in self-refresh, PDX
+       before the RFMs of a rank in power-down), alerts seen with a rank in
+       power-down on both builds and with rank 1 in self-refresh on the large
+       build
 
 ``outstanding_limits`` found the port taking a 17th write address with
 ``BREADY`` held low, because the response waiting in the B register was not

@@ -280,6 +280,7 @@ class Alert:
         self.forced = False
         self.stuck_until = None
         self.high_cycle = None
+        self.first_act = None
 
     def rfms_done(self, needed):
         return all(self.rfms[rank] >= needed for rank in self.ranks)
@@ -720,6 +721,8 @@ class Ddr5Subchannel:
         index = command.rank
         before_first = index in alert.ranks and alert.first_rfm[index] is None
         if name == "ACT":
+            if alert.release is not None and alert.first_act is None and command.time >= alert.release:
+                alert.first_act = command.time
             if command.cycle >= alert.cycle and before_first:
                 alert.acts_rank[index] += 1
                 alert.acts_bank[index][command.bank_id] += 1

@@ -142,14 +142,18 @@ def act_this_cycle(device, cycle):
 def cost_range(device, alerts):
     """Bounds on the ABO cost of `alerts`: from the cycle the alert is seen to the gate opening.
 
-    The gate opens once the last RFM's tRFM has passed, or after one more REFab
-    when a refresh fell due during the recovery.
+    The gate opens no earlier than a few cycles before the last RFM's tRFM has
+    passed, and no later than the first ACT after it. Without such an ACT we
+    allow one REFab that fell due during the recovery.
     """
     low = high = 0
     for alert in alerts:
-        recovery = math.ceil(alert.release / 8) - (alert.cycle + device.alert_latency)
-        low += recovery - 4
-        high += recovery + math.ceil(device.t("T_RFC") / 8) + 16
+        seen = alert.cycle + device.alert_latency
+        low += math.ceil(alert.release / 8) - seen - 4
+        if alert.first_act is not None:
+            high += alert.first_act // 8 - seen
+        else:
+            high += math.ceil(alert.release / 8) - seen + math.ceil(device.t("T_RFC") / 8) + 16
     return low, high
 
 
@@ -723,6 +727,10 @@ async def alert_around_self_refresh_entry(dut):
     rng = random.Random(named_seed(name))
     await env.reg_write("SR_IDLE", SR_IDLE)
     await env.reg_write("PD_IDLE", PD_IDLE)
+
+    # No pull-in, which would keep an idle rank refreshing until SR_IDLE
+    # and so skip power-down
+    await env.reg_write("REF_CFG", env.regs["REF_CFG_RESET"] & 0xF)
     lines = random_lines(bench, rng, 64)
     lines = [line for line in lines if bench.model.map.decode(line).rank == 0]
     driver = bench.ports[0]

@@ -102,11 +102,40 @@ that test. A build error or a wall-clock time-out is never counted as a kill.
 | latency-class worst read under REFsb ABO recovery | 120 cycles plus one recovery | 657 cycles against 752 (small), 1207 against 1312 (large) | `make test` (`top_review::refsb_alert_recovery`) |
 | functional cover bins of the test plan hit, both builds | every bin | 308 of 423 | `make test cover` |
 | controller clock, small build, setup slack at the ASAP7 slow corner after synthesis | 400 MHz (2.5 ns) | +273.9 ps (hold at the fast corner -2.3 ps before placement) | `make synth` |
-| ACTs per rank / per bank between ALERT_n at the device and the first RFM (`ABO_MAX_RANK` / `ABO_MAX_BANK`), reset settings | at most 7 / 1 (bound below) | not yet measured | `make test` (`top_abo` cases) |
+| ACTs per rank / per bank between ALERT_n at the device and the first RFM (`ABO_MAX_RANK` / `ABO_MAX_BANK`), reset settings | at most 7 / 1 (bound below) | worst 3 / 1 on both builds, equal to the device model's count in every `top_abo` case | `make test` (`top_abo::max_with_one_rfm`, `max_with_two_rfms`, `max_with_four_rfms`) |
+| hammering tenant (large): bandwidth of each of ports 1 to 7 with port 0 hammering, against port 0 sending row hits at the same request rate | at least 85% | 86.4% to 90.9% (table below) | `make test` (`top_abo::hammering_tenant`) |
 | timing violations seen by the device model | zero | zero in every passing test | `make test` |
 | planted faults killed | 30, at most two waived | 29 killed, 1 waived as equivalent | `make mutants` |
 | Murphi line-protocol model | no error, under 5 minutes | 3,639,815 states, 49 s, no error | `make model` |
 | Murphi queue-pipeline model | no error, under 5 minutes | 296,454 states, 84 s, no error | `make model` |
+
+## Hammering tenant
+
+In `top_abo::hammering_tenant` port 0 keeps one read of each of two rows of
+one bank in flight, so every read is an ACT, against a device model with
+alert threshold 32 and 2 RFMs per alert. Ports 1 to 7 read random lines
+with a quantum and a number of reads in flight that follow their weight.
+Bandwidth is bytes of completed reads per cycle over 14,000 cycles, measured
+once the throttle holds port 0 at its floor (0x0600). In the baseline port 0
+sends row hits at the request rate it got while hammering (0.0219 requests
+per cycle). Five alerts fell in the hammering window and none in the
+baseline.
+
+| port | weight (bytes) | baseline (B/cycle) | hammering (B/cycle) | share |
+|---|---|---|---|---|
+| 0 | 256 | 1.40 | 1.40 | 100.0% |
+| 1 | 128 | 3.52 | 3.20 | 90.9% |
+| 2 | 256 | 6.93 | 6.06 | 87.5% |
+| 3 | 384 | 10.10 | 9.08 | 89.9% |
+| 4 | 512 | 13.30 | 11.81 | 88.8% |
+| 5 | 128 | 3.60 | 3.11 | 86.4% |
+| 6 | 256 | 6.99 | 6.13 | 87.6% |
+| 7 | 512 | 13.19 | 11.81 | 89.5% |
+
+The margin is small. Port 0 is held as much by its own read latency (0.022
+requests per cycle) as by the floor (0.0234 ACT per cycle), and each
+recovery with 2 RFMs on two interleaved ranks stalls its subchannel for at
+least two tRFM (280 cycles).
 
 ## The Max bound
 
