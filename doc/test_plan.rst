@@ -348,8 +348,13 @@ top-level case.
      - 308
      - 423
 
-The four ``top.abo`` points added with ``top_abo.py`` (15 bins) are not in
-these figures, because the merged run predates them.
+The four ``top.abo`` points added with ``top_abo.py`` (12 bins) are not in
+these figures, because the merged run predates them. Merged over the 21
+``top_abo`` runs alone (both builds), they hit 11 of their 12 bins. No rank
+saw 5 or more ACTs before its first RFM (the worst was 3). The same runs hit
+``top.abo.alert_during_refresh`` REFab, a hole of the merged run below, but
+not ``top.power.transition`` PDX then RFMab, although
+``alert_around_self_refresh_entry`` raised alerts with ranks in power-down.
 
 The small build has one rank, so 112 of its slot bins (rank 1) cannot be
 hit there. Per point, over both builds:
