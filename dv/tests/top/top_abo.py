@@ -447,6 +447,7 @@ async def second_alert_after_recovery(dut):
             break
     await stop_all([attacker], attack)
     await stop_all(generators, tasks)
+
     # An alert sooner than a threshold's worth of ACTs at tRC after the release
     # can only come from the row that the single RFM left at the threshold
     device = env.dev[0]
@@ -486,16 +487,13 @@ async def write_drain_while_gated(dut):
     for device in env.dev:
         await wait_first_rfms(env, device.alert)
 
-    images = {}
-    requests = []
-    for port, port_lines in enumerate(per_port):
-        for line in port_lines:
-            images[line] = rng.randbytes(LINE_BYTES)
-            requests.append(bench.ports[port].issue_write(line, images[line], length=2, ident=1))
-    release = max(device.alert.release or 0 for device in env.dev)
-    while any(device.alert.release is None for device in env.dev) or 8 * env.cycle < release:
+    requests = [bench.ports[port].issue_write(line, rng.randbytes(LINE_BYTES), length=2, ident=1)
+                for port, port_lines in enumerate(per_port) for line in port_lines]
+
+    # Counted in the cycle the gate opens, before any WR can free an entry
+    while not all(device.alert.release is not None and 8 * env.cycle >= device.alert.release
+                  for device in env.dev):
         await ClockCycles(dut.clk, 1)
-        release = max(device.alert.release or 0 for device in env.dev)
     accepted = sum(1 for request in requests if request.done.is_set())
     dut._log.info("%s: %d of %d writes acknowledged while ACTs were gated", name, accepted, len(requests))
     assert accepted == build.wq_depth * build.subchannels, (
