@@ -242,10 +242,11 @@ raised. A case marked large runs on the large build only (``only_on`` in
      - stimulus
      - checks
    * - ``hammering_tenant`` (large)
-     - port 0 alternates two rows of one bank at full rate, ports 1 to 7
-       read random lines at quanta of 128 to 512 bytes, 2 RFMs per alert. A
-       baseline follows with port 0 sending row hits at the request rate it
-       got while hammering.
+     - port 0 keeps one read of each of two rows of one bank in flight, so
+       every read is an ACT. Ports 1 to 7 read random lines at quanta of 128
+       to 512 bytes, with one read in flight per 32 bytes of quantum. 2 RFMs
+       per alert. A baseline follows with port 0 sending row hits at the
+       request rate it got while hammering.
      - each of ports 1 to 7 gets at least 85% of its baseline bytes per
        cycle, ``THROTTLE_RATE(0)`` is at the floor after the warm-up, only
        port 0 has ABO cost, no alert in the baseline
@@ -286,6 +287,15 @@ raised. A case marked large runs on the large build only (``only_on`` in
      - ``QOS_ABO_COST`` of port 0 is the recovery time and zero on the
        others, ``THROTTLE_RATE(0)`` stepped down once and the others at
        ``QOS_ACT_RATE``
+   * - ``alert_around_self_refresh_entry``
+     - ``SR_EN`` and ``PD_EN`` with ``PD_IDLE`` 32, ``SR_IDLE`` 256 and no
+       pull-in, short read bursts to rank 0 and one alert at a random point
+       of each idle period (none when every rank of the subchannel is in
+       self-refresh)
+     - device-model checks (no RFM or SRE to a rank in self-refresh, PDX
+       before the RFMs of a rank in power-down), alerts seen with a rank in
+       power-down on both builds and with rank 1 in self-refresh on the large
+       build
 
 ``outstanding_limits`` found the port taking a 17th write address with
 ``BREADY`` held low, because the response waiting in the B register was not
@@ -363,8 +373,13 @@ top-level case.
      - 308
      - 423
 
-The four ``top.abo`` points added with ``top_abo.py`` (15 bins) are not in
-these figures, because the merged run predates them.
+The four ``top.abo`` points added with ``top_abo.py`` (12 bins) are not in
+these figures, because the merged run predates them. Merged over the 21
+``top_abo`` runs alone (both builds), they hit 11 of their 12 bins. No rank
+saw 5 or more ACTs before its first RFM (the worst was 3). The same runs hit
+``top.abo.alert_during_refresh`` REFab, a hole of the merged run below, but
+not ``top.power.transition`` PDX then RFMab, although
+``alert_around_self_refresh_entry`` raised alerts with ranks in power-down.
 
 The small build has one rank, so 112 of its slot bins (rank 1) cannot be
 hit there. Per point, over both builds:

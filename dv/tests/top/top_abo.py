@@ -142,14 +142,18 @@ def act_this_cycle(device, cycle):
 def cost_range(device, alerts):
     """Bounds on the ABO cost of `alerts`: from the cycle the alert is seen to the gate opening.
 
-    The gate opens once the last RFM's tRFM has passed, or after one more REFab
-    when a refresh fell due during the recovery.
+    The gate opens no earlier than a few cycles before the last RFM's tRFM has
+    passed, and no later than the first ACT after it. Without such an ACT we
+    allow one REFab that fell due during the recovery.
     """
     low = high = 0
     for alert in alerts:
-        recovery = math.ceil(alert.release / 8) - (alert.cycle + device.alert_latency)
-        low += recovery - 4
-        high += recovery + math.ceil(device.t("T_RFC") / 8) + 16
+        seen = alert.cycle + device.alert_latency
+        low += math.ceil(alert.release / 8) - seen - 4
+        if alert.first_act is not None:
+            high += alert.first_act // 8 - seen
+        else:
+            high += math.ceil(alert.release / 8) - seen + math.ceil(device.t("T_RFC") / 8) + 16
     return low, high
 
 
@@ -443,6 +447,7 @@ async def second_alert_after_recovery(dut):
             break
     await stop_all([attacker], attack)
     await stop_all(generators, tasks)
+
     # An alert sooner than a threshold's worth of ACTs at tRC after the release
     # can only come from the row that the single RFM left at the threshold
     device = env.dev[0]
@@ -482,16 +487,13 @@ async def write_drain_while_gated(dut):
     for device in env.dev:
         await wait_first_rfms(env, device.alert)
 
-    images = {}
-    requests = []
-    for port, port_lines in enumerate(per_port):
-        for line in port_lines:
-            images[line] = rng.randbytes(LINE_BYTES)
-            requests.append(bench.ports[port].issue_write(line, images[line], length=2, ident=1))
-    release = max(device.alert.release or 0 for device in env.dev)
-    while any(device.alert.release is None for device in env.dev) or 8 * env.cycle < release:
+    requests = [bench.ports[port].issue_write(line, rng.randbytes(LINE_BYTES), length=2, ident=1)
+                for port, port_lines in enumerate(per_port) for line in port_lines]
+
+    # Counted in the cycle the gate opens, before any WR can free an entry
+    while not all(device.alert.release is not None and 8 * env.cycle >= device.alert.release
+                  for device in env.dev):
         await ClockCycles(dut.clk, 1)
-        release = max(device.alert.release or 0 for device in env.dev)
     accepted = sum(1 for request in requests if request.done.is_set())
     dut._log.info("%s: %d of %d writes acknowledged while ACTs were gated", name, accepted, len(requests))
     assert accepted == build.wq_depth * build.subchannels, (
@@ -723,6 +725,10 @@ async def alert_around_self_refresh_entry(dut):
     rng = random.Random(named_seed(name))
     await env.reg_write("SR_IDLE", SR_IDLE)
     await env.reg_write("PD_IDLE", PD_IDLE)
+
+    # No pull-in, which would keep an idle rank refreshing until SR_IDLE
+    # and so skip power-down
+    await env.reg_write("REF_CFG", env.regs["REF_CFG_RESET"] & 0xF)
     lines = random_lines(bench, rng, 64)
     lines = [line for line in lines if bench.model.map.decode(line).rank == 0]
     driver = bench.ports[0]
