@@ -758,7 +758,8 @@ Refresh
    A rank with no queued entry pulls refreshes in while the debt is above
    ``-REF_CFG.PULLIN``. A rank in power-down leaves it for any refresh it
    wants, a pulled-in one included. While traffic for the rank waits, a due
-   refresh is postponed. A refresh becomes urgent, blocking new ACTs to the
+   refresh is postponed: it closes no bank and goes only when the rank is
+   closed anyway. A refresh becomes urgent, blocking new ACTs to the
    rank and closing its banks, when the debt reaches
    ``REF_CFG.POSTPONE - U``, where ``U`` is 2 in REFab mode and 4 in REFsb
    mode, and never below one owed refresh. The urgent level sits below the
@@ -1249,13 +1250,17 @@ is not waiting on a predecessor and the latency-class port has an ACT token
 for it, so the entries of the read's own chain and promoted reads and writes
 may use the bank. An ordinary (not urgent) refresh does not start on a bank
 that holds an open row a latency-class read hits. A read that a WQ entry
-waits on, or that a latency-class read waits on directly, is promoted to the
-latency class's rank in the pick and may go during a drain.
+waits on is promoted to the latency class's rank in the pick and may go
+during a drain. Promotion is inherited along a line's chain: the
+predecessor of a latency-class read or of a promoted entry is promoted too,
+one link per cycle, and a promoted write debits its ACT to the port of the
+read at the end of the chain. So a latency-class read never waits behind
+an ordinary entry of its own line.
 
-No queued entry precharges a bank while an entry that hits its open row and
-is latency-class, promoted or older than its age cap can issue. Without this
-rule two such entries to different rows of one bank close each other's row
-between the ACT and the column command, again and again.
+No queued entry precharges a bank while a latency-class or promoted entry
+that hits its open row can issue. Without this rule an urgent miss to
+another row of the bank can close the row between the promoted entry's ACT
+and its column command, again and again.
 
 Within the row-hit class the pick prefers the rank of the last column
 command and switches rank only when that rank has no eligible hit or after
@@ -1350,7 +1355,8 @@ Targets
      - at most ``120 + R`` cycles from the AR handshake to the last R beat,
        under full mixed load, with ``R`` the recovery of the ALERT_n rules
        and up to two one-line latency-class reads outstanding
-     - ``make test`` (``top_latency::worst_read_under_mixed_load``)
+     - ``make test`` (``top_latency::worst_read_under_mixed_load_refab`` and
+       ``top_latency::worst_read_under_mixed_load_refsb``)
    * - partial-write stream
      - at least 95% of the line rate of the same lines written as a full-line
        read followed by a full-line write of each line, same build and
@@ -1359,7 +1365,7 @@ Targets
    * - starvation
      - admission and issue within the starvation and issue bounds of
        admission and scheduling
-     - ``make test`` (starvation test)
+     - ``make test`` (``top_qos::starvation_bound_at_minimum_weight``)
    * - controller clock
      - 400 MHz at the ASAP7 slow corner
      - ``make synth`` (small build)

@@ -287,6 +287,7 @@ module vt_sched
   logic [RQ_DEPTH-1:0] rq_col_d, rq_act_d, rq_pre_d;
   logic [WQ_DEPTH-1:0] wq_col_d, wq_act_d, wq_pre_d, wq_write_d;
   logic [BANKS-1:0] hit_pending_d;
+  logic [BANKS-1:0] first_hit_d, first_hit_q;
   logic [BANKS-1:0] want_close_d, want_close_q;
   logic [BANKS-1:0] reserved_d;
   logic [BANKS-1:0] lat_hit_d;
@@ -324,6 +325,7 @@ module vt_sched
 
   always_comb begin
     hit_pending_d = '0;
+    first_hit_d = '0;
     want_close_d = '0;
     reserved_d = '0;
     lat_hit_d = '0;
@@ -348,10 +350,11 @@ module vt_sched
           && !block_any[a.rank]
           && !port_held(
           act.act_hold, q.rq_port[i]
-      ) && (!reserved_q[b] || q.rq_lat[i]);
+      ) && (!reserved_q[b] || first);
 
       if (q.rq_valid[i]) rank_demand_d[a.rank] = 1'b1;
       if (q.rq_valid[i] && q.rq_row_hit[i]) hit_pending_d[b] = 1'b1;
+      if (ready && q.rq_row_hit[i] && first && mode_ok) first_hit_d[b] = 1'b1;
       if (q.rq_valid[i] && q.rq_lat[i] && !q.rq_blocked[i] && cfg.lat_en && !port_held(
               act.act_hold, cfg.lat_port
           )) begin
@@ -368,7 +371,7 @@ module vt_sched
       rq_act_d[i] = miss && !bank_open[b] && act_soon[b] && act_follow_ok(w2_row, a, act_ok16_q) &&
           faw_ok0[a.rank];
       rq_pre_d[i] = miss && bank_open[b] && pre_soon[b] && !col_flight_bank[b]
-          && (!hit_pending_q[b] || urgent);
+          && (!hit_pending_q[b] || urgent) && !first_hit_q[b];
     end
 
     for (int unsigned j = 0; j < WQ_DEPTH; j++) begin
@@ -398,6 +401,7 @@ module vt_sched
 
       if (q.wq_valid[j]) rank_demand_d[a.rank] = 1'b1;
       if (q.wq_valid[j] && q.wq_row_hit[j]) hit_pending_d[b] = 1'b1;
+      if (ready && q.wq_row_hit[j] && q.wq_promote[j] && mode_ok) first_hit_d[b] = 1'b1;
       if (miss && urgent) want_close_d[b] = 1'b1;
 
       wq_write_d[j] = write;
@@ -410,7 +414,7 @@ module vt_sched
       wq_act_d[j] = miss && !bank_open[b] && act_soon[b] && act_follow_ok(w2_row, a, act_ok16_q) &&
           faw_ok0[a.rank];
       wq_pre_d[j] = miss && bank_open[b] && pre_soon[b] && !col_flight_bank[b]
-          && (!hit_pending_q[b] || urgent);
+          && (!hit_pending_q[b] || urgent) && !first_hit_q[b];
     end
   end
 
@@ -441,6 +445,7 @@ module vt_sched
       faw_ok0_q <= '0;
       faw_ok1_q <= '0;
       hit_pending_q <= '0;
+      first_hit_q <= '0;
       want_close_q <= '0;
       reserved_q <= '0;
       lat_hit_q <= '0;
@@ -450,7 +455,7 @@ module vt_sched
       rq_col_q   <= rq_col_d;
       rq_act_q   <= rq_act_d;
       rq_pre_q   <= rq_pre_d;
-      rq_lat_q   <= q.rq_lat;
+      rq_lat_q   <= q.rq_lat | q.rq_promote;
       rq_aged_q  <= q.rq_aged;
       wq_col_q   <= wq_col_d;
       wq_act_q   <= wq_act_d;
@@ -463,6 +468,7 @@ module vt_sched
       faw_ok0_q <= faw_ok0;
       faw_ok1_q <= faw_ok1;
       hit_pending_q <= hit_pending_d;
+      first_hit_q <= first_hit_d;
       want_close_q <= want_close_d;
       reserved_q <= reserved_d;
       lat_hit_q <= lat_hit_d;

@@ -38,7 +38,8 @@ interface vt_sched_if
   logic [WQ_DEPTH-1:0][WQ_DEPTH-1:0]  wq_older;
 
   // Age matrices: rq_older[i][j] is set when entry i was admitted before entry j.
-  // rq_promote marks a read that a WQ entry waits on, directly or through its chain.
+  // rq_promote marks a read that a WQ entry, a latency-class read or a promoted
+  // entry waits on, directly or through its chain.
 
   // Open rows, registered, for row-hit on insert, indexed by {rank, bg, bank}
   logic [BANKS-1:0]                   bank_open;

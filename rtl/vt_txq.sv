@@ -288,6 +288,39 @@ module vt_txq
     return hit;
   endfunction
 
+  // Priority inheritance along a line's chain: the predecessor of a
+  // latency-class read or of a promoted entry is promoted too, one link per
+  // cycle, so a latency-class read never waits behind an ordinary entry.
+  logic [RQ_DEPTH-1:0] rq_inherit;
+  logic [WQ_DEPTH-1:0] wq_inherit;
+  logic [WQ_DEPTH-1:0][PORT_W-1:0] wq_inherit_port;
+
+  always_comb begin
+    rq_inherit = '0;
+    wq_inherit = '0;
+    wq_inherit_port = '0;
+    for (int unsigned j = 0; j < RQ_DEPTH; j++) begin
+      if (rq_valid_q[j] && rq_pred_valid_q[j] && (rq_lat_q[j] || rq_promote_q[j])) begin
+        if (rq_pred_wq_q[j]) begin
+          wq_inherit[WQ_W'(rq_pred_idx_q[j])] = 1'b1;
+          wq_inherit_port[WQ_W'(rq_pred_idx_q[j])] = rq_port_q[j];
+        end else begin
+          rq_inherit[RQ_W'(rq_pred_idx_q[j])] = 1'b1;
+        end
+      end
+    end
+    for (int unsigned j = 0; j < WQ_DEPTH; j++) begin
+      if (wq_pending[j] && wq_pred_valid_q[j] && wq_promote_q[j]) begin
+        if (wq_pred_wq_q[j]) begin
+          wq_inherit[WQ_W'(wq_pred_idx_q[j])] = 1'b1;
+          wq_inherit_port[WQ_W'(wq_pred_idx_q[j])] = wq_promote_port_q[j];
+        end else begin
+          rq_inherit[RQ_W'(wq_pred_idx_q[j])] = 1'b1;
+        end
+      end
+    end
+  end
+
   // Read queue entries
   logic [RQ_DEPTH-1:0] rq_pred_leaves;
 
@@ -323,7 +356,8 @@ module vt_txq
       end else if (rq_valid_q[i]) begin
         if (rq_pred_leaves[i]) rq_pred_valid_q[i] <= 1'b0;
         if (rq_match[i]) rq_tail_q[i] <= 1'b0;
-        if (ins_wq && rq_match[i]) rq_promote_q[i] <= 1'b1;
+        if ((ins_wq || (ins_rq && admit.req.lat_class)) && rq_match[i]) rq_promote_q[i] <= 1'b1;
+        if (rq_inherit[i]) rq_promote_q[i] <= 1'b1;
         rq_hit_q[i] <= next_hit(
             rq_hit_q[i], rq_addr_q[i].rank, rq_addr_q[i].bg, rq_addr_q[i].bank, rq_addr_q[i].row
         );
@@ -406,6 +440,7 @@ module vt_txq
           if (wq_pred_leaves[i]) wq_pred_valid_q[i] <= 1'b0;
           if (wq_match[i] || wq_leave[i]) wq_tail_q[i] <= 1'b0;
           if (ins_rq && wq_match[i]) wq_promote_q[i] <= 1'b1;
+          if (wq_inherit[i]) wq_promote_q[i] <= 1'b1;
           wq_waits_read_q[i] <= pred_valid_next && wq_pred_waits_read[i];
           wq_hit_q[i] <= next_hit(
               wq_hit_q[i], wq_addr_q[i].rank, wq_addr_q[i].bg, wq_addr_q[i].bank, wq_addr_q[i].row
@@ -432,6 +467,7 @@ module vt_txq
         wq_pred_idx_q[i] <= ins_pred_idx;
       end
       if (ins_rq && wq_match[i]) wq_promote_port_q[i] <= admit.req.port;
+      else if (wq_inherit[i] && !wq_promote_q[i]) wq_promote_port_q[i] <= wq_inherit_port[i];
     end
   end
 

@@ -90,6 +90,8 @@ class Abo:
     drain_end: int = -1
     # Ranks that take a critical refresh before their first RFM
     ref_first: list = None
+    # Seen while the previous recovery was still waiting for its release
+    chained: bool = False
 
 
 @dataclass
@@ -246,7 +248,8 @@ class RefmModel:
             else:
                 served = a.served
             self.abo = a = Abo(seen=k, served=served, rfm_done=[0] * n,
-                               first_rfm=[False] * n, ref_first=[False] * n)
+                               first_rfm=[False] * n, ref_first=[False] * n,
+                               chained=old is not None)
             if old is not None:
                 # After the last RFM: a rank with a critical refresh that is not
                 # refreshing takes it before its first RFM
@@ -287,7 +290,7 @@ class RefmModel:
             self.error(k, "ACT gate open while alert_n is low")
 
         # Requests against the rules
-        abo_on = a is not None and k > a.seen
+        abo_on = a is not None and (k > a.seen or a.chained)
 
         def hold(r):
             return self.refresh_hold(r) or (a is not None and k == a.seen and not a.ref_first[r])

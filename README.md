@@ -93,7 +93,9 @@ that test. A build error or a wall-clock time-out is never counted as a kill.
 | the same, small build | at least 90% | 99.6% (92.9% with refresh time counted) | `make test` (`top_perf::row_hit_streams_one_rank`) |
 | the same with streams on both ranks (large) | at least 90% | 96.5% on both subchannels (92.2% with refresh time counted) | `make test` (`top_perf::row_hit_streams_two_ranks`) |
 | partial-write stream, line rate against the same lines written as a full-line read then a full-line write | at least 95% | not measured yet | `make test` (`top_review::dr16_partial_write_stream`) |
-| latency-class worst read under REFsb ABO recovery | 120 cycles plus one recovery | 657 cycles against 752 (small), 1207 against 1312 (large) | `make test` (`top_review::refsb_alert_recovery`) |
+| latency-class worst read under full mixed load with alerts, REFab mode | `120 + R` cycles (`R` of the specification's ALERT_n rules) | 718 against 474 (small); large not run on the final design | `make test` (`top_latency::worst_read_under_mixed_load_refab`) |
+| the same, REFsb mode | `120 + R` cycles | within the bound (small, test passes); large not run on the final design | `make test` (`top_latency::worst_read_under_mixed_load_refsb`) |
+| starved port at minimum weight, AR handshake to its RD (large) | 897 cycles | 2497 | `make test` (`top_qos::starvation_bound_at_minimum_weight`) |
 | functional cover bins of the test plan hit, both builds | every bin | 308 of 423 | `make test cover` |
 | controller clock, small build, setup slack at the ASAP7 slow corner after synthesis | 400 MHz (2.5 ns) | +273.9 ps (hold at the fast corner -2.3 ps before placement) | `make synth` |
 | timing violations seen by the device model | zero | zero in every passing test | `make test` |
@@ -118,10 +120,22 @@ that test. A build error or a wall-clock time-out is never counted as a kill.
 - The partial-write target compares a partial-write stream with the same
   lines written as a full-line read followed by a full-line write, which pays
   the same read-to-write turnarounds. Its check is not in place yet.
-- The latency-class bound under REFsb ABO recovery holds on the test's fixed
-  seed with about 8% margin in the large build (1207 against 1312 cycles).
-  It is not proved, and scheduling changes elsewhere have moved this figure
-  by more than that margin.
+- The latency-class bound is missed in REFab mode (718 against 474 cycles in
+  the small build). The slow reads wait behind a run of postponed REFab:
+  once an urgent refresh has closed a rank, every refresh that is due
+  follows it while the rank stays closed, about 400 cycles in all. Holding
+  due refreshes while a latency-class read waits on the rank brought this to
+  552 (small) and 507 against 475 (large), but was taken out again because
+  its unit model did not yet agree with it. The large build was not run on
+  the final design.
+- The starvation issue bound is missed in the large build: a starved read
+  (a row miss) waits up to 2497 cycles for its RD against 897. The likely
+  cause is that under saturation the other ports' row hits to its bank are
+  older than the age cap too, so they are not masked and keep the bank's
+  column path busy, and the aged miss finds no cycle for its precharge. A
+  precharge rule that masks the hits younger than the oldest aged miss of
+  the bank should fix it. The small build meets the
+  bound, and writes meet theirs in both builds.
 - The ACT governor counts ACTs per port and bank, but the ABO Max
   measurement (`ABO_MAX_RANK`, `ABO_MAX_BANK` read zero), ABO attribution
   and throttling (`QOS_ABO_COST` reads zero) and timing-safe mode are not
