@@ -1293,9 +1293,9 @@ Issue bound
    RD within 6 + 58 + 1 + 832 = 897 cycles in the large build and 849 in the
    small build. A full write is answered with B at admission, within
    6 + 58 + 1 = 65 and 17 cycles of its last W beat (the last cycle for the
-   B response), and its WR follows within 1344 cycles of B. A port whose earlier requests are still queued
-   is admitted as soon as the queue has room beyond the reserve, which the
-   bound does not cover.
+   B response), and its WR follows within 1344 cycles of B. A port whose
+   earlier requests are still queued is admitted as soon as the queue has
+   room beyond the reserve, which the bound does not cover.
 
 Maintenance claims
    An owner's ACT block raised in cycle ``c`` stops ACTs on the slots from
