@@ -94,7 +94,7 @@ that test. A build error or a wall-clock time-out is never counted as a kill.
 | the same with streams on both ranks (large) | at least 90% | 96.5% on both subchannels (92.2% with refresh time counted) | `make test` (`top_perf::row_hit_streams_two_ranks`) |
 | partial-write stream, line rate against the same lines written as a full-line read then a full-line write | at least 95% | not measured yet | `make test` (`top_review::dr16_partial_write_stream`) |
 | latency-class worst read under full mixed load with alerts, REFab mode | `120 + R` cycles (`R` of the specification's ALERT_n rules) | 718 against 474 (small); large not run on the final design | `make test` (`top_latency::worst_read_under_mixed_load_refab`) |
-| the same, REFsb mode | `120 + R` cycles | within the bound (small, test passes); large not run on the final design | `make test` (`top_latency::worst_read_under_mixed_load_refsb`) |
+| the same, REFsb mode | `120 + R` cycles | within the bound in the small build (test passes); the large build passed with the refresh hold named under known issues, and was not rerun without it | `make test` (`top_latency::worst_read_under_mixed_load_refsb`) |
 | starved port at minimum weight, AR handshake to its RD (large) | 897 cycles | 2497 | `make test` (`top_qos::starvation_bound_at_minimum_weight`) |
 | functional cover bins of the test plan hit, both builds | every bin | 308 of 423 | `make test cover` |
 | controller clock, small build, setup slack at the ASAP7 slow corner after synthesis | 400 MHz (2.5 ns) | +273.9 ps (hold at the fast corner -2.3 ps before placement) | `make synth` |
