@@ -42,9 +42,13 @@ def spread_lines(bench, rng, count, rows):
 class SlowReadLog:
     """What each latency-class read met: other ports' writes to its line, RDs of its line."""
 
-    def __init__(self, bench, probe, lines):
+    def __init__(self, bench, probe, lines, hammer):
         self.bench = bench
         self.env = bench.env
+        self.hammer = {line_key(bench.env, line) for line in hammer}
+        self.hammer_banks = {key[:4] for key in self.hammer}
+        self.open_rows = {}
+        self.hammer_closes = set()
         self.pending = {}
         self.columns = {line_key(self.env, line): [] for line in lines}
         self.banks = {key[:4]: [] for key in self.columns}
@@ -71,8 +75,27 @@ class SlowReadLog:
         elif kind in ("ACT", "PRE"):
             if key[:4] in self.banks:
                 self.banks[key[:4]].append((kind, cycle, key[4]))
-        elif key[:2] in self.ranks:
-            self.ranks[key[:2]].append((kind, cycle, None))
+            if key[:4] in self.hammer_banks:
+                self._hammer_row(kind, cycle, key[:4], key[4])
+        else:
+            if key[:2] in self.ranks:
+                self.ranks[key[:2]].append((kind, cycle, None))
+            if kind == "PREab":
+                for bank in self.hammer_banks:
+                    if bank[:2] == key[:2]:
+                        self._hammer_row("PRE", cycle, bank, None)
+
+    def _hammer_row(self, kind, cycle, bank, row):
+        if kind == "ACT":
+            self.open_rows[bank] = row
+            return
+        if bank + (self.open_rows.pop(bank, None),) in {key[:5] for key in self.hammer}:
+            self.hammer_closes.add(cycle)
+
+    def hammer_alerts(self):
+        """Alerts raised by closing a hammered row."""
+        return [alert for device in self.env.dev for alert in device.alerts
+                if alert.cycle - 1 + self.offset in self.hammer_closes]
 
     def describe(self, start, end, address):
         env = self.env
@@ -141,7 +164,7 @@ async def worst_read_under_mixed_load(dut, name, refsb):
     refreshes = refresh_counts(env, kind)
     alerts = sum(len(device.alerts) for device in env.dev)
     probe = PortProbe(dut, LAT_PORT)
-    slow = SlowReadLog(bench, probe, lines)
+    slow = SlowReadLog(bench, probe, lines, hammer)
     latency = LatencyReads(bench.ports[LAT_PORT], f"{name}-lat", lines, write_fraction=0.0,
                            narrow_fraction=0.0, depth=2)
     latency_task = cocotb.start_soon(latency.run(count=10 ** 6))
@@ -156,6 +179,7 @@ async def worst_read_under_mixed_load(dut, name, refsb):
         await task
 
     alerts = sum(len(device.alerts) for device in env.dev) - alerts
+    hammer_alerts = len(slow.hammer_alerts())
     for start, end, _ in probe.read_log:
         if any(start <= alert.cycle + slow.offset <= end for device in env.dev for alert in device.alerts):
             sample_latency_across_recovery(kind)
@@ -166,13 +190,13 @@ async def worst_read_under_mixed_load(dut, name, refsb):
     worst, address = probe.worst_read
     count = len(probe.read_latencies)
     dut._log.info("%s: %d latency-class reads, worst %d cycles (0x%x), bound %d "
-                  "(%d plus recovery %d), %d alerts, %d %s\n%s",
+                  "(%d plus recovery %d), %d alerts (%d from the hammer), %d %s\n%s",
                   name, count, worst, address or 0, bound, TARGET_CYCLES, recovery, alerts,
-                  refreshes, kind, latency_report(bench.model))
+                  hammer_alerts, refreshes, kind, latency_report(bench.model))
     slowest = sorted(probe.read_log, key=lambda item: item[0] - item[1])[:6]
     dut._log.info("%s: slowest reads\n%s", name, "\n".join(slow.describe(*item) for item in slowest))
     await bench.finish()
-    assert alerts > 0, "the hammer raised no alert while the latency-class port was measured"
+    assert hammer_alerts > 0, f"the hammer raised none of the {alerts} alerts while the latency-class port was measured"
     assert refreshes > 0, f"no {kind} while the latency-class port was measured"
     assert count > 100, f"only {count} latency-class reads measured"
     assert worst <= bound, f"latency-class read of 0x{address:x} took {worst} cycles, bound {bound}"

@@ -98,6 +98,7 @@ that test. A build error or a wall-clock time-out is never counted as a kill.
 | the same, REFsb | 120 cycles plus one recovery (474 small, 475 large) | 338 (small), 711 (large) | `make test` (`top_latency::worst_read_under_mixed_load_refsb`) |
 | starved port (quantum 64) against row-hit streams, AR to RD, last W to B, B to WR, in cycles | at most 897, 65, 1344 (large), 849, 17, 1344 (small) | 2497, 24, 1063 (large), 740, 8, 1051 (small) | `make test` (`top_qos::starvation_bound_at_minimum_weight`) |
 | single writer port, write-queue entries held | the whole queue less one entry per other port | 25 of 32 (large), 15 of 16 (small) | `make test` (`top_qos::single_writer_fills_write_queue_to_cap`) |
+| refresh debt across self-refresh, counted by the device model against each rank's time outside self-refresh | never above `REF_CFG.POSTPONE` | within the limit on every rank of both builds (6 or 7 entries per rank) | `make test` (`top_power::no_refresh_debt_lost_across_self_refresh`) |
 | timing commit with every rank in self-refresh | the commit bound (161 cycles) | 81 (large), 80 (small) | `make test` (`top_power::timing_commit_in_self_refresh`) |
 | latency-class worst read under REFsb ABO recovery | 120 cycles plus one recovery | 657 cycles against 752 (small), 1207 against 1312 (large) | `make test` (`top_review::refsb_alert_recovery`) |
 | functional cover bins of the test plan hit, both builds | every bin | 308 of 423 | `make test cover` |
