@@ -100,7 +100,7 @@ that test. A build error or a wall-clock time-out is never counted as a kill.
 | single writer port, write-queue entries held | the whole queue less one entry per other port | 25 of 32 (large), 15 of 16 (small) | `make test` (`top_qos::single_writer_fills_write_queue_to_cap`) |
 | refresh debt across self-refresh, counted by the device model against each rank's time outside self-refresh | never above `REF_CFG.POSTPONE` | within the limit on every rank of both builds (6 or 7 entries per rank) | `make test` (`top_power::no_refresh_debt_lost_across_self_refresh`) |
 | timing commit with every rank in self-refresh | the commit bound (161 cycles) | 81 (large), 80 (small) | `make test` (`top_power::timing_commit_in_self_refresh`) |
-| latency-class worst read under REFsb ABO recovery | 120 cycles plus one recovery | 657 cycles against 752 (small), 1207 against 1312 (large) | `make test` (`top_review::refsb_alert_recovery`) |
+| latency-class worst read under REFsb ABO recovery | 120 cycles plus one recovery | 699 cycles against 752 (small), 1420 against 1312 (large) | `make test` (`top_review::refsb_alert_recovery`) |
 | functional cover bins of the test plan hit, both builds | every bin | 308 of 423 | `make test cover` |
 | controller clock, small build, setup slack at the ASAP7 slow corner after synthesis | 400 MHz (2.5 ns) | +273.9 ps (hold at the fast corner -2.3 ps before placement) | `make synth` |
 | timing violations seen by the device model | zero | zero in every passing test | `make test` |
@@ -133,10 +133,10 @@ that test. A build error or a wall-clock time-out is never counted as a kill.
   the other ports keep both queues full of row hits, waited 2497 cycles from
   its AR to its RD against the specified 897
   (`top_qos::starvation_bound_at_minimum_weight`).
-- The latency-class bound under REFsb ABO recovery holds on the test's fixed
-  seed with about 8% margin in the large build (1207 against 1312 cycles).
-  It is not proved, and scheduling changes elsewhere have moved this figure
-  by more than that margin.
+- `top_review::refsb_alert_recovery` fails in the large build since the
+  admission reserve and refresh-debt changes were merged: its worst
+  latency-class read is 1420 cycles against the case's bound of 1312 (it was
+  1207). The small build passes with 699 against 752.
 - The ACT governor counts ACTs per port and bank, but the ABO Max
   measurement (`ABO_MAX_RANK`, `ABO_MAX_BANK` read zero), ABO attribution
   and throttling (`QOS_ABO_COST` reads zero) and timing-safe mode are not
