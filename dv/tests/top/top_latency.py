@@ -16,6 +16,7 @@ ALERT_THRESHOLD = 32
 RFM_COUNT_FIELD = 1
 LOAD_CYCLES = 24000
 LAT_PORT = 1
+ABO_WINDOW_CYCLES = 72
 
 
 def abo_recovery_cycles(env):
@@ -25,7 +26,7 @@ def abo_recovery_cycles(env):
     slack each, and the ranks interleaved one cycle apart.
     """
     rfms = RFM_COUNTS[(env.ctrl & env.regs["CTRL_RFM_COUNT_MASK"]) >> env.regs["CTRL_RFM_COUNT_SHIFT"]]
-    return 72 + rfms * (-(-env.timing_shadow["T_RFM"] // 8) + 1) + env.rank_count - 1
+    return ABO_WINDOW_CYCLES + rfms * (-(-env.timing_shadow["T_RFM"] // 8) + 1) + env.rank_count - 1
 
 
 def spread_lines(bench, rng, count, rows):
@@ -40,7 +41,12 @@ def spread_lines(bench, rng, count, rows):
 
 
 class SlowReadLog:
-    """What each latency-class read met: other ports' writes to its line, RDs of its line."""
+    """What each latency-class read met, for the log of the slowest ones.
+
+    It keeps the other ports' requests to the read's line, the column commands
+    of the line, the row commands of its bank and rank, and every close of a
+    hammered row, which tells the hammer's alerts from the others.
+    """
 
     def __init__(self, bench, probe, lines, hammer):
         self.bench = bench
