@@ -104,8 +104,9 @@ that test. A build error or a wall-clock time-out is never counted as a kill.
 | the same, REFsb | 120 cycles plus one recovery (474 small, 475 large) | 338 (small), 711 (large) | `make test` (`top_latency::worst_read_under_mixed_load_refsb`) |
 | starved port (quantum 64) against row-hit streams, AR to RD, last W to B, B to WR, in cycles | at most 897, 65, 1344 (large), 849, 17, 1344 (small) | 2497, 24, 1063 (large), 740, 8, 1051 (small) | `make test` (`top_qos::starvation_bound_at_minimum_weight`) |
 | single writer port, write-queue entries held | the whole queue less one entry per other port | 25 of 32 (large), 15 of 16 (small) | `make test` (`top_qos::single_writer_fills_write_queue_to_cap`) |
+| refresh debt across self-refresh, counted by the device model against each rank's time outside self-refresh | never above `REF_CFG.POSTPONE` | within the limit on every rank of both builds (6 or 7 entries per rank) | `make test` (`top_power::no_refresh_debt_lost_across_self_refresh`) |
 | timing commit with every rank in self-refresh | the commit bound (161 cycles) | 81 (large), 80 (small) | `make test` (`top_power::timing_commit_in_self_refresh`) |
-| latency-class worst read under REFsb ABO recovery | 120 cycles plus one recovery | 657 cycles against 752 (small), 1207 against 1312 (large) | `make test` (`top_review::refsb_alert_recovery`) |
+| latency-class worst read under REFsb ABO recovery | 120 cycles plus one recovery | 699 cycles against 752 (small), 1420 against 1312 (large) | `make test` (`top_review::refsb_alert_recovery`) |
 | functional cover bins of the test plan hit, both builds | every bin | 308 of 423 | `make test cover` |
 | controller clock, small build, setup slack at the ASAP7 slow corner after synthesis | 400 MHz (2.5 ns) | +273.9 ps (hold at the fast corner -2.3 ps before placement) | `make synth` |
 | ACTs per rank / per bank between ALERT_n at the device and the first RFM (`ABO_MAX_RANK` / `ABO_MAX_BANK`), reset settings | at most 7 / 1 (bound below) | worst 3 / 1 on both builds, equal to the device model's count in every `top_abo` case | `make test` (`top_abo::max_with_one_rfm`, `max_with_two_rfms`, `max_with_four_rfms`) |
@@ -195,6 +196,15 @@ governor paragraph of the specification).
 - The ACT-token hold is now formed in the same cycle from the bucket level and
   the ACTs past the pick (about ten gate levels in `vt_qos`) and feeds the
   scheduler's stage 1. That path has not been through `make synth` yet.
+- `top_review::refsb_alert_recovery` fails in the large build since the
+  admission reserve and refresh-debt changes were merged: its worst
+  latency-class read is 1420 cycles against the case's bound of 1312 (it was
+  1207). The small build passes with 699 against 752.
+- The ACT governor counts ACTs per port and bank, but the ABO Max
+  measurement (`ABO_MAX_RANK`, `ABO_MAX_BANK` read zero), ABO attribution
+  and throttling (`QOS_ABO_COST` reads zero) and timing-safe mode are not
+  built. The hammering-tenant and timing-safe histogram tests do not exist
+  yet.
 - No line or branch coverage is measured yet. Of the 423 functional cover
   bins, 308 are hit over both builds. The holes and their reasons are listed
   in `doc/test_plan.rst`.
