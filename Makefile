@@ -8,7 +8,7 @@ VERILATOR ?= verilator
 YOSYS ?= yosys
 export TMPDIR ?= /tmp
 
-.PHONY: all lint elab test cover model venv clean synth $(addprefix elab-,$(BUILDS))
+.PHONY: all lint elab test cover model venv clean synth $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: lint elab test
 
@@ -19,12 +19,12 @@ $(VENV)/.installed: dv/requirements.txt
 	$(VENV)/bin/pip install -q -r dv/requirements.txt
 	touch $@
 
-lint:
-	@set -e; for b in $(BUILDS); do \
-	  echo "lint vt_dmc_$$b"; \
-	  $(VERILATOR) --lint-only -Wall -f rtl/vt_dmc_$$b.f --top-module vt_dmc_$$b; \
-	  slang --quiet -f rtl/vt_dmc_$$b.f --top vt_dmc_$$b; \
-	done
+lint: $(addprefix lint-,$(BUILDS))
+
+$(addprefix lint-,$(BUILDS)): lint-%:
+	@echo "lint vt_dmc_$*"
+	@$(VERILATOR) --lint-only -Wall -f rtl/vt_dmc_$*.f --top-module vt_dmc_$*
+	@slang --quiet -f rtl/vt_dmc_$*.f --top vt_dmc_$*
 
 # No latch, no combinational loop, no undriven or multiply driven net
 elab: $(addprefix elab-,$(BUILDS))

@@ -3,6 +3,7 @@
 import fcntl
 import inspect
 import os
+import time
 from pathlib import Path
 
 from cocotb_tools.runner import get_results, get_runner
@@ -54,6 +55,7 @@ def run(name, toplevel, sources, test_module, testcase=None, parameters=None,
     # the others wait on the lock and find it up to date
     with open(build_dir / ".build.lock", "w") as lock:
         fcntl.flock(lock, fcntl.LOCK_EX)
+        start = time.monotonic()
         runner.build(
             sources=[str(source) for source in sources],
             hdl_toplevel=toplevel,
@@ -63,6 +65,9 @@ def run(name, toplevel, sources, test_module, testcase=None, parameters=None,
             build_args=BUILD_ARGS + list(build_args or []),
             timescale=("1ns", "1ps"),
         )
+        # Compile time per build, for the CI time budget
+        with open(BUILD / "build_seconds.txt", "a") as log:
+            log.write(f"{name} {time.monotonic() - start:.1f}\n")
         fcntl.flock(lock, fcntl.LOCK_UN)
 
     search = [str(module_dir), str(REPO / "dv"), str(REPO), os.environ.get("PYTHONPATH", "")]

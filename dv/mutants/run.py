@@ -130,7 +130,8 @@ def classify(code, sim_build, text):
 def prepare(snap, work, row=None):
     shutil.rmtree(work, ignore_errors=True)
     shutil.copytree(snap, work, symlinks=True)
-    (work / ".venv").symlink_to(REPO / ".venv")
+    # The venv that runs this script, wherever VENV put it
+    (work / ".venv").symlink_to(Path(sys.prefix))
     if row is None:
         return True
     path = work / row["file"]
