@@ -73,6 +73,13 @@ interface vt_maint_if
       output row_issued, col_issued, rank_closed, rank_demand, rank_busy, lat_wait
   );
 
+  modport subch(
+      input tbl_req, tbl_block_act, tbl_close, commit_hold,
+      output abo_req, ref_req, ref_urgent, pwr_req,
+      output abo_block_act, abo_close, ref_block_act, ref_close, pwr_block_act, pwr_close,
+      output abo_col_allow, row_issued, col_issued, rank_closed, rank_demand, rank_busy, lat_wait
+  );
+
   modport mon(
       input abo_req, ref_req, ref_urgent, tbl_req, pwr_req,
       input abo_block_act, abo_close, ref_block_act, ref_close, tbl_block_act, tbl_close, pwr_block_act, pwr_close,

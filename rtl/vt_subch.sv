@@ -19,7 +19,7 @@ module vt_subch
     vt_rdline_if.ecc                rdline,
     vt_merge_if.txq                 merge,
     vt_wcommit_if.txq               wcommit,
-    vt_maint_if                     maint,
+    vt_maint_if.subch               maint,
 
     output vt_row_slot_t            row_cmd,
     output vt_col_slot_t            col_cmd,
@@ -37,6 +37,34 @@ module vt_subch
 );
 
   localparam int unsigned DEBT_W = 4;
+
+  // The scheduler, refresh and power units each take their own modport of
+  // the maintenance bus, and a modport port can't be handed on under another
+  // modport, so they share a local copy that is joined to the port here.
+  vt_maint_if #(.NUM_RANKS(NUM_RANKS)) maint_bus ();
+
+  assign maint_bus.tbl_req       = maint.tbl_req;
+  assign maint_bus.tbl_block_act = maint.tbl_block_act;
+  assign maint_bus.tbl_close     = maint.tbl_close;
+  assign maint_bus.commit_hold   = maint.commit_hold;
+
+  assign maint.abo_req       = maint_bus.abo_req;
+  assign maint.ref_req       = maint_bus.ref_req;
+  assign maint.ref_urgent    = maint_bus.ref_urgent;
+  assign maint.pwr_req       = maint_bus.pwr_req;
+  assign maint.abo_block_act = maint_bus.abo_block_act;
+  assign maint.abo_close     = maint_bus.abo_close;
+  assign maint.ref_block_act = maint_bus.ref_block_act;
+  assign maint.ref_close     = maint_bus.ref_close;
+  assign maint.pwr_block_act = maint_bus.pwr_block_act;
+  assign maint.pwr_close     = maint_bus.pwr_close;
+  assign maint.abo_col_allow = maint_bus.abo_col_allow;
+  assign maint.row_issued    = maint_bus.row_issued;
+  assign maint.col_issued    = maint_bus.col_issued;
+  assign maint.rank_closed   = maint_bus.rank_closed;
+  assign maint.rank_demand   = maint_bus.rank_demand;
+  assign maint.rank_busy     = maint_bus.rank_busy;
+  assign maint.lat_wait      = maint_bus.lat_wait;
 
   vt_sched_if #(
       .RQ_DEPTH (RQ_DEPTH),
@@ -75,7 +103,7 @@ module vt_subch
       .rst_n  (rst_n),
       .cfg    (cfg),
       .q      (queue),
-      .maint  (maint),
+      .maint  (maint_bus),
       .act    (act),
       .rdtag  (rdtag),
       .row_cmd(row_cmd),
@@ -98,7 +126,7 @@ module vt_subch
       .clk        (clk),
       .rst_n      (rst_n),
       .cfg        (cfg),
-      .maint      (maint),
+      .maint      (maint_bus),
       .enable     (enable),
       .alert_n    (alert_n),
       .pd_state   (pd_state),
@@ -118,7 +146,7 @@ module vt_subch
       .clk        (clk),
       .rst_n      (rst_n),
       .cfg        (cfg),
-      .maint      (maint),
+      .maint      (maint_bus),
       .enable     (enable),
       .alert_n    (alert_n),
       .abo_active (abo_active),
