@@ -21,10 +21,15 @@ set sta_recovery_removal_checks_enabled 0
 
 # Size
 set cell_count 0
+set macro_count 0
 set area 0.0
 foreach cell [get_cells *] {
+  set liberty [get_property $cell liberty_cell]
   incr cell_count
-  set area [expr {$area + [get_property [get_property $cell liberty_cell] area]}]
+  set area [expr {$area + [get_property $liberty area]}]
+  if { [string match fakeregfile_* [get_name $liberty]] } {
+    incr macro_count
+  }
 }
 
 # Slack
@@ -64,6 +69,7 @@ set summary [open $reports/summary.txt w]
 puts $summary [format "%-24s %s" "design" $design]
 puts $summary [format "%-24s %d" "cells" $cell_count]
 puts $summary [format "%-24s %.1f um^2" "area" $area]
+puts $summary [format "%-24s %d" "RAM macros" $macro_count]
 puts $summary [format "%-24s %.1f ps" "setup WNS (WC)" $setup_wns]
 puts $summary [format "%-24s %.1f ps" "setup TNS (WC)" $setup_tns]
 puts $summary [format "%-24s %.1f ps" "hold WNS (BC)" $hold_wns]

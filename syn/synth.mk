@@ -1,5 +1,4 @@
 # Synthesis at ASAP7 with OpenROAD-flow-scripts, then OpenSTA at both corners
-SYNTH_BUILDS ?= small
 SYNTH_CORES ?= 2
 SYNTH_DIR = $(BUILD)/synth
 SYNTH_CONFIG := $(CURDIR)/syn/asap7/config.mk
@@ -7,14 +6,34 @@ SYNTH_SDC := $(CURDIR)/syn/asap7/constraint.sdc
 SYNTH_MACRO_LIB = $(FLOW_HOME)/platforms/asap7/lib/NLDM/fakeregfile_64x64.lib
 STA ?= sta
 
-synth_flow = $(MAKE) --no-print-directory -C $(SYNTH_DIR)/vt_dmc_$* -f $(FLOW_HOME)/Makefile \
-  DESIGN_CONFIG=$(SYNTH_CONFIG) DESIGN_NAME=vt_dmc_$* WORK_HOME=$(SYNTH_DIR)/vt_dmc_$*/flow \
-  VERILOG_FILES=$(SYNTH_DIR)/vt_dmc_$*/elab.v NUM_CORES=$(SYNTH_CORES)
+# The large build does not fit the machine in one run, so it is synthesized
+# unit by unit at the large build's parameters. vt_init, vt_actgov and
+# vt_ecc_log make up the top glue.
+SYNTH_LARGE_UNITS = subch qos rdret port init actgov ecc_log
+synth_params_subch = NUM_PORTS=8 NUM_RANKS=2 RQ_DEPTH=64 WQ_DEPTH=32
+synth_params_qos = NUM_PORTS=8 NUM_SUBCH=2
+synth_params_rdret = NUM_PORTS=8 NUM_SUBCH=2 ROB_DEPTH=64
+synth_params_port = NUM_SUBCH=2 NUM_RANKS=2 PORT_INDEX=0
+synth_params_init = NUM_PORTS=8 NUM_SUBCH=2 NUM_RANKS=2 RQ_DEPTH=64 WQ_DEPTH=32 ROB_DEPTH=64
+synth_params_actgov = NUM_PORTS=8 NUM_SUBCH=2 NUM_RANKS=2
+synth_params_ecc_log = NUM_SUBCH=2
 
-.PHONY: synth-tools $(addprefix synth-,$(SYNTH_BUILDS))
-.PRECIOUS: $(SYNTH_DIR)/vt_dmc_%/elab.v $(SYNTH_DIR)/vt_dmc_%/netlist.v
+synth_flow = $(MAKE) --no-print-directory -C $(SYNTH_DIR)/$(1) -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(SYNTH_CONFIG) DESIGN_NAME=$(1) WORK_HOME=$(SYNTH_DIR)/$(1)/flow \
+  VERILOG_FILES=$(SYNTH_DIR)/$(1)/elab.v NUM_CORES=$(SYNTH_CORES)
 
-synth: $(addprefix synth-,$(SYNTH_BUILDS))
+.PHONY: synth synth-tools synth-small synth-large $(addprefix synth-large-,$(SYNTH_LARGE_UNITS))
+.PRECIOUS: $(SYNTH_DIR)/%/elab.v $(SYNTH_DIR)/%/netlist.v
+
+synth: synth-small synth-large
+
+# One unit at a time, to stay within the memory a shared machine can spare
+synth-large:
+	@set -e; for unit in $(SYNTH_LARGE_UNITS); do $(MAKE) --no-print-directory synth-large-$$unit; done
+
+synth-small: synth-sta-vt_dmc_small
+
+$(addprefix synth-large-,$(SYNTH_LARGE_UNITS)): synth-large-%: synth-sta-vt_large_%
 
 synth-tools:
 	@for tool in $(YOSYS) $(STA); do \
@@ -22,47 +41,58 @@ synth-tools:
 	done
 	@test -f "$(FLOW_HOME)/Makefile" || { echo "FLOW_HOME is not an OpenROAD-flow-scripts tree" >&2; exit 1; }
 
-# The flow reads the sources with slang --keep-hierarchy, which refuses
-# vt_subch because its maint port is an interface port without a modport.
-# We elaborate the build flat with read_slang first and hand that netlist to
-# the flow as its only source.
-$(SYNTH_DIR)/vt_dmc_%/elab.v: $(wildcard rtl/*.sv rtl/*.f) | synth-tools
-	@mkdir -p $(@D)
-	@echo "synth vt_dmc_$*: elaborate"
-	@set -e; \
+# We elaborate flat with read_slang first and hand that netlist to the flow as
+# its only source. The flow's own front end keeps the hierarchy, and there an
+# interface output that a submodule's modport lists but leaves undriven gets
+# an X driver of its own, which synthesis then prefers to the real one
+# (vt_sched_maint and its maint and tc ports).
+synth_elab = \
+	mkdir -p $(@D); \
+	echo "synth $(1): elaborate"; \
 	start=$$(date +%s); \
 	$(YOSYS) -q -l $(@D)/elab.log -p " \
 	  read_liberty -lib $(SYNTH_MACRO_LIB); \
 	  read_slang -D SYNTHESIS -D VT_ASAP7 --compat=vcs --ignore-assertions \
-	    --unroll-limit=65536 -f rtl/vt_dmc_$*.f --top vt_dmc_$*; \
-	  hierarchy -check -top vt_dmc_$*; \
+	    --unroll-limit=65536 $(3) -f $(2) --top $(4); \
+	  hierarchy -check -top $(4); \
 	  bwmuxmap; \
+	  $(if $(filter-out $(1),$(4)),rename $(4) $(1);) \
 	  write_verilog -noattr $@"; \
 	echo $$(( $$(date +%s) - start )) > $(@D)/elab_seconds
 
-$(SYNTH_DIR)/vt_dmc_%/netlist.v: $(SYNTH_DIR)/vt_dmc_%/elab.v $(SYNTH_CONFIG) $(SYNTH_SDC)
-	@echo "synth vt_dmc_$*: OpenROAD flow synth, log in $(@D)/flow.log"
+$(SYNTH_DIR)/vt_dmc_small/elab.v: $(wildcard rtl/*.sv rtl/*.f) | synth-tools
+	@$(call synth_elab,vt_dmc_small,rtl/vt_dmc_small.f,,vt_dmc_small)
+
+# A unit's interface ports become plain ports of the unit's own top
+$(SYNTH_DIR)/vt_large_%/elab.v: $(wildcard rtl/*.sv rtl/*.f) | synth-tools
+	@$(call synth_elab,vt_large_$*,rtl/vt_dmc_common.f,--allow-toplevel-iface-ports $(addprefix -G ,$(synth_params_$*)),vt_$*)
+
+$(SYNTH_DIR)/%/netlist.v: $(SYNTH_DIR)/%/elab.v $(SYNTH_CONFIG) $(SYNTH_SDC)
+	@echo "synth $*: OpenROAD flow synth, log in $(@D)/flow.log"
 	@rm -rf $(@D)/flow
 	@start=$$(date +%s); \
-	TMPDIR=/tmp $(synth_flow) synth > $(@D)/flow.log 2>&1 \
+	TMPDIR=/tmp $(call synth_flow,$*) synth > $(@D)/flow.log 2>&1 \
 	  || { tail -20 $(@D)/flow.log >&2; exit 1; }; \
 	echo $$(( $$(date +%s) - start )) > $(@D)/flow_seconds
-	@cp $(@D)/flow/results/asap7/vt_dmc_$*/base/1_2_yosys.v $@
+	@if grep -q "Driver-driver conflict" $(@D)/flow.log; then \
+	  echo "synth $*: driver conflicts in $(@D)/flow.log" >&2; exit 1; \
+	fi
+	@cp $(SYNTH_DIR)/$*/flow/results/asap7/$*/base/1_2_yosys.v $@
 
-$(addprefix synth-,$(SYNTH_BUILDS)): synth-%: $(SYNTH_DIR)/vt_dmc_%/netlist.v syn/sta.tcl | synth-tools
+synth-sta-%: $(SYNTH_DIR)/%/elab.v $(SYNTH_DIR)/%/netlist.v syn/sta.tcl | synth-tools
 	@set -euo pipefail; \
-	work=$(SYNTH_DIR)/vt_dmc_$*; \
+	work=$(SYNTH_DIR)/$*; \
 	mkdir -p $$work/sta; \
-	wc_libs=$$($(synth_flow) print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p'); \
-	bc_libs=$$($(synth_flow) print-BC_LIB_FILES | sed -n 's/^BC_LIB_FILES: //p'); \
+	wc_libs=$$($(call synth_flow,$*) print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p'); \
+	bc_libs=$$($(call synth_flow,$*) print-BC_LIB_FILES | sed -n 's/^BC_LIB_FILES: //p'); \
 	test -n "$$wc_libs" && test -n "$$bc_libs"; \
-	echo "synth vt_dmc_$*: OpenSTA, reports in $$work/sta"; \
-	VT_DESIGN=vt_dmc_$* VT_NETLIST=$$work/netlist.v VT_SDC=$(SYNTH_SDC) \
+	echo "synth $*: OpenSTA, reports in $$work/sta"; \
+	VT_DESIGN=$* VT_NETLIST=$$work/netlist.v VT_SDC=$(SYNTH_SDC) \
 	  VT_WC_LIBS="$$wc_libs" VT_BC_LIBS="$$bc_libs" VT_REPORTS=$$work/sta \
 	  $(STA) -no_init -no_splash -exit syn/sta.tcl > $$work/sta/sta.log 2>&1 \
 	  || { tail -20 $$work/sta/sta.log >&2; exit 1; }; \
 	summary=$$work/sta/summary.txt; \
-	for field in cells area "setup WNS" "setup TNS" "hold WNS"; do \
+	for field in cells area "RAM macros" "setup WNS" "setup TNS" "hold WNS"; do \
 	  grep -q "^$$field " $$summary || { echo "no $$field in $$summary" >&2; exit 1; }; \
 	done; \
 	test $$(grep -cE '^ +[0-9]+ +-?[0-9.]+ ' $$summary) -eq 20 \

@@ -10,7 +10,10 @@ VT_ROOT := $(abspath $(VT_SYN_DIR)/../..)
 # Expand a .f file list, nested -f lists included
 vt_file_list = $(if $(1),$(foreach entry,$(shell cat $(VT_ROOT)/$(1)),$(if $(filter %.f,$(entry)),$(call vt_file_list,$(entry)),$(if $(filter -f,$(entry)),,$(VT_ROOT)/$(entry)))))
 
+# A build's file list, unless the caller hands over its own netlist
+ifeq ($(origin VERILOG_FILES),undefined)
 export VERILOG_FILES := $(call vt_file_list,rtl/$(DESIGN_NAME).f)
+endif
 export SDC_FILE = $(VT_SYN_DIR)/constraint.sdc
 
 # Front end

@@ -60,11 +60,31 @@ header is `sw/vt_dmc_regs.h`.
 | `make test` | every unit and top-level cocotb test, on Verilator, with assertions on and random initial state |
 | `make mutants` | the planted-fault table against the units listed in `dv/mutants/ci_units.txt` |
 | `make cover` | merges the functional coverage of the last `make test` run and lists the holes |
-| `make synth` | ORFS synthesis of the small build at ASAP7 and OpenSTA at the slow and fast corners (not part of CI; about 20 minutes) |
+| `make synth` | ORFS synthesis at ASAP7 of the whole small build (`make synth-small`) and of the large build unit by unit (`make synth-large`), then OpenSTA at the slow and fast corners (not part of CI) |
 | `make model` | the Murphi models of same-line memory order (needs Debian's `rumur`; not part of CI) |
 
 The test command is `make lint elab mutants test`. CI runs it through
-`bash .ci/run`, which builds the Python venv from `dv/requirements.txt`.
+`bash .ci/run`, which installs what it needs, builds the Python venv from
+`dv/requirements.txt`, runs lint and elaboration of both builds in parallel
+(`make -j4 lint elab`), then the mutants and the tests, and prints the wall
+and CPU time of the whole run as its last line.
+
+CI must stay within 30 minutes on 8 cores, with lint, elab and test near ten
+of them, and within 150 CPU minutes in all. `.ci/run` keeps the cores busy
+as follows:
+
+- Lint and elaboration of the two builds run as four parallel jobs.
+- Every mutant runs against the one pytest item that kills it (one build of
+  one unit testbench), so it compiles one model instead of a folder's two.
+- The mutants run beside the tests, and their builds fill the cores that the
+  last long top-level cases leave idle.
+- Each simulation is compiled once per run (`dv/common/vt_sim.py` shares one
+  build between the workers that use it), and the top-level cases of the
+  large build start first because they run longest.
+- `build/sim/build_seconds.txt` records how long every build step took.
+
+A test is never shortened or left out to save time. A long test stays, and
+its time has to be found elsewhere.
 
 Verification uses cocotb 2.1 with cocotbext-axi and cocotbext-apb on
 Verilator 5.052. The test plan's functional cover points
@@ -81,9 +101,70 @@ configuration. Cases that fail on the current design are listed in
 
 The mutation table `dv/mutants/mutants.tsv` holds 30 deliberate one-line RTL
 faults, drawn by `dv/mutants/draw.sh` with `shuf` on a fixed random source,
-half in control logic, each with the test that must catch it.
-`dv/mutants/run.py` applies each fault to a copy of the repository and runs
-that test. A build error or a wall-clock time-out is never counted as a kill.
+half in control logic, each with the test that must catch it. That test is
+the smallest pytest item shown to kill the fault (one build of one unit
+testbench). `dv/mutants/run.py` applies each fault to a copy of the
+repository and runs that test. A build error or a wall-clock time-out is never counted as a kill.
+
+## Synthesis
+
+`make synth` runs OpenROAD-flow-scripts at ASAP7 (config `syn/asap7/config.mk`,
+constraints `syn/asap7/constraint.sdc`) up to the synthesized netlist, then
+OpenSTA with the slow corner for setup and the fast corner for hold, before
+placement and with ideal clocks. Each design is elaborated flat with Yosys
+first and handed to the flow as one netlist. We can't let the flow read the
+sources itself, because its slang front end keeps the hierarchy, and there a
+modport output that a submodule lists but does not drive gets an X driver of
+its own, which synthesis prefers to the real driver. `vt_sched_maint` has two
+such ports (`maint` and `tc`), so the scheduler would lose its issued
+commands. The netlist step stops on any driver conflict in the flow log.
+
+The small build is synthesized whole (`make synth-small`). The large build
+is about 6.5 times larger and does not fit next to the simulations on a
+24 GB machine, so `make synth-large` synthesizes one unit at a time at the
+large build's parameters, from the same config and SDC. Each unit's
+interface ports become plain ports, and every unit port gets the SDC's
+input and output budget (40% of the period outside). A path that crosses
+units is therefore timed in two halves, each with that budget. `vt_port`
+is synthesized for port 0, which stands for all eight, and `vt_subch` once
+for both subchannels. `vt_init`, `vt_actgov` and `vt_ecc_log` make up the top
+glue, and the few gates of `vt_dmc` itself are left out.
+
+Results of `make synth-large` for one instance of each unit (setup slack at
+the slow corner):
+
+| unit | instances | cells | RAM macros | area (um^2) | setup WNS (ps) | worst path |
+|---|---|---|---|---|---|---|
+| `vt_port` | 8 | 23,676 | 0 | 3,401.4 | +395.2 | `cfg` to `s_axi_arready`, 2 cells |
+| `vt_qos` | 1 | 34,980 | 0 | 3,997.7 | -756.9 | `cfg` to `scrub_ready` and each port's `wr_ready`, 37 cells |
+| `vt_subch` | 2 | not finished | | | | |
+| `vt_rdret` | 1 | not finished | | | | |
+| `vt_init` | 1 | not finished | | | | |
+| `vt_actgov` | 1 | not finished | | | | |
+| `vt_ecc_log` | 1 | not finished | | | | |
+
+Hold at the fast corner is met in every finished unit. A unit marked not
+finished had not completed its run on the shared machine when these figures
+were taken, so the large build's clock is not yet shown to close.
+
+`vt_qos` fails by 756.9 ps (TNS -20.2 ns). All of its 20 worst paths go
+from the configuration input through the queue caps, the eligibility and
+the deficit round-robin pick of `vt_qos_arb` to the grant, which leaves the
+unit combinationally as the ports' `rd_ready` and `wr_ready` and as
+`scrub_ready`. About 1.25 ns of that is logic inside `vt_qos`. In the whole
+build the configuration comes straight from a register, so the unit budget
+of 1 ns for it is pessimistic there. The port's `rd_valid` and `wr_valid`
+enter the same cone, though, so the same logic lies on a path from a
+register in `vt_port` through `vt_qos` and back into `vt_port` in one cycle.
+If that path fails in the whole build, the grant has to be registered, with
+the port holding its request until the registered grant comes back.
+
+The RAM arrays of the plan are all behind `vt_ram_1r1w`, which maps an array
+over 4,096 bits to `fakeregfile_64x64` tiles: the write data buffer
+(`vt_txq_wdb`), the reorder buffers and their descriptors (`vt_rdret_rob`),
+the read data queues (`vt_rdret_rdq`) and the ACT counters
+(`vt_actgov_subch`, flops in the small build, where they stay under 4,096
+bits). Synthesis refuses any other inferred array over that size.
 
 ## Measured results
 
@@ -103,18 +184,16 @@ that test. A build error or a wall-clock time-out is never counted as a kill.
 
 ## Known issues
 
-- The 400 MHz clock is met only as far as synthesis can tell. `make synth`
-  on the small build (238,667 cells, ASAP7 slow corner, before placement,
-  with ideal clocks and no wire parasitics) leaves 273.9 ps of setup slack, and
-  its worst paths run from the PHY configuration register into the
-  admission arbiter's queue counts. Hold at the fast corner misses by
-  2.3 ps at the register file macros' write-data pins, which placement
-  would normally fix with hold buffers. The large build has not been
-  synthesized (its elaboration alone is about 6.5 times the small one's),
-  and no placement or routing (`make pnr`) exists yet.
-- The flow's slang front end refuses `vt_subch` because its `maint` port is
-  an interface port without a modport, so `make synth` first elaborates each
-  build flat with Yosys and hands that netlist to the flow.
+- The 400 MHz clock is met only as far as synthesis can tell, before
+  placement, with ideal clocks and no wire parasitics. The large build is
+  timed unit by unit, so a path that crosses units is only covered by the
+  SDC's 40% input and output budgets at each end. No placement or routing
+  (`make pnr`) exists yet.
+- The small build's last whole synthesis (238,667 cells) left 273.9 ps of
+  setup slack, with its worst paths from the PHY configuration register into
+  the admission arbiter's queue counts, and missed hold at the fast corner by
+  2.3 ps at the register file macros' write-data pins, which placement would
+  normally fix with hold buffers.
 - A stream of partial writes moves 0.265 lines per cycle per subchannel in
   the small build and 0.466 in the large build, against the specified 0.5.
   Each partial line needs a read and a write burst, so 0.5 is the data-bus
@@ -140,9 +219,17 @@ that test. A build error or a wall-clock time-out is never counted as a kill.
 - No line or branch coverage is measured yet. Of the 423 functional cover
   bins, 308 are hit over both builds. The holes and their reasons are listed
   in `doc/test_plan.rst`.
-- `bash .ci/run` takes 31 minutes on 8 cores (15 of them in `make test`)
-  and 150 CPU minutes in all, well above the ten minutes CI aims at. On a
-  2-core machine it would take over an hour.
+- CI time is not yet shown to fit its budget. Before the changes above,
+  `bash .ci/run` took 31 minutes on 8 cores (15 of them in `make test`)
+  and 150 CPU minutes. Since then only parts have been measured, on a shared
+  machine under a load of about 25 on 8 cores, so the wall times below are
+  inflated. `make test` with 3 workers ran 294 of its 330 items (all but 36
+  top-level cases of the large build) in 1 hour 47 minutes and 82.6 CPU
+  minutes. The large build's top-level model took 21.6 minutes to compile
+  there and the small one's 5.3 minutes, and every top-level case waits for
+  its model. The 30 mutants, now one build each instead of two for 26 of
+  them, took 27 minutes with 2 jobs. The full `.ci/run` figures have to be
+  taken again on an idle 8-core machine.
 - The patrol scrubber is not built. Its admission and return ports are open.
 - ACT tokens are debited when the ACT reaches the command slot, so a port can
   overshoot its ACT hold by up to three ACTs.
