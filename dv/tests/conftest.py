@@ -5,18 +5,25 @@ from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 
+# Node id parts in the order their items start, as measured: the large
+# build's top-level cases, the timing checker and scheduler unit tests,
+# then the small build's top-level cases. Everything else follows.
+LONG_FIRST = (
+    "test_top[top/large/",
+    "tests/tcheck/",
+    "tests/sched/",
+    "test_top[top/small/",
+)
+
 
 def run_order(item):
-    """Top-level cases of the large build, then of the small build, then the rest."""
-    name = item.nodeid
-    if "test_top.py::test_top[top/large/" in name:
-        return 0
-    if "test_top.py::test_top[top/small/" in name:
-        return 1
-    return 2
+    for rank, part in enumerate(LONG_FIRST):
+        if part in item.nodeid:
+            return rank
+    return len(LONG_FIRST)
 
 
 def pytest_collection_modifyitems(items):
-    # A worker that is handed the longest cases early leaves no long case for
+    # A worker that is handed the longest items early leaves no long item for
     # the end of the run, when the other workers would have nothing to take.
     items.sort(key=run_order)

@@ -79,8 +79,9 @@ as follows:
 - The mutants run beside the tests, and their builds fill the cores that the
   last long top-level cases leave idle.
 - Each simulation is compiled once per run (`dv/common/vt_sim.py` shares one
-  build between the workers that use it), and the top-level cases of the
-  large build start first because they run longest.
+  build between the workers that use it). The items that run longest start
+  first (`dv/tests/conftest.py`): the top-level cases of the large build,
+  the `vt_tcheck` and `vt_sched` unit tests, then the small build's cases.
 - `build/sim/build_seconds.txt` records how long every build step took.
 
 A test is never shortened or left out to save time. A long test stays, and
