@@ -101,8 +101,12 @@ Architecture review
      - high
      - Recovery skips ranks in self-refresh. A rank in power-down is woken
        with PDX first, and tXP counts in the window.
-     - Large-build alert with the other rank in self-refresh and in
-       power-down (planned, ``top_abo::alert_with_rank_in_self_refresh``)
+     - ``top_abo::alert_around_self_refresh_entry`` (alerts at random
+       points of idle periods, with ranks active, in power-down and in
+       self-refresh), ``top_power::alert_during_self_refresh_entry``
+       (alerts 0 to 38 cycles after the precharge of an entry: the entry is
+       aborted, or an SRE picked before the alert goes and the recovery
+       skips the rank)
    * - DR8
      - The ``clk`` domain is reset alone in mid-traffic. The controller believes
        every bank is closed and no refresh is owed while the DRAM has open rows

@@ -292,6 +292,76 @@ raised. A case marked large runs on the large build only (``only_on`` in
 counted. The port now holds ``AWREADY`` low at 16, and a checker assertion
 counts the writes between the AW and B handshakes.
 
+``dv/tests/top/top_ecc.py`` and ``dv/tests/top/top_power.py`` hold the ECC,
+patrol-scrub and self-refresh cases. Errors are injected into the device
+model's stored lines (``inject_error``) or into the next return of one line
+on the read path (``flip_next_read`` of the PHY model). The ECC cases grade
+every RD that the device serves for a damaged line with the Hsiao decode of
+the device model, and from those grades predict each subchannel's
+``ECC_CE_COUNT``, ``ECC_UE_COUNT`` and the first logged address and
+syndrome. Scrub cases stop the scrubber once ``SCRUB_ADDR`` has passed the
+lines they damaged, so no case waits for a whole pass.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus
+     - checks
+   * - ``top_ecc::single_and_double_bit_errors``
+     - one data-bit and one check-bit error, a double-bit error, a
+       partial write over the double-bit line, then ``ECC_CLEAR``
+     - corrected data, SLVERR on the bad line and on B, the log and
+       ``irq``, the dropped write never reaches the DRAM
+   * - ``top_ecc::errors_in_memory_and_on_read_path``
+     - 48 lines on two rows of every rank, single-bit errors in 12 stored
+       lines and on the read path of 12 more, read twice from random
+       ports, then double-bit errors in memory and on the read path
+     - every R beat through the transaction model (corrected data, SLVERR
+       on the beats of an uncorrectable line), counts, first address and
+       syndrome per subchannel, ``ECC_CE`` and ``ECC_UE``
+   * - ``top_ecc::patrol_scrub_double_bit_error``,
+       ``top_ecc::patrol_scrub_corrects_single_bit_error``
+     - six of the first 48 lines of every subchannel damaged, random
+       traffic on the other ports to other rows, scrub at
+       ``SCRUB_INTERVAL`` 16
+     - one graded scrub read per damaged line in the log, a single-bit
+       line written back once with the corrected data and clean check bits,
+       a double-bit line and every clean line never written, the other
+       ports' data and responses through the model
+   * - ``top_ecc::scrub_under_same_line_traffic``
+     - reads, full and partial writes from every port to the first 16
+       lines of every subchannel while the scrubber walks them, half of
+       the lines with a single-bit error
+     - every byte read through the transaction model, in memory order
+   * - ``top_ecc::partial_write_over_damaged_lines``
+     - random-strobe partial writes over eight lines with a single-bit
+       error and eight with a double-bit error
+     - a merged line is written once and stored clean, a write over a
+       double-bit line gets SLVERR on B and leaves memory unchanged
+   * - ``top_power::self_refresh_entry_and_exit``
+     - ``SR_IDLE`` 128, three rounds of idle then one read per rank
+     - SRE no sooner than ``SR_IDLE`` after the rank's last column command,
+       ``STATUS.SR``, an SRX before each read and ``T_XS`` before the next
+       command
+   * - ``top_power::no_refresh_debt_lost_across_self_refresh``
+     - ``T_REFI`` 200, ``SR_IDLE`` 48, 24 bursts of random traffic from
+       every port with idle gaps of 20 to 1500 cycles
+     - the device model's debt never above the postpone limit (it counts
+       refreshes against time outside self-refresh), and the test's own
+       count of refreshes against intervals outside self-refresh
+   * - ``top_power::alert_during_self_refresh_entry``
+     - ALERT_n raised 0 to 38 cycles after the precharge of a self-refresh
+       entry on subchannel 0
+     - the entry is aborted and the rank takes its RFMs before it enters,
+       or an SRE picked before the alert was seen goes within two cycles
+       and the recovery skips the rank. At least one entry must be aborted.
+   * - ``top_power::timing_commit_in_self_refresh``
+     - a commit of ``T_RCD``, ``T_RP`` and ``T_XS`` with every rank in
+       self-refresh, then reads of every rank
+     - the commit bound, no SRX for the commit, the reads under the new
+       set through the device model
+
 Results
 -------
 
