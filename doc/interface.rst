@@ -1008,6 +1008,9 @@ table.
      - [7:0] ACTs per port and bank per cadence period in timing-safe mode
      - 8
 
+The timing-safe registers (0x0240 to 0x0258 and the slot table at 0x1400)
+are listed under timing-safe mode.
+
 .. list-table:: Per-port QoS, port ``n`` at ``0x0400 + 0x20 * n``
    :header-rows: 1
 
@@ -1232,15 +1235,9 @@ Maintenance claims
    refresh.
 
 Timing-safe mode
-   The refresh and cadence-RFM schedule depends only on time: postpone and
-   pull-in are off and REFs and cadence RFMs go in fixed, non-overlapping
-   slots with the ACT block a fixed close time ahead of each. Fixed
-   maintenance slots alone do not hide a tenant's demand traffic (its ACTs
-   still turn a victim's row hits into misses, and ports still share the
-   slots, tFAW and the bus turnarounds), so in this mode demand traffic also
-   follows a time-driven schedule: closed-page policy, and fixed per-port
-   admission, row and column slots spaced by the full bank cycle. Timing-safe
-   mode is not built yet.
+   While the mode is on, neither this arbiter nor the FR-FCFS pick is used.
+   Admission and scheduling then follow the fixed-service schedule described
+   under timing-safe mode.
 
 ACT governor
    Per subchannel the governor counts ACTs per port and bank in an epoch and
@@ -1252,6 +1249,321 @@ ACT governor
    of the current and the previous epoch's maximum, is at least half of the
    highest, so an alert just after an epoch boundary is charged to the port
    that built it. Attribution and throttling are not built yet.
+
+Timing-safe mode
+----------------
+
+In timing-safe mode the service a port gets depends only on time and on that
+port's own requests. Each subchannel runs a fixed-service schedule: demand
+traffic goes in a frame of slots that software lays out in a slot table, and
+refresh and cadence RFMs go in maintenance windows at fixed times. A slot
+belongs to one port. If that port has nothing to send, the slot stays idle
+and no other port may use it. Admission, queue space and read return are
+split by port in the same way, so a tenant that hammers cannot move another
+tenant's latency by a cycle. The timer below is what everything is measured
+against.
+
+Mode timer
+   ``tau`` counts ``clk`` cycles from the first cycle in which
+   ``SAFE_STATUS.STATE`` reads on (``tau = 0``). Subchannel 1 runs its frame
+   and windows on ``tau - 1``, one cycle behind subchannel 0, so its read
+   data never reaches a port in the same cycle as a line from subchannel 0.
+   All times below are cycles in which a command is driven on the
+   command-slot interface of subchannel 0.
+
+Registers
+~~~~~~~~~
+
+The mode's registers are RW unless marked, and software may change them only
+while ``SAFE_STATUS.STATE`` is off. ``CADENCE`` (0x0234) is the period of the
+RFM windows and ``SAFE_ACT_CAP`` (0x0238) the ACT cap described below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - name
+     - access
+     - fields
+     - reset
+   * - 0x0240
+     - ``SAFE_FRAME``
+     - RW
+     - [7:0] ``SLOT_LEN``, the slot length ``L`` in cycles (2 to 255),
+       [23:16] ``FRAME_SLOTS`` (1 to 128; 0 and larger values act as 128)
+     - ``0x00110005``
+   * - 0x0244
+     - ``SAFE_LEAD``
+     - RW
+     - [7:0] ``LEAD``, cycles from a window's start to its claim
+     - 40
+   * - 0x0248
+     - ``SAFE_REF_WIN``
+     - RW
+     - [15:0] ``OFFSET`` of the first REF window, [31:16] ``LENGTH`` of
+       every REF window, both in cycles
+     - ``0x00800040``
+   * - 0x024C
+     - ``SAFE_RFM_WIN``
+     - RW
+     - [15:0] ``OFFSET`` of the first RFM window, [31:16] ``LENGTH``
+     - ``0x01900160``
+   * - 0x0250
+     - ``SAFE_STATUS``
+     - RO
+     - [1:0] ``STATE`` (0 off, 1 entering, 2 on, 3 leaving),
+       [5:4] ``CONFIG_ERR`` per subchannel, sticky
+     - 0
+   * - 0x0254
+     - ``SAFE_ENTRY``
+     - RO
+     - [23:0] cycles the last entry took from leaving off to on, saturating
+     - 0
+   * - 0x0258
+     - ``SAFE_CLEAR``
+     - W1S
+     - [0] clears ``CONFIG_ERR``
+     - 0
+   * - 0x1400 + 4 * s
+     - ``SAFE_SLOT[s]``
+     - RW
+     - slot ``s`` (0 to 127): [2:0] ``OWNER`` port, [5:4] ``DIR`` (0 idle,
+       1 read, 2 write, 3 idle), [10:8] ``BG``, [12] ``RANK``
+     - 0
+
+An owner outside the build, or rank 1 in a build with one rank, makes the
+slot idle. 0x025C is reserved and returns ``PSLVERR``.
+
+Entry and exit
+~~~~~~~~~~~~~~
+
+Software enters the mode by setting ``CTRL.TIMING_SAFE`` once
+``STATUS.INIT_DONE`` is set, and leaves it by clearing the bit. The mode
+moves through four states.
+
+.. list-table::
+   :header-rows: 1
+
+   * - state
+     - entered when
+     - what runs
+   * - off
+     - reset, or leaving completes
+     - normal admission and FR-FCFS scheduling
+   * - entering
+     - ``TIMING_SAFE`` is set while off
+     - admission stopped, the queues drain under normal scheduling with
+       refresh running and ACT-token holds kept, pull-ins off
+   * - on
+     - the queues are empty, every rank's refresh debt is zero or below, no
+       alert recovery runs, no rank is in power-down or self-refresh, and
+       ``ceil(T_RFC / 8) + 16`` cycles have passed since the last refresh
+     - the fixed-service schedule
+   * - leaving
+     - ``TIMING_SAFE`` is cleared while on
+     - admission stopped, the frame and the windows go on until the queues
+       are empty, no window is open and the last read has returned
+   * - off
+     - leaving completes
+     - normal scheduling, refresh with postpone and pull-in again
+
+Clearing ``TIMING_SAFE`` while entering returns to off at once. Setting it
+again while leaving has no effect until off is reached. Because no refresh
+is postponed while the mode is on, the debt never rises above one. Entry is
+not a timing commit, because a commit blocks ACTs before the queues are
+empty and would never finish.
+
+The entry drain is bounded by the slowest port's ACT rate. A port ``p`` with
+``QOS_ACT_RATE`` ``r_p`` (ACTs per cycle) and ``E_p`` queued entries over all
+subchannels needs at most ``E_p / r_p`` cycles of ACT tokens, and every entry
+needs at most one ACT. Without alerts the entry takes at most
+
+``D = max(max_p ceil(E_p / r_p), Q * ceil((T_RCD + T_WRP + T_RP) / 8)) * 9 / 8 + (POSTPONE + 2) * NUM_RANKS * ceil(T_RFC / 8) + 256``
+
+cycles, where ``Q`` is the RQ plus WQ depth of one subchannel and the factor
+9/8 covers refresh during the drain. Each alert adds one recovery. For
+example, a port throttled to 0.024 ACT per cycle (``QOS_ACT_RATE``
+``0x0625``) with 32 reads and 16 writes queued in each of two subchannels
+gives ``ceil(96 / 0.024) = 4000``, so ``D = 4500 + 10 * 2 * 64 + 256 =
+6036`` cycles with the reset timing values. ``SAFE_ENTRY`` holds the
+measured figure.
+
+Slots
+~~~~~
+
+The frame is the slot table's first ``FRAME_SLOTS`` entries, repeated. Slot
+``j`` of the mode uses entry ``j mod FRAME_SLOTS`` and starts ``L`` cycles
+after slot ``j - 1``. The first slot starts at ``tau = 8``. A slot that falls
+due while a window is open starts when the window closes, and the frame
+carries on with the next entry. In a slot that starts in cycle ``t`` the
+owner's chosen request gets:
+
+.. list-table::
+   :header-rows: 1
+
+   * - command
+     - cycle
+     - phase
+   * - ACT
+     - ``t``
+     - 0
+   * - RD or WR
+     - ``t + C``, with ``C = ceil(T_RCD / 8)``
+     - 2
+   * - PRE
+     - ``t + P``, with ``P = C + ceil((T_WRP + 2) / 8)``, or ``t + P + 1``
+       when another slot starts in cycle ``t + P``
+     - 0
+
+The interface has no RD or WR with auto-precharge, so the slot engine issues
+a plain RD or WR and a PRE at a fixed time. That needs no change to the
+command-slot interface or to the device model's rules, and one PRE offset for
+both directions keeps the PREs of two slots out of one cycle. Row commands go
+at phase 0 and column commands at phase 2, so the two commands of one cycle
+never meet on the CA bus.
+
+The chosen request is the oldest entry of the owner in this subchannel that
+matches the slot's rank and bank group, is not waiting on a predecessor of
+the same line, and is not to a bank on which the owner has reached its ACT
+cap. A read slot takes reads and the reads of read-modify-write entries
+(partial writes). A write slot takes writes whose data is complete, so the
+merged write of a partial write goes in a later write slot of its owner. If
+no entry qualifies, the slot is idle. Queue order between ports never
+matters, because the candidates of a slot are the owner's alone. Row hits
+play no part: every slot opens and closes its own row.
+
+A slot command that is not legal at its fixed cycle and phase is not driven,
+and ``CONFIG_ERR`` of the subchannel is set. When the ACT is not driven the
+slot's RD or WR and PRE are not driven either and the request stays queued.
+While an alert blocks ACTs on the rank, slot commands are dropped in the same
+way without ``CONFIG_ERR``. After a configuration error the mode's claims no
+longer hold, and software should leave the mode and correct the table.
+
+Rules for the table
+   With ``C`` and ``P`` as above, and with each rule applied across the end
+   of the frame as well, software must keep to these rules. The timing
+   checker still checks every command, so a breach shows as
+   ``CONFIG_ERR``, never as a timing violation.
+
+   * ``8 * L`` is at least ``T_RRD_S``, ``T_CCD_S_RD``, ``T_CCD_S_WR``,
+     ``T_FAW / 4``, and ``T_RANK`` when the table names both ranks.
+   * ``P + 2 <= 16 * L`` (at most 16 slots in flight).
+   * Two slots that name the same rank and bank group start at least
+     ``P + 1 + ceil(T_RP / 8)`` cycles apart.
+   * A read slot starts at least ``ceil(T_WTR_S / 8)`` cycles after the last
+     write slot of the same rank, and a write slot at least
+     ``ceil(T_RTW / 8)`` cycles after the last read slot. Idle slots fill
+     these gaps, so a frame with its reads and writes in two runs pays each
+     turnaround once.
+
+   With the reset values ``C = 7`` and ``P = 19``, so one bank group may
+   come back after 35 cycles, and the read-to-write and write-to-read gaps
+   are 2 and 9 cycles. For example, with ``L = 5`` and two ports on one
+   rank, slots 0 to 7 read bank groups 0 to 7, slots 8 to 15 write bank
+   groups 0 to 7, slot 16 is idle, and the owner alternates between ports 0
+   and 1. The idle slot gives the 10 cycles the write-to-read turnaround
+   needs at the end of the frame, and each bank group comes back after 9
+   slots (45 cycles).
+
+   Note that ``CTRL.REFSB_MODE`` must be clear while the mode is on, because
+   the REF windows issue REFab.
+
+Windows
+~~~~~~~
+
+REF window ``n`` opens at ``tau = SAFE_REF_WIN.OFFSET + n * T_REFI`` and RFM
+window ``n`` at ``tau = SAFE_RFM_WIN.OFFSET + n * CADENCE``, for ``n`` from
+0. A window open from cycle ``W`` stays open until ``W + LENGTH``. No slot
+starts while a window is open, and slots that started before ``W`` finish
+their RD or WR and PRE. At ``W + LEAD`` the window claims every rank (no ACT,
+close every bank) and then issues its commands through the maintenance path:
+a REF window one REFab to each rank, lower rank first, and an RFM window
+``CTRL.RFM_COUNT`` RFMab to each rank, with the ranks interleaved. A window
+that falls due while the other kind is open opens when that one closes and
+sets ``CONFIG_ERR``. If its commands are not all issued by ``W + LENGTH``
+the window stays open until they are, and ``CONFIG_ERR`` is set too.
+
+Postpone and pull-in are off while the mode is on. The refresh debt keeps
+counting and each REFab pays one as usual. ZQ table runs that fall due while
+the mode is on wait for the next REF window, run after its REFab, and must
+fit in its ``LENGTH``. No other MRW or MRR is issued while the mode is on.
+
+Rules for the windows
+   * ``LEAD >= P + 1 + ceil(T_RP / 8)``, so the last slot's PRE and tRP
+     are over before the claim.
+   * A REF window's ``LENGTH >= LEAD + 16 + ceil(T_RFC / 8)`` plus its ZQ
+     run. An RFM window's ``LENGTH >= LEAD + 16 + N * ceil(T_RFM / 8) +
+     2 * NUM_RANKS``, with ``N`` the RFMs per rank.
+   * ``CADENCE`` is a whole multiple of ``T_REFI``, and each RFM window
+     lies between two REF windows, so no two windows ever overlap.
+
+   With the reset values a REF window is 128 cycles every 780 and an RFM
+   window (two RFMs per rank, two ranks) 400 cycles every 1560, from
+   ``tau = 352``. Windows then take 42% of the time.
+
+Around the scheduler
+~~~~~~~~~~~~~~~~~~~~
+
+Admission
+   Port ``p`` is admitted only in cycles with ``tau mod NUM_PORTS = p``, at
+   most one request per subchannel, its read and its write alternating when
+   both wait. Each port has ``RQ_DEPTH / NUM_PORTS`` RQ entries and
+   ``WQ_DEPTH / NUM_PORTS`` WQ entries of each subchannel to itself (8 and 4
+   in the large build, 16 and 8 in the small one), and the free space of the
+   shared queue, the deficit round-robin, the latency class and
+   ``LAT_RESERVE`` play no part. The byte bucket still applies, because it
+   depends on the port alone. The ACT bucket does not hold slots back.
+
+ACT cap
+   Each port may issue at most ``SAFE_ACT_CAP`` ACTs to each bank in each
+   cadence period, counted from the opening of one RFM window to the next
+   (and from ``tau = 0`` to the first). Entries of a capped port to that bank
+   are not chosen in its slots. Attribution throttling is off in the mode.
+
+Power, scrub and ZQ
+   Power-down and self-refresh are off while ``STATE`` is not off, whatever
+   ``CTRL.PD_EN`` and ``CTRL.SR_EN`` say, and a rank in power-down is woken
+   during entry. The patrol scrubber's requests are not admitted while
+   ``STATE`` is not off, so the scrub walk pauses and goes on after exit.
+
+Alerts
+~~~~~~
+
+ALERT_n is honored in the mode exactly as in normal operation, and the
+recovery stalls every port. One rule applies in both modes. An RFMab whose
+``T_RFM`` has not elapsed in the cycle ``alert_n`` is first seen low counts as
+that rank's first RFM for the alert. The rank then receives ``RFM_COUNT - 1``
+more RFMab (none when the count is one), and ACTs stay blocked until that
+RFM's ``T_RFM`` has also elapsed. The device model counts an RFMab that is in
+progress when it asserts ALERT_n, or that starts after it, as an RFM for
+that alert. Without this rule an alert raised during a cadence RFM could not
+get its first RFM within 180 ns, because the rank takes no command until the
+running RFM ends.
+
+The cap is sized so that the mode raises no alert. A port that spreads its
+capped ACTs over the rows not yet mitigated drives the highest row count to
+about ``(A / R) * H(N)``, where ``A`` is the total of the caps of every port
+that owns slots on the bank, ``R`` the RFMs each rank gets per cadence window,
+``N`` the rows per bank and ``H`` the harmonic number. Software must keep
+``(A / R) * H(N)`` below the device's alert threshold. For example, with
+``N = 65536`` (``H(N)`` about 11.7), a total of 8 ACTs per bank per period
+and 4 RFMs per window reach about 23, which stays below a threshold of 32.
+
+What the mode claims
+~~~~~~~~~~~~~~~~~~~~
+
+While ``STATE`` is on, no alert is raised and ``CONFIG_ERR`` is clear, the
+cycles in which a port's AXI channels move depend only on ``tau``, the
+registers and that port's own AXI traffic and ready signals. The mode makes
+no claim for ports that access the same line, because memory order on a line
+couples their timing, and none for the time spent entering or leaving.
+
+Verification compares a victim port's read latency, counted in cycles from
+the AR handshake to the handshake of the first R beat with ``RREADY`` held
+high, in bins of 8 cycles (bin ``b`` holds latencies from ``8b`` to
+``8b + 7``). The fraction of reads in every bin must differ by at most 0.02
+between runs with the attacker idle and hammering, with the same victim
+stimulus and the same ``tau`` at which it starts.
 
 Targets
 -------
