@@ -1425,10 +1425,12 @@ never meet on the CA bus.
 The chosen request is the oldest entry of the owner in this subchannel that
 matches the slot's rank and bank group, is not waiting on a predecessor of
 the same line, and is not to a bank on which the owner has reached its ACT
-cap. A read slot takes reads and the reads of read-modify-write entries
-(partial writes). A write slot takes writes whose data is complete, so the
-merged write of a partial write goes in a later write slot of its owner. If
-no entry qualifies, the slot is idle. Queue order between ports never
+cap. An entry takes part if it is queued in cycle ``t - 3``. A read slot
+takes reads and the reads of read-modify-write entries (partial writes), and
+when the owner has both waiting they take turns, starting with a read. A
+write slot takes writes whose data is complete, so the merged write of a
+partial write goes in a later write slot of its owner. If no entry
+qualifies, the slot is idle. Queue order between ports never
 matters, because the candidates of a slot are the owner's alone. Row hits
 play no part: every slot opens and closes its own row.
 
@@ -1484,9 +1486,12 @@ sets ``CONFIG_ERR``. If its commands are not all issued by ``W + LENGTH``
 the window stays open until they are, and ``CONFIG_ERR`` is set too.
 
 Postpone and pull-in are off while the mode is on. The refresh debt keeps
-counting and each REFab pays one as usual. ZQ table runs that fall due while
-the mode is on wait for the next REF window, run after its REFab, and must
-fit in its ``LENGTH``. No other MRW or MRR is issued while the mode is on.
+counting and each REFab pays one as usual. While ``STATE`` is not off, a ZQ
+table run that falls due waits until every subchannel has a REF window open
+with its REFab issued, and then runs in that window. The window stays open
+until the run ends, so the run must fit in ``LENGTH`` to avoid
+``CONFIG_ERR``. Entry waits for a run already under way. No other MRW or MRR
+is issued while the mode is on.
 
 Rules for the windows
    * ``LEAD >= P + 1 + ceil(T_RP / 8)``, so the last slot's PRE and tRP
@@ -1585,7 +1590,7 @@ Targets
      - ``make test`` (not built yet)
    * - timing-safe mode
      - victim latency histogram within 2% in every bin
-     - ``make test`` (not built yet)
+     - ``make test`` (timing-safe top-level cases)
    * - row-hit bus utilization
      - at least 90% per subchannel, refresh excluded
      - ``make test`` (throughput test)

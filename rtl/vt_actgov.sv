@@ -20,6 +20,7 @@ module vt_actgov
     input  vt_cfg_t                                 cfg,
     // verilator lint_on UNUSEDSIGNAL
            vt_act_if.mon                            act          [NUM_SUBCH],
+           vt_safe_if.gov                           safe         [NUM_SUBCH],
     // verilator lint_off UNUSEDSIGNAL
     // ABO attribution and the Max measurement take these; neither is built yet
     input  logic         [NUM_SUBCH-1:0]            alert_n,
@@ -113,6 +114,23 @@ module vt_actgov
         .sel_count   (sel_count[s]),
         .hot_max     (hot_max[s]),
         .hot_max_prev(hot_max_prev[s])
+    );
+  end
+
+  // Timing-safe ACT cap per cadence period
+  for (genvar s = 0; s < NUM_SUBCH; s++) begin : g_cap
+    vt_actgov_cap #(
+        .NUM_PORTS(NUM_PORTS),
+        .NUM_RANKS(NUM_RANKS)
+    ) u_cap (
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .cap         (cfg.safe_act_cap),
+        .period_start(safe[s].period_start || safe[s].state == SAFE_OFF || safe[s].state == SAFE_ENTERING),
+        .act_valid   (act[s].act_valid),
+        .act_port    (PORT_IDX_W'(act[s].act_port)),
+        .act_bank    (BANK_IDX_W'({act[s].act_rank, act[s].act_bg, act[s].act_bank})),
+        .capped      (safe[s].capped)
     );
   end
 

@@ -135,6 +135,10 @@ module vt_dmc
   vt_merge_if merge[NUM_SUBCH] ();
   vt_eccev_if eccev[NUM_SUBCH] ();
   vt_maint_if #(.NUM_RANKS(NUM_RANKS)) maint[NUM_SUBCH] ();
+  vt_safe_if #(
+      .NUM_PORTS(NUM_PORTS),
+      .NUM_RANKS(NUM_RANKS)
+  ) safe[NUM_SUBCH] ();
   vt_mrr_if mrr ();
 
   // AXI ports
@@ -185,6 +189,20 @@ module vt_dmc
     );
   end
 
+  // Timing-safe mode sequencer
+  localparam int unsigned PORT_IDX_W = NUM_PORTS > 1 ? $clog2(NUM_PORTS) : 1;
+  vt_safe_state_e safe_state;
+  logic [PORT_IDX_W-1:0] safe_port;
+  vt_safe_status_t safe_status;
+  logic safe_err_clear;
+  logic [NUM_SUBCH-1:0] queues_empty;
+  logic zq_hold;
+
+  for (genvar k = 0; k < NUM_SUBCH; k++) begin : g_queues_empty
+    assign queues_empty[k] = 32'(admit[k].rq_free) == RQ_DEPTH && 32'(admit[k].wq_free) == WQ_DEPTH;
+    assign safe[k].zq_busy = |maint[k].tbl_block_act;
+  end
+
   // Admission
   logic [NUM_PORTS-1:0][REG_W-1:0] qos_act_count;
 
@@ -192,7 +210,9 @@ module vt_dmc
   /* verilator lint_off PINCONNECTEMPTY */
   vt_qos #(
       .NUM_PORTS(NUM_PORTS),
-      .NUM_SUBCH(NUM_SUBCH)
+      .NUM_SUBCH(NUM_SUBCH),
+      .RQ_DEPTH (RQ_DEPTH),
+      .WQ_DEPTH (WQ_DEPTH)
   ) u_qos (
       .clk        (clk),
       .rst_n      (rst_sync_n),
@@ -203,6 +223,8 @@ module vt_dmc
       .scrub_valid('0),
       .scrub_req  ('0),
       .scrub_ready(),
+      .safe_state (safe_state),
+      .safe_port  (safe_port),
       .act_count  (qos_act_count)
   );
   /* verilator lint_on PINCONNECTEMPTY */
@@ -232,6 +254,7 @@ module vt_dmc
         .merge            (merge[k]),
         .wcommit          (wcommit[k]),
         .maint            (maint[k]),
+        .safe             (safe[k]),
         .row_cmd          (row_cmd[k]),
         .col_cmd          (col_cmd[k]),
         .wr_valid         (phy_wr_valid[k]),
@@ -261,6 +284,26 @@ module vt_dmc
     assign phy_col_addr[k]  = col_cmd[k].addr;
     assign phy_col_phase[k] = col_cmd[k].phase;
   end
+
+  // Timing-safe mode sequencer
+  vt_safe_ctrl #(
+      .NUM_PORTS(NUM_PORTS),
+      .NUM_SUBCH(NUM_SUBCH)
+  ) u_safe_ctrl (
+      .clk         (clk),
+      .rst_n       (rst_sync_n),
+      .cfg         (cfg),
+      .init_done   (init_done),
+      .queues_empty(queues_empty),
+      .subch_status(subch_status),
+      .row_issued  (row_cmd),
+      .err_clear   (safe_err_clear),
+      .safe        (safe),
+      .state       (safe_state),
+      .admit_port  (safe_port),
+      .status      (safe_status),
+      .zq_hold     (zq_hold)
+  );
 
   // Read return
   /* verilator lint_off PINCONNECTEMPTY */
@@ -345,6 +388,7 @@ module vt_dmc
       .rst_n        (rst_sync_n),
       .cfg          (cfg),
       .act          (act),
+      .safe         (safe),
       .alert_n      (phy_alert_n),
       .row_issued   (row_cmd),
       .abo_event    (abo_event),
@@ -412,7 +456,10 @@ module vt_dmc
       .abo_count        (abo_count),
       .abo_max_clear    (abo_max_clear),
       .abo_event        (abo_event),
-      .alert_stuck_event(alert_stuck_event)
+      .alert_stuck_event(alert_stuck_event),
+      .safe_status      (safe_status),
+      .safe_err_clear   (safe_err_clear),
+      .zq_hold          (zq_hold)
   );
 
 endmodule

@@ -17,6 +17,7 @@ rtl/vt_eccev_if.sv
 rtl/vt_regbus_if.sv
 rtl/vt_mrr_if.sv
 rtl/vt_tcheck_if.sv
+rtl/vt_safe_if.sv
 rtl/vt_sync.sv
 rtl/vt_sync_reset.sv
 rtl/vt_ram_1r1w.sv
@@ -40,20 +41,25 @@ rtl/vt_bank.sv
 rtl/vt_sched_pick.sv
 rtl/vt_sched_maint.sv
 rtl/vt_sched_issue.sv
+rtl/vt_sched_slot.sv
 rtl/vt_sched.sv
 rtl/vt_refm_rank.sv
 rtl/vt_refm_abo.sv
+rtl/vt_refm_window.sv
 rtl/vt_refm.sv
 rtl/vt_pwr.sv
 rtl/vt_actgov_subch.sv
+rtl/vt_actgov_cap.sv
 rtl/vt_actgov.sv
 rtl/vt_ecc_enc.sv
 rtl/vt_ecc_dec.sv
 rtl/vt_ecc_log.sv
 rtl/vt_apb_bridge.sv
+rtl/vt_safe_regs.sv
 rtl/vt_regfile.sv
 rtl/vt_tblseq.sv
 rtl/vt_init_commit.sv
 rtl/vt_init.sv
 rtl/vt_subch.sv
+rtl/vt_safe_ctrl.sv
 rtl/vt_dmc.sv

@@ -70,7 +70,12 @@ module vt_init
     output logic                                                            abo_max_clear,
 
     input logic [NUM_SUBCH-1:0] abo_event,
-    input logic [NUM_SUBCH-1:0] alert_stuck_event
+    input logic [NUM_SUBCH-1:0] alert_stuck_event,
+
+    // Timing-safe mode
+    input  vt_safe_status_t safe_status,
+    output logic            safe_err_clear,
+    input  logic            zq_hold
 );
 
   // APB bridge
@@ -220,7 +225,9 @@ module vt_init
       .abo_count,
       .abo_max_clear,
       .abo_event,
-      .alert_stuck_event
+      .alert_stuck_event,
+      .safe_status,
+      .safe_err_clear
   );
 
   // Table sequencer
@@ -233,6 +240,7 @@ module vt_init
       .init_start,
       .phy_ready,
       .zq_en,
+      .zq_hold,
       .zq_interval(cfg.zq_interval_cyc),
       .init_table,
       .zq_table,

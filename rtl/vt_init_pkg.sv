@@ -111,6 +111,27 @@ package vt_init_pkg;
     32'h0000_00FF
   };
 
+  // Timing-safe block, by word index from 0x0240, and the slot table at 0x1400
+  typedef enum logic [2:0] {
+    SAFE_FRAME   = 3'd0,
+    SAFE_LEAD    = 3'd1,
+    SAFE_REF_WIN = 3'd2,
+    SAFE_RFM_WIN = 3'd3,
+    SAFE_STATUS  = 3'd4,
+    SAFE_ENTRY   = 3'd5,
+    SAFE_CLEAR   = 3'd6
+  } vt_safe_reg_e;
+  localparam logic [7:0] SAFE_WORD_BASE = 8'h40;
+  localparam logic [7:0] BLOCK_SAFE_TABLE_LO = 8'h14;
+  localparam logic [7:0] BLOCK_SAFE_TABLE_HI = 8'h15;
+  localparam int unsigned SAFE_RW_REGS = 4;
+  typedef logic [SAFE_RW_REGS-1:0][APB_DATA_W-1:0] vt_safe_rw_t;
+  localparam vt_safe_rw_t SAFE_RW_RESET = {32'h0190_0160, 32'h0080_0040, 32'd40, 32'h0011_0005};
+  localparam vt_safe_rw_t SAFE_RW_MASK = {32'hFFFF_FFFF, 32'hFFFF_FFFF, 32'h0000_00FF, 32'h00FF_00FF};
+  localparam vt_reg_word_t SAFE_SLOT_MASK = 32'h0000_1737;
+  localparam int unsigned SAFE_SLOT_RANK_BIT = 12;
+  localparam int unsigned SAFE_STATUS_ERR = 4;
+
   // Per-port QoS block, by word index from 0x0400 + 0x20 * port
   typedef enum logic [2:0] {
     QOS_QUANTUM    = 3'd0,

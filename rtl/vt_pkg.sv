@@ -40,6 +40,7 @@ package vt_pkg;
   localparam int unsigned MAX_PORTS = 8;
   localparam int unsigned PORT_W = 3;
   localparam int unsigned SUBCH_W = 1;
+  localparam int unsigned MAX_SUBCH = 2;
   localparam int unsigned MAX_RANKS = 2;
   localparam int unsigned RANK_W = 1;
   localparam int unsigned BG_W = 3;
@@ -229,6 +230,48 @@ package vt_pkg;
     logic [5:0]  wq_cap;
   } vt_qos_port_cfg_t;
 
+  // Timing-safe mode
+  localparam int unsigned SAFE_SLOTS = 128;
+  localparam int unsigned SAFE_SLOT_W = $clog2(SAFE_SLOTS);
+
+  typedef enum logic [1:0] {
+    SAFE_OFF      = 2'd0,
+    SAFE_ENTERING = 2'd1,
+    SAFE_ON       = 2'd2,
+    SAFE_LEAVING  = 2'd3
+  } vt_safe_state_e;
+
+  typedef enum logic [1:0] {
+    SLOT_IDLE  = 2'd0,
+    SLOT_READ  = 2'd1,
+    SLOT_WRITE = 2'd2,
+    SLOT_NONE  = 2'd3
+  } vt_slot_dir_e;
+
+  typedef struct packed {
+    logic [RANK_W-1:0] rank;
+    logic [BG_W-1:0]   bg;
+    vt_slot_dir_e      dir;
+    logic [PORT_W-1:0] owner;
+  } vt_safe_slot_t;
+
+  typedef struct packed {
+    logic [7:0]                       slot_len;
+    logic [7:0]                       frame_slots;
+    logic [7:0]                       lead;
+    logic [CYC_W-1:0]                 ref_offset;
+    logic [CYC_W-1:0]                 ref_len;
+    logic [CYC_W-1:0]                 rfm_offset;
+    logic [CYC_W-1:0]                 rfm_len;
+    vt_safe_slot_t [SAFE_SLOTS-1:0]   slot;
+  } vt_safe_cfg_t;
+
+  typedef struct packed {
+    vt_safe_state_e       state;
+    logic [MAX_SUBCH-1:0] config_err;
+    logic [LONG_CYC_W-1:0] entry_cyc;
+  } vt_safe_status_t;
+
   // Configuration from the register file to every unit
   typedef struct packed {
     vt_timing_t                    timing;
@@ -265,6 +308,7 @@ package vt_pkg;
     logic [LONG_CYC_W-1:0]         scrub_interval_cyc;
     logic [CYC_W-1:0]              cadence_cyc;
     logic [7:0]                    safe_act_cap;
+    vt_safe_cfg_t                  safe;
     vt_qos_port_cfg_t [MAX_PORTS-1:0] port;
   } vt_cfg_t;
 

@@ -19,6 +19,8 @@ module vt_pwr
     input  logic                           enable,
     input  logic                           alert_n,
     input  logic                           abo_active,
+    // Timing-safe mode: power-down and self-refresh off
+    input  logic                           power_hold,
     input  logic           [NUM_RANKS-1:0] ref_due,
     input  logic           [NUM_RANKS-1:0] ref_pending,
     output logic           [NUM_RANKS-1:0] pd_state,
@@ -48,6 +50,11 @@ module vt_pwr
   vt_row_cmd_e   [NUM_RANKS-1:0]                    exit_cmd;
   vt_row_cmd_e   [NUM_RANKS-1:0]                    entry_cmd;
   logic                                             alert_seen;
+  logic                                             pd_on;
+  logic                                             sr_on;
+
+  assign pd_on = cfg.pd_en && !power_hold;
+  assign sr_on = cfg.sr_en && !power_hold;
 
   assign alert_seen = !alert_n || abo_active;
 
@@ -78,13 +85,13 @@ module vt_pwr
       end
     end
 
-    assign pd_idle[r] = cfg.pd_en && idle_count[r] >= cfg.pd_idle_cyc;
-    assign sr_idle[r] = cfg.sr_en && idle_count[r] >= cfg.sr_idle_cyc;
+    assign pd_idle[r] = pd_on && idle_count[r] >= cfg.pd_idle_cyc;
+    assign sr_idle[r] = sr_on && idle_count[r] >= cfg.sr_idle_cyc;
     assign alert_quiet[r] = alert_high_count[r] > ALERT_COUNT_W'(cfg.alert_lat);
 
     // An alert, new traffic or a disabled mode abandons a self-refresh entry
     assign sr_abort[r] = state[r] == PWR_SR_ENTRY &&
-        (alert_seen || maint.rank_demand[r] || !cfg.sr_en || !enable);
+        (alert_seen || maint.rank_demand[r] || !sr_on || !enable);
 
     // State follows the issued commands
     always_ff @(posedge clk) begin
@@ -131,11 +138,11 @@ module vt_pwr
         want_exit[r] = !maint.rank_closed[r] || alert_seen;
       end else if (state[r] == PWR_PD) begin
         want_exit[r] = maint.rank_demand[r] || ref_pending[r] || alert_seen || sr_idle[r] ||
-            (maint.tbl_close[r] && !maint.rank_closed[r]) || !cfg.pd_en || !enable;
+            (maint.tbl_close[r] && !maint.rank_closed[r]) || !pd_on || !enable;
       end else if (state[r] == PWR_SR) begin
         exit_cmd[r] = ROW_SRX;
         want_exit[r] = !abo_active && !maint.commit_hold &&
-            (maint.rank_demand[r] || !cfg.sr_en || !enable);
+            (maint.rank_demand[r] || !sr_on || !enable);
       end
       if (issued[r] && maint.row_issued.cmd == exit_cmd[r]) want_exit[r] = 1'b0;
     end

@@ -7,6 +7,9 @@ module vt_qos
 #(
     parameter  int unsigned NUM_PORTS   = 8,
     parameter  int unsigned NUM_SUBCH   = 2,
+    parameter  int unsigned RQ_DEPTH    = 64,
+    parameter  int unsigned WQ_DEPTH    = 32,
+    localparam int unsigned PORT_IDX_W  = NUM_PORTS > 1 ? $clog2(NUM_PORTS) : 1,
     localparam int unsigned ACT_COUNT_W = 32
 ) (
     input logic    clk,
@@ -21,6 +24,10 @@ module vt_qos
     input  logic    [NUM_SUBCH-1:0] scrub_valid,
     input  vt_req_t [NUM_SUBCH-1:0] scrub_req,
     output logic    [NUM_SUBCH-1:0] scrub_ready,
+
+    // Timing-safe mode and the port whose admission cycle this is
+    input vt_safe_state_e                  safe_state,
+    input logic           [PORT_IDX_W-1:0] safe_port,
 
     // ACTs issued per port, saturating
     output logic [NUM_PORTS-1:0][ACT_COUNT_W-1:0] act_count
@@ -69,7 +76,9 @@ module vt_qos
 
   for (genvar k = 0; k < NUM_SUBCH; k++) begin : g_arb
     vt_qos_arb #(
-        .NUM_PORTS(NUM_PORTS)
+        .NUM_PORTS(NUM_PORTS),
+        .RQ_DEPTH (RQ_DEPTH),
+        .WQ_DEPTH (WQ_DEPTH)
     ) u_arb (
         .clk        (clk),
         .rst_n      (rst_n),
@@ -86,6 +95,8 @@ module vt_qos
         .scrub_req  (scrub_req[k]),
         .scrub_ready(scrub_ready[k]),
         .byte_ok    (byte_ok),
+        .safe_state (safe_state),
+        .safe_port  (safe_port),
         .admit      (admit[k]),
         .grant      (grant[k])
     );

@@ -6,6 +6,8 @@ module vt_qos_arb
   import vt_pkg::*;
 #(
     parameter  int unsigned NUM_PORTS  = 8,
+    parameter  int unsigned RQ_DEPTH   = 64,
+    parameter  int unsigned WQ_DEPTH   = 32,
     localparam int unsigned PORT_IDX_W = NUM_PORTS > 1 ? $clog2(NUM_PORTS) : 1
 ) (
     input logic    clk,
@@ -32,6 +34,10 @@ module vt_qos_arb
 
     // Byte tokens of every port
     input logic [NUM_PORTS-1:0] byte_ok,
+
+    // Timing-safe mode and the port whose admission cycle this is
+    input vt_safe_state_e                  safe_state,
+    input logic           [PORT_IDX_W-1:0] safe_port,
 
     vt_admit_if.qos admit,
 
@@ -87,6 +93,24 @@ module vt_qos_arb
     end
   end
 
+  // Timing-safe admission: a port goes only in its own cycle and into its own
+  // share of each queue, so nothing another port does can move it
+  localparam int unsigned RQ_SHARE = RQ_DEPTH / NUM_PORTS;
+  localparam int unsigned WQ_SHARE = WQ_DEPTH / NUM_PORTS;
+
+  logic safe_mode;
+  logic [NUM_PORTS-1:0] safe_rd;
+  logic [NUM_PORTS-1:0] safe_wr;
+
+  assign safe_mode = safe_state != SAFE_OFF;
+
+  for (genvar n = 0; n < NUM_PORTS; n++) begin : g_safe
+    logic turn;
+    assign turn = safe_state == SAFE_ON && safe_port == PORT_IDX_W'(n);
+    assign safe_rd[n] = turn && rd_valid[n] && byte_ok[n] && rq_count[n] < RQ_CNT_W'(RQ_SHARE);
+    assign safe_wr[n] = turn && wr_valid[n] && byte_ok[n] && wq_count[n] < WQ_CNT_W'(WQ_SHARE);
+  end
+
   // Eligibility
   logic [NUM_PORTS-1:0] is_lat;
   logic [NUM_PORTS-1:0] rd_eligible;
@@ -98,9 +122,9 @@ module vt_qos_arb
 
   for (genvar n = 0; n < NUM_PORTS; n++) begin : g_eligible
     assign is_lat[n] = cfg.lat_en && cfg.lat_port == PORT_W'(n);
-    assign rd_eligible[n] = rd_valid[n] && rq_room[n] && byte_ok[n] &&
+    assign rd_eligible[n] = safe_mode ? safe_rd[n] : rd_valid[n] && rq_room[n] && byte_ok[n] &&
         (is_lat[n] ? rq_space_lat : rq_space_other);
-    assign wr_eligible[n] = wr_valid[n] && wq_room[n] && byte_ok[n] && wq_space;
+    assign wr_eligible[n] = safe_mode ? safe_wr[n] : wr_valid[n] && wq_room[n] && byte_ok[n] && wq_space;
     assign eligible[n] = rd_eligible[n] || wr_eligible[n];
     assign pick_read[n] = rd_eligible[n] && (!wr_eligible[n] || !last_was_read[n]);
     assign drr_eligible[n] = eligible[n] && !is_lat[n];
@@ -162,7 +186,7 @@ module vt_qos_arb
     if (!rst_n) begin
       current <= '0;
       deficit <= '0;
-    end else if (!lat_grant) begin
+    end else if (!lat_grant && !safe_mode) begin
       if (current_continues) begin
         deficit[current] <= deficit[current] - LINE_COST;
       end else if (next_found) begin
@@ -177,8 +201,8 @@ module vt_qos_arb
   // Grants
   logic scrub_pick;
 
-  assign grant = lat_pick | drr_pick;
-  assign scrub_pick = !(|grant) && scrub_valid && wq_space;
+  assign grant = safe_mode ? eligible : lat_pick | drr_pick;
+  assign scrub_pick = !(|grant) && scrub_valid && wq_space && !safe_mode;
   assign scrub_ready = scrub_pick;
   assign rq_grant = grant & pick_read;
   assign wq_grant = grant & ~pick_read;
@@ -218,7 +242,7 @@ module vt_qos_arb
       if (grant[n]) begin
         chosen_req.port = PORT_W'(n);
         chosen_req.scrub = 1'b0;
-        chosen_req.lat_class = is_lat[n];
+        chosen_req.lat_class = is_lat[n] && !safe_mode;
       end
     end
     if (scrub_pick) begin

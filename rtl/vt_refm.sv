@@ -18,6 +18,7 @@ module vt_refm
     input  vt_cfg_t                                            cfg,
     // verilator lint_on UNUSEDSIGNAL
            vt_maint_if.refm                                    maint,
+           vt_safe_if.refm                                     safe,
     input  logic                                               enable,
     input  logic                                               alert_n,
     input  logic            [NUM_RANKS-1:0]                    pd_state,
@@ -188,7 +189,7 @@ module vt_refm
 
     // No refresh for a rank in power-down or self-refresh; vt_pwr wakes one that owes it
     assign want[r] = enable && !pd_state[r] && !sr_state[r] && !refresh_hold &&
-        !refresh_issued[r] && !lat_first[r] && (due[r] || (pull[r] && !due_only));
+        !refresh_issued[r] && !lat_first[r] && (due[r] || (pull[r] && !due_only && safe.state == SAFE_OFF));
 
     always_comb begin
       if (urgent[r] || catch_up[r]) rank_class[r] = CLASS_URGENT;
@@ -230,6 +231,25 @@ module vt_refm
 
   // A timing commit holds the request until its set is applied. The debt keeps
   // counting meanwhile, so an owed refresh goes right after the commit.
+  // While the timing-safe windows run they own the refresh request and claims
+  logic window_active;
+  vt_maint_req_t window_req;
+  logic [NUM_RANKS-1:0] window_claim;
+
+  vt_refm_window #(
+      .NUM_RANKS(NUM_RANKS)
+  ) u_window (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .cfg       (cfg),
+      .safe      (safe),
+      .row_issued(maint.row_issued),
+      .abo_hold  (refresh_hold),
+      .active    (window_active),
+      .req       (window_req),
+      .claim     (window_claim)
+  );
+
   always_comb begin
     maint.ref_req         = '0;
     maint.ref_req.valid   = pick_class != CLASS_NONE && !maint.commit_hold;
@@ -237,8 +257,12 @@ module vt_refm
     maint.ref_req.row_cmd = cfg.refsb_mode ? ROW_REFSB : ROW_REFAB;
     maint.ref_req.rank    = pick;
     maint.ref_req.bank    = sb_bank[pick];
+    maint.ref_urgent      = pick_class == CLASS_URGENT && !maint.commit_hold;
+    if (window_active) begin
+      maint.ref_req    = window_req;
+      maint.ref_urgent = window_req.valid;
+    end
   end
-  assign maint.ref_urgent = pick_class == CLASS_URGENT && !maint.commit_hold;
 
   // Claim a rank when the refresh must close it: always when urgent, otherwise
   // only for the picked rank while it is idle or already closed. A catch-up
@@ -247,12 +271,43 @@ module vt_refm
     assign claim[r] = want[r] && !catch_up[r] &&
         (urgent[r] || (pick == RANK_W'(r) && (!maint.rank_demand[r] || maint.rank_closed[r])));
   end
-  assign maint.ref_block_act = claim;
-  assign maint.ref_close     = claim;
+  assign maint.ref_block_act = window_active ? window_claim : claim;
+  assign maint.ref_close     = window_active ? window_claim : claim;
+
+  // RFMab still running per rank, in cycles, for the rule that a running RFM
+  // counts as the rank's first RFM of an alert
+  localparam int unsigned RFM_RUN_W = TCK_W - PHASE_W + 1;
+  logic [NUM_RANKS-1:0][RFM_RUN_W-1:0] rfm_run;
+  logic [NUM_RANKS-1:0] rfm_running;
+  logic [RFM_RUN_W-1:0] rfm_run_max;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rfm_run <= '0;
+    end else begin
+      for (int r = 0; r < NUM_RANKS; r++) begin
+        if (maint.row_issued.valid && maint.row_issued.cmd == ROW_RFMAB && maint.row_issued.rank == RANK_W'(r)) begin
+          rfm_run[r] <= RFM_RUN_W'(({1'b0, cfg.timing.t_rfm} + TCK_W'(maint.row_issued.phase) +
+                                    TCK_W'(PHASES - 1)) >> PHASE_W) - 1'b1;
+        end else if (rfm_run[r] != '0) begin
+          rfm_run[r] <= rfm_run[r] - 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    rfm_run_max = '0;
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      rfm_running[r] = rfm_run[r] != '0;
+      if (rfm_run[r] > rfm_run_max) rfm_run_max = rfm_run[r];
+    end
+  end
 
   // Alert back-off. In REFab mode a refresh due at the end of the RFMs goes
   // before ACTs resume; in REFsb mode it is paid as catch-up.
-  assign refresh_due_served  = !cfg.refsb_mode && |(due & served & ~sr_state);
+  // In timing-safe mode the REF windows pay the debt, so recovery does not wait for it
+  assign refresh_due_served  = !cfg.refsb_mode && |(due & served & ~sr_state) && !window_active;
 
   vt_refm_abo #(
       .NUM_RANKS(NUM_RANKS)
@@ -265,6 +320,8 @@ module vt_refm
       .stuck_cyc   (cfg.abo_stuck_cyc),
       .t_rfm       (cfg.timing.t_rfm),
       .rfm_count   (cfg.rfm_count),
+      .rfm_running (rfm_running),
+      .rfm_run_left(rfm_run_max),
       .power_down  (pd_state),
       .self_refresh(sr_state),
       .refresh_due (refresh_due_served),

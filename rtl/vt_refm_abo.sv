@@ -16,6 +16,8 @@ module vt_refm_abo
     input  logic          [    CYC_W-1:0] stuck_cyc,
     input  logic          [    TCK_W-1:0] t_rfm,
     input  logic          [          1:0] rfm_count,
+    input  logic          [NUM_RANKS-1:0] rfm_running,
+    input  logic          [TCK_W-PHASE_W:0] rfm_run_left,
     input  logic          [NUM_RANKS-1:0] power_down,
     input  logic          [NUM_RANKS-1:0] self_refresh,
     input  logic                          refresh_due,
@@ -61,6 +63,8 @@ module vt_refm_abo
   logic                                           rfm_last;
   logic          [ NUM_RANKS-1:0][RFM_LEFT_W-1:0] rfm_left_next;
   logic          [ NUM_RANKS-1:0][RFM_LEFT_W-1:0] rfm_reload;
+  logic          [ NUM_RANKS-1:0][RFM_LEFT_W-1:0] rfm_fresh;
+  logic          [ NUM_RANKS-1:0][RFM_LEFT_W-1:0] rfm_again;
   logic          [ NUM_RANKS-1:0]                 served_now;
   logic          [RFM_WAIT_W-1:0]                 rfm_wait_load;
 
@@ -76,11 +80,14 @@ module vt_refm_abo
   assign alert_seen = enable && !alert_n;
   assign high_now   = high_since_rfm || alert_n;
 
-  // Ranks served by a new recovery, and by a repeat
+  // Ranks served by a new recovery, and by a repeat. An RFMab still running
+  // when the alert is seen is the rank's first RFM for it.
   assign served_now = ~self_refresh;
   always_comb begin
     for (int r = 0; r < NUM_RANKS; r++) begin
       rfm_reload[r] = served[r] ? rfm_num : '0;
+      rfm_fresh[r]  = served_now[r] ? rfm_num - RFM_LEFT_W'(rfm_running[r]) : '0;
+      rfm_again[r]  = served[r] ? rfm_num - RFM_LEFT_W'(rfm_running[r]) : '0;
     end
   end
 
@@ -125,9 +132,8 @@ module vt_refm_abo
             served         <= served_now;
             high_since_rfm <= 1'b0;
             stuck_count    <= '0;
-            for (int r = 0; r < NUM_RANKS; r++) begin
-              rfm_left[r] <= served_now[r] ? rfm_num : '0;
-            end
+            rfm_left       <= rfm_fresh;
+            if (rfm_run_left > rfm_wait) rfm_wait <= rfm_run_left;
             if (drain_len > CYC_W'(1)) begin
               state      <= ABO_DRAIN;
               drain_left <= drain_len - 1'b1;
@@ -161,7 +167,8 @@ module vt_refm_abo
             // alert_n went high after the last RFM and is low again: a new alert
             abo_event      <= 1'b1;
             high_since_rfm <= 1'b0;
-            rfm_left       <= rfm_reload;
+            rfm_left       <= rfm_again;
+            if (rfm_run_left > rfm_wait) rfm_wait <= rfm_run_left;
             state          <= ABO_RFM;
           end else if (!high_now) begin
             stuck_count <= stuck_count + 1'b1;

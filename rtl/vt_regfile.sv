@@ -78,7 +78,11 @@ module vt_regfile
     output logic                                                            abo_max_clear,
 
     input logic [NUM_SUBCH-1:0] abo_event,
-    input logic [NUM_SUBCH-1:0] alert_stuck_event
+    input logic [NUM_SUBCH-1:0] alert_stuck_event,
+
+    // Timing-safe mode
+    input  vt_safe_status_t safe_status,
+    output logic            safe_err_clear
 );
 
   // Build constants
@@ -488,6 +492,29 @@ module vt_regfile
     end
   end
 
+  // Timing-safe registers and slot table
+  logic         safe_hit;
+  vt_reg_word_t safe_word;
+  vt_safe_cfg_t safe_cfg;
+
+  vt_safe_regs #(
+      .NUM_SUBCH(NUM_SUBCH),
+      .NUM_RANKS(NUM_RANKS)
+  ) u_safe_regs (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .launch   (launch),
+      .addr     (reg_addr),
+      .write    (wr),
+      .wdata    (reg_wdata),
+      .byte_mask(byte_mask),
+      .status   (safe_status),
+      .hit      (safe_hit),
+      .rdata    (safe_word),
+      .cfg      (safe_cfg),
+      .err_clear(safe_err_clear)
+  );
+
   // Read mux
   vt_reg_word_t status_word;
   vt_reg_word_t csr_word;
@@ -626,6 +653,8 @@ module vt_regfile
       end
     end else if (dec_q.mrr) begin
       block_word = mrr_data;
+    end else if (safe_hit) begin
+      block_word = safe_word;
     end else begin
       hit = 1'b0;
     end
@@ -686,6 +715,7 @@ module vt_regfile
     cfg.scrub_interval_cyc = policy_q[POL_SCRUB_INTERVAL][LONG_CYC_W-1:0];
     cfg.cadence_cyc        = policy_q[POL_CADENCE][CYC_W-1:0];
     cfg.safe_act_cap       = policy_q[POL_SAFE_ACT_CAP][7:0];
+    cfg.safe               = safe_cfg;
     for (int unsigned p = 0; p < MAX_PORTS; p++) begin
       cfg.port[p] = qos_cfg(QOS_RESET);
     end

@@ -23,6 +23,7 @@ module vt_sched
     vt_maint_if.sched maint,
     vt_act_if.sched act,
     vt_rdtag_if.sched rdtag,
+    vt_safe_if.sched safe,
     output vt_row_slot_t row_cmd,
     output vt_col_slot_t col_cmd
 );
@@ -478,8 +479,56 @@ module vt_sched
   assign maint.rank_demand = rank_demand_q;
   assign maint.rank_busy   = rank_busy_q;
 
+  // Timing-safe slot engine. While it runs, stage 2 sees no queue entry and
+  // picks only maintenance, and the engine's commands take the slots.
+  logic safe_on;
+  logic slot_busy;
+  vt_row_pick_t slot_row_pick;
+  vt_col_pick_t slot_col_pick;
+  logic fixed_row;
+  logic fixed_col;
+  logic fixed_col_q;
+  logic slot_rd_driven;
+  logic credit_swallow;
+  logic [$clog2(RDQ_DEPTH+1)-1:0] slot_credits_q;
+
+  vt_sched_slot #(
+      .NUM_PORTS(NUM_PORTS),
+      .NUM_RANKS(NUM_RANKS),
+      .RQ_DEPTH (RQ_DEPTH),
+      .WQ_DEPTH (WQ_DEPTH)
+  ) u_slot (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .cfg           (cfg),
+      .safe          (safe),
+      .rq_valid      (q.rq_valid),
+      .rq_blocked    (q.rq_blocked),
+      .rq_addr       (q.rq_addr),
+      .rq_port       (q.rq_port),
+      .rq_older      (q.rq_older),
+      .wq_valid      (q.wq_valid),
+      .wq_blocked    (q.wq_blocked),
+      .wq_addr       (q.wq_addr),
+      .wq_port       (q.wq_port),
+      .wq_scrub      (q.wq_scrub),
+      .wq_need_rmw_rd(q.wq_need_rmw_rd),
+      .wq_wr_ready   (q.wq_wr_ready),
+      .wq_older      (q.wq_older),
+      .abo_block     (maint.abo_block_act),
+      .row_cmd       (row_cmd),
+      .col_cmd       (col_cmd),
+      .active        (safe_on),
+      .busy          (slot_busy),
+      .row_pick      (slot_row_pick),
+      .col_pick      (slot_col_pick)
+  );
+
   // Stage 2
   logic credit_cancel;
+  logic pick_credit_return;
+  vt_row_pick_t pick_row;
+  vt_col_pick_t pick_col;
 
   vt_sched_pick #(
       .NUM_RANKS(NUM_RANKS),
@@ -490,16 +539,16 @@ module vt_sched
       .rst_n(rst_n),
       .cfg(cfg),
       .mode(mode_q),
-      .rq_col(rq_col_q),
-      .rq_act(rq_act_q),
-      .rq_pre(rq_pre_q),
+      .rq_col(safe_on ? '0 : rq_col_q),
+      .rq_act(safe_on ? '0 : rq_act_q),
+      .rq_pre(safe_on ? '0 : rq_pre_q),
       .rq_lat(rq_lat_q),
       .rq_aged(rq_aged_q),
       .rq_bank(rq_bank_q),
       .rq_older(q.rq_older),
-      .wq_col(wq_col_q),
-      .wq_act(wq_act_q),
-      .wq_pre(wq_pre_q),
+      .wq_col(safe_on ? '0 : wq_col_q),
+      .wq_act(safe_on ? '0 : wq_act_q),
+      .wq_pre(safe_on ? '0 : wq_pre_q),
       .wq_write(wq_write_q),
       .wq_promote(wq_prom_q),
       .wq_aged(wq_aged_q),
@@ -511,12 +560,41 @@ module vt_sched
       .act_ok8(act_ok8_q),
       .maint_row(maint_row_q),
       .maint_col(maint_col_q),
-      .idle_row(idle_row_q),
-      .credit_return(rdtag.credit_return),
-      .credit_cancel(credit_cancel),
-      .row_pick(w2_row),
-      .col_pick(w2_col)
+      .idle_row(safe_on ? '0 : idle_row_q),
+      .credit_return(pick_credit_return),
+      .credit_cancel(credit_cancel && !fixed_col_q),
+      .row_pick(pick_row),
+      .col_pick(pick_col)
   );
+
+  // Slot commands take the slots, but maintenance picks of stage 2 keep them
+  // over a slot ACT or column command, which then sets the configuration error.
+  // A read's RDQ credit is taken by stage 2 only, so the returns of slot reads
+  // are kept from its count.
+
+  always_comb begin
+    fixed_row = slot_row_pick.valid && (slot_row_pick.cmd == ROW_PRE || !pick_row.valid);
+    fixed_col = slot_col_pick.valid && !pick_col.valid;
+    w2_row = fixed_row ? slot_row_pick : pick_row;
+    w2_col = fixed_col ? slot_col_pick : pick_col;
+  end
+
+  assign slot_rd_driven = fixed_col_q && col_cmd.valid && col_cmd.cmd == COL_RD;
+  assign credit_swallow = rdtag.credit_return && slot_credits_q != '0;
+  assign pick_credit_return = rdtag.credit_return && !credit_swallow;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fixed_col_q <= 1'b0;
+      slot_credits_q <= '0;
+    end else begin
+      fixed_col_q <= fixed_col;
+      slot_credits_q <= slot_credits_q + $bits(slot_credits_q)'(slot_rd_driven) -
+          $bits(slot_credits_q)'(credit_swallow);
+    end
+  end
+
+  assign safe.busy = slot_busy || slot_credits_q != '0;
 
   // Stage 3
   vt_sched_issue #(
@@ -529,6 +607,8 @@ module vt_sched
       .cfg(cfg),
       .row_pick(w2_row),
       .col_pick(w2_col),
+      .fixed_row(fixed_row),
+      .fixed_col(fixed_col),
       .block_act(block_any),
       .rq_valid(q.rq_valid),
       .rq_addr(q.rq_addr),

@@ -23,6 +23,9 @@ module vt_sched_issue
     // verilator lint_on UNUSEDSIGNAL
     input  vt_row_pick_t                                  row_pick,
     input  vt_col_pick_t                                  col_pick,
+    // Timing-safe slot commands go at their fixed phase or not at all
+    input  logic                                          fixed_row,
+    input  logic                                          fixed_col,
     input  logic              [NUM_RANKS-1:0]             block_act,
     input  logic              [ RQ_DEPTH-1:0]             rq_valid,
     input  vt_line_addr_t     [ RQ_DEPTH-1:0]             rq_addr,
@@ -158,6 +161,10 @@ module vt_sched_issue
     end
   end
 
+  // Slot column commands at phase 2, clear of a slot ACT at phase 0
+  localparam int unsigned FIXED_COL_PHASE = 2;
+  localparam logic [PHASES-1:0] FIXED_COL_MASK = ~PHASES'((1 << FIXED_COL_PHASE) - 1);
+
   // Readiness this cycle
   logic row_ok;
   logic col_ok;
@@ -206,7 +213,7 @@ module vt_sched_issue
     if (row_pick.cmd == ROW_ACT) begin
       mask = mask & allowed(faw_held[row_pick.rank][(row_same_rank && row_cmd.cmd == ROW_ACT) ? 0 : 1]);
     end
-    row_ok = legal && mask[PHASES-1];
+    row_ok = legal && (fixed_row ? mask[0] : mask[PHASES-1]);
     if (row_pick.cmd == ROW_ACT && block_act[row_pick.rank]) row_ok = 1'b0;
     row_mask = mask;
     row_phase = first(mask);
@@ -234,7 +241,8 @@ module vt_sched_issue
     end
     mask = allowed(wait_col) & allowed(short_wait(row_cmd.phase, rule_row))
         & allowed(short_wait(col_cmd.phase, rule_col)) & allowed(floor0);
-    col_ok = awake && mask[PHASES-1];
+    if (fixed_col) mask = mask & FIXED_COL_MASK;
+    col_ok = awake && mask[fixed_col ? FIXED_COL_PHASE : PHASES-1];
     col_mask = mask;
     col_phase = first(mask);
   end
@@ -283,9 +291,9 @@ module vt_sched_issue
     };
 
     if (row_go && col_go && (clash || !apart)) begin
-      if (!clash && row_late[PHASES-1]) begin
+      if (!clash && !fixed_row && row_late[PHASES-1]) begin
         row_d.phase = first(row_late);
-      end else if (!clash && col_late[PHASES-1]) begin
+      end else if (!clash && !fixed_col && col_late[PHASES-1]) begin
         col_d.phase = first(col_late);
       end else if (row_first) begin
         col_d.valid = 1'b0;

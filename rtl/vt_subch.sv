@@ -20,6 +20,7 @@ module vt_subch
     vt_merge_if.txq                 merge,
     vt_wcommit_if.txq               wcommit,
     vt_maint_if                     maint,
+    vt_safe_if                      safe,
 
     output vt_row_slot_t            row_cmd,
     output vt_col_slot_t            col_cmd,
@@ -78,6 +79,7 @@ module vt_subch
       .maint  (maint),
       .act    (act),
       .rdtag  (rdtag),
+      .safe   (safe),
       .row_cmd(row_cmd),
       .col_cmd(col_cmd)
   );
@@ -99,6 +101,7 @@ module vt_subch
       .rst_n      (rst_n),
       .cfg        (cfg),
       .maint      (maint),
+      .safe       (safe),
       .enable     (enable),
       .alert_n    (alert_n),
       .pd_state   (pd_state),
@@ -122,6 +125,7 @@ module vt_subch
       .enable     (enable),
       .alert_n    (alert_n),
       .abo_active (abo_active),
+      .power_hold (safe.state != SAFE_OFF),
       .ref_due    (ref_due),
       .ref_pending(ref_pending),
       .pd_state   (pd_state),

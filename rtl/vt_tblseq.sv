@@ -16,6 +16,8 @@ module vt_tblseq
     input  logic                             init_start,
     input  logic                             phy_ready,
     input  logic                             zq_en,
+    // Timing-safe mode: a ZQ run starts only inside a REF window
+    input  logic                             zq_hold,
     input  logic          [  LONG_CYC_W-1:0] zq_interval,
     input  vt_tbl_entry_t [INIT_ENTRIES-1:0] init_table,
     input  vt_tbl_entry_t [  ZQ_ENTRIES-1:0] zq_table,
@@ -171,7 +173,7 @@ module vt_tblseq
             init_done      <= 1'b0;
             zq_run_q       <= 1'b0;
             state_q        <= S_FETCH;
-          end else if (zq_due_q) begin
+          end else if (zq_due_q && !zq_hold) begin
             zq_run_q <= 1'b1;
             state_q  <= S_FETCH;
           end
@@ -267,7 +269,7 @@ module vt_tblseq
       zq_timer_q <= '0;
       zq_due_q   <= 1'b0;
     end else begin
-      if (state_q == S_IDLE && zq_due_q && !init_pending_q) begin
+      if (state_q == S_IDLE && zq_due_q && !init_pending_q && !zq_hold) begin
         zq_due_q <= 1'b0;
       end else if (!zq_due_q && zq_timer_q + 1'b1 >= zq_interval) begin
         zq_due_q <= 1'b1;

@@ -166,6 +166,41 @@
 #define VT_CADENCE_RESET          1560u
 #define VT_SAFE_ACT_CAP_RESET     8u
 
+/* Timing-safe mode */
+#define VT_SAFE_FRAME             0x0240u
+#define VT_SAFE_LEAD              0x0244u
+#define VT_SAFE_REF_WIN           0x0248u
+#define VT_SAFE_RFM_WIN           0x024Cu
+#define VT_SAFE_STATUS            0x0250u
+#define VT_SAFE_ENTRY             0x0254u
+#define VT_SAFE_CLEAR             0x0258u
+#define VT_SAFE_SLOT(s)           (0x1400u + 4u * (s))
+#define VT_SAFE_SLOTS             128u
+
+#define VT_SAFE_FRAME_SLOT_LEN_SHIFT    0
+#define VT_SAFE_FRAME_FRAME_SLOTS_SHIFT 16
+#define VT_SAFE_FRAME_RESET       0x00110005u
+#define VT_SAFE_LEAD_RESET        40u
+#define VT_SAFE_WIN_OFFSET_SHIFT  0
+#define VT_SAFE_WIN_LENGTH_SHIFT  16
+#define VT_SAFE_REF_WIN_RESET     0x00800040u
+#define VT_SAFE_RFM_WIN_RESET     0x01900160u
+#define VT_SAFE_STATUS_STATE_MASK 0x3u
+#define VT_SAFE_STATE_OFF         0u
+#define VT_SAFE_STATE_ENTERING    1u
+#define VT_SAFE_STATE_ON          2u
+#define VT_SAFE_STATE_LEAVING     3u
+#define VT_SAFE_STATUS_CONFIG_ERR_SHIFT 4
+#define VT_SAFE_ENTRY_MASK        0x00FFFFFFu
+#define VT_SAFE_CLEAR_CONFIG_ERR  (1u << 0)
+#define VT_SAFE_SLOT_OWNER_SHIFT  0
+#define VT_SAFE_SLOT_DIR_SHIFT    4
+#define VT_SAFE_SLOT_DIR_IDLE     0u
+#define VT_SAFE_SLOT_DIR_READ     1u
+#define VT_SAFE_SLOT_DIR_WRITE    2u
+#define VT_SAFE_SLOT_BG_SHIFT     8
+#define VT_SAFE_SLOT_RANK_SHIFT   12
+
 /* Per-port QoS */
 #define VT_QOS_BASE(n)            (0x0400u + 0x20u * (n))
 #define VT_QOS_QUANTUM(n)         (VT_QOS_BASE(n) + 0x00u)

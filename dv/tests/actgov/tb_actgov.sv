@@ -29,6 +29,10 @@ module tb_actgov
   logic [NUM_PORTS-1:0][31:0] abo_cost;
 
   vt_act_if #(.NUM_PORTS(NUM_PORTS)) act[NUM_SUBCH] ();
+  vt_safe_if #(
+      .NUM_PORTS(NUM_PORTS),
+      .NUM_RANKS(NUM_RANKS)
+  ) safe[NUM_SUBCH] ();
 
   always_comb begin
     cfg           = '0;
@@ -43,6 +47,8 @@ module tb_actgov
     assign act[s].act_bg    = act_bg[s*BG_W+:BG_W];
     assign act[s].act_bank  = act_bank[s*BA_W+:BA_W];
     assign act[s].act_hold  = '0;
+    assign safe[s].state = SAFE_OFF;
+    assign safe[s].period_start = 1'b0;
     assign hot_max[s*NUM_PORTS*16+:NUM_PORTS*16] = u_actgov.g_subch[s].u_subch.hot_max;
     assign hot_max_prev[s*NUM_PORTS*16+:NUM_PORTS*16] = u_actgov.g_subch[s].u_subch.hot_max_prev;
   end
@@ -56,6 +62,7 @@ module tb_actgov
       .rst_n        (rst_n),
       .cfg          (cfg),
       .act          (act),
+      .safe         (safe),
       .alert_n      ('1),
       .row_issued   (row_issued),
       .abo_max_clear(1'b0),

@@ -7,8 +7,10 @@ from common.vt_sim import REPO, run
 SOURCES = [
     REPO / "rtl/vt_pkg.sv",
     REPO / "rtl/vt_act_if.sv",
+    REPO / "rtl/vt_safe_if.sv",
     REPO / "rtl/vt_ram_1r1w.sv",
     REPO / "rtl/vt_actgov_subch.sv",
+    REPO / "rtl/vt_actgov_cap.sv",
     REPO / "rtl/vt_actgov.sv",
     REPO / "dv/checkers/vt_actgov_chk.sv",
     REPO / "dv/tests/actgov/tb_actgov.sv",

@@ -188,7 +188,10 @@ module tb_init
       .abo_count,
       .abo_max_clear,
       .abo_event,
-      .alert_stuck_event
+      .alert_stuck_event,
+      .safe_status('0),
+      .safe_err_clear(),
+      .zq_hold(1'b0)
   );
 
 endmodule

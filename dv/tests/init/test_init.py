@@ -12,6 +12,7 @@ SOURCES = [REPO / path for path in (
     "rtl/vt_mrr_if.sv",
     "rtl/vt_sync.sv",
     "rtl/vt_apb_bridge.sv",
+    "rtl/vt_safe_regs.sv",
     "rtl/vt_regfile.sv",
     "rtl/vt_tblseq.sv",
     "rtl/vt_init_commit.sv",

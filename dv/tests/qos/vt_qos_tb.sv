@@ -118,6 +118,8 @@ module vt_qos_tb
       .scrub_valid(scrub_valid),
       .scrub_req  (scrub_req),
       .scrub_ready(scrub_ready),
+      .safe_state (SAFE_OFF),
+      .safe_port  ('0),
       .act_count  (act_count)
   );
 

@@ -114,6 +114,8 @@ class RefmModel:
         self.idle = [0] * nranks
         self.alert_high = [0] * nranks
         self.abo = None
+        # Cycle up to which each rank's last RFMab still runs
+        self.rfm_busy_until = [-1] * nranks
         self.catch_up = [False] * nranks
         self.lat_passed = [False] * nranks
         self.enabled = False
@@ -220,8 +222,12 @@ class RefmModel:
                 served = [not self.sr[r] for r in range(n)]
             else:
                 served = a.served
-            self.abo = a = Abo(seen=k, served=served, rfm_done=[0] * n,
-                               first_rfm=[False] * n)
+            # An RFMab still running when the alert is seen is the rank's first RFM for it
+            running = [served[r] and self.rfm_busy_until[r] > k for r in range(n)]
+            self.abo = a = Abo(seen=k, served=served, rfm_done=[int(x) for x in running],
+                               first_rfm=list(running))
+            if any(running):
+                a.rfm_end = max(self.rfm_busy_until[r] for r in range(n) if running[r])
             self.stats.alerts += 1
 
         # ABO gate, released only once recovery has completed
@@ -440,6 +446,7 @@ class RefmModel:
                 self.error(k, f"rank {r} pulled in to debt {self.debt[r]}, below -PULLIN")
         elif cmd == ROW["RFMAB"]:
             self.stats.rfms[r] += 1
+            self.rfm_busy_until[r] = k + cycles(cfg.t_rfm, phase)
             if a is None:
                 self.error(k, f"RFM on rank {r} outside an ABO")
                 return

@@ -114,6 +114,13 @@ module tb_refm
   assign maint.tbl_close     = {NUM_RANKS{commit_hold}};
   assign maint.commit_hold   = commit_hold;
 
+  // Timing-safe mode stays off in these tests
+  vt_safe_if #(.NUM_RANKS(NUM_RANKS)) safe ();
+
+  assign safe.state = SAFE_OFF;
+  assign safe.start = 1'b0;
+  assign safe.zq_busy = 1'b0;
+
   vt_refm #(
       .NUM_RANKS(NUM_RANKS)
   ) u_refm (
@@ -121,6 +128,7 @@ module tb_refm
       .rst_n      (rst_n),
       .cfg        (cfg),
       .maint      (maint.refm),
+      .safe       (safe.refm),
       .enable     (enable),
       .alert_n    (alert_n),
       .pd_state   (pd_state),
@@ -143,6 +151,7 @@ module tb_refm
       .enable     (enable),
       .alert_n    (alert_n),
       .abo_active (abo_active),
+      .power_hold (1'b0),
       .ref_due    (ref_due),
       .ref_pending(ref_pending),
       .pd_state   (pd_state),

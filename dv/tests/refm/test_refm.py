@@ -7,8 +7,10 @@ from common.vt_sim import REPO, run
 SOURCES = [
     REPO / "rtl/vt_pkg.sv",
     REPO / "rtl/vt_maint_if.sv",
+    REPO / "rtl/vt_safe_if.sv",
     REPO / "rtl/vt_refm_rank.sv",
     REPO / "rtl/vt_refm_abo.sv",
+    REPO / "rtl/vt_refm_window.sv",
     REPO / "rtl/vt_refm.sv",
     REPO / "rtl/vt_pwr.sv",
     REPO / "dv/checkers/vt_refm_chk.sv",

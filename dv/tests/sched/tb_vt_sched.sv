@@ -159,6 +159,17 @@ module tb_vt_sched
   assign act.act_hold = act_hold;
   assign rdtag.credit_return = credit_return;
 
+  // Timing-safe mode stays off in these tests
+  vt_safe_if #(
+      .NUM_PORTS(NUM_PORTS),
+      .NUM_RANKS(NUM_RANKS)
+  ) safe ();
+
+  assign safe.state = SAFE_OFF;
+  assign safe.start = 1'b0;
+  assign safe.hold_ahead = 1'b0;
+  assign safe.capped = '0;
+
   vt_sched #(
       .NUM_PORTS(NUM_PORTS),
       .NUM_RANKS(NUM_RANKS),
@@ -172,6 +183,7 @@ module tb_vt_sched
       .maint(maint.sched),
       .act(act.sched),
       .rdtag(rdtag.sched),
+      .safe(safe.sched),
       .row_cmd(row_slot),
       .col_cmd(col_slot)
   );

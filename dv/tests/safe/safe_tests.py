@@ -1,0 +1,311 @@
+"""Timing-safe slot engine inside vt_sched, against the slot model and the queue model."""
+
+import os
+import random
+from collections import deque
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, RisingEdge
+
+from slot_model import COL_PHASE, IDLE, READ, ROW_PHASE, WRITE, CANDIDATE_LEAD, Slot, SlotModel, pack_table
+from tests.sched.queue_model import COL_NAMES, ROW_NAMES, QueueModel
+from tests.tcheck.timing_model import RESET_TIMING, pack_timing
+
+RANKS = int(os.environ.get("VT_RANKS", "2"))
+RQ_DEPTH = int(os.environ.get("VT_RQ", "64"))
+WQ_DEPTH = int(os.environ.get("VT_WQ", "32"))
+PORTS = int(os.environ.get("VT_PORTS", "8"))
+BANKS = RANKS * 32
+CREDIT_DELAY = 12
+SAFE_ON = 2
+START_AT = 10
+
+CLOCK = None
+
+
+def example_table():
+    """Ports 0 and 1 each read and then write every bank group, with one idle slot for the
+    write-to-read turnaround. Each bank group comes back after 8 slots (40 cycles)."""
+    slots = [Slot(owner=j // 8, dir=READ, bg=j % 8) for j in range(16)]
+    slots += [Slot(owner=j // 8, dir=WRITE, bg=j % 8) for j in range(16)]
+    slots.append(Slot(dir=IDLE))
+    return slots
+
+
+class SafeBench:
+    def __init__(self, dut, table, slot_len=5, timing=None, holds=(), seed=1):
+        self.dut = dut
+        self.timing = dict(timing or RESET_TIMING)
+        self.table = list(table)
+        self.slot_len = slot_len
+        self.model = QueueModel(RANKS, RQ_DEPTH, WQ_DEPTH, self.timing)
+        self.model.rng = random.Random(seed)
+        self.slots = SlotModel(self.table, slot_len, len(self.table), self.timing, PORTS, holds)
+        self.holds = list(holds)
+        self.returns = deque()
+        self.errors = []
+        self.row_exp = {}
+        self.col_exp = {}
+        self.inflight = {}
+        self.served = []
+        self.acts = []
+        self.slot_errors = 0
+        self.starts = {}
+        self.capped = set()
+
+    async def start(self):
+        global CLOCK
+        if CLOCK is None or CLOCK.done():
+            CLOCK = cocotb.start_soon(Clock(self.dut.clk, 2500, unit="ps").start())
+        dut = self.dut
+        dut.rst_n.value = 0
+        dut.timing.value = pack_timing(self.timing)
+        for name, value in dict(page_policy=1, wm_high=24, wm_low=8, rank_switch=16, lat_en=0, lat_port=0,
+                                adapt_idle=32).items():
+            getattr(dut, name).value = value
+        dut.slot_len.value = self.slot_len
+        dut.frame_slots.value = len(self.table)
+        dut.slot_table.value = pack_table(self.table)
+        for name in ("abo_req", "ref_req", "tbl_req", "pwr_req", "ref_urgent", "abo_block_act", "abo_close",
+                     "ref_block_act", "ref_close", "tbl_block_act", "tbl_close", "pwr_block_act", "pwr_close",
+                     "act_hold", "credit_return", "safe_start", "hold_ahead", "capped"):
+            getattr(dut, name).value = 0
+        dut.abo_col_allow.value = 1
+        dut.safe_state.value = SAFE_ON
+        self.drive()
+        for _ in range(4):
+            await RisingEdge(dut.clk)
+        dut.rst_n.value = 1
+        await FallingEdge(dut.clk)
+        horizon = 200000
+        self.starts = {t: j for t, j in self.slots.starts(horizon)}
+
+    @property
+    def tau(self):
+        return self.model.cycle - START_AT
+
+    def read(self, name):
+        value = getattr(self.dut, name).value
+        return value.to_unsigned() if hasattr(value, "to_unsigned") else int(value)
+
+    def hold_at(self, tau):
+        return any(w <= tau < w + length for w, length in self.holds)
+
+    def expect(self):
+        """Pick the request of the slot starting three cycles from now, as the specification says."""
+        start = self.tau + CANDIDATE_LEAD
+        if start not in self.starts:
+            return
+        entry = self.table[self.starts[start]]
+        live = {uid for uid, col_at in self.inflight.items() if col_at >= self.model.cycle}
+        e = self.slots.choose(self.model, entry, live)
+        if e is None:
+            return
+        base = START_AT + start
+        pre = start + self.slots.pre_delay
+        if pre in self.starts:
+            pre += 1
+        self.row_exp[base] = ("ACT", e.rank, e.bg, e.bank, e.row)
+        write = e.write and not (e.rmw and not e.rmw_read_done)
+        self.col_exp[base + self.slots.col_delay] = ("WR" if write else "RD", e.uid)
+        self.row_exp[START_AT + pre] = ("PRE", e.rank, e.bg, e.bank, None)
+        self.inflight[e.uid] = base + self.slots.col_delay
+
+    def drive(self):
+        dut = self.dut
+        for name, value in self.model.vectors().items():
+            getattr(dut, name).value = value
+        dut.safe_start.value = int(self.tau == 0)
+        # The engine launches a slot four cycles before its ACT, so the hold is seen that far ahead
+        dut.hold_ahead.value = int(self.tau >= 0 and self.hold_at(self.tau + 4))
+        capped = 0
+        for port, rank, bg, bank in self.capped:
+            capped |= 1 << (port * BANKS + (rank << 5 | bg << 2 | bank))
+        dut.capped.value = capped
+        returning = 1 if self.returns and self.returns[0] <= self.model.cycle else 0
+        if returning:
+            self.returns.popleft()
+        dut.credit_return.value = returning
+
+    def sample(self):
+        k = self.model.cycle
+        row = col = None
+        if self.read("row_valid"):
+            row = (ROW_NAMES[self.read("row_cmd")], self.read("row_rank"), self.read("row_bg"),
+                   self.read("row_bank"), self.read("row_addr"), self.read("row_phase"))
+        if self.read("col_valid"):
+            col = (COL_NAMES[self.read("col_cmd")], self.read("col_rank"), self.read("col_bg"),
+                   self.read("col_bank"), self.read("col_addr") & 0x3F, self.read("col_phase"))
+        from_wq = self.read("col_from_wq")
+        idx = self.read("col_wq_idx") if from_wq else self.read("col_rq_idx")
+        rmw = self.read("col_rmw_rd")
+        if self.read("slot_err"):
+            self.slot_errors += 1
+        served, errors = self.model.apply(row, col, from_wq, idx, rmw)
+        self.errors += [f"cycle {k}: {e}" for e in errors]
+        if self.read("rd_push"):
+            self.returns.append(k + CREDIT_DELAY)
+
+        want_row = self.row_exp.pop(k, None)
+        if row is not None:
+            self.acts.append((k, row)) if row[0] == "ACT" else None
+            got = (row[0], row[1], row[2], row[3], row[4] if row[0] == "ACT" else None)
+            if want_row is None or got != want_row or row[5] != ROW_PHASE:
+                self.errors.append(f"cycle {k} (tau {self.tau}): row {row}, expected {want_row}")
+        elif want_row is not None:
+            self.errors.append(f"cycle {k} (tau {self.tau}): no row command, expected {want_row}")
+        want_col = self.col_exp.pop(k, None)
+        if col is not None:
+            got = (col[0], served.uid if served is not None else None)
+            if want_col is None or got != want_col or col[5] != COL_PHASE:
+                self.errors.append(f"cycle {k} (tau {self.tau}): column {col} for {got}, expected {want_col}")
+            if served is not None:
+                self.served.append((k, col[0], served.port, served.uid))
+        elif want_col is not None:
+            self.errors.append(f"cycle {k} (tau {self.tau}): no column command, expected {want_col}")
+
+    async def step(self, cycles=1):
+        for _ in range(cycles):
+            if self.tau >= 0:
+                self.expect()
+            self.drive()
+            self.sample()
+            await FallingEdge(self.dut.clk)
+        assert not self.errors, "\n".join(self.errors[:20])
+
+    async def run_until_empty(self, limit=20000):
+        for _ in range(limit):
+            if not self.model.entries() and not self.row_exp and not self.col_exp:
+                await self.step(8)
+                return
+            await self.step()
+        left = [e.name() for e in self.model.entries()]
+        raise AssertionError(f"entries left after {limit} cycles: {left}")
+
+
+def stimulus(rng, ports, count, span, rmw=True, rank=0):
+    """Requests (cycle, port, write, partial, bg, bank, row, col), sorted by cycle."""
+    out = []
+    for _ in range(count):
+        write = rng.random() < 0.4
+        out.append((rng.randrange(span), rng.choice(ports), write, rmw and write and rng.random() < 0.3,
+                    rng.randrange(8), rng.randrange(4), rng.randrange(1 << 12), rng.randrange(64)))
+    return sorted(out)
+
+
+async def play(bench, requests, extra=0):
+    """Insert each request at its cycle or, like admission in the mode, once its port has room in its
+    own share of the queue. Requests of one port keep their order."""
+    waiting = {port: deque(r for r in requests if r[1] == port) for port in {r[1] for r in requests}}
+    share = {False: RQ_DEPTH // PORTS, True: WQ_DEPTH // PORTS}
+    while any(waiting.values()) or bench.model.entries() or bench.row_exp or bench.col_exp:
+        for port, queue in waiting.items():
+            if queue and queue[0][0] <= bench.tau:
+                _, _, write, partial, bg, bank, row, col = queue[0]
+                held = sum(1 for e in bench.model.entries() if e.port == port and e.write == write)
+                if held < share[write]:
+                    queue.popleft()
+                    assert bench.model.insert(write, 0, bg, bank, row, col, port=port, rmw=partial) is not None
+        await bench.step()
+        if bench.tau > 40000:
+            raise AssertionError(f"no progress: {[e.name() for e in bench.model.entries()]}")
+    await bench.step(extra)
+
+
+@cocotb.test()
+async def slots_at_fixed_times(dut):
+    """Every command of every slot at its fixed cycle and phase, with reads, writes and partial writes."""
+    bench = SafeBench(dut, example_table())
+    await bench.start()
+    await bench.step(START_AT)
+    rng = random.Random(3)
+    await play(bench, stimulus(rng, [0, 1], 60, 1500), extra=40)
+    assert bench.slot_errors == 0, f"{bench.slot_errors} configuration errors on a legal table"
+    assert len(bench.served) >= 60
+
+
+@cocotb.test()
+async def victim_timing_ignores_attacker(dut):
+    """Port 1's commands fall in the same cycles whether port 0 is idle or streams to every bank group."""
+    rng = random.Random(7)
+    victim = stimulus(rng, [1], 40, 2000)
+    attacker = stimulus(rng, [0], 150, 2000)
+    logs = []
+    for traffic in (victim, sorted(victim + attacker)):
+        bench = SafeBench(dut, example_table())
+        await bench.start()
+        await bench.step(START_AT)
+        await play(bench, traffic, extra=40)
+        assert bench.slot_errors == 0
+        logs.append([(k, cmd) for k, cmd, port, _ in bench.served if port == 1])
+    first = next((n for n, (a, b) in enumerate(zip(logs[0], logs[1])) if a != b), min(len(logs[0]), len(logs[1])))
+    assert logs[0] == logs[1], f"victim columns differ from {first}: {logs[0][first:first + 4]} / {logs[1][first:first + 4]}"
+    assert len(logs[0]) >= 40
+
+
+@cocotb.test()
+async def windows_hold_the_frame(dut):
+    """No slot starts inside a window; the frame carries on with its next entry afterwards."""
+    holds = [(200, 128), (700, 400)]
+    bench = SafeBench(dut, example_table(), holds=holds)
+    await bench.start()
+    await bench.step(START_AT)
+    rng = random.Random(11)
+    await play(bench, stimulus(rng, [0, 1], 80, 1400), extra=40)
+    for k, row in bench.acts:
+        tau = k - START_AT
+        assert not any(w <= tau < w + length for w, length in holds), f"ACT at tau {tau} inside a window"
+    assert bench.slot_errors == 0
+
+
+@cocotb.test()
+async def pre_moves_off_a_slot_start(dut):
+    """With P a multiple of L each PRE goes one cycle late, clear of the next slot's ACT."""
+    timing = dict(RESET_TIMING, t_wrp=100)
+    bench = SafeBench(dut, example_table(), timing=timing)
+    assert bench.slots.pre_delay % bench.slot_len == 0
+    await bench.start()
+    await bench.step(START_AT)
+    rng = random.Random(5)
+    await play(bench, stimulus(rng, [0, 1], 50, 1200), extra=40)
+    assert bench.slot_errors == 0
+
+
+@cocotb.test()
+async def capped_bank_is_skipped(dut):
+    """A port at its ACT cap on one bank has its requests to that bank passed over."""
+    bench = SafeBench(dut, example_table())
+    bench.capped = {(0, 0, 0, 0)}
+    bench.slots.capped = bench.capped
+    await bench.start()
+    await bench.step(START_AT)
+    for n in range(6):
+        bench.model.insert(False, 0, 0, 0, 10 + n, n, port=0)
+        bench.model.insert(False, 0, 0, 1, 20 + n, n, port=0)
+    await bench.step(1400)
+    left = {(e.bank, e.port) for e in bench.model.entries()}
+    assert left == {(0, 0)}, f"left in the queue: {left}"
+    assert all(row[3] != 0 for _, row in bench.acts), "ACT to the capped bank"
+
+
+@cocotb.test()
+async def illegal_table_sets_error(dut):
+    """A table that writes one bank group in back-to-back slots drops slot commands and flags it."""
+    table = [Slot(owner=0, dir=WRITE, bg=0), Slot(owner=1, dir=WRITE, bg=0)]
+    bench = SafeBench(dut, table, slot_len=2)
+    await bench.start()
+    await bench.step(START_AT)
+    for n in range(4):
+        bench.model.insert(True, 0, 0, n, 30 + n, n, port=0)
+        bench.model.insert(True, 0, 0, n, 40 + n, n, port=1)
+    # The model's expectations do not hold for this table; only legality and the flag are checked
+    for _ in range(300):
+        bench.row_exp.clear()
+        bench.col_exp.clear()
+        bench.drive()
+        bench.sample()
+        bench.errors = [e for e in bench.errors if "expected" not in e]
+        await FallingEdge(dut.clk)
+    assert not bench.errors, "\n".join(bench.errors[:10])
+    assert bench.slot_errors > 0, "no configuration error"

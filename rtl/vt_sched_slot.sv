@@ -1,0 +1,439 @@
+// Timing-safe slot engine of one subchannel.
+// Slots of L cycles walk the slot table. A slot launched in cycle x takes its
+// table entry in x, registers the owner's candidates in x + 1 and the oldest of
+// them in x + 2, and presents the ACT to the issue stage in x + 3, so the ACT is
+// driven four cycles after launch. Each ACT gets an in-flight record, aged from
+// the cycle its ACT is driven, that has its RD or WR driven C cycles later and
+// its PRE P cycles later (one more when a slot starts in that cycle), so nothing
+// in a slot depends on another port.
+module vt_sched_slot
+  import vt_pkg::*;
+  import vt_sched_pkg::*;
+#(
+    parameter  int unsigned NUM_PORTS = 8,
+    parameter  int unsigned NUM_RANKS = 2,
+    parameter  int unsigned RQ_DEPTH  = 64,
+    parameter  int unsigned WQ_DEPTH  = 32,
+    localparam int unsigned BANKS     = NUM_RANKS * BANKS_PER_RANK
+) (
+    input logic clk,
+    input logic rst_n,
+    // verilator lint_off UNUSEDSIGNAL
+    // Every unit reads only its own fields of the shared configuration
+    input vt_cfg_t cfg,
+    // verilator lint_on UNUSEDSIGNAL
+
+    vt_safe_if.sched safe,
+
+    // Queue entries
+    input logic          [RQ_DEPTH-1:0]               rq_valid,
+    input logic          [RQ_DEPTH-1:0]               rq_blocked,
+    input vt_line_addr_t [RQ_DEPTH-1:0]               rq_addr,
+    input logic          [RQ_DEPTH-1:0][  PORT_W-1:0] rq_port,
+    input logic          [RQ_DEPTH-1:0][RQ_DEPTH-1:0] rq_older,
+    input logic          [WQ_DEPTH-1:0]               wq_valid,
+    input logic          [WQ_DEPTH-1:0]               wq_blocked,
+    input vt_line_addr_t [WQ_DEPTH-1:0]               wq_addr,
+    input logic          [WQ_DEPTH-1:0][  PORT_W-1:0] wq_port,
+    input logic          [WQ_DEPTH-1:0]               wq_scrub,
+    input logic          [WQ_DEPTH-1:0]               wq_need_rmw_rd,
+    input logic          [WQ_DEPTH-1:0]               wq_wr_ready,
+    input logic          [WQ_DEPTH-1:0][WQ_DEPTH-1:0] wq_older,
+
+    // Alert back-off blocks ACTs; slot commands it stops are no configuration error
+    input logic [NUM_RANKS-1:0] abo_block,
+
+    // Commands driven this cycle; only their kind is checked
+    // verilator lint_off UNUSEDSIGNAL
+    input vt_row_slot_t row_cmd,
+    input vt_col_slot_t col_cmd,
+    // verilator lint_on UNUSEDSIGNAL
+
+    output logic         active,
+    output logic         busy,
+    output vt_row_pick_t row_pick,
+    output vt_col_pick_t col_pick
+);
+
+  localparam int unsigned RECORDS = 16;
+  localparam int unsigned REC_W = $clog2(RECORDS);
+  localparam int unsigned AGE_W = 8;
+  localparam int unsigned DELAY_W = TCK_W - PHASE_W + 2;
+  localparam int unsigned PORT_IDX_W = NUM_PORTS > 1 ? $clog2(NUM_PORTS) : 1;
+  localparam int unsigned BI_W = $clog2(BANKS);
+  localparam int unsigned RQ_W = $clog2(RQ_DEPTH);
+  localparam int unsigned WQ_W = $clog2(WQ_DEPTH);
+  localparam logic [7:0] MIN_SLOT_LEN = 8'd2;
+  localparam logic [7:0] FULL_FRAME = 8'(SAFE_SLOTS);
+  // The first slot is launched so that its ACT is driven at tau = 8
+  localparam logic [7:0] FIRST_WAIT = 8'd3;
+  // Tail room of a WR at phase 2 before its PRE at phase 0
+  localparam logic [TCK_W-1:0] WR_TAIL = TCK_W'(2);
+
+  typedef struct packed {
+    logic              valid;
+    logic              from_wq;
+    logic [IDX_W-1:0]  idx;
+    logic              rmw;
+    logic              write;
+    logic [RANK_W-1:0] rank;
+    logic [BG_W-1:0]   bg;
+    logic [BA_W-1:0]   bank;
+  } vt_slot_win_t;
+
+  typedef struct packed {
+    logic              valid;
+    logic              acted;
+    logic              late;
+    logic [AGE_W-1:0]  age;
+    vt_slot_win_t      win;
+  } vt_slot_rec_t;
+
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic logic [BI_W-1:0] bank_of(vt_line_addr_t a);
+    return BI_W'({a.rank, a.bg, a.bank});
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  function automatic logic [IDX_W-1:0] encode(logic [MAX_RQ-1:0] onehot);
+    logic [IDX_W-1:0] idx;
+    idx = '0;
+    for (int unsigned i = 0; i < MAX_RQ; i++) if (onehot[i]) idx = idx | IDX_W'(i);
+    return idx;
+  endfunction
+
+  // Fixed offsets from the timing set
+  logic [AGE_W-1:0] col_delay;
+  logic [AGE_W-1:0] pre_delay;
+  logic [7:0] slot_len;
+  logic [7:0] frame_slots;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      col_delay   <= '0;
+      pre_delay   <= '0;
+      slot_len    <= MIN_SLOT_LEN;
+      frame_slots <= FULL_FRAME;
+    end else begin
+      col_delay <= AGE_W'((cfg.timing.t_rcd + TCK_W'(PHASES - 1)) >> PHASE_W);
+      pre_delay <= AGE_W'((cfg.timing.t_rcd + TCK_W'(PHASES - 1)) >> PHASE_W) +
+          AGE_W'(DELAY_W'((cfg.timing.t_wrp + WR_TAIL + TCK_W'(PHASES - 1)) >> PHASE_W));
+      slot_len <= (cfg.safe.slot_len < MIN_SLOT_LEN) ? MIN_SLOT_LEN : cfg.safe.slot_len;
+      frame_slots <= (cfg.safe.frame_slots == '0 || cfg.safe.frame_slots > FULL_FRAME) ? FULL_FRAME
+          : cfg.safe.frame_slots;
+    end
+  end
+
+  // Frame
+  logic [7:0] slot_wait;
+  logic [SAFE_SLOT_W-1:0] slot_index;
+  logic launch;
+
+  assign launch = active && slot_wait == '0 && !safe.hold_ahead;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      active     <= 1'b0;
+      slot_wait  <= '0;
+      slot_index <= '0;
+    end else if (safe.start) begin
+      active     <= 1'b1;
+      slot_wait  <= FIRST_WAIT;
+      slot_index <= '0;
+    end else if (safe.state == SAFE_OFF) begin
+      active <= 1'b0;
+    end else if (active) begin
+      if (slot_wait != '0) begin
+        slot_wait <= slot_wait - 1'b1;
+      end else if (launch) begin
+        slot_wait  <= slot_len - 1'b1;
+        slot_index <= (32'(slot_index) + 1 >= 32'(frame_slots)) ? '0 : slot_index + 1'b1;
+      end
+    end
+  end
+
+  // Stage 1: table entry
+  vt_safe_slot_t entry_q;
+  logic launch_q1;
+  logic launch_q2;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      launch_q1 <= 1'b0;
+      launch_q2 <= 1'b0;
+      entry_q   <= '0;
+    end else begin
+      launch_q1 <= launch;
+      launch_q2 <= launch_q1;
+      entry_q   <= cfg.safe.slot[slot_index];
+      if (32'(cfg.safe.slot[slot_index].owner) >= NUM_PORTS) entry_q.dir <= SLOT_IDLE;
+    end
+  end
+
+  // Stage 2: the owner's candidates
+  logic [RQ_DEPTH-1:0] rq_taken;
+  logic [WQ_DEPTH-1:0] wq_taken;
+  vt_slot_win_t winner_q;
+  logic [RQ_DEPTH-1:0] rq_cand;
+  logic [WQ_DEPTH-1:0] wq_cand;
+  logic [RQ_DEPTH-1:0] rq_cand_q;
+  logic [WQ_DEPTH-1:0] wq_cand_q;
+  logic read_slot_q;
+  logic [PORT_IDX_W-1:0] owner_q;
+  logic [BANKS-1:0] owner_capped;
+
+  assign owner_capped = safe.capped[PORT_IDX_W'(entry_q.owner)];
+
+  always_comb begin
+    automatic logic reading = entry_q.dir == SLOT_READ;
+    automatic logic writing = entry_q.dir == SLOT_WRITE;
+    for (int unsigned i = 0; i < RQ_DEPTH; i++) begin
+      automatic
+      logic
+      just_won = winner_q.valid && !winner_q.from_wq && winner_q.idx == IDX_W'(i);
+      rq_cand[i] = reading && rq_valid[i] && !rq_blocked[i] && !rq_taken[i] && !just_won &&
+          rq_port[i] == entry_q.owner && rq_addr[i].rank == entry_q.rank &&
+          rq_addr[i].bg == entry_q.bg && !owner_capped[bank_of(rq_addr[i])];
+    end
+    for (int unsigned j = 0; j < WQ_DEPTH; j++) begin
+      automatic
+      logic
+      just_won = winner_q.valid && winner_q.from_wq && winner_q.idx == IDX_W'(j);
+      automatic
+      logic
+      kind_ok = reading ? wq_need_rmw_rd[j] : (writing && wq_wr_ready[j] && !wq_need_rmw_rd[j]);
+      wq_cand[j] = kind_ok && wq_valid[j] && !wq_blocked[j] && !wq_scrub[j] && !wq_taken[j] &&
+          !just_won && wq_port[j] == entry_q.owner && wq_addr[j].rank == entry_q.rank &&
+          wq_addr[j].bg == entry_q.bg && !owner_capped[bank_of(wq_addr[j])];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rq_cand_q   <= '0;
+      wq_cand_q   <= '0;
+      read_slot_q <= 1'b0;
+      owner_q     <= '0;
+    end else begin
+      rq_cand_q   <= launch_q1 ? rq_cand : '0;
+      wq_cand_q   <= launch_q1 ? wq_cand : '0;
+      read_slot_q <= entry_q.dir == SLOT_READ;
+      owner_q     <= PORT_IDX_W'(entry_q.owner);
+    end
+  end
+
+  // Stage 3: the oldest candidate. In a read slot a port's reads and its
+  // read-modify-write reads take turns when both wait.
+  vt_slot_rec_t [RECORDS-1:0] rec_q;
+  logic [REC_W-1:0] alloc_q;
+  logic [NUM_PORTS-1:0] rmw_turn_q;
+  logic [MAX_RQ-1:0] rq_oldest;
+  logic [MAX_RQ-1:0] wq_oldest;
+  logic [MAX_RQ-1:0][MAX_RQ-1:0] rq_older_x;
+  logic [MAX_RQ-1:0][MAX_RQ-1:0] wq_older_x;
+  logic pick_wq;
+  logic both_kinds;
+  logic records_full;
+  vt_slot_win_t winner_d;
+
+  always_comb begin
+    rq_older_x = '0;
+    wq_older_x = '0;
+    for (int unsigned i = 0; i < RQ_DEPTH; i++) rq_older_x[i] = MAX_RQ'(rq_older[i]);
+    for (int unsigned j = 0; j < WQ_DEPTH; j++) wq_older_x[j] = MAX_RQ'(wq_older[j]);
+  end
+
+  assign rq_oldest = oldest(MAX_RQ'(rq_cand_q), rq_older_x, RQ_DEPTH);
+  assign wq_oldest = oldest(MAX_RQ'(wq_cand_q), wq_older_x, WQ_DEPTH);
+  assign both_kinds = |rq_cand_q && |wq_cand_q;
+  assign pick_wq = |wq_cand_q && (!(|rq_cand_q) || rmw_turn_q[owner_q]);
+  assign records_full = rec_q[alloc_q].valid;
+
+  always_comb begin
+    automatic vt_line_addr_t a;
+    a = '0;
+    for (int unsigned i = 0; i < RQ_DEPTH; i++) if (!pick_wq && rq_oldest[i]) a = a | rq_addr[i];
+    for (int unsigned j = 0; j < WQ_DEPTH; j++) if (pick_wq && wq_oldest[j]) a = a | wq_addr[j];
+    winner_d.valid   = launch_q2 && (|rq_cand_q || |wq_cand_q) && !records_full;
+    winner_d.from_wq = pick_wq;
+    winner_d.idx     = encode(pick_wq ? wq_oldest : rq_oldest);
+    winner_d.rmw     = pick_wq && read_slot_q;
+    winner_d.write   = pick_wq && !read_slot_q;
+    winner_d.rank    = a.rank;
+    winner_d.bg      = a.bg;
+    winner_d.bank    = a.bank;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      winner_q   <= '0;
+      rmw_turn_q <= '0;
+    end else begin
+      winner_q <= winner_d;
+      if (winner_d.valid && read_slot_q && both_kinds) rmw_turn_q[owner_q] <= !pick_wq;
+    end
+  end
+
+  // In-flight records
+  logic act_seen;
+  logic col_seen;
+  logic pre_seen;
+  logic [RECORDS-1:0] col_due;
+  logic [RECORDS-1:0] col_check;
+  logic [RECORDS-1:0] pre_due;
+  logic [RECORDS-1:0] pre_check;
+  logic [RECORDS-1:0] act_check;
+  logic [RQ_DEPTH-1:0] rq_release;
+  logic [WQ_DEPTH-1:0] wq_release;
+  logic slot_err;
+
+  assign act_seen = row_cmd.valid && row_cmd.cmd == ROW_ACT;
+  assign pre_seen = row_cmd.valid && row_cmd.cmd == ROW_PRE;
+  assign col_seen = col_cmd.valid && col_cmd.cmd != COL_MRR;
+
+  always_comb begin
+    rq_release = '0;
+    wq_release = '0;
+    slot_err   = 1'b0;
+    for (int unsigned r = 0; r < RECORDS; r++) begin
+      automatic vt_slot_rec_t rec = rec_q[r];
+      automatic logic acted = rec.acted || (rec.age == '0 && act_seen);
+      act_check[r] = rec.valid && rec.age == '0;
+      col_due[r]   = rec.valid && acted && rec.age + AGE_W'(2) == col_delay;
+      col_check[r] = rec.valid && rec.acted && rec.age == col_delay;
+      pre_due[r]   = rec.valid && acted && (rec.late ? rec.age + AGE_W'(1) == pre_delay
+          : rec.age + AGE_W'(2) == pre_delay && !launch_q2);
+      pre_check[r] = rec.valid && rec.acted && rec.age == pre_delay + AGE_W'(rec.late);
+
+      // The entry goes back to the candidates once its column command is
+      // driven or dropped, or when its ACT is dropped
+      if ((act_check[r] && !act_seen) || col_check[r]) begin
+        if (rec.win.from_wq) wq_release[WQ_W'(rec.win.idx)] = 1'b1;
+        else rq_release[RQ_W'(rec.win.idx)] = 1'b1;
+      end
+      if (!abo_block[rec.win.rank] &&
+          ((act_check[r] && !act_seen) || (col_check[r] && !col_seen) || (pre_check[r] && !pre_seen))) begin
+        slot_err = 1'b1;
+      end
+    end
+    if (launch_q2 && records_full && (|rq_cand_q || |wq_cand_q)) slot_err = 1'b1;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rec_q    <= '0;
+      alloc_q  <= '0;
+      rq_taken <= '0;
+      wq_taken <= '0;
+    end else begin
+      for (int unsigned r = 0; r < RECORDS; r++) begin
+        if (rec_q[r].valid) begin
+          rec_q[r].age <= rec_q[r].age + 1'b1;
+          if (act_check[r]) begin
+            rec_q[r].acted <= act_seen;
+            if (!act_seen) rec_q[r].valid <= 1'b0;
+          end
+          if (rec_q[r].acted && !rec_q[r].late && rec_q[r].age + AGE_W'(2) == pre_delay && launch_q2) begin
+            rec_q[r].late <= 1'b1;
+          end
+          if (pre_check[r]) rec_q[r].valid <= 1'b0;
+        end
+      end
+      if (winner_q.valid) begin
+        rec_q[alloc_q] <= '{valid: 1'b1, acted: 1'b0, late: 1'b0, age: '0, win: winner_q};
+        alloc_q <= alloc_q + 1'b1;
+      end
+      for (int unsigned i = 0; i < RQ_DEPTH; i++) begin
+        if (winner_q.valid && !winner_q.from_wq && winner_q.idx == IDX_W'(i)) rq_taken[i] <= 1'b1;
+        else if (rq_release[i]) rq_taken[i] <= 1'b0;
+      end
+      for (int unsigned j = 0; j < WQ_DEPTH; j++) begin
+        if (winner_q.valid && winner_q.from_wq && winner_q.idx == IDX_W'(j)) wq_taken[j] <= 1'b1;
+        else if (wq_release[j]) wq_taken[j] <= 1'b0;
+      end
+    end
+  end
+
+  // Commands presented to the issue stage
+  vt_col_pick_t col_q;
+  vt_row_pick_t pre_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      col_q <= '0;
+      pre_q <= '0;
+    end else begin
+      col_q <= '0;
+      pre_q <= '0;
+      for (int unsigned r = 0; r < RECORDS; r++) begin
+        if (col_due[r]) begin
+          col_q <= '{
+              valid: 1'b1,
+              src: SRC_QUEUE,
+              from_wq: rec_q[r].win.from_wq,
+              idx: rec_q[r].win.idx,
+              rmw: rec_q[r].win.rmw,
+              cmd: rec_q[r].win.write ? COL_WR : COL_RD,
+              rank: rec_q[r].win.rank,
+              bg: rec_q[r].win.bg,
+              bank: rec_q[r].win.bank,
+              addr: '0
+          };
+        end
+        if (pre_due[r]) begin
+          pre_q <= '{
+              valid: 1'b1,
+              src: SRC_CLOSE,
+              from_wq: 1'b0,
+              idx: '0,
+              cmd: ROW_PRE,
+              rank: rec_q[r].win.rank,
+              bg: rec_q[r].win.bg,
+              bank: rec_q[r].win.bank,
+              addr: '0
+          };
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    row_pick = pre_q;
+    if (winner_q.valid) begin
+      row_pick = '{
+          valid: 1'b1,
+          src: SRC_QUEUE,
+          from_wq: winner_q.from_wq,
+          idx: winner_q.idx,
+          cmd: ROW_ACT,
+          rank: winner_q.rank,
+          bg: winner_q.bg,
+          bank: winner_q.bank,
+          addr: '0
+      };
+    end
+  end
+
+  assign col_pick = col_q;
+
+  // Status
+  logic slot_err_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      slot_err_q <= 1'b0;
+    end else begin
+      slot_err_q <= slot_err;
+    end
+  end
+
+  assign safe.slot_err = slot_err_q;
+  logic [RECORDS-1:0] rec_valid;
+
+  always_comb begin
+    for (int unsigned r = 0; r < RECORDS; r++) rec_valid[r] = rec_q[r].valid;
+  end
+
+  assign busy = launch_q1 || launch_q2 || winner_q.valid || |rec_valid;
+
+endmodule
