@@ -124,8 +124,8 @@ module vt_refm_window
 
       // Opening, REF first when both are due
       if (open_next) begin
-        open      <= 1'b1;
-        count     <= CYC_W'(1);
+        open  <= 1'b1;
+        count <= CYC_W'(1);
         if (ref_pending || ref_due) begin
           kind        <= WIN_REF;
           cmds_left   <= CMD_W'(NUM_RANKS);

@@ -27,10 +27,10 @@ module vt_safe_ctrl
     vt_safe_if.ctrl safe[NUM_SUBCH],
 
     // Admission: state and the port whose cycle it is
-    output vt_safe_state_e                  state,
+    output vt_safe_state_e                   state,
     output logic            [PORT_IDX_W-1:0] admit_port,
-    output vt_safe_status_t                 status,
-    output logic                            zq_hold
+    output vt_safe_status_t                  status,
+    output logic                             zq_hold
 );
 
   localparam int unsigned SETTLE_W = TCK_W - PHASE_W + 2;
@@ -75,12 +75,12 @@ module vt_safe_ctrl
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      state       <= SAFE_OFF;
-      settle_q    <= '0;
-      entry_count <= '0;
-      tau_q       <= '0;
-      start_q     <= '0;
-      entry_cyc_q <= '0;
+      state        <= SAFE_OFF;
+      settle_q     <= '0;
+      entry_count  <= '0;
+      tau_q        <= '0;
+      start_q      <= '0;
+      entry_cyc_q  <= '0;
       config_err_q <= '0;
     end else begin
       start_q <= '0;
@@ -105,10 +105,10 @@ module vt_safe_ctrl
           end else if (settle_q != '0) begin
             settle_q <= settle_q - 1'b1;
           end else begin
-            state            <= SAFE_ON;
-            tau_q            <= '0;
-            start_q[0]       <= 1'b1;
-            entry_cyc_q      <= entry_count;
+            state       <= SAFE_ON;
+            tau_q       <= '0;
+            start_q[0]  <= 1'b1;
+            entry_cyc_q <= entry_count;
           end
         end
 

@@ -8,28 +8,31 @@ interface vt_safe_if
 );
 
   // Mode sequencer. start is the first cycle of this subchannel's frame timer.
-  vt_safe_state_e                  state;
-  logic                            start;
+  vt_safe_state_e                            state;
+  logic                                      start;
 
   // Window schedule. hold_ahead says a window is open at the slot engine's
   // launch look-ahead; period_start opens each ACT-cap period.
-  logic                            hold_ahead;
-  logic                            window_open;
-  logic                            period_start;
-  logic                            window_err;
+  logic                                      hold_ahead;
+  logic                                      window_open;
+  logic                                      period_start;
+  logic                                      window_err;
 
   // ACT cap reached, per port and bank
-  logic [NUM_PORTS-1:0][BANKS-1:0] capped;
+  logic           [NUM_PORTS-1:0][BANKS-1:0] capped;
 
   // Slot engine
-  logic                            busy;
-  logic                            slot_err;
+  logic                                      busy;
+  logic                                      slot_err;
 
   // ZQ runs: a REF window is open with its refreshes done, and a table run holds a rank
-  logic                            zq_window;
-  logic                            zq_busy;
+  logic                                      zq_window;
+  logic                                      zq_busy;
 
-  modport ctrl(output state, start, input window_open, busy, slot_err, window_err, zq_window, zq_busy);
+  modport ctrl(
+      output state, start,
+      input window_open, busy, slot_err, window_err, zq_window, zq_busy
+  );
 
   modport refm(
       input state, start, zq_busy,

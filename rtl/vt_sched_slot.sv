@@ -82,11 +82,11 @@ module vt_sched_slot
   } vt_slot_win_t;
 
   typedef struct packed {
-    logic              valid;
-    logic              acted;
-    logic              late;
-    logic [AGE_W-1:0]  age;
-    vt_slot_win_t      win;
+    logic             valid;
+    logic             acted;
+    logic             late;
+    logic [AGE_W-1:0] age;
+    vt_slot_win_t     win;
   } vt_slot_rec_t;
 
   // verilator lint_off UNUSEDSIGNAL
@@ -188,17 +188,13 @@ module vt_sched_slot
     automatic logic reading = entry_q.dir == SLOT_READ;
     automatic logic writing = entry_q.dir == SLOT_WRITE;
     for (int unsigned i = 0; i < RQ_DEPTH; i++) begin
-      automatic
-      logic
-      just_won = winner_q.valid && !winner_q.from_wq && winner_q.idx == IDX_W'(i);
+      automatic logic just_won = winner_q.valid && !winner_q.from_wq && winner_q.idx == IDX_W'(i);
       rq_cand[i] = reading && rq_valid[i] && !rq_blocked[i] && !rq_taken[i] && !just_won &&
           rq_port[i] == entry_q.owner && rq_addr[i].rank == entry_q.rank &&
           rq_addr[i].bg == entry_q.bg && !owner_capped[bank_of(rq_addr[i])];
     end
     for (int unsigned j = 0; j < WQ_DEPTH; j++) begin
-      automatic
-      logic
-      just_won = winner_q.valid && winner_q.from_wq && winner_q.idx == IDX_W'(j);
+      automatic logic just_won = winner_q.valid && winner_q.from_wq && winner_q.idx == IDX_W'(j);
       automatic
       logic
       kind_ok = reading ? wq_need_rmw_rd[j] : (writing && wq_wr_ready[j] && !wq_need_rmw_rd[j]);
@@ -299,7 +295,7 @@ module vt_sched_slot
       automatic vt_slot_rec_t rec = rec_q[r];
       automatic logic acted = rec.acted || (rec.age == '0 && act_seen);
       act_check[r] = rec.valid && rec.age == '0;
-      col_due[r]   = rec.valid && acted && rec.age + AGE_W'(2) == col_delay;
+      col_due[r] = rec.valid && acted && rec.age + AGE_W'(2) == col_delay;
       col_check[r] = rec.valid && rec.acted && rec.age == col_delay;
       pre_due[r]   = rec.valid && acted && (rec.late ? rec.age + AGE_W'(1) == pre_delay
           : rec.age + AGE_W'(2) == pre_delay && !launch_q2);

@@ -6,21 +6,21 @@ module vt_safe_chk
     parameter int unsigned RQ_DEPTH = 64,
     parameter int unsigned WQ_DEPTH = 32
 ) (
-    input logic                clk,
-    input logic                rst_n,
-    input logic                active,
-    input logic                winner_valid,
-    input logic                records_full,
-    input logic                launch,
-    input logic                hold_ahead,
-    input logic [RQ_DEPTH-1:0] rq_taken,
-    input logic [RQ_DEPTH-1:0] rq_valid,
-    input logic [WQ_DEPTH-1:0] wq_taken,
-    input logic [WQ_DEPTH-1:0] wq_valid,
-    input vt_row_pick_t        row_pick,
-    input vt_col_pick_t        col_pick,
-    input vt_row_slot_t        row_cmd,
-    input vt_col_slot_t        col_cmd
+    input logic                        clk,
+    input logic                        rst_n,
+    input logic                        active,
+    input logic                        winner_valid,
+    input logic                        records_full,
+    input logic                        launch,
+    input logic                        hold_ahead,
+    input logic         [RQ_DEPTH-1:0] rq_taken,
+    input logic         [RQ_DEPTH-1:0] rq_valid,
+    input logic         [WQ_DEPTH-1:0] wq_taken,
+    input logic         [WQ_DEPTH-1:0] wq_valid,
+    input vt_row_pick_t                row_pick,
+    input vt_col_pick_t                col_pick,
+    input vt_row_slot_t                row_cmd,
+    input vt_col_slot_t                col_cmd
 );
 
   localparam logic [PHASE_W-1:0] COL_PHASE = PHASE_W'(2);
