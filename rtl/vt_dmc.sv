@@ -136,6 +136,10 @@ module vt_dmc
   vt_merge_if merge[NUM_SUBCH] ();
   vt_eccev_if eccev[NUM_SUBCH] ();
   vt_maint_if #(.NUM_RANKS(NUM_RANKS)) maint[NUM_SUBCH] ();
+  vt_safe_if #(
+      .NUM_PORTS(NUM_PORTS),
+      .NUM_RANKS(NUM_RANKS)
+  ) safe[NUM_SUBCH] ();
   vt_mrr_if mrr ();
 
   // AXI ports
@@ -186,6 +190,20 @@ module vt_dmc
     );
   end
 
+  // Timing-safe mode sequencer
+  localparam int unsigned PORT_IDX_W = NUM_PORTS > 1 ? $clog2(NUM_PORTS) : 1;
+  vt_safe_state_e safe_state;
+  logic [PORT_IDX_W-1:0] safe_port;
+  vt_safe_status_t safe_status;
+  logic safe_err_clear;
+  logic [NUM_SUBCH-1:0] queues_empty;
+  logic zq_hold;
+
+  for (genvar k = 0; k < NUM_SUBCH; k++) begin : g_queues_empty
+    assign queues_empty[k] = 32'(admit[k].rq_free) == RQ_DEPTH && 32'(admit[k].wq_free) == WQ_DEPTH;
+    assign safe[k].zq_busy = |maint[k].tbl_block_act;
+  end
+
   // Admission
   logic [NUM_PORTS-1:0][REG_W-1:0] qos_act_count;
   logic [NUM_PORTS-1:0][ACT_RATE_W-1:0] act_rate;
@@ -200,7 +218,9 @@ module vt_dmc
 
   vt_qos #(
       .NUM_PORTS(NUM_PORTS),
-      .NUM_SUBCH(NUM_SUBCH)
+      .NUM_SUBCH(NUM_SUBCH),
+      .RQ_DEPTH (RQ_DEPTH),
+      .WQ_DEPTH (WQ_DEPTH)
   ) u_qos (
       .clk        (clk),
       .rst_n      (rst_sync_n),
@@ -212,6 +232,8 @@ module vt_dmc
       .scrub_valid(scrub_valid),
       .scrub_req  (scrub_req),
       .scrub_ready(scrub_ready),
+      .safe_state (safe_state),
+      .safe_port  (safe_port),
       .act_count  (qos_act_count)
   );
 
@@ -242,6 +264,7 @@ module vt_dmc
         .merge            (merge[k]),
         .wcommit          (wcommit[k]),
         .maint            (maint[k]),
+        .safe             (safe[k]),
         .row_cmd          (row_cmd[k]),
         .col_cmd          (col_cmd[k]),
         .wr_valid         (phy_wr_valid[k]),
@@ -277,6 +300,26 @@ module vt_dmc
     assign phy_col_addr[k]  = col_cmd[k].addr;
     assign phy_col_phase[k] = col_cmd[k].phase;
   end
+
+  // Timing-safe mode sequencer
+  vt_safe_ctrl #(
+      .NUM_PORTS(NUM_PORTS),
+      .NUM_SUBCH(NUM_SUBCH)
+  ) u_safe_ctrl (
+      .clk         (clk),
+      .rst_n       (rst_sync_n),
+      .cfg         (cfg),
+      .init_done   (init_done),
+      .queues_empty(queues_empty),
+      .subch_status(subch_status),
+      .row_issued  (row_cmd),
+      .err_clear   (safe_err_clear),
+      .safe        (safe),
+      .state       (safe_state),
+      .admit_port  (safe_port),
+      .status      (safe_status),
+      .zq_hold     (zq_hold)
+  );
 
   // Read return. The scrubber needs only the return of each scrub read, because its
   // corrected data goes back to the write queue on the merge bus.
@@ -367,6 +410,7 @@ module vt_dmc
       .rst_n        (rst_sync_n),
       .cfg          (cfg),
       .act          (act),
+      .safe         (safe),
       .row_issued   (row_cmd),
       .abo_event    (abo_event),
       .abo_active   (abo_active),
@@ -438,7 +482,10 @@ module vt_dmc
       .abo_count        (abo_count),
       .abo_max_clear    (abo_max_clear),
       .abo_event        (abo_event),
-      .alert_stuck_event(alert_stuck_event)
+      .alert_stuck_event(alert_stuck_event),
+      .safe_status      (safe_status),
+      .safe_err_clear   (safe_err_clear),
+      .zq_hold          (zq_hold)
   );
 
 endmodule

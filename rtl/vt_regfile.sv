@@ -82,7 +82,11 @@ module vt_regfile
     output logic                                                            abo_max_clear,
 
     input logic [NUM_SUBCH-1:0] abo_event,
-    input logic [NUM_SUBCH-1:0] alert_stuck_event
+    input logic [NUM_SUBCH-1:0] alert_stuck_event,
+
+    // Timing-safe mode
+    input  vt_safe_status_t safe_status,
+    output logic            safe_err_clear
 );
 
   // Build constants
@@ -511,6 +515,29 @@ module vt_regfile
     end
   end
 
+  // Timing-safe registers and slot table
+  logic         safe_hit;
+  vt_reg_word_t safe_word;
+  vt_safe_cfg_t safe_cfg;
+
+  vt_safe_regs #(
+      .NUM_SUBCH(NUM_SUBCH),
+      .NUM_RANKS(NUM_RANKS)
+  ) u_safe_regs (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .launch   (launch),
+      .addr     (reg_addr),
+      .write    (wr),
+      .wdata    (reg_wdata),
+      .byte_mask(byte_mask),
+      .status   (safe_status),
+      .hit      (safe_hit),
+      .rdata    (safe_word),
+      .cfg      (safe_cfg),
+      .err_clear(safe_err_clear)
+  );
+
   // Read mux
   vt_reg_word_t status_word;
   vt_reg_word_t csr_word;
@@ -664,6 +691,8 @@ module vt_regfile
       for (int unsigned p = 0; p < NUM_PORTS; p++) begin
         if (32'(dec_q.word[2:0]) == p) block_word = APB_DATA_W'(throttle_rate[p]);
       end
+    end else if (safe_hit) begin
+      block_word = safe_word;
     end else begin
       hit = 1'b0;
     end
@@ -727,6 +756,7 @@ module vt_regfile
     cfg.throttle_floor     = throttle_q[THROTTLE_FLOOR+:16];
     cfg.throttle_step      = throttle_q[THROTTLE_STEP+:4];
     cfg.throttle_en        = throttle_q[THROTTLE_EN];
+    cfg.safe               = safe_cfg;
     for (int unsigned p = 0; p < MAX_PORTS; p++) begin
       cfg.port[p] = qos_cfg(QOS_RESET);
     end

@@ -43,6 +43,10 @@ module tb_actgov
   vt_row_slot_t [NUM_SUBCH-1:0] row_issued;
 
   vt_act_if #(.NUM_PORTS(NUM_PORTS)) act[NUM_SUBCH] ();
+  vt_safe_if #(
+      .NUM_PORTS(NUM_PORTS),
+      .NUM_RANKS(NUM_RANKS)
+  ) safe[NUM_SUBCH] ();
 
   always_comb begin
     cfg                = '0;
@@ -73,6 +77,8 @@ module tb_actgov
       row_issued[s].bg    = row_bg[s*BG_W+:BG_W];
       row_issued[s].bank  = row_bank[s*BA_W+:BA_W];
     end
+    assign safe[s].state = SAFE_OFF;
+    assign safe[s].period_start = 1'b0;
     assign hot_max[s*NUM_PORTS*16+:NUM_PORTS*16] = u_actgov.g_subch[s].u_subch.hot_max;
     assign hot_max_prev[s*NUM_PORTS*16+:NUM_PORTS*16] = u_actgov.g_subch[s].u_subch.hot_max_prev;
   end
@@ -86,6 +92,7 @@ module tb_actgov
       .rst_n        (rst_n),
       .cfg          (cfg),
       .act          (act),
+      .safe         (safe),
       .row_issued   (row_issued),
       .abo_max_clear(abo_max_clear),
       .abo_event    (abo_event),
