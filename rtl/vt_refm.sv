@@ -264,7 +264,7 @@ module vt_refm
       .cfg       (cfg),
       .safe      (safe),
       .row_issued(maint.row_issued),
-      .abo_hold  (refresh_hold),
+      .abo_hold  (|refresh_hold),
       .active    (window_active),
       .req       (window_req),
       .claim     (window_claim)
