@@ -1012,7 +1012,7 @@ table.
      - [15:0] ``FLOOR``, the lowest throttled ACT rate in ACTs per cycle,
        unsigned 0.16; [19:16] ``STEP``, the shift of one throttle step;
        [24] ``EN``
-     - ``0x01020600``
+     - ``0x01020480``
 
 .. list-table:: Per-port QoS, port ``n`` at ``0x0400 + 0x20 * n``
    :header-rows: 1
@@ -1303,12 +1303,17 @@ ACT governor
    The reset values meet the hammering use case. A port alternating two rows
    of one bank activates once per ``T_RC`` (0.048 ACT per cycle), and with
    alert threshold 32 it raises an alert every 64 ACTs. Three charged ABOs
-   take it from 0xFFFF through 0x3FFF and 0x0FFF to the floor 0x0600 (0.0234
-   ACT per cycle), where an alert comes every 2731 cycles (6.8 us) or later.
-   The reset ``EPOCH`` of 4096 cycles is longer than that, so every epoch of
-   a hammering port holds a charged ABO and its rate stays at the floor.
-   Software that shortens ``EPOCH`` below the alert period at the floor lets
-   the rate step back up between alerts.
+   take it from 0xFFFF through 0x3FFF and 0x0FFF to the floor 0x0480 (0.0176
+   ACT per cycle), where an alert comes every 3641 cycles (9.1 us) or later.
+   The floor sits below the 0.024 ACT per cycle that a recovery of 0.45 to
+   0.76 us would allow, because with two RFMs on each of two ranks a
+   recovery stalls the subchannel for about 350 cycles (0.88 us), and a port
+   with few reads in flight loses nearly all of its bandwidth on that
+   subchannel for the whole stall. The reset ``EPOCH`` of 4096 cycles is
+   longer than the alert period at the floor, so every epoch of a hammering
+   port holds a charged ABO and its rate stays at the floor. Software that
+   shortens ``EPOCH`` below that period, or lowers ``FLOOR`` until the period
+   exceeds ``EPOCH``, lets the rate step back up between alerts.
 
    Measured Max. ``ABO_MAX_RANK`` and ``ABO_MAX_BANK`` hold, per subchannel
    and rank, the worst number of ACTs driven to the rank, and to any one of

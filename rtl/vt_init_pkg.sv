@@ -159,7 +159,7 @@ package vt_init_pkg;
   localparam logic [5:0] THROTTLE_WORD = 6'h0F;
   localparam logic [2:0] THROTTLE_RATE_GROUP = 3'd1;
   localparam vt_reg_word_t THROTTLE_MASK = 32'h010F_FFFF;
-  localparam vt_reg_word_t THROTTLE_RESET = 32'h0102_0600;
+  localparam vt_reg_word_t THROTTLE_RESET = 32'h0102_0480;
   localparam int unsigned THROTTLE_FLOOR = 0;
   localparam int unsigned THROTTLE_STEP = 16;
   localparam int unsigned THROTTLE_EN = 24;

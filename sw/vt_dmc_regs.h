@@ -215,7 +215,7 @@
 #define VT_THROTTLE_STEP_SHIFT    16
 #define VT_THROTTLE_STEP_MASK     (0xFu << 16)
 #define VT_THROTTLE_EN            (1u << 24)
-#define VT_THROTTLE_RESET         0x01020600u
+#define VT_THROTTLE_RESET         0x01020480u
 #define VT_THROTTLE_RATE(n)       (0x0920u + 4u * (n))
 
 /* Init and ZQ tables */

@@ -67,7 +67,7 @@ def register_map(build):
         ("SCHED_CFG", 0x410, 0x1F | 0xF << 8), ("EPOCH", 4096, 0xFFFFFF),
         ("ZQ_INTERVAL", 262144, 0xFFFFFF), ("SCRUB_INTERVAL", 4096, 0xFFFFFF),
         ("CADENCE", 1560, 0xFFFF), ("SAFE_ACT_CAP", 8, 0xFF),
-        ("THROTTLE", 0x01020600, 0xFFFF | 0xF << 16 | 1 << 24),
+        ("THROTTLE", 0x01020480, 0xFFFF | 0xF << 16 | 1 << 24),
     ]
     for name, reset, mask in policy:
         regs.append(Reg(name, h.value("VT_" + name), RW, reset, mask))
