@@ -13,7 +13,8 @@ SOURCES = [
     REPO / "rtl" / "vt_qos_arb.sv",
     REPO / "rtl" / "vt_qos.sv",
     REPO / "dv" / "checkers" / "vt_qos_chk.sv",
-    REPO / "dv" / "checkers" / "vt_act_token_chk.sv",
+    # vt_act_token_chk stays out: this bench reports ACTs at random, whatever act_hold
+    # says, so the exact-debit check runs in the top-level simulations only
     REPO / "dv" / "tests" / "qos" / "vt_qos_tb.sv",
 ]
 
