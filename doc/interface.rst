@@ -1346,14 +1346,15 @@ Targets
      - measured by
    * - hammering tenant: ports 1 to 7 keep their share
      - at least 85% of the bandwidth with port 0 sending row hits
-     - ``make test`` (hammer test; not built yet)
+     - ``make test`` (``top_abo::hammering_tenant``)
    * - ABO reaction
      - first RFM within 180 ns of the alert, no ACT until the RFMs complete
      - device model check in every ``make test`` run
    * - measured Max
      - ``ABO_MAX_RANK`` and ``ABO_MAX_BANK`` within the bound of the ACT
        governor paragraph
-     - ``make test`` (``top_abo`` cases)
+     - ``make test`` (``top_abo::max_with_one_rfm``, ``max_with_two_rfms``,
+       ``max_with_four_rfms``)
    * - timing-safe mode
      - victim latency histogram within 2% in every bin
      - ``make test`` (not built yet)
