@@ -1128,7 +1128,7 @@ table.
      - [15:0] ``FLOOR``, the lowest throttled ACT rate in ACTs per cycle,
        unsigned 0.16; [19:16] ``STEP``, the shift of one throttle step;
        [24] ``EN``
-     - ``0x01020600``
+     - ``0x01020480``
 
 .. list-table:: Patrol-scrub status
    :header-rows: 1
@@ -1486,12 +1486,17 @@ ACT governor
    The reset values meet the hammering use case. A port alternating two rows
    of one bank activates once per ``T_RC`` (0.048 ACT per cycle), and with
    alert threshold 32 it raises an alert every 64 ACTs. Three charged ABOs
-   take it from 0xFFFF through 0x3FFF and 0x0FFF to the floor 0x0600 (0.0234
-   ACT per cycle), where an alert comes every 2731 cycles (6.8 us) or later.
-   The reset ``EPOCH`` of 4096 cycles is longer than that, so every epoch of
-   a hammering port holds a charged ABO and its rate stays at the floor.
-   Software that shortens ``EPOCH`` below the alert period at the floor lets
-   the rate step back up between alerts.
+   take it from 0xFFFF through 0x3FFF and 0x0FFF to the floor 0x0480 (0.0176
+   ACT per cycle), where an alert comes every 3641 cycles (9.1 us) or later.
+   The floor sits below the 0.024 ACT per cycle that a recovery of 0.45 to
+   0.76 us would allow, because with two RFMs on each of two ranks a
+   recovery stalls the subchannel for about 350 cycles (0.88 us), and a port
+   with few reads in flight loses nearly all of its bandwidth on that
+   subchannel for the whole stall. The reset ``EPOCH`` of 4096 cycles is
+   longer than the alert period at the floor, so every epoch of a hammering
+   port holds a charged ABO and its rate stays at the floor. Software that
+   shortens ``EPOCH`` below that period, or lowers ``FLOOR`` until the period
+   exceeds ``EPOCH``, lets the rate step back up between alerts.
 
    Measured Max. ``ABO_MAX_RANK`` and ``ABO_MAX_BANK`` hold, per subchannel
    and rank, the worst number of ACTs driven to the rank, and to any one of
@@ -1844,14 +1849,15 @@ Targets
      - measured by
    * - hammering tenant: ports 1 to 7 keep their share
      - at least 85% of the bandwidth with port 0 sending row hits
-     - ``make test`` (hammer test; not built yet)
+     - ``make test`` (``top_abo::hammering_tenant``)
    * - ABO reaction
      - first RFM within 180 ns of the alert, no ACT until the RFMs complete
      - device model check in every ``make test`` run
    * - measured Max
      - ``ABO_MAX_RANK`` and ``ABO_MAX_BANK`` within the bound of the ACT
        governor paragraph
-     - ``make test`` (``top_abo`` cases)
+     - ``make test`` (``top_abo::max_with_one_rfm``, ``max_with_two_rfms``,
+       ``max_with_four_rfms``)
    * - timing-safe mode
      - victim latency histogram within 2% in every bin
      - ``make test`` (timing-safe top-level cases)
