@@ -168,9 +168,21 @@ module vt_refm_window
 
   assign claim = claimed ? '1 : '0;
 
-  assign safe.hold_ahead   = open_next || open;
-  assign safe.window_open  = open || claimed;
-  assign safe.period_start = open_next && !(ref_pending || ref_due);
+  assign safe.hold_ahead = open_next || open;
+  assign safe.window_open = open || claimed;
+  // The cap period turns over when the RFM window opens at the command slots,
+  // AHEAD cycles after it opens here
+  logic [AHEAD-1:0] period_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      period_q <= '0;
+    end else begin
+      period_q <= {period_q[AHEAD-2:0], open_next && !(ref_pending || ref_due)};
+    end
+  end
+
+  assign safe.period_start = period_q[AHEAD-1];
   assign safe.window_err   = late_err || clash_err;
   assign safe.zq_window    = open && kind == WIN_REF && !claimed && cmds_left == '0;
 
