@@ -382,6 +382,8 @@ async def scrub_under_same_line_traffic(dut):
     for task in tasks:
         await task
     await read_all(bench, rng, window)
+    await ClockCycles(dut.clk, 32)
+    await ledger.check_log()
     ledger.stop()
     await bench.finish()
 
