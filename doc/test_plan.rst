@@ -361,6 +361,11 @@ lines they damaged, so no case waits for a whole pass.
        self-refresh, then reads of every rank
      - the commit bound, no SRX for the commit, the reads under the new
        set through the device model
+   * - ``top_power::scrub_wakes_rank_from_self_refresh``
+     - the patrol scrubber enabled over its first 32 lines with every rank
+       in self-refresh and no port traffic
+     - an SRX on every rank the scrubber reads, and the next SRE no sooner
+       than ``SR_IDLE`` after the rank's last scrub access
 
 Results
 -------

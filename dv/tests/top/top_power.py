@@ -10,6 +10,7 @@ from tb.vt_env import DmcEnv
 from tb.vt_probe import ColumnWatch, clock_cycle
 from tb.vt_traffic import Bench, PortSet, RandomTraffic, fill_lines, named_seed
 from top_commit import commit_and_time
+from top_ecc import scrub_line, wait_scrubbed
 
 PD_IDLE = 32
 T_REFI = 400
@@ -375,4 +376,48 @@ async def timing_commit_in_self_refresh(dut):
 
     for line in flat:
         bench.ports[rng.randrange(bench.build.ports)].issue_read(line, length=2)
+    await bench.finish()
+
+
+# A queued scrub is traffic for its rank: it wakes the rank from self-refresh,
+# and the rank goes back in no sooner than SR_IDLE after the last scrub access
+
+@cocotb.test()
+async def scrub_wakes_rank_from_self_refresh(dut):
+    name = "power-sr-scrub"
+    bench = await start_self_refresh_bench(dut, name)
+    env = bench.env
+    env.watchdog(200000)
+    rng = random.Random(named_seed(name))
+    lines = rank_lines(bench, rng, 2, row=0xD0)
+    await fill_lines(bench.ports[0], [line for group in lines.values() for line in group], f"{name}-fill")
+    within = SR_IDLE + 2 * env.timing_shadow["T_REFI"] + 1000
+    await all_in_self_refresh(env, within)
+
+    scrubbed = {(k, bench.model.map.decode(scrub_line(bench, number, k)).rank)
+                for number in range(32) for k in range(bench.build.subchannels)}
+    exits = {(k, index): rank.last.get("SRX") for k, index, rank in rank_list(env)}
+    activity = RankActivity(env)
+    await env.reg_write("SCRUB_INTERVAL", 16)
+    await env.reg_write("CTRL", env.ctrl | env.regs["CTRL_SCRUB_EN"])
+    await wait_scrubbed(env, 32, 20000)
+    await env.reg_write("CTRL", env.ctrl & ~env.regs["CTRL_SCRUB_EN"])
+
+    for k, index, rank in rank_list(env):
+        if (k, index) not in scrubbed:
+            continue
+        srx = rank.last.get("SRX")
+        assert srx is not None and srx is not exits[k, index], (
+            f"subchannel {k} rank {index} served scrubs without leaving self-refresh")
+        assert (k, index) in activity.last_column, f"subchannel {k} rank {index}: no scrub access seen"
+
+    await all_in_self_refresh(env, within)
+    for k, index, rank in rank_list(env):
+        last = activity.last_column.get((k, index))
+        if last is None:
+            continue
+        idle = rank.sr_log[-1].cycle - last
+        assert idle >= SR_IDLE, f"subchannel {k} rank {index} re-entered self-refresh {idle} cycles after its last scrub"
+    activity.stop()
+    env.check()
     await bench.finish()
