@@ -583,8 +583,12 @@ Every hole of the merged run is listed here with its reason.
    * - point and bins
      - reason
    * - ``top.ecc.scrub_read``, all 3
-     - the run above predates the patrol scrubber. The ``top_ecc`` scrub
-       tests now sample this point, but no merged run has been made since
+     - the run above predates the patrol scrubber. No merged run has been
+       made since. In their own runs on both builds,
+       ``patrol_scrub_corrects_single_bit_error`` and
+       ``patrol_scrub_double_bit_error`` hit all three bins (6 corrected or
+       6 uncorrectable reads, and 42 clean ones on the small build and 90
+       on the large)
    * - ``top.refresh.cadence_rfm``
      - timing-safe mode is not built yet
    * - ``top.abo.alert_during_refresh`` REFab
