@@ -371,6 +371,11 @@ lines they damaged, so no case waits for a whole pass.
        self-refresh, then reads of every rank
      - the commit bound, no SRX for the commit, the reads under the new
        set through the device model
+   * - ``top_power::scrub_wakes_rank_from_self_refresh``
+     - the patrol scrubber enabled over its first 32 lines with every rank
+       in self-refresh and no port traffic
+     - an SRX on every rank the scrubber reads, and the next SRE no sooner
+       than ``SR_IDLE`` after the rank's last scrub access
 
 Results
 -------
@@ -593,8 +598,12 @@ Every hole of the merged run is listed here with its reason.
    * - point and bins
      - reason
    * - ``top.ecc.scrub_read``, all 3
-     - the run above predates the patrol scrubber. The ``top_ecc`` scrub
-       tests now sample this point, but no merged run has been made since
+     - the run above predates the patrol scrubber. No merged run has been
+       made since. In their own runs on both builds,
+       ``patrol_scrub_corrects_single_bit_error`` and
+       ``patrol_scrub_double_bit_error`` hit all three bins (6 corrected or
+       6 uncorrectable reads, and 42 clean ones on the small build and 90
+       on the large)
    * - ``top.refresh.cadence_rfm``
      - timing-safe mode is not built yet
    * - ``top.abo.alert_during_refresh`` REFab
