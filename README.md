@@ -139,7 +139,7 @@ the slow corner):
 | `vt_port` | 8 | 23,676 | 0 | 3,401.4 | +395.2 | `cfg` to `s_axi_arready`, 2 cells |
 | `vt_qos` | 1 | 34,980 | 0 | 3,997.7 | -756.9 | `cfg` to `scrub_ready` and each port's `wr_ready`, 37 cells |
 | `vt_subch` | 2 | not finished | | | | |
-| `vt_rdret` | 1 | not finished | | | | |
+| `vt_rdret` | 1 | 147,293 | 162 | 58,398.4 | -692.8 | reorder buffer `busy` to `succ` in `vt_rdret_rob`, 86 cells |
 | `vt_init` | 1 | not finished | | | | |
 | `vt_actgov` | 1 | not finished | | | | |
 | `vt_ecc_log` | 1 | not finished | | | | |
@@ -160,6 +160,16 @@ register in `vt_port` through `vt_qos` and back into `vt_port` in one cycle.
 If that path fails in the whole build, the grant has to be registered, with
 the port holding its request until the registered grant comes back.
 
+`vt_rdret` fails by 692.8 ps (TNS -2,105.5 ns, spread over the successor
+links of every reorder buffer). Its worst path runs in one cycle from the
+`busy` flags through the round-robin pick of a sendable slot, the
+comparison of the encoded pick with every slot in the search for the new
+line's same-ID tail, and that tail's encoding into the write of its `succ`
+link, whose data is the free-slot encoder's output. Carrying the pick as a
+one-hot vector into the tail search, driving each `succ` entry's write from
+its own match bit, and registering the next free slot a cycle ahead would
+take out the encoders in series.
+
 The RAM arrays of the plan are all behind `vt_ram_1r1w`, which maps an array
 over 4,096 bits to `fakeregfile_64x64` tiles: the write data buffer
 (`vt_txq_wdb`), the reorder buffers and their descriptors (`vt_rdret_rob`),
@@ -178,7 +188,7 @@ bits). Synthesis refuses any other inferred array over that size.
 | latency-class worst read under REFsb ABO recovery | 120 cycles plus one recovery | 657 cycles against 752 (small), 1207 against 1312 (large) | `make test` (`top_review::refsb_alert_recovery`) |
 | functional cover bins of the test plan hit, both builds | every bin | 308 of 423 | `make test cover` |
 | controller clock, small build, setup slack at the ASAP7 slow corner after synthesis | 400 MHz (2.5 ns) | +273.9 ps (hold at the fast corner -2.3 ps before placement) | `make synth` |
-| controller clock, large build by unit, setup slack at the ASAP7 slow corner after synthesis | 400 MHz (2.5 ns) | `vt_port` +395.2 ps, `vt_qos` -756.9 ps, the other units not finished | `make synth-large` |
+| controller clock, large build by unit, setup slack at the ASAP7 slow corner after synthesis | 400 MHz (2.5 ns) | `vt_port` +395.2 ps, `vt_qos` -756.9 ps, `vt_rdret` -692.8 ps, the other units not finished | `make synth-large` |
 | timing violations seen by the device model | zero | zero in every passing test | `make test` |
 | planted faults killed | 30, at most two waived | 29 killed, 1 waived as equivalent | `make mutants` |
 | Murphi line-protocol model | no error, under 5 minutes | 3,639,815 states, 49 s, no error | `make model` |
