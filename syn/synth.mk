@@ -23,7 +23,7 @@ synth_flow = $(MAKE) --no-print-directory -C $(SYNTH_DIR)/$(1) -f $(FLOW_HOME)/M
   VERILOG_FILES=$(SYNTH_DIR)/$(1)/elab.v NUM_CORES=$(SYNTH_CORES)
 
 .PHONY: synth synth-tools synth-small synth-large $(addprefix synth-large-,$(SYNTH_LARGE_UNITS))
-.PRECIOUS: $(SYNTH_DIR)/%/elab.v $(SYNTH_DIR)/%/netlist.v
+.PRECIOUS: $(SYNTH_DIR)/vt_large_%/elab.v $(SYNTH_DIR)/%/netlist.v
 
 synth: synth-small synth-large
 
