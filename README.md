@@ -140,7 +140,7 @@ the slow corner):
 | `vt_qos` | 1 | 34,980 | 0 | 3,997.7 | -756.9 | `cfg` to `scrub_ready` and each port's `wr_ready`, 37 cells |
 | `vt_subch` | 2 | not finished | | | | |
 | `vt_rdret` | 1 | 147,293 | 162 | 58,398.4 | -692.8 | reorder buffer `busy` to `succ` in `vt_rdret_rob`, 86 cells |
-| `vt_init` | 1 | not finished | | | | |
+| `vt_init` | 1 | 27,982 | 0 | 3,830.3 | +143.3 | `maint.row_issued` to `maint.tbl_req`, 10 cells |
 | `vt_actgov` | 1 | 15,237 | 8 | 3,693.2 | +617.6 | ACT counter read stage `s2_counter` to `counted` in `vt_actgov_subch`, 11 cells |
 | `vt_ecc_log` | 1 | 2,614 | 0 | 431.4 | +1,185.4 | `clear` to `ue_addr`, 9 cells |
 
@@ -188,7 +188,7 @@ bits). Synthesis refuses any other inferred array over that size.
 | latency-class worst read under REFsb ABO recovery | 120 cycles plus one recovery | 657 cycles against 752 (small), 1207 against 1312 (large) | `make test` (`top_review::refsb_alert_recovery`) |
 | functional cover bins of the test plan hit, both builds | every bin | 308 of 423 | `make test cover` |
 | controller clock, small build, setup slack at the ASAP7 slow corner after synthesis | 400 MHz (2.5 ns) | +273.9 ps (hold at the fast corner -2.3 ps before placement) | `make synth` |
-| controller clock, large build by unit, setup slack at the ASAP7 slow corner after synthesis | 400 MHz (2.5 ns) | `vt_port` +395.2 ps, `vt_qos` -756.9 ps, `vt_rdret` -692.8 ps, `vt_ecc_log` +1,185.4 ps, `vt_actgov` +617.6 ps, `vt_subch` and `vt_init` not finished | `make synth-large` |
+| controller clock, large build by unit, setup slack at the ASAP7 slow corner after synthesis | 400 MHz (2.5 ns) | `vt_port` +395.2 ps, `vt_qos` -756.9 ps, `vt_rdret` -692.8 ps, `vt_ecc_log` +1,185.4 ps, `vt_actgov` +617.6 ps, `vt_init` +143.3 ps, `vt_subch` not finished | `make synth-large` |
 | timing violations seen by the device model | zero | zero in every passing test | `make test` |
 | planted faults killed | 30, at most two waived | 29 killed, 1 waived as equivalent | `make mutants` |
 | Murphi line-protocol model | no error, under 5 minutes | 3,639,815 states, 49 s, no error | `make model` |
