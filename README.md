@@ -129,7 +129,7 @@ input and output budget (40% of the period outside). A path that crosses
 units is therefore timed in two halves, each with that budget. `vt_port`
 is synthesized for port 0, which stands for all eight, and `vt_subch` once
 for both subchannels. `vt_init`, `vt_actgov` and `vt_ecc_log` make up the top
-glue, and the few gates of `vt_dmc` itself are left out.
+glue, and the logic of `vt_dmc` itself is left out.
 
 Results of `make synth-large` for one instance of each unit (setup slack at
 the slow corner):
@@ -175,7 +175,9 @@ over 4,096 bits to `fakeregfile_64x64` tiles: the write data buffer
 (`vt_txq_wdb`), the reorder buffers and their descriptors (`vt_rdret_rob`),
 the read data queues (`vt_rdret_rdq`) and the ACT counters
 (`vt_actgov_subch`, flops in the small build, where they stay under 4,096
-bits). Synthesis refuses any other inferred array over that size.
+bits). The tiles show up in the table for `vt_rdret` and `vt_actgov`, and
+the write data buffer's in `vt_subch` once its run is complete. Synthesis
+refuses any other inferred array over that size.
 
 ## Measured results
 
