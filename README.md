@@ -136,7 +136,7 @@ input and output budget (40% of the period outside). A path that crosses
 units is therefore timed in two halves, each with that budget. `vt_port`
 is synthesized for port 0, which stands for all eight, and `vt_subch` once
 for both subchannels. `vt_init`, `vt_actgov` and `vt_ecc_log` make up the top
-glue, and the few gates of `vt_dmc` itself are left out.
+glue, and the logic of `vt_dmc` itself is left out.
 
 Results of `make synth-large` for one instance of each unit (setup slack at
 the slow corner):
@@ -146,10 +146,10 @@ the slow corner):
 | `vt_port` | 8 | 23,676 | 0 | 3,401.4 | +395.2 | `cfg` to `s_axi_arready`, 2 cells |
 | `vt_qos` | 1 | 34,980 | 0 | 3,997.7 | -756.9 | `cfg` to `scrub_ready` and each port's `wr_ready`, 37 cells |
 | `vt_subch` | 2 | not finished | | | | |
-| `vt_rdret` | 1 | not finished | | | | |
-| `vt_init` | 1 | not finished | | | | |
-| `vt_actgov` | 1 | not finished | | | | |
-| `vt_ecc_log` | 1 | not finished | | | | |
+| `vt_rdret` | 1 | 147,293 | 162 | 58,398.4 | -692.8 | reorder buffer `busy` to `succ` in `vt_rdret_rob`, 86 cells |
+| `vt_init` | 1 | 27,982 | 0 | 3,830.3 | +143.3 | `maint.row_issued` to `maint.tbl_req`, 10 cells |
+| `vt_actgov` | 1 | 15,237 | 8 | 3,693.2 | +617.6 | ACT counter read stage `s2_counter` to `counted` in `vt_actgov_subch`, 11 cells |
+| `vt_ecc_log` | 1 | 2,614 | 0 | 431.4 | +1,185.4 | `clear` to `ue_addr`, 9 cells |
 
 Hold at the fast corner is met in every finished unit. A unit marked not
 finished had not completed its run on the shared machine when these figures
@@ -167,12 +167,24 @@ register in `vt_port` through `vt_qos` and back into `vt_port` in one cycle.
 If that path fails in the whole build, the grant has to be registered, with
 the port holding its request until the registered grant comes back.
 
+`vt_rdret` fails by 692.8 ps (TNS -2,105.5 ns, spread over the successor
+links of every reorder buffer). Its worst path runs in one cycle from the
+`busy` flags through the round-robin pick of a sendable slot, the
+comparison of the encoded pick with every slot in the search for the new
+line's same-ID tail, and that tail's encoding into the write of its `succ`
+link, whose data is the free-slot encoder's output. Carrying the pick as a
+one-hot vector into the tail search, driving each `succ` entry's write from
+its own match bit, and registering the next free slot a cycle ahead would
+take out the encoders in series.
+
 The RAM arrays of the plan are all behind `vt_ram_1r1w`, which maps an array
 over 4,096 bits to `fakeregfile_64x64` tiles: the write data buffer
 (`vt_txq_wdb`), the reorder buffers and their descriptors (`vt_rdret_rob`),
 the read data queues (`vt_rdret_rdq`) and the ACT counters
 (`vt_actgov_subch`, flops in the small build, where they stay under 4,096
-bits). Synthesis refuses any other inferred array over that size.
+bits). The tiles show up in the table for `vt_rdret` and `vt_actgov`, and
+the write data buffer's in `vt_subch` once its run is complete. Synthesis
+refuses any other inferred array over that size.
 
 ## Measured results
 
@@ -194,6 +206,7 @@ bits). Synthesis refuses any other inferred array over that size.
 | ACTs per rank / per bank between ALERT_n at the device and the first RFM (`ABO_MAX_RANK` / `ABO_MAX_BANK`), reset settings | at most 7 / 1 (bound below) | worst 3 / 1 on both builds, equal to the device model's count in every `top_abo` case | `make test` (`top_abo::max_with_one_rfm`, `max_with_two_rfms`, `max_with_four_rfms`) |
 | hammering tenant (large): bandwidth of each of ports 1 to 7 with port 0 hammering, against port 0 sending row hits at the same request rate | at least 85% | 86.4% to 90.9% (table below) | `make test` (`top_abo::hammering_tenant`) |
 | controller clock, large build by unit, setup slack at the ASAP7 slow corner after synthesis | 400 MHz (2.5 ns) | `vt_port` +395.2 ps, `vt_qos` -756.9 ps, the other units not finished | `make synth-large` |
+| controller clock, large build by unit, setup slack at the ASAP7 slow corner after synthesis | 400 MHz (2.5 ns) | `vt_port` +395.2 ps, `vt_qos` -756.9 ps, `vt_rdret` -692.8 ps, `vt_ecc_log` +1,185.4 ps, `vt_actgov` +617.6 ps, `vt_init` +143.3 ps, `vt_subch` not finished | `make synth-large` |
 | timing violations seen by the device model | zero | zero in every passing test | `make test` |
 | planted faults killed | 30, at most two waived | 29 killed, 1 waived as equivalent | `make mutants` |
 | Murphi line-protocol model | no error, under 5 minutes | 3,639,815 states, 49 s, no error | `make model` |
