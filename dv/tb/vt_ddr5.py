@@ -277,6 +277,7 @@ class Alert:
         self.last_rfm = None
         self.release = None
         self.late_reported = False
+        self.running_rfm = {}
 
     def rfms_done(self, needed):
         return all(self.rfms[rank] >= needed for rank in self.ranks)
@@ -686,6 +687,7 @@ class Ddr5Subchannel:
                         "refresh_debt", None, Command(cycle, 0, "timer", index),
                         f"debt {rank.debt / unit} above postpone limit {self.postpone}",
                     )
+        self._release_after_running_rfm(cycle)
         alert = self.alert
         if alert is not None and not alert.late_reported and 8 * cycle + 7 > alert.deadline:
             late = [rank for rank in alert.ranks if alert.first_rfm[rank] is None]
@@ -703,6 +705,7 @@ class Ddr5Subchannel:
         self.alert = Alert(alert_cycle, ranks, gate)
         self.alerts.append(self.alert)
         self.alert_n = 0
+        self._count_running_rfms(self.alert)
         if self.cover is not None:
             self.cover.alert_raised(self, self.alert)
 
@@ -741,3 +744,41 @@ class Ddr5Subchannel:
                 self.alert_n = 1
                 if self.cover is not None:
                     self.cover.alert_released(self, alert)
+
+    # An RFMab running at the alert
+
+    def _count_running_rfms(self, alert):
+        """Count an RFMab still in its tRFM when ALERT_n falls as its rank's first RFM.
+
+        The rank takes no command before that tRFM ends, so a recovery RFM could
+        never start within the window. This holds in both modes, for a cadence
+        RFM as well as for the last RFMs of the previous recovery.
+        """
+        for index in alert.ranks:
+            running = self.ranks[index].last.get("RFMab")
+            if running is None or running.time + self.t("T_RFM") <= 8 * alert.cycle:
+                continue
+            alert.running_rfm[index] = running
+            alert.first_rfm[index] = running.time
+            alert.rfms[index] = 1
+            alert.last_rfm = running
+        if alert.running_rfm and alert.rfms_done(self.rfm_per_alert):
+            alert.release = max(command.time for command in alert.running_rfm.values()) + self.t("T_RFM")
+
+    def _release_after_running_rfm(self, cycle):
+        """Raise ALERT_n again when running RFMs alone made up the whole recovery.
+
+        ALERT_n is held low until they end, so the controller sees the alert.
+        """
+        alert = self.alert
+        if alert is None or self.alert_n or not alert.running_rfm:
+            return
+        if alert.release is not None and 8 * cycle + 7 >= alert.release:
+            self.alert_n = 1
+            if self.cover is not None:
+                self.cover.alert_released(self, alert)
+
+    def inject_alert(self):
+        """Assert ALERT_n in the coming cycle, as a counter crossing its threshold would."""
+        if self.alert_n:
+            self._raise_alert(self.cycle)

@@ -363,6 +363,90 @@ def test_rank_in_self_refresh_needs_no_rfm():
     assert dev.violations == []
 
 
+
+# An RFMab running when ALERT_n falls counts as its rank's first RFM
+
+def hammer_rank(rank, start, count, spacing=80):
+    commands = []
+    for i in range(count):
+        time = start + i * spacing
+        commands += [act(time, row=10 + i % 2, rank=rank), cmd(time + 40, "PRE", rank=rank)]
+    return commands
+
+
+def test_alert_during_cadence_rfm():
+    dev = device(T_RFM=700)
+    dev.alert_threshold = 4
+    dev.alert_latency = 2
+    cadence = 500
+    run(dev, hammer_rank(1, 40, 7) + [cmd(cadence, "RFMab")])
+    alert = dev.alerts[0]
+    assert alert.first_rfm == {0: cadence, 1: None}
+    assert alert.rfms == {0: 1, 1: 0}
+
+    # Rank 0's second RFM waits for the running tRFM and lands past 180 ns
+    first = 8 * alert.cycle + 100
+    second = cadence + 700
+    assert second > alert.deadline
+    run(dev, [cmd(first, "RFMab", rank=1), cmd(second, "RFMab"), cmd(first + 700, "RFMab", rank=1)])
+    assert dev.violations == []
+    assert dev.alert_n == 1
+    assert alert.release == first + 1400
+    run(dev, [act(alert.release - 8, bg=2)])
+    assert rules(dev) == ["abo_act"]
+    run(dev, [act(alert.release + 8, bg=3)])
+    assert rules(dev) == ["abo_act"]
+
+
+def test_alert_during_recovery_rfms():
+    dev = alert_device()
+    run(dev, hammer(dev, 40, 7))
+    previous = dev.alerts[0]
+    rfm = 8 * previous.cycle + 80
+    run(dev, [cmd(rfm, "RFMab"), cmd(rfm + 8, "RFMab", rank=1), cmd(rfm + 200, "RFMab"),
+              cmd(rfm + 208, "RFMab", rank=1)])
+    assert dev.alert_n == 1
+    dev.step((rfm + 216) // 8)
+    dev.inject_alert()
+    alert = dev.alerts[1]
+    assert alert.first_rfm == {0: rfm + 200, 1: rfm + 208}
+
+    # One more RFM per rank, both after the running ones end
+    run(dev, [cmd(rfm + 400, "RFMab"), cmd(rfm + 408, "RFMab", rank=1)])
+    assert dev.violations == []
+    assert dev.alert_n == 1
+    assert alert.release == rfm + 608
+    run(dev, [act(rfm + 600, bg=1)])
+    assert rules(dev) == ["abo_act"]
+
+
+def test_running_rfm_alone_ends_the_recovery():
+    dev = device(ranks=1, T_RFM=200)
+    dev.rfm_per_alert = 1
+    run(dev, [cmd(40, "RFMab")])
+    dev.step(10)
+    dev.inject_alert()
+    alert = dev.alerts[0]
+    assert alert.release == 240
+    for cycle in range(11, 30):
+        dev.step(cycle)
+        assert dev.alert_n == 0, f"ALERT_n high at cycle {cycle}"
+    dev.step(30)
+    assert dev.alert_n == 1
+    run(dev, [act(248)])
+    assert dev.violations == []
+
+
+def test_finished_rfm_is_not_counted():
+    dev = alert_device()
+    run(dev, [cmd(40, "RFMab"), cmd(48, "RFMab", rank=1)])
+    dev.step(29)
+    dev.inject_alert()
+    alert = dev.alerts[0]
+    assert alert.first_rfm == {0: None, 1: 48}
+    assert alert.release is None
+
+
 # Refresh debt
 
 def test_refresh_debt_above_postpone_limit():
