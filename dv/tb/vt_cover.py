@@ -230,9 +230,18 @@ def sample_refresh(kind, timing):
     pass
 
 
-# Stays empty until timing-safe mode is built
 @Point("top.refresh.cadence_rfm", bins=(True,))
 def sample_cadence_rfm(seen):
+    pass
+
+
+@Point("top.abo.alert_during_rfm", bins=("cadence", "recovery"))
+def sample_alert_in_rfm(kind):
+    pass
+
+
+@Point("top.safe.mode_change", bins=("entry_under_traffic", "exit_under_traffic"))
+def sample_mode_change(kind):
     pass
 
 
@@ -374,6 +383,9 @@ class Coverage:
             sample_power(f"{previous}_then_refresh")
         elif name == "RFMab" and previous == "PDX":
             sample_power("PDX_then_RFMab")
+        if name == "RFMab":
+            device = self.env.dev[k]
+            self.cadence_rfm(device, device.ranks[rank].last["RFMab"])
         self.last_row_command[k, rank] = name
 
     @staticmethod
@@ -448,6 +460,27 @@ class Coverage:
             previous = device.alerts[-2]
             if previous.release is not None and time - previous.release <= ABO_WINDOW_TCK:
                 sample_second_alert(True)
+        self._alert_in_rfm(device, alert)
+
+    def _alert_in_rfm(self, device, alert):
+        """An RFMab still running at the alert, from a recovery or from a cadence window."""
+        if not alert.running_rfm:
+            return
+        previous = device.alerts[-2] if len(device.alerts) > 1 else None
+        running = set(map(id, alert.running_rfm.values()))
+        from_recovery = previous is not None and id(previous.last_rfm) in running
+        sample_alert_in_rfm("recovery" if from_recovery else "cadence")
+
+    def cadence_rfm(self, device, command):
+        alert = device.alert
+        if alert is None or (alert.release is not None and command.time >= alert.release):
+            sample_cadence_rfm(True)
+
+    def ctrl_written(self, old, new):
+        """CTRL.TIMING_SAFE set or cleared while a port has a request outstanding."""
+        bit = self.regs["CTRL_TIMING_SAFE"]
+        if (old ^ new) & bit and (any(self.read_count) or any(self.write_count)):
+            sample_mode_change("entry_under_traffic" if new & bit else "exit_under_traffic")
 
     def alert_released(self, device, alert):
         if alert.rfms:

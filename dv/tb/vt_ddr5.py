@@ -779,6 +779,10 @@ class Ddr5Subchannel:
                 self.cover.alert_released(self, alert)
 
     def inject_alert(self):
-        """Assert ALERT_n in the coming cycle, as a counter crossing its threshold would."""
+        """Assert ALERT_n between two steps, as a counter crossing its threshold would.
+
+        The PHY model has already sampled ALERT_n for the coming cycle, so the
+        alert is dated one cycle later than one raised inside a step.
+        """
         if self.alert_n:
-            self._raise_alert(self.cycle)
+            self._raise_alert(self.cycle + 1)

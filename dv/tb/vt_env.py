@@ -169,6 +169,7 @@ class DmcEnv:
     def _note_write(self, offset, value):
         regs = self.regs
         if offset == regs["CTRL"]:
+            self.cover.ctrl_written(self.ctrl, value)
             self._note_ctrl(value)
         elif offset == regs["PHY_CFG"]:
             for phy in self.phy:

@@ -1,4 +1,4 @@
-"""Read latency of one AXI port, from AR handshake to last R beat, and histogram comparison."""
+"""Request latency of one AXI port, from AR or AW handshake to response, and histogram comparison."""
 
 from collections import defaultdict, deque
 
@@ -6,28 +6,29 @@ import cocotb
 from cocotb.triggers import FallingEdge
 
 
-class ReadLatencyMonitor:
-    """Watches the AR and R handshakes of one port and records each read's latency in cycles.
+class LatencyMonitor:
+    """Watches the AR, R, AW and B handshakes of one port and records each request's latency in cycles.
 
-    AR and R are sampled at the falling edge, where VALID and READY hold the
-    values the next rising edge takes. Reads of one ID return in order, so
-    each last beat closes the oldest open read of its ID.
+    A read's latency runs from its AR handshake to its first and to its last R
+    beat, a write's from its AW handshake to its B. Handshakes are sampled at
+    the falling edge, where VALID and READY hold the values the next rising
+    edge takes. Responses of one ID come in request order, so each response
+    belongs to the oldest open request of its ID.
     """
 
     def __init__(self, dut, port, name=None):
         self.clk = dut.clk
         prefix = f"s{port}_axi"
-        self.arvalid = getattr(dut, f"{prefix}_arvalid")
-        self.arready = getattr(dut, f"{prefix}_arready")
-        self.arid = getattr(dut, f"{prefix}_arid")
-        self.rvalid = getattr(dut, f"{prefix}_rvalid")
-        self.rready = getattr(dut, f"{prefix}_rready")
-        self.rid = getattr(dut, f"{prefix}_rid")
-        self.rlast = getattr(dut, f"{prefix}_rlast")
+        self.signals = {name: getattr(dut, f"{prefix}_{name}") for name in (
+            "arvalid", "arready", "arid", "rvalid", "rready", "rid", "rlast",
+            "awvalid", "awready", "awid", "bvalid", "bready", "bid")}
         self.port = port
         self.name = name or f"port {port}"
-        self.open = defaultdict(deque)
-        self.latencies = []
+        self.reads = defaultdict(deque)
+        self.writes = defaultdict(deque)
+        self.first_beat = []
+        self.last_beat = []
+        self.write_latencies = []
         self.cycle = 0
         self.recording = False
         self._task = None
@@ -41,24 +42,41 @@ class ReadLatencyMonitor:
             self._task.cancel()
 
     def outstanding(self):
-        return sum(len(queue) for queue in self.open.values())
+        return sum(len(queue) for table in (self.reads, self.writes) for queue in table.values())
 
     async def _watch(self):
+        signal = self.signals
         while True:
             await FallingEdge(self.clk)
             self.cycle += 1
-            if int(self.arvalid.value) and int(self.arready.value):
-                self.open[int(self.arid.value)].append((self.cycle, self.recording))
-            if int(self.rvalid.value) and int(self.rready.value) and int(self.rlast.value):
-                ident = int(self.rid.value)
-                assert self.open[ident], f"{self.name}: last R beat of id {ident:#x} with no read open"
-                start, recorded = self.open[ident].popleft()
+            if int(signal["arvalid"].value) and int(signal["arready"].value):
+                self.reads[int(signal["arid"].value)].append([self.cycle, self.recording, None])
+            if int(signal["rvalid"].value) and int(signal["rready"].value):
+                self._read_beat(int(signal["rid"].value), int(signal["rlast"].value))
+            if int(signal["awvalid"].value) and int(signal["awready"].value):
+                self.writes[int(signal["awid"].value)].append((self.cycle, self.recording))
+            if int(signal["bvalid"].value) and int(signal["bready"].value):
+                ident = int(signal["bid"].value)
+                assert self.writes[ident], f"{self.name}: B of id {ident:#x} with no write open"
+                start, recorded = self.writes[ident].popleft()
                 if recorded:
-                    self.latencies.append(self.cycle - start)
+                    self.write_latencies.append(self.cycle - start)
+
+    def _read_beat(self, ident, last):
+        assert self.reads[ident], f"{self.name}: R beat of id {ident:#x} with no read open"
+        read = self.reads[ident][0]
+        if read[2] is None:
+            read[2] = self.cycle
+        if not last:
+            return
+        start, recorded, first = self.reads[ident].popleft()
+        if recorded:
+            self.first_beat.append(first - start)
+            self.last_beat.append(self.cycle - start)
 
 
 class LatencyHistogram:
-    """Read latencies in bins of `bin_width` cycles, as shares of the total."""
+    """Latencies in bins of `bin_width` cycles, as shares of the total."""
 
     def __init__(self, latencies, bin_width):
         self.bin_width = bin_width

@@ -440,9 +440,10 @@ def test_running_rfm_alone_ends_the_recovery():
 def test_finished_rfm_is_not_counted():
     dev = alert_device()
     run(dev, [cmd(40, "RFMab"), cmd(48, "RFMab", rank=1)])
-    dev.step(29)
+    dev.step(28)
     dev.inject_alert()
     alert = dev.alerts[0]
+    assert alert.cycle == 30
     assert alert.first_rfm == {0: None, 1: 48}
     assert alert.release is None
 
