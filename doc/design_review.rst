@@ -117,8 +117,8 @@ Architecture review
      - Postpone and pull-in are off in timing-safe mode. REFs and cadence RFMs
        go in fixed, non-overlapping slots with the ACT block a fixed close time
        ahead of each.
-     - Timing-safe histogram test, idle against hammering attacker (planned,
-       ``top_timing_safe::victim_histogram``)
+     - ``top_safe::use_case_histogram`` (victim read latency, idle against
+       hammering attacker)
    * - DR10
      - Two ports stream row hits into different ranks of one subchannel.
        Oldest-first picking alternates ranks, and the rank turnaround holds bus
@@ -219,7 +219,7 @@ and ACT-governor rules and found six more cases.
      - Timing-safe mode also schedules demand traffic by time: closed-page
        policy and fixed per-port admission, row and column slots spaced by the
        full bank cycle. Not built yet.
-     - Planned, ``top_timing_safe::victim_histogram``
+     - ``top_safe::use_case_histogram``, ``top_safe::open_row_of_bank_5``
    * - R2-3
      - A latency-class read that cannot proceed still reserves its bank. It can
        hang behind a same-line write that needs an ACT to that bank, or lock
@@ -254,3 +254,70 @@ and ACT-governor rules and found six more cases.
      - Attribution uses the larger of the current and the previous epoch's
        hot-bank maximum. Attribution is not built yet.
      - Planned, ``top_actgov::alert_after_epoch_boundary``
+
+Timing-safe review
+------------------
+
+Timing-safe mode was redesigned as a fixed-service schedule after the second
+review and read once more against these cases.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covering test or run
+   * - TS1
+     - An alert is seen while a cadence RFMab runs on a rank. The rank takes
+       no command until its ``T_RFM`` ends (350 ns), so its first recovery
+       RFM cannot start within 180 ns.
+     - high
+     - An RFMab running on a rank when the alert is seen counts as that rank's
+       first RFM for the alert, in both modes. The device model applies the
+       same rule.
+     - ``top_safe::alert_during_cadence_rfm``,
+       ``top_safe::alert_during_recovery_rfms``, and the device model cases
+       ``test_alert_during_cadence_rfm`` and ``test_alert_during_recovery_rfms``
+   * - TS2
+     - Entering the mode through the timing commit blocks ACTs before the
+       queues are empty, so the commit never finishes. Draining first with
+       refresh held takes about 5 us behind a throttled port and takes the
+       debt past the postpone limit, which fixed windows never pay back.
+     - high
+     - Entry is its own sequence: admission stops, the queues drain under
+       normal scheduling with refresh running and ACT-token holds kept, the
+       debt is paid to zero, and the frame and windows start at a fixed time.
+       The drain is bounded in the specification.
+     - ``top_safe::entry_and_exit_under_traffic``
+   * - TS3
+     - A victim's partial write in a write run issues its RMW read right after
+       another port's WR and misses tWTR_S, so whether it goes depends on that
+       port. If that port writes before every victim slot, the write and every
+       read behind it never complete.
+     - high
+     - The RMW read of a partial write or a scrub goes only in a read slot of
+       its owner, and the merged WR in a later write slot.
+     - ``top_safe::victim_partial_writes_against_write_stream``
+   * - TS4
+     - A maintenance window opens right after a slot whose write is still in
+       flight, so its REF starts late or its tRFC overlaps the next victim
+       slots, depending on what the attacker did in the last slot.
+     - medium
+     - The first command of each window goes a fixed lead time (the longest
+       access in flight) after the start of the last slot, and the lead time
+       counts in the window length. ZQ table runs and software MRW or MRR use
+       windows of the same kind.
+     - ``top_safe::attacker_writes_before_windows``
+   * - TS5
+     - A per-port, per-bank ACT cap does not stop alerts. Spreading the capped
+       ACTs over rows not yet mitigated drives the highest count to about
+       (cap / RFMs) x H(rows), so with a cap of 8 and one RFM per window an
+       alert comes after about 137 us and its ABO stalls every port.
+     - medium
+     - The specification sizes the total of all ports' caps per bank against
+       the RFMs per cadence window, and attribution throttling is off in the
+       mode.
+     - ``top_safe::spread_hammer_no_alert``
