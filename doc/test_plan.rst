@@ -98,7 +98,8 @@ totals, so the figures are given per build and merged.
      - each refresh, by the debt owed just before it
    * - ``top.refresh.cadence_rfm``
      - one bin
-     - cadence RFM of timing-safe mode
+     - an RFMab issued while no alert recovery runs, which only a cadence
+       window of timing-safe mode sends
    * - ``top.abo.rfms_per_alert``
      - 1, 2, 4
      - RFMs per rank when a recovery ends
@@ -110,6 +111,15 @@ totals, so the figures are given per build and merged.
      - one bin
      - ALERT_n raised again within 180 ns (576 tCK) of the previous
        recovery's end
+   * - ``top.abo.alert_during_rfm``
+     - cadence, recovery
+     - ALERT_n raised at the device while an RFMab of a rank it covers is
+       still within its ``T_RFM``, the RFMab being the last of the previous
+       recovery or one of a cadence window
+   * - ``top.safe.mode_change``
+     - entry under traffic, exit under traffic
+     - ``CTRL.TIMING_SAFE`` set or cleared by a register write while some
+       port has a request outstanding
    * - ``top.power.transition``
      - PDE, PDX, SRE, SRX, PDX then refresh, SRX then refresh, PDX then RFMab
      - row commands of a rank, and the command that follows a PDX or SRX
@@ -189,6 +199,89 @@ top-level test.
 ``BREADY`` held low, because the response waiting in the B register was not
 counted. The port now holds ``AWREADY`` low at 16, and a checker assertion
 counts the writes between the AW and B handshakes.
+
+Timing-safe mode
+----------------
+
+``dv/tests/top/top_safe.py`` checks the claim of timing-safe mode. Most of
+its cases run the same stimulus twice in one simulation, first with the
+attacker idle and then with it active. Between the runs both clock domains
+are reset together and released on an edge that ``clk`` and ``pclk`` share
+with the first release (every 182.5 ns), and the init sequence, the mode's
+registers and the entry run again. The victim therefore starts at the same
+``tau`` in both runs, and the test checks that it does. A monitor on the
+victim's AXI channels records the latency from each AR handshake to the
+first and to the last R beat, and from each AW handshake to its B, in bins of
+8 cycles. Every bin's share must differ by at most 2 percentage points
+between the runs, for each of the three. The device model's alert threshold
+is 32, and no alert may be raised.
+
+Every case uses the same slot table. Ports 0 and 1 own a read slot and a
+write slot on each bank group of rank 0, and in the large build ports 2 to 7
+own rank 1 slots for a background load, which runs in both runs. Slots are
+5 cycles long, each RFM window gives every rank 4 RFMs, and the cap is 4
+ACTs per port and bank, so a rank 0 bank sees at most 8 ACTs per cadence
+period against 4 RFMs. The table and window settings are checked against the
+specification's rules before they are loaded.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus
+     - checks
+   * - ``use_case_histogram``
+     - victim (port 1) reads random lines of 8 rows over every bank of its
+       bank groups, 100 one at a time and 300 with four outstanding. The
+       attacker (port 0) alternates two rows of one of those banks with 16
+       reads outstanding.
+     - histograms, no alert, data through the model
+   * - ``open_row_of_bank_5``
+     - victim reads the 64 lines of one row of bank 5 in turn, the attacker
+       reads eight other rows of bank 5
+     - as above
+   * - ``victim_partial_writes_against_write_stream``
+     - victim partial writes and reads, half each, against full-line writes
+       that port 0 keeps in every one of its write slots
+     - as above, write latency included
+   * - ``attacker_writes_before_windows``
+     - victim reads as in the use case against the same write stream, so the
+       slots just before every window carry an attacker write
+     - as above
+   * - ``spread_hammer_no_alert``
+     - ports 0 and 1 read and write bank 5 of rank 0, each request to the
+       row with the fewest ACTs among the 40 rows that a device with one RFM
+       per window would not yet have mitigated. A shadow of the row counters
+       with one RFM per window follows the ACTs and PREs on the slots.
+     - no alert from the device model until two cadence periods after the
+       shadow reaches 32, and the shadow must reach it within 100 periods
+   * - ``entry_and_exit_under_traffic``
+     - every port runs random traffic in its own slots, port 0 throttled to
+       0.024 ACT per cycle with 64 requests outstanding. The mode is entered
+       once the device's refresh debt is within two of the postpone limit,
+       kept for three cadence periods and left under the same traffic.
+     - ``SAFE_ENTRY`` and the polled entry within the specification's bound
+       ``D`` for full queues, no ``CONFIG_ERR``, debt never above the
+       postpone limit, every response once and correct
+   * - ``mode_off_histogram``
+     - the use case with the mode off
+     - a measurement only: the largest bin difference is logged and given in
+       the README
+   * - ``alert_during_cadence_rfm``
+     - an alert injected in the device model 40 cycles into the first RFMab
+       of a cadence window, under traffic
+     - the device model counts the running RFMab for the alert, recovery
+       with no device-model violation, no ``CONFIG_ERR``
+   * - ``alert_during_recovery_rfms``
+     - an alert injected 4 cycles after the last RFMab of a recovery, first
+       out of the mode and then in it
+     - as above
+
+The device model also has cases of its own for the running-RFMab rule
+(``dv/tests/models/test_ddr5_model.py``): an alert from rank 1 during a
+cadence RFM of rank 0, a second alert during the last recovery RFMs, a
+running RFMab that makes up the whole recovery, and an RFMab that ended
+just before the alert.
 
 Results
 -------
