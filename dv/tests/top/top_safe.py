@@ -150,6 +150,10 @@ class SafeBench(Bench):
         self.origin_ps = None
         self.marker = None
         self.timing = None
+        self.threshold = ALERT_THRESHOLD
+        self.configured = False
+        self.cadence = None
+        self.on_cycle = None
 
     async def start(self, mode=True, threshold=ALERT_THRESHOLD):
         await self.env.start(seed=named_seed(self.name))
@@ -232,10 +236,8 @@ class SafeBench(Bench):
         bound = bound or self.entry_bound()
         await env.reg_write("CTRL", env.ctrl | env.regs["CTRL_TIMING_SAFE"])
         start = env.cycle
-        seen = set()
         while True:
             state = await self.state()
-            seen.add(state)
             if state == STATE_ON:
                 break
             assert state == STATE_ENTERING, f"SAFE_STATUS.STATE {state} while entering"
@@ -491,9 +493,9 @@ class RowCommands:
 class ShadowBank:
     """Row counters of one bank as a device would keep them with `rfms` RFMs per window.
 
-    It counts each ACT of the bank when its row closes and mitigates the
-    highest count on the first of every RFMS_PER_WINDOW RFMab of the rank,
-    as the device model does for each RFM.
+    It counts each ACT of the bank when its row closes, as the device model
+    does, and of every RFMS_PER_WINDOW RFMab of the rank only the first
+    `rfms` reset the highest count.
     """
 
     def __init__(self, rows, rank, bank_group, bank, rfms, threshold):
@@ -715,7 +717,7 @@ async def mode_off_histogram(dut):
         lambda bench: hammer_rows(bench, name), mode=False)
     difference, where = histogram_difference(dut, idle.first_beat, active.first_beat,
                                              [idle.name, active.name], "mode off")
-    dut._log.info("mode off: largest bin difference %.2f points (bin %s), %d alerts while hammering",
+    dut._log.info("mode off: largest bin difference %.2f points (bin %s), %d alerts over both runs",
                   difference, where, len(alerts(bench.env)))
     await bench.finish()
 
