@@ -51,6 +51,15 @@ test: venv
 cover: venv
 	cd dv && $(PYTHON) -m tb.vt_cover $(BUILD)/sim --holes
 
+# Timing-safe evidence: the victim's largest bin difference with the mode on and off
+.PHONY: safe-histogram
+SAFE_FIGURES = $(foreach b,$(BUILDS),$(foreach c,use_case mode_off,$(BUILD)/sim/top_$(b)/run_$(c)_histogram/histogram.txt))
+safe-histogram: venv
+	@rm -f $(SAFE_FIGURES)
+	VT_BUILD=$(BUILD)/sim VT_JOBS=2 $(PYTHON) -m pytest -q -rfEX -n $(JOBS) dv/tests/top/test_top.py \
+	  -k 'top_safe and (use_case_histogram or mode_off_histogram)'
+	@cat $(SAFE_FIGURES)
+
 clean:
 	rm -rf $(BUILD)
 

@@ -2,13 +2,14 @@
 
 import math
 import random
+from pathlib import Path
 
 import cocotb
 from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
 from cocotb.utils import get_sim_time
 
 from tb.vt_ddr5 import BANKS_PER_GROUP, ROW_COMMANDS
-from tb.vt_env import CLK_PERIOD_NS, PCLK_PERIOD_NS
+from tb.vt_env import CLK_PERIOD_NS, PCLK_PERIOD_NS, build_of
 from tb.vt_latency import LatencyHistogram, LatencyMonitor, compare, report
 from tb.vt_model import LINE_BYTES
 from tb.vt_traffic import (Bench, HammerTraffic, LoopTraffic, PortSet, RandomTraffic, Traffic,
@@ -19,6 +20,8 @@ VICTIM = 1
 BIN_WIDTH = 8
 SHARE_LIMIT = 2.0
 ALERT_THRESHOLD = 32
+
+FIGURES = "histogram.txt"
 
 STATE_OFF, STATE_ENTERING, STATE_ON, STATE_LEAVING = range(4)
 READ, WRITE = 1, 2
@@ -321,6 +324,11 @@ def histogram_difference(dut, first, second, names, what):
     return difference, where
 
 
+def write_figures(lines):
+    """The measured differences, into the run folder, where `make safe-histogram` collects them."""
+    Path(FIGURES).write_text("".join(f"{line}\n" for line in lines))
+
+
 def assert_close(dut, idle, active, what, minimum_reads=200):
     """Every bin's share of the victim's latency within SHARE_LIMIT points between the two runs."""
     assert idle.start == active.start, (
@@ -338,10 +346,14 @@ def assert_close(dut, idle, active, what, minimum_reads=200):
             f"{what}: {idle.writes.count} and {active.writes.count} victim writes measured")
         checks.append(("write latency, AW to B", idle.writes, active.writes))
     failures = []
+    figures = []
     for kind, first, second in checks:
         difference, where = histogram_difference(dut, first, second, names, f"{what}, victim {kind}")
+        figures.append(f"{build_of(dut)} {what}, mode on, victim {kind}: largest bin difference "
+                       f"{difference:.2f} points (bin {where}), {first.count} requests per run")
         if difference > SHARE_LIMIT:
             failures.append(f"{kind} differs by {difference:.2f} points in bin {where}")
+    write_figures(figures)
     assert not failures, f"{what}: " + "; ".join(failures) + f" (limit {SHARE_LIMIT})"
 
 
@@ -717,8 +729,12 @@ async def mode_off_histogram(dut):
         lambda bench: hammer_rows(bench, name), mode=False)
     difference, where = histogram_difference(dut, idle.first_beat, active.first_beat,
                                              [idle.name, active.name], "mode off")
+    count = len(alerts(bench.env))
     dut._log.info("mode off: largest bin difference %.2f points (bin %s), %d alerts over both runs",
-                  difference, where, len(alerts(bench.env)))
+                  difference, where, count)
+    write_figures([f"{build_of(dut)} use case, mode off, victim read latency to the first R beat: largest "
+                   f"bin difference {difference:.2f} points (bin {where}), {idle.first_beat.count} reads per "
+                   f"run, {count} alerts"])
     await bench.finish()
 
 
