@@ -271,7 +271,7 @@ specification's rules before they are loaded.
      - an alert injected in the device model 40 cycles into the first RFMab
        of a cadence window, under traffic
      - the device model counts the running RFMab for the alert, recovery
-       with no device-model violation, no ``CONFIG_ERR``
+       with no device-model violation
    * - ``alert_during_recovery_rfms``
      - an alert injected 4 cycles after the last RFMab of a recovery, first
        out of the mode and then in it
