@@ -818,6 +818,7 @@ async def alert_during_recovery_rfms(dut):
     await bench.start(mode=False, threshold=1 << 30)
     generators, tasks = traffic_in_table(bench, name, range(bench.build.ports))
     device = env.dev[0]
+    commands = RowCommands(env)
 
     for mode in ("off", "on"):
         if mode == "on":
@@ -836,7 +837,29 @@ async def alert_during_recovery_rfms(dut):
         await recover(bench, device, second)
         dut._log.info("mode %s: second alert %d cycles after the first", mode, second.cycle - first.cycle)
         await ClockCycles(dut.clk, 1000)
+        if mode == "off":
+            check_rfms_after(device, commands.log, second)
 
+    commands.stop()
     await stop_traffic(generators, tasks)
     await log_config_error(bench)
     await bench.finish()
+
+
+def check_rfms_after(device, log, alert):
+    """A rank whose RFMab runs from the alert at the device until the controller sees it gets one RFM fewer.
+
+    A rank whose RFMab ends in between may count it or not, so it is not checked.
+    """
+    seen = alert.cycle + device.alert_latency + 1
+    expected = RFMS_PER_WINDOW
+    for rank in alert.ranks:
+        issued = sum(1 for cycle, name, command_rank, *_ in log
+                     if name == "RFMab" and command_rank == rank and cycle >= alert.cycle)
+        running = alert.running_rfm.get(rank)
+        if running is not None and running.time + device.t("T_RFM") <= 8 * seen + 7:
+            continue
+        wanted = expected - 1 if running is not None else expected
+        assert issued == wanted, (
+            f"rank {rank}: {issued} RFMab after the alert at cycle {alert.cycle}, expected {wanted}"
+            f" ({'an' if running is not None else 'no'} RFMab running when it was seen)")
