@@ -272,12 +272,12 @@ class Alert:
         self.ranks = ranks
         self.rfms = {rank: 0 for rank in ranks}
         self.first_rfm = {rank: None for rank in ranks}
+        self.running_rfm = {}
         self.acts_rank = {rank: 0 for rank in ranks}
         self.acts_bank = {rank: [0] * BANKS for rank in ranks}
         self.last_rfm = None
         self.release = None
         self.late_reported = False
-        self.running_rfm = {}
 
     def rfms_done(self, needed):
         return all(self.rfms[rank] >= needed for rank in self.ranks)
@@ -709,42 +709,6 @@ class Ddr5Subchannel:
         if self.cover is not None:
             self.cover.alert_raised(self, self.alert)
 
-    def _check_abo(self, rank, command):
-        alert = self.alert
-        if alert is None:
-            return
-        name = command.name
-        index = command.rank
-        before_first = index in alert.ranks and alert.first_rfm[index] is None
-        if name == "ACT":
-            if command.cycle >= alert.cycle and before_first:
-                alert.acts_rank[index] += 1
-                alert.acts_bank[index][command.bank_id] += 1
-            blocked = alert.release is None or command.time < alert.release
-            if command.cycle > alert.gate_cycle and blocked:
-                self._violate("abo_act", None, command, f"ACT during ABO of the alert at cycle {alert.cycle}")
-        elif name in ("REFab", "REFsb"):
-            waiting = any(alert.first_rfm[r] is None for r in alert.ranks)
-            if command.cycle > alert.gate_cycle and waiting and alert.release is None:
-                self._violate("abo_refresh", None, command, f"refresh before the first RFMs of the alert at cycle {alert.cycle}")
-        elif name == "SRE" and index in alert.ranks and alert.release is None:
-            if alert.rfms[index] < self.rfm_per_alert:
-                self._violate("abo_self_refresh", None, command)
-        elif name == "RFMab" and index in alert.ranks and alert.release is None:
-            if alert.first_rfm[index] is None:
-                alert.first_rfm[index] = command.time
-                if command.time > alert.deadline:
-                    self._violate("abo_window", None, command, f"first RFM {command.time - 8 * alert.cycle} tCK after the alert")
-                self.abo_max_rank[index] = max(self.abo_max_rank[index], alert.acts_rank[index])
-                self.abo_max_bank[index] = max(self.abo_max_bank[index], max(alert.acts_bank[index]))
-            alert.rfms[index] += 1
-            alert.last_rfm = command
-            if alert.rfms_done(self.rfm_per_alert):
-                alert.release = command.time + self.t("T_RFM")
-                self.alert_n = 1
-                if self.cover is not None:
-                    self.cover.alert_released(self, alert)
-
     # An RFMab running at the alert
 
     def _count_running_rfms(self, alert):
@@ -786,3 +750,39 @@ class Ddr5Subchannel:
         """
         if self.alert_n:
             self._raise_alert(self.cycle + 1)
+
+    def _check_abo(self, rank, command):
+        alert = self.alert
+        if alert is None:
+            return
+        name = command.name
+        index = command.rank
+        before_first = index in alert.ranks and alert.first_rfm[index] is None
+        if name == "ACT":
+            if command.cycle >= alert.cycle and before_first:
+                alert.acts_rank[index] += 1
+                alert.acts_bank[index][command.bank_id] += 1
+            blocked = alert.release is None or command.time < alert.release
+            if command.cycle > alert.gate_cycle and blocked:
+                self._violate("abo_act", None, command, f"ACT during ABO of the alert at cycle {alert.cycle}")
+        elif name in ("REFab", "REFsb"):
+            waiting = any(alert.first_rfm[r] is None for r in alert.ranks)
+            if command.cycle > alert.gate_cycle and waiting and alert.release is None:
+                self._violate("abo_refresh", None, command, f"refresh before the first RFMs of the alert at cycle {alert.cycle}")
+        elif name == "SRE" and index in alert.ranks and alert.release is None:
+            if alert.rfms[index] < self.rfm_per_alert:
+                self._violate("abo_self_refresh", None, command)
+        elif name == "RFMab" and index in alert.ranks and alert.release is None:
+            if alert.first_rfm[index] is None:
+                alert.first_rfm[index] = command.time
+                if command.time > alert.deadline:
+                    self._violate("abo_window", None, command, f"first RFM {command.time - 8 * alert.cycle} tCK after the alert")
+                self.abo_max_rank[index] = max(self.abo_max_rank[index], alert.acts_rank[index])
+                self.abo_max_bank[index] = max(self.abo_max_bank[index], max(alert.acts_bank[index]))
+            alert.rfms[index] += 1
+            alert.last_rfm = command
+            if alert.rfms_done(self.rfm_per_alert):
+                alert.release = command.time + self.t("T_RFM")
+                self.alert_n = 1
+                if self.cover is not None:
+                    self.cover.alert_released(self, alert)
