@@ -46,6 +46,10 @@ Sampling
    * - device model (``Ddr5Subchannel``), each refresh, alert and ABO release
      - refresh debt, running refreshes, RFMs of each recovery
      - ``top.refresh``, ``top.abo``
+   * - register writes of ``DmcEnv``, each ``CTRL`` write
+     - ``CTRL.TIMING_SAFE`` changes, with the requests outstanding at the
+       AXI hooks
+     - ``top.safe``
 
 Because the AXI hooks sit on the channels, they see traffic from both the
 ``PortDriver`` of ``dv/tb/vt_traffic.py`` and direct ``AxiMaster`` use.
