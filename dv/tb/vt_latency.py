@@ -107,11 +107,12 @@ def report(histograms, names):
     """Text table of several histograms side by side, one row per bin in use."""
     width = histograms[0].bin_width
     indices = sorted(set().union(*(histogram.bins for histogram in histograms)))
-    header = "cycles      " + "".join(f"{name:>14}" for name in names)
+    column = max(14, *(len(name) + 2 for name in names))
+    header = "cycles      " + "".join(f"{name:>{column}}" for name in names)
     rows = [header]
     for index in indices:
         label = f"{index * width}-{(index + 1) * width - 1}"
-        cells = "".join(f"{100.0 * h.share(index):>13.2f}%" for h in histograms)
+        cells = "".join(f"{100.0 * h.share(index):>{column - 1}.2f}%" for h in histograms)
         rows.append(f"{label:<12}{cells}")
-    rows.append("reads       " + "".join(f"{h.count:>14}" for h in histograms))
+    rows.append("count       " + "".join(f"{h.count:>{column}}" for h in histograms))
     return "\n".join(rows)

@@ -35,4 +35,4 @@ def test_report_lists_each_bin_in_use():
     text = report([LatencyHistogram([10, 40], 16), LatencyHistogram([10, 10], 16)], ["idle", "hammer"])
     lines = text.splitlines()
     assert lines[1].startswith("0-15") and lines[2].startswith("32-47")
-    assert lines[-1].split()[1:] == ["2", "2"]
+    assert lines[-1].split() == ["count", "2", "2"]
