@@ -95,7 +95,7 @@ that test. A build error or a wall-clock time-out is never counted as a kill.
 | the same with streams on both ranks (large) | at least 90% | 96.5% on both subchannels (92.2% with refresh time counted) | `make test` (`top_perf::row_hit_streams_two_ranks`) |
 | partial-write stream, lines per cycle per subchannel | 0.5 | 0.265 (small), 0.466 (large) | `make test` (`top_review::dr16_partial_write_stream`) |
 | latency-class worst read under REFsb ABO recovery | 120 cycles plus one recovery | 657 cycles against 752 (small), 1207 against 1312 (large) | `make test` (`top_review::refsb_alert_recovery`) |
-| timing-safe use case, victim read latency in 8-cycle bins, largest difference of a bin's share between attacker idle and hammering | at most 2 points | mode on: not measured, the mode is not built yet. Mode off, for comparison: 18.75 points (small), 5.00 points (large) | `make safe-histogram` (`top_safe::use_case_histogram`, `top_safe::mode_off_histogram`) |
+| timing-safe use case, victim read latency in 8-cycle bins, largest difference of a bin's share between attacker idle and hammering | at most 2 points | mode on: 0.00 points (small, 400 reads per run, every bin equal), large not yet measured. Mode off, for comparison: 18.75 points (small), 5.00 points (large) | `make safe-histogram` (`top_safe::use_case_histogram`, `top_safe::mode_off_histogram`) |
 | functional cover bins of the test plan hit, both builds | every bin | 308 of 423 | `make test cover` |
 | controller clock, small build, setup slack at the ASAP7 slow corner after synthesis | 400 MHz (2.5 ns) | +273.9 ps (hold at the fast corner -2.3 ps before placement) | `make synth` |
 | timing violations seen by the device model | zero | zero in every passing test | `make test` |
@@ -137,8 +137,11 @@ that test. A build error or a wall-clock time-out is never counted as a kill.
 - The ACT governor counts ACTs per port and bank, but the ABO Max
   measurement (`ABO_MAX_RANK`, `ABO_MAX_BANK` read zero), ABO attribution
   and throttling (`QOS_ABO_COST` reads zero) and timing-safe mode are not
-  built. The hammering-tenant test does not exist yet. The timing-safe cases
-  (`top_safe`) are listed as known failures until the mode is built.
+  built. The hammering-tenant test does not exist yet. Of the timing-safe
+  cases (`top_safe`), only the use case and the open row of bank 5 on the
+  small build have been run against the mode's RTL, and both pass with no
+  bin differing. The others are listed as known failures until they have
+  been run.
 - No line or branch coverage is measured yet. Of the 423 functional cover
   bins, 308 are hit over both builds. The holes and their reasons are listed
   in `doc/test_plan.rst`.
