@@ -138,12 +138,14 @@ that test. A build error or a wall-clock time-out is never counted as a kill.
   measurement (`ABO_MAX_RANK`, `ABO_MAX_BANK` read zero), ABO attribution
   and throttling (`QOS_ABO_COST` reads zero) and timing-safe mode are not
   built. The hammering-tenant test does not exist yet. Of the timing-safe
-  cases (`top_safe`), only the use case, the open row of bank 5 and the
-  victim's partial writes against a write stream on the small build have
-  been run against the mode's RTL, and they pass with no bin differing.
-  The small-build spread-out hammering raised no alert, but its stimulus
-  took a shadow of one RFM per window only to 16 of 32, so it does not yet
-  show that an undersized setting would alert. The others are listed as known failures until they have
+  cases (`top_safe`), only those of the small build have been run against
+  the mode's RTL. Every histogram case passes with no bin differing, and
+  entry, exit and the alert cases pass too (entry with the debt at 6 of 8
+  took 635 cycles against a bound of 2678). The spread-out hammering raised
+  no alert, but its stimulus took a shadow of one RFM per window only to 16
+  of 32, so it does not yet show that an undersized setting would alert.
+  The large-build cases are listed as known failures until they have been
+  run. The others are listed as known failures until they have
   been run.
 - No line or branch coverage is measured yet. Of the 423 functional cover
   bins, 308 are hit over both builds. The holes and their reasons are listed
