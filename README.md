@@ -95,7 +95,7 @@ that test. A build error or a wall-clock time-out is never counted as a kill.
 | the same with streams on both ranks (large) | at least 90% | 96.5% on both subchannels (92.2% with refresh time counted) | `make test` (`top_perf::row_hit_streams_two_ranks`) |
 | partial-write stream, lines per cycle per subchannel | 0.5 | 0.265 (small), 0.466 (large) | `make test` (`top_review::dr16_partial_write_stream`) |
 | latency-class worst read under REFsb ABO recovery | 120 cycles plus one recovery | 657 cycles against 752 (small), 1207 against 1312 (large) | `make test` (`top_review::refsb_alert_recovery`) |
-| timing-safe use case, victim read latency in 8-cycle bins, largest difference of a bin's share between attacker idle and hammering | at most 2 points | mode on: 0.00 points (small, 400 reads per run, every bin equal), large not yet measured. Mode off, for comparison: 18.75 points (small), 5.00 points (large) | `make safe-histogram` (`top_safe::use_case_histogram`, `top_safe::mode_off_histogram`) |
+| timing-safe use case, victim read latency in 8-cycle bins, largest difference of a bin's share between attacker idle and hammering | at most 2 points | mode on: 0.00 points on both builds (400 reads per run, every bin equal). Mode off, for comparison: 18.75 points (small), 5.00 points (large) | `make safe-histogram` (`top_safe::use_case_histogram`, `top_safe::mode_off_histogram`) |
 | functional cover bins of the test plan hit, both builds | every bin | 308 of 423 | `make test cover` |
 | controller clock, small build, setup slack at the ASAP7 slow corner after synthesis | 400 MHz (2.5 ns) | +273.9 ps (hold at the fast corner -2.3 ps before placement) | `make synth` |
 | timing violations seen by the device model | zero | zero in every passing test | `make test` |
@@ -139,7 +139,8 @@ that test. A build error or a wall-clock time-out is never counted as a kill.
   and throttling (`QOS_ABO_COST` reads zero) are not built. The
   hammering-tenant test does not exist yet. The timing-safe
   cases (`top_safe`) have all been run against the mode's RTL on the small
-  build, and on the large build only entry and exit.
+  build, and on the large build the use case, entry and exit and the alert
+  cases.
   Every histogram case that ran passes with no bin differing. Entry with
   the refresh debt at 6 of 8 took 635 cycles against the bound of 2678
   (small) and 999 against 6036 (large). The spread-out hammering raised no
