@@ -137,16 +137,15 @@ that test. A build error or a wall-clock time-out is never counted as a kill.
 - The ACT governor counts ACTs per port and bank, but the ABO Max
   measurement (`ABO_MAX_RANK`, `ABO_MAX_BANK` read zero), ABO attribution
   and throttling (`QOS_ABO_COST` reads zero) are not built. The
-  hammering-tenant test does not exist yet. The timing-safe
-  cases (`top_safe`) have all been run against the mode's RTL on the small
-  build, and on the large build the use case, entry and exit and the alert
-  cases.
-  Every histogram case that ran passes with no bin differing. Entry with
-  the refresh debt at 6 of 8 took 635 cycles against the bound of 2678
-  (small) and 999 against 6036 (large). The spread-out hammering raised no
-  alert, but its stimulus took a shadow of one RFM per window only to 16 of
-  32, so it does not yet show that an undersized setting would alert. The
-  cases not yet run are listed as known failures.
+  hammering-tenant test does not exist yet. The timing-safe cases
+  (`top_safe`) have all been run against the mode's RTL on the small build,
+  and on the large build the use case, entry and exit and the alert cases.
+  Every histogram case that ran passes with no bin differing. Entry with the
+  refresh debt at 6 of 8 took 635 cycles against the bound of 2678 (small)
+  and 999 against 6036 (large). The spread-out hammering raised no alert,
+  but its stimulus took a shadow of one RFM per window only to 16 of 32, so
+  it does not yet show that an undersized setting would alert. The cases not
+  yet run are listed as known failures.
 - No line or branch coverage is measured yet. Of the 423 functional cover
   bins, 308 are hit over both builds. The holes and their reasons are listed
   in `doc/test_plan.rst`.
