@@ -68,6 +68,8 @@ header is `sw/vt_dmc_regs.h`.
 | `make mutants` | the planted-fault table against the units listed in `dv/mutants/ci_units.txt` |
 | `make cover` | merges the functional coverage of the last `make test` run and lists the holes |
 | `make synth` | ORFS synthesis at ASAP7 of the whole small build (`make synth-small`) and of the large build unit by unit (`make synth-large`), then OpenSTA at the slow and fast corners (not part of CI) |
+| `make safe-histogram` | the timing-safe use case with the mode on and off, printing the victim's largest bin difference for each build |
+| `make synth` | ORFS synthesis of the small build at ASAP7 and OpenSTA at the slow and fast corners (not part of CI; about 20 minutes) |
 | `make model` | the Murphi models of same-line memory order (needs Debian's `rumur`; not part of CI) |
 
 The test command is `make lint elab mutants test`. CI runs it through
@@ -201,6 +203,9 @@ refuses any other inferred array over that size.
 | refresh debt across self-refresh, counted by the device model against each rank's time outside self-refresh | never above `REF_CFG.POSTPONE` | within the limit on every rank of both builds (6 or 7 entries per rank) | `make test` (`top_power::no_refresh_debt_lost_across_self_refresh`) |
 | timing commit with every rank in self-refresh | the commit bound (161 cycles) | 81 (large), 80 (small) | `make test` (`top_power::timing_commit_in_self_refresh`) |
 | latency-class worst read under REFsb ABO recovery | 120 cycles plus one recovery | 699 cycles against 752 (small), 1420 against 1312 (large) | `make test` (`top_review::refsb_alert_recovery`) |
+| partial-write stream, lines per cycle per subchannel | 0.5 | 0.265 (small), 0.466 (large) | `make test` (`top_review::dr16_partial_write_stream`) |
+| latency-class worst read under REFsb ABO recovery | 120 cycles plus one recovery | 657 cycles against 752 (small), 1207 against 1312 (large) | `make test` (`top_review::refsb_alert_recovery`) |
+| timing-safe use case, victim read latency in 8-cycle bins, largest difference of a bin's share between attacker idle and hammering | at most 2 points | mode on: 0.00 points on both builds (400 reads per run, every bin equal). Mode off, for comparison: 18.75 points (small), 5.00 points (large) | `make safe-histogram` (`top_safe::use_case_histogram`, `top_safe::mode_off_histogram`) |
 | functional cover bins of the test plan hit, both builds | every bin | 308 of 423 | `make test cover` |
 | controller clock, small build, setup slack at the ASAP7 slow corner after synthesis | 400 MHz (2.5 ns) | +273.9 ps (hold at the fast corner -2.3 ps before placement) | `make synth` |
 | ACTs per rank / per bank between ALERT_n at the device and the first RFM (`ABO_MAX_RANK` / `ABO_MAX_BANK`), reset settings | at most 7 / 1 (bound below) | worst 3 / 1 on both builds, equal to the device model's count in every `top_abo` case | `make test` (`top_abo::max_with_one_rfm`, `max_with_two_rfms`, `max_with_four_rfms`) |
@@ -321,9 +326,16 @@ governor paragraph of the specification).
   1207). The small build passes with 699 against 752.
 - The ACT governor counts ACTs per port and bank, but the ABO Max
   measurement (`ABO_MAX_RANK`, `ABO_MAX_BANK` read zero), ABO attribution
-  and throttling (`QOS_ABO_COST` reads zero) and timing-safe mode are not
-  built. The hammering-tenant and timing-safe histogram tests do not exist
-  yet.
+  and throttling (`QOS_ABO_COST` reads zero) are not built. The
+  hammering-tenant test does not exist yet. The timing-safe cases
+  (`top_safe`) have all been run against the mode's RTL on the small build,
+  and on the large build the use case, entry and exit and the alert cases.
+  Every histogram case that ran passes with no bin differing. Entry with the
+  refresh debt at 6 of 8 took 635 cycles against the bound of 2678 (small)
+  and 999 against 6036 (large). The spread-out hammering raised no alert,
+  but its stimulus took a shadow of one RFM per window only to 16 of 32, so
+  it does not yet show that an undersized setting would alert. The cases not
+  yet run are listed as known failures.
 - No line or branch coverage is measured yet. Of the 423 functional cover
   bins, 308 are hit over both builds. The holes and their reasons are listed
   in `doc/test_plan.rst`.
