@@ -662,9 +662,11 @@ grade of the scrub read:
 A scrub never produces an AXI response and never changes the data or the
 response of a port's request. A queued scrub counts as traffic for its rank,
 so it wakes the rank from power-down or self-refresh and restarts the idle
-count. Its row commands are scheduled like those of a port write, and its
-ACTs are counted for port 0 (``QOS_ACT_COUNT`` and the ACT governor of port
-0), whose ACT tokens they also need.
+count. Its row commands are scheduled like those of a port write, but its
+ACTs belong to no port. They need no ACT token and are left out of
+``QOS_ACT_COUNT`` and of the ACT governor's counts and attribution, unless a
+waiting read has promoted the scrub, in which case its ACT is debited to the
+read's port like any promoted write.
 
 ``SCRUB_ADDR<k>`` holds the next line the scrubber of subchannel ``k`` will
 enter, and moves on when that line is admitted. After the last line below the

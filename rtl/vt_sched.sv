@@ -392,7 +392,7 @@ module vt_sched
       logic
       held = q.wq_promote[j] ? port_held(
           act.act_hold, q.wq_promote_port[j]
-      ) : port_held(
+      ) : !q.wq_scrub[j] && port_held(
           act.act_hold, q.wq_port[j]
       );
       automatic

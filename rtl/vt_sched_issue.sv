@@ -69,6 +69,7 @@ module vt_sched_issue
   logic row_entry_live;
   logic col_entry_live;
   logic [PORT_W-1:0] row_port;
+  logic row_tenant;
   logic [PORT_W-1:0] col_port;
   logic [BI_W-1:0] row_bank;
   logic [BI_W-1:0] col_bank;
@@ -79,10 +80,12 @@ module vt_sched_issue
       row_entry_live = wq_valid[WQ_W'(row_pick.idx)];
       row_port = wq_promote[WQ_W'(row_pick.idx)] ? wq_promote_port[WQ_W'(row_pick.idx)]
           : wq_port[WQ_W'(row_pick.idx)];
+      row_tenant = wq_promote[WQ_W'(row_pick.idx)] || !wq_scrub[WQ_W'(row_pick.idx)];
     end else begin
       row_addr = rq_addr[RQ_W'(row_pick.idx)];
       row_entry_live = rq_valid[RQ_W'(row_pick.idx)];
       row_port = rq_port[RQ_W'(row_pick.idx)];
+      row_tenant = 1'b1;
     end
     if (col_pick.from_wq) begin
       col_addr = wq_addr[WQ_W'(col_pick.idx)];
@@ -339,7 +342,8 @@ module vt_sched_issue
       col_tag.tag <= (col_pick.src != SRC_QUEUE) ? '0
           : col_pick.from_wq ? TAG_W'(col_pick.idx) : rq_tag[RQ_W'(col_pick.idx)];
       col_tag.addr <= (col_pick.src == SRC_QUEUE) ? col_addr : '0;
-      act_valid <= row_d.valid && row_d.cmd == ROW_ACT && row_pick.src == SRC_QUEUE;
+      // A scrub's ACT belongs to no port unless a waiting read has promoted it
+      act_valid <= row_d.valid && row_d.cmd == ROW_ACT && row_pick.src == SRC_QUEUE && row_tenant;
       act_port <= row_port;
       act_rank <= row_pick.rank;
       act_bg <= row_pick.bg;
