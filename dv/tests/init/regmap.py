@@ -12,9 +12,9 @@ RW, RO, W1C, W1S = "RW", "RO", "W1C", "W1S"
 
 BUILDS = {
     "large": dict(ports=8, subch=2, ranks=2, rq=64, wq=32, rob=64, capacity=32768,
-                  watermark=(24, 8), qcap=(32, 16)),
+                  watermark=(24, 8), qcap=(64, 32)),
     "small": dict(ports=2, subch=1, ranks=1, rq=32, wq=16, rob=32, capacity=8192,
-                  watermark=(12, 4), qcap=(16, 8)),
+                  watermark=(12, 4), qcap=(32, 16)),
 }
 
 # Timing table of the specification, in register order, with reset values in tCK

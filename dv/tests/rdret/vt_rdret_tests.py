@@ -260,6 +260,8 @@ class Bench:
             if kind == KIND_RMW:
                 self.exp_merge[k].append((tag & 0x1F, data, status))
             elif kind == KIND_SCRUB:
+                # The write queue takes a scrub's line on the merge bus too
+                self.exp_merge[k].append((tag & 0x1F, data, status))
                 self.exp_scrub[k].append((data, status))
             elif kind == KIND_MRR:
                 self.exp_mrr.append((tag, data & 0xFF))
