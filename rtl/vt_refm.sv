@@ -295,36 +295,6 @@ module vt_refm
   assign maint.ref_block_act = window_active ? window_claim : claim;
   assign maint.ref_close     = window_active ? window_claim : claim;
 
-  // RFMab still running per rank, in cycles, for the rule that a running RFM
-  // counts as the rank's first RFM of an alert
-  localparam int unsigned RFM_RUN_W = TCK_W - PHASE_W + 1;
-  logic [NUM_RANKS-1:0][RFM_RUN_W-1:0] rfm_run;
-  logic [NUM_RANKS-1:0] rfm_running;
-  logic [RFM_RUN_W-1:0] rfm_run_max;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      rfm_run <= '0;
-    end else begin
-      for (int r = 0; r < NUM_RANKS; r++) begin
-        if (maint.row_issued.valid && maint.row_issued.cmd == ROW_RFMAB && maint.row_issued.rank == RANK_W'(r)) begin
-          rfm_run[r] <= RFM_RUN_W'(({1'b0, cfg.timing.t_rfm} + TCK_W'(maint.row_issued.phase) +
-                                    TCK_W'(PHASES - 1)) >> PHASE_W) - 1'b1;
-        end else if (rfm_run[r] != '0) begin
-          rfm_run[r] <= rfm_run[r] - 1'b1;
-        end
-      end
-    end
-  end
-
-  always_comb begin
-    rfm_run_max = '0;
-    for (int r = 0; r < NUM_RANKS; r++) begin
-      rfm_running[r] = rfm_run[r] != '0;
-      if (rfm_run[r] > rfm_run_max) rfm_run_max = rfm_run[r];
-    end
-  end
-
   // Alert back-off. A critical refresh at the end of the RFMs goes before ACTs
   // resume, and the rest is paid after them (as catch-up in REFsb mode). In
   // timing-safe mode the REF windows pay the debt, so recovery does not wait for it.
@@ -343,8 +313,6 @@ module vt_refm
       .t_rfc       (cfg.timing.t_rfc),
       .t_rfcsb     (cfg.timing.t_rfcsb),
       .rfm_count   (cfg.rfm_count),
-      .rfm_running (rfm_running),
-      .rfm_run_left(rfm_run_max),
       .power_down  (pd_state),
       .self_refresh(sr_state),
       .refresh_due (refresh_due_served),

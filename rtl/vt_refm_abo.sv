@@ -18,8 +18,6 @@ module vt_refm_abo
     input  logic          [    CYC_W-1:0] stuck_cyc,
     input  logic          [    TCK_W-1:0] t_rfm,
     input  logic          [          1:0] rfm_count,
-    input  logic          [NUM_RANKS-1:0] rfm_running,
-    input  logic          [TCK_W-PHASE_W:0] rfm_run_left,
     input  logic          [NUM_RANKS-1:0] power_down,
     input  logic          [NUM_RANKS-1:0] self_refresh,
     input  logic          [    TCK_W-1:0] t_rfc,
@@ -69,8 +67,6 @@ module vt_refm_abo
   logic                                           rfm_last;
   logic          [ NUM_RANKS-1:0][RFM_LEFT_W-1:0] rfm_left_next;
   logic          [ NUM_RANKS-1:0][RFM_LEFT_W-1:0] rfm_reload;
-  logic          [ NUM_RANKS-1:0][RFM_LEFT_W-1:0] rfm_fresh;
-  logic          [ NUM_RANKS-1:0][RFM_LEFT_W-1:0] rfm_again;
   logic          [ NUM_RANKS-1:0]                 served_now;
   logic          [RFM_WAIT_W-1:0]                 rfm_wait_load;
   logic          [RFM_WAIT_W-1:0]                 busy_load;
@@ -95,14 +91,11 @@ module vt_refm_abo
   assign alert_seen = enable && !alert_n;
   assign high_now   = high_since_rfm || alert_n;
 
-  // Ranks served by a new recovery, and by a repeat. An RFMab still running
-  // when the alert is seen is the rank's first RFM for it.
+  // Ranks served by a new recovery, and by a repeat
   assign served_now = ~self_refresh;
   always_comb begin
     for (int r = 0; r < NUM_RANKS; r++) begin
       rfm_reload[r] = served[r] ? rfm_num : '0;
-      rfm_fresh[r]  = served_now[r] ? rfm_num - RFM_LEFT_W'(rfm_running[r]) : '0;
-      rfm_again[r]  = served[r] ? rfm_num - RFM_LEFT_W'(rfm_running[r]) : '0;
     end
   end
 
@@ -193,10 +186,11 @@ module vt_refm_abo
             served         <= served_now;
             high_since_rfm <= 1'b0;
             stuck_count    <= '0;
-            first_pending  <= served_now & ~rfm_running;
+            first_pending  <= served_now;
             ref_first      <= '0;
-            rfm_left       <= rfm_fresh;
-            if (rfm_run_left > rfm_wait) rfm_wait <= rfm_run_left;
+            for (int r = 0; r < NUM_RANKS; r++) begin
+              rfm_left[r] <= served_now[r] ? rfm_num : '0;
+            end
             if (drain_len > CYC_W'(1)) begin
               state      <= ABO_DRAIN;
               drain_left <= drain_len - 1'b1;
@@ -229,9 +223,8 @@ module vt_refm_abo
           if (new_alert_wait) begin
             abo_event      <= 1'b1;
             high_since_rfm <= 1'b0;
-            rfm_left       <= rfm_again;
-            if (rfm_run_left > rfm_wait) rfm_wait <= rfm_run_left;
-            first_pending  <= served & ~self_refresh & ~rfm_running;
+            rfm_left       <= rfm_reload;
+            first_pending  <= served & ~self_refresh;
             ref_first      <= ref_first_now;
             state          <= ABO_RFM;
           end else if (!high_now) begin

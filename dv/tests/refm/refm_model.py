@@ -129,8 +129,6 @@ class RefmModel:
         self.rfm_at = [(-1, -1)] * nranks
         self.busy_end = [-1] * nranks
         self.commit = 0
-        # Cycle up to which each rank's last RFMab still runs
-        self.rfm_busy_until = [-1] * nranks
         self.catch_up = [False] * nranks
         self.lat_passed = [False] * nranks
         self.enabled = False
@@ -249,18 +247,14 @@ class RefmModel:
                 served = [not self.sr[r] for r in range(n)]
             else:
                 served = a.served
-            # An RFMab still running when the alert is seen is the rank's first RFM for it
-            running = [served[r] and self.rfm_busy_until[r] > k for r in range(n)]
-            self.abo = a = Abo(seen=k, served=served, rfm_done=[int(x) for x in running],
-                               first_rfm=list(running), ref_first=[False] * n,
+            self.abo = a = Abo(seen=k, served=served, rfm_done=[0] * n,
+                               first_rfm=[False] * n, ref_first=[False] * n,
                                chained=old is not None)
-            if any(running):
-                a.rfm_end = max(self.rfm_busy_until[r] for r in range(n) if running[r])
             if old is not None:
                 # After the last RFM: a rank with a critical refresh that is not
                 # refreshing takes it before its first RFM
                 for r in range(n):
-                    if not served[r] or self.sr[r] or running[r]:
+                    if not served[r] or self.sr[r]:
                         continue
                     refreshing = k < self.busy_end[r] and not self.rfm_running(r, k)
                     if not refreshing and self.ref_critical(r):
@@ -507,7 +501,6 @@ class RefmModel:
                 self.error(k, f"rank {r} pulled in to debt {self.debt[r]}, below -PULLIN")
         elif cmd == ROW["RFMAB"]:
             self.stats.rfms[r] += 1
-            self.rfm_busy_until[r] = k + cycles(cfg.t_rfm, phase)
             if a is None:
                 self.error(k, f"RFM on rank {r} outside an ABO")
                 return
