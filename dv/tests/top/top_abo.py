@@ -496,9 +496,12 @@ async def write_drain_while_gated(dut):
         await ClockCycles(dut.clk, 1)
     accepted = sum(1 for request in requests if request.done.is_set())
     dut._log.info("%s: %d of %d writes acknowledged while ACTs were gated", name, accepted, len(requests))
-    assert accepted == build.wq_depth * build.subchannels, (
-        f"{accepted} writes acknowledged during the gate, the write queues hold "
-        f"{build.wq_depth} per subchannel")
+    # Every port holds entries, so each queue keeps its reserve of one entry per
+    # other port free (admission rules of the specification)
+    held = build.wq_depth - (build.ports - 1)
+    assert accepted == held * build.subchannels, (
+        f"{accepted} writes acknowledged during the gate, the write queues take "
+        f"{held} per subchannel")
 
     await bench.ports.drain()
     for port, port_lines in enumerate(per_port):
