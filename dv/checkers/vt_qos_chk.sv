@@ -30,7 +30,8 @@ module vt_qos_chk
     input logic    [   RQ_IDX_W:0] rq_free,
     input logic    [   WQ_IDX_W:0] wq_free,
     input logic                    insert_valid,
-    input logic                    insert_write
+    input logic                    insert_write,
+    input logic                    safe_mode
 );
 
   localparam int unsigned COUNT_W = 16;
@@ -97,8 +98,11 @@ module vt_qos_chk
       bound = drr_bound + lat_bound;
     end
 
-    // Grants to other requesters since this port's request became eligible
-    assign waiting = eligible[n] && !is_lat[n] && cfg.port[n].quantum >= 16'(LINE_BYTES);
+    // Grants to other requesters since this port's request became eligible. The
+    // bounds hold for the round-robin only, not for the fixed admission cycles
+    // of timing-safe mode.
+    assign waiting = eligible[n] && !is_lat[n] && cfg.port[n].quantum >= 16'(LINE_BYTES) &&
+        !safe_mode;
 
     always_ff @(posedge clk) begin
       if (!rst_n || !waiting || grant[n]) begin
@@ -153,7 +157,7 @@ module vt_qos_chk
       logic [COUNT_W-1:0] wait_lat;
 
       assign dir_waiting = (d == 0 ? rd_eligible[n] : wr_eligible[n]) && !is_lat[n] &&
-          cfg.port[n].quantum >= 16'(LINE_BYTES);
+          cfg.port[n].quantum >= 16'(LINE_BYTES) && !safe_mode;
       assign dir_granted = d == 0 ? rq_grant[n] : wq_grant[n];
 
       always_ff @(posedge clk) begin
@@ -181,10 +185,10 @@ module vt_qos_chk
     // With the latency class off, a port holding no entry of a queue always has
     // room in it, so the wait above starts with the request
     f_room_rd :
-    assert property (@(posedge clk) !rst_n || cfg.lat_en ||
+    assert property (@(posedge clk) !rst_n || cfg.lat_en || safe_mode ||
                      !(rd_valid[n] && rq_room[n] && byte_ok[n] && !rq_holds[n]) || rd_eligible[n]);
     f_room_wr :
-    assert property (@(posedge clk) !rst_n || cfg.lat_en ||
+    assert property (@(posedge clk) !rst_n || cfg.lat_en || safe_mode ||
                      !(wr_valid[n] && wq_room[n] && byte_ok[n] && !wq_holds[n]) || wr_eligible[n]);
   end
 
@@ -215,5 +219,6 @@ bind vt_qos_arb vt_qos_chk #(
     .rq_free     (admit.rq_free),
     .wq_free     (admit.wq_free),
     .insert_valid(admit.valid),
-    .insert_write(admit.req.write)
+    .insert_write(admit.req.write),
+    .safe_mode   (safe_mode)
 );
