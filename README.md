@@ -150,7 +150,6 @@ read data queues and the ACT counters.
 | hammering tenant (large): bandwidth of each of ports 1 to 7 while port 0 hammers, against port 0 sending row hits at the same request rate | at least 85% | 86.4% to 90.9% with `THROTTLE.FLOOR` 0x0600 (table below); the case passes with the reset floor 0x0480 | `make test` (`top_abo::hammering_tenant`) |
 | ACTs per rank / per bank between ALERT_n at the device and the first RFM (`ABO_MAX_RANK` / `ABO_MAX_BANK`), reset settings | at most 7 / 1 (bound below) | worst 3 / 1 on both builds, equal to the device model's count in every `top_abo` case | `make test` (`top_abo::max_with_one_rfm`, `max_with_two_rfms`, `max_with_four_rfms`) |
 | timing-safe use case, largest difference of a latency bin's share (8-cycle bins) between attacker idle and hammering | at most 2 points | 0.00 points on both builds, every bin equal (400 reads per run); with the mode off 18.75 points (small) and 5.00 points (large) | `make safe-histogram` (`top_safe::use_case_histogram`, `top_safe::mode_off_histogram`) |
-| timing-safe entry under traffic with the debt at 6 of 8 | the specification's drain bound | 635 against 2678 cycles (small), 999 against 6036 (large) | `make test` (`top_safe::entry_and_exit_under_traffic`) |
 | row-hit read streams across bank groups, data-bus use per subchannel, one rank, refresh excluded | at least 90% | 99.6% on both builds (92.9% with refresh time counted) | `make test` (`top_perf::row_hit_streams_one_rank`) |
 | the same with streams on both ranks (large) | at least 90% | 96.5% on both subchannels | `make test` (`top_perf::row_hit_streams_two_ranks`) |
 | latency-class worst read under full mixed load, REFab | 120 cycles plus one recovery (474 small, 475 large) | 700 (small), 1153 (large) | `make test` (`top_latency::worst_read_under_mixed_load_refab`) |
@@ -162,7 +161,7 @@ read data queues and the ACT counters.
 | timing violations seen by the device model | zero | zero in every passing test | `make test` |
 | controller clock, small build, setup slack at the ASAP7 slow corner after synthesis | 400 MHz (2.5 ns) | +273.9 ps, on the design before this release's features | `make synth-small` |
 | controller clock, large build by unit | 400 MHz (2.5 ns) | `vt_qos` -756.9 ps, `vt_rdret` -692.8 ps, `vt_subch` not finished, the rest met | `make synth-large` |
-| planted faults killed | 30, at most two waived | 29 killed, 1 waived as equivalent (on the design before the final merge) | `make mutants` |
+| planted faults killed | 30, at most two waived | 29 killed, 1 waived as equivalent | `make mutants` |
 | Murphi line-protocol model | no error, under 5 minutes | 3,639,815 states, 49 s, no error | `make model` |
 | Murphi queue-pipeline model | no error, under 5 minutes | 296,454 states, 84 s, no error | `make model` |
 
@@ -225,6 +224,11 @@ tFAW 32 and tRC 167 tCK) that is min(7, 8) = 7 ACTs per rank and 1 per bank.
   needed and its first new RFM starts later than 180 ns after the alert. The
   device model applies the rule and accepts that. The timing-safe cases that
   count those RFMs are listed as known failures.
+- Timing-safe slots do not honour ACT-token holds, so a throttled port's
+  slot ACTs take its ACT bucket below zero during the mode, and
+  `top_safe::entry_and_exit_under_traffic` fails on the token checker. The
+  entry drain itself was within its bound (635 against 2678 cycles in the
+  small build) before the token reservation was merged.
 - The spread-out hammering case of timing-safe mode raised no alert, but its
   stimulus took a shadow count of one RFM per window only to 16 of 32, so it
   does not yet show that an undersized setting would alert.
