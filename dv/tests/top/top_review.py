@@ -267,7 +267,8 @@ async def latency_read_without_act_token(dut):
     name = "lat-no-token"
     bench = await Bench(dut, name).start(ctrl={"LAT_EN": 1, "LAT_PORT": 0})
     env = bench.env
-    env.watchdog(800000)
+    # The small build finishes in under 4,000 cycles
+    env.watchdog(100000)
     rng = random.Random(named_seed(name))
     other = bench.build.ports - 1
     target = bank_lines(bench, row=0x11, count=8, bank_group=4, bank=2)

@@ -224,6 +224,11 @@ tFAW 32 and tRC 167 tCK) that is min(7, 8) = 7 ACTs per rank and 1 per bank.
   needed and its first new RFM starts later than 180 ns after the alert. The
   device model applies the rule and accepts that. The timing-safe cases that
   count those RFMs are listed as known failures.
+- In the large build `top_review::latency_read_without_act_token` does not
+  finish within its watchdog since ACT tokens are reserved from the pick: a
+  latency-class port with almost no ACT tokens, reads queued behind another
+  port's writes of the same lines, and that other port's row misses to the
+  same bank. The small build finishes the case in under 4,000 cycles.
 - Timing-safe slots do not honour ACT-token holds, so a throttled port's
   slot ACTs take its ACT bucket below zero during the mode, and
   `top_safe::entry_and_exit_under_traffic` fails on the token checker. The
