@@ -227,9 +227,9 @@ and ACT-governor rules and found six more cases.
        tFAW, the bus turnarounds and the slots, so demand traffic still shows
        the attacker in the victim's latency.
      - high
-     - Timing-safe mode also schedules demand traffic by time: closed-page
-       policy and fixed per-port admission, row and column slots spaced by the
-       full bank cycle. Not built yet.
+     - Timing-safe mode also schedules demand traffic by time: a fixed slot
+       table per subchannel, fixed per-port admission cycles and queue
+       shares, and a row opened and closed within each slot.
      - ``top_safe::use_case_histogram``, ``top_safe::open_row_of_bank_5``
    * - R2-3
      - A latency-class read that cannot proceed still reserves its bank. It can
@@ -291,7 +291,9 @@ review and read once more against these cases.
      - high
      - An RFMab running on a rank when the alert is seen counts as that rank's
        first RFM for the alert, in both modes. The device model applies the
-       same rule.
+       same rule. The rule is in the specification but not in the RTL, whose
+       recovery still issues the full count after the running RFMab, so
+       ``alert_during_recovery_rfms`` is a known failure.
      - ``top_safe::alert_during_cadence_rfm``,
        ``top_safe::alert_during_recovery_rfms``, and the device model cases
        ``test_alert_during_cadence_rfm`` and ``test_alert_during_recovery_rfms``
