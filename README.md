@@ -224,9 +224,6 @@ tFAW 32 and tRC 167 tCK) that is min(7, 8) = 7 ACTs per rank and 1 per bank.
   needed and its first new RFM starts later than 180 ns after the alert. The
   device model applies the rule and accepts that. The timing-safe cases that
   count those RFMs are listed as known failures.
-- `top_review::refsb_alert_recovery` was last measured in the large build at
-  1420 cycles against the case's bound of 1312 (1207 before the admission
-  reserve and the refresh-debt changes). The small build passes.
 - In the large build `top_review::latency_read_without_act_token` does not
   finish within its watchdog since ACT tokens are reserved from the pick: a
   latency-class port with almost no ACT tokens, reads queued behind another
