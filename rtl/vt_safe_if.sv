@@ -43,6 +43,12 @@ interface vt_safe_if
 
   modport gov(input state, period_start, output capped);
 
+  // A subchannel's side, handed on to its refresh unit and scheduler through a local copy
+  modport subch(
+      input state, start, capped, zq_busy,
+      output hold_ahead, window_open, period_start, window_err, zq_window, busy, slot_err
+  );
+
   modport mon(
       input state, start, hold_ahead, window_open, period_start, window_err, capped, busy, slot_err,
       input zq_window, zq_busy

@@ -22,7 +22,7 @@ module vt_subch
     vt_merge_if.txq                 merge,
     vt_wcommit_if.txq               wcommit,
     vt_maint_if.subch               maint,
-    vt_safe_if                      safe,
+    vt_safe_if.subch                safe,
 
     output vt_row_slot_t            row_cmd,
     output vt_col_slot_t            col_cmd,
@@ -76,6 +76,22 @@ module vt_subch
   assign maint.rank_busy     = maint_bus.rank_busy;
   assign maint.lat_wait      = maint_bus.lat_wait;
 
+  // The timing-safe signals are shared the same way
+  vt_safe_if #(.NUM_PORTS(NUM_PORTS), .NUM_RANKS(NUM_RANKS)) safe_bus ();
+
+  assign safe_bus.state   = safe.state;
+  assign safe_bus.start   = safe.start;
+  assign safe_bus.capped  = safe.capped;
+  assign safe_bus.zq_busy = safe.zq_busy;
+
+  assign safe.hold_ahead   = safe_bus.hold_ahead;
+  assign safe.window_open  = safe_bus.window_open;
+  assign safe.period_start = safe_bus.period_start;
+  assign safe.window_err   = safe_bus.window_err;
+  assign safe.zq_window    = safe_bus.zq_window;
+  assign safe.busy         = safe_bus.busy;
+  assign safe.slot_err     = safe_bus.slot_err;
+
   vt_sched_if #(
       .RQ_DEPTH (RQ_DEPTH),
       .WQ_DEPTH (WQ_DEPTH),
@@ -116,7 +132,7 @@ module vt_subch
       .maint  (maint_bus),
       .act    (act),
       .rdtag  (rdtag),
-      .safe   (safe),
+      .safe   (safe_bus),
       .row_cmd(row_cmd),
       .col_cmd(col_cmd)
   );
@@ -138,7 +154,7 @@ module vt_subch
       .rst_n      (rst_n),
       .cfg        (cfg),
       .maint      (maint_bus),
-      .safe       (safe),
+      .safe       (safe_bus),
       .enable     (enable),
       .alert_n    (alert_n),
       .pd_state   (pd_state),
@@ -162,7 +178,7 @@ module vt_subch
       .enable     (enable),
       .alert_n    (alert_n),
       .abo_active (abo_active),
-      .power_hold (safe.state != SAFE_OFF),
+      .power_hold (safe_bus.state != SAFE_OFF),
       .ref_due    (ref_due),
       .ref_pending(ref_pending),
       .pd_state   (pd_state),

@@ -47,6 +47,7 @@ synth-tools:
 # an X driver of its own, which synthesis then prefers to the real one
 # (vt_sched_maint and its maint and tc ports).
 synth_elab = \
+	set -e; \
 	mkdir -p $(@D); \
 	echo "synth $(1): elaborate"; \
 	start=$$(date +%s); \
