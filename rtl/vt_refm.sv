@@ -44,6 +44,13 @@ module vt_refm
   localparam int unsigned ABO_PIPE_CYC = 5;
   localparam int unsigned CLOSE_W = TCK_W - PHASE_W + 2;
 
+  // POSTPONE less a margin, never below one owed refresh
+  function automatic logic signed [DEBT_W-1:0] postpone_less(logic [DEBT_W-1:0] postpone,
+                                                             logic [DEBT_W-1:0] margin);
+    if (postpone > margin) return postpone - margin;
+    return DEBT_W'(1);
+  endfunction
+
   typedef enum logic [1:0] {
     CLASS_NONE   = 2'd0,
     CLASS_PULL   = 2'd1,
@@ -101,18 +108,9 @@ module vt_refm
       drain_budget <= '0;
       drain_len    <= '0;
     end else begin
-      pullin_floor <= -DEBT_W'(cfg.ref_pullin);
-      if (DEBT_W'(cfg.ref_postpone) > critical_margin) begin
-        critical_level <= DEBT_W'(cfg.ref_postpone) - critical_margin;
-      end else begin
-        critical_level <= DEBT_W'(1);
-      end
-      // Urgent at POSTPONE - U, never at a debt below one
-      if (DEBT_W'(cfg.ref_postpone) > urgent_margin) begin
-        urgent_level <= DEBT_W'(cfg.ref_postpone) - urgent_margin;
-      end else begin
-        urgent_level <= DEBT_W'(1);
-      end
+      pullin_floor   <= -DEBT_W'(cfg.ref_pullin);
+      urgent_level   <= postpone_less(DEBT_W'(cfg.ref_postpone), urgent_margin);
+      critical_level <= postpone_less(DEBT_W'(cfg.ref_postpone), critical_margin);
 
       // Drain window cut so that alert latency, the last WR recovery and tRP fit the window
       window_spent <= CLOSE_W'((cfg.timing.t_wrp + TCK_W'(PHASES - 1)) >> PHASE_W) +

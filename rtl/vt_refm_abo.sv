@@ -2,9 +2,10 @@
 // A low alert_n blocks every ACT at once and starts a column drain window, after
 // which every rank that was not in self-refresh is closed and gets the configured
 // RFMab count, ranks interleaved. ACTs stay blocked until the last RFM's tRFM has
-// passed, alert_n has been high since that RFM and refresh_due is low. A rank whose
-// refresh is critical takes it ahead of its next RFM, so that back-to-back alerts
-// cannot hold its refreshes off for longer than one RFM.
+// passed, alert_n has been high since that RFM and refresh_due is low. An RFMab
+// still in its tRFM when the alert is seen counts as that rank's first RFM. A rank
+// whose refresh is critical takes it ahead of its next RFM, so that back-to-back
+// alerts cannot hold its refreshes off for longer than one RFM.
 module vt_refm_abo
   import vt_pkg::*;
 #(
@@ -67,12 +68,16 @@ module vt_refm_abo
   logic                                           rfm_last;
   logic          [ NUM_RANKS-1:0][RFM_LEFT_W-1:0] rfm_left_next;
   logic          [ NUM_RANKS-1:0][RFM_LEFT_W-1:0] rfm_reload;
+  logic          [ NUM_RANKS-1:0][RFM_LEFT_W-1:0] rfm_fresh;
+  logic          [ NUM_RANKS-1:0][RFM_LEFT_W-1:0] rfm_again;
   logic          [ NUM_RANKS-1:0]                 served_now;
   logic          [RFM_WAIT_W-1:0]                 rfm_wait_load;
   logic          [RFM_WAIT_W-1:0]                 busy_load;
   logic          [ NUM_RANKS-1:0][RFM_WAIT_W-1:0] busy_left;
   logic          [ NUM_RANKS-1:0]                 busy_rfm;
   logic          [ NUM_RANKS-1:0]                 refreshing;
+  logic          [ NUM_RANKS-1:0]                 rfm_running;
+  logic          [RFM_WAIT_W-1:0]                 run_left;
   logic          [ NUM_RANKS-1:0]                 first_pending;
   logic          [ NUM_RANKS-1:0]                 ref_first;
   logic          [ NUM_RANKS-1:0]                 ref_first_now;
@@ -91,11 +96,14 @@ module vt_refm_abo
   assign alert_seen = enable && !alert_n;
   assign high_now   = high_since_rfm || alert_n;
 
-  // Ranks served by a new recovery, and by a repeat
+  // RFMs owed by a new alert from idle, by a new alert after the last RFM, and
+  // by a stuck repeat. A running RFMab is already the first of a new alert.
   assign served_now = ~self_refresh;
   always_comb begin
     for (int r = 0; r < NUM_RANKS; r++) begin
       rfm_reload[r] = served[r] ? rfm_num : '0;
+      rfm_fresh[r]  = served_now[r] ? rfm_num - RFM_LEFT_W'(rfm_running[r]) : '0;
+      rfm_again[r]  = served[r] ? rfm_num - RFM_LEFT_W'(rfm_running[r]) : '0;
     end
   end
 
@@ -143,6 +151,22 @@ module vt_refm_abo
     end
 
     assign refreshing[r] = busy_left[r] != '0 && !busy_rfm[r];
+
+    // An RFMab issued in this cycle runs too, from a maintenance window or a repeat
+    assign rfm_running[r] = (busy_left[r] != '0 && busy_rfm[r]) ||
+        (rfm_issued && issued_rank == RANK_W'(r));
+  end
+
+  // Longest tRFM still to run, which the new alert's ACT block must cover
+  always_comb begin
+    run_left = '0;
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      if (rfm_issued && issued_rank == RANK_W'(r)) begin
+        if (rfm_wait_load > run_left) run_left = rfm_wait_load;
+      end else if (busy_rfm[r] && busy_left[r] > run_left) begin
+        run_left = busy_left[r];
+      end
+    end
   end
 
   // New alert after the last RFM. A rank whose refresh is critical and that is not
@@ -154,7 +178,8 @@ module vt_refm_abo
 
   always_comb begin
     for (int r = 0; r < NUM_RANKS; r++) begin
-      ref_first_now[r] = served[r] && !self_refresh[r] && !refreshing[r] && ref_critical[r];
+      ref_first_now[r] = served[r] && !self_refresh[r] && !refreshing[r] && !rfm_running[r] &&
+          ref_critical[r];
     end
   end
 
@@ -186,12 +211,15 @@ module vt_refm_abo
             served         <= served_now;
             high_since_rfm <= 1'b0;
             stuck_count    <= '0;
-            first_pending  <= served_now;
+            first_pending  <= served_now & ~rfm_running;
             ref_first      <= '0;
-            for (int r = 0; r < NUM_RANKS; r++) begin
-              rfm_left[r] <= served_now[r] ? rfm_num : '0;
-            end
-            if (drain_len > CYC_W'(1)) begin
+            rfm_left       <= rfm_fresh;
+            if (run_left > rfm_wait) rfm_wait <= run_left;
+            // Every served rank is inside an RFMab, so no row is open and
+            // there is nothing to drain
+            if (rfm_fresh == '0) begin
+              state <= ABO_WAIT;
+            end else if (drain_len > CYC_W'(1)) begin
               state      <= ABO_DRAIN;
               drain_left <= drain_len - 1'b1;
             end else begin
@@ -223,10 +251,12 @@ module vt_refm_abo
           if (new_alert_wait) begin
             abo_event      <= 1'b1;
             high_since_rfm <= 1'b0;
-            rfm_left       <= rfm_reload;
-            first_pending  <= served & ~self_refresh;
+            stuck_count    <= '0;
+            rfm_left       <= rfm_again;
+            first_pending  <= served & ~self_refresh & ~rfm_running;
             ref_first      <= ref_first_now;
-            state          <= ABO_RFM;
+            if (run_left > rfm_wait) rfm_wait <= run_left;
+            if (rfm_again != '0) state <= ABO_RFM;
           end else if (!high_now) begin
             stuck_count <= stuck_count + 1'b1;
             if (stuck_count + 1'b1 >= stuck_cyc) begin

@@ -17,6 +17,7 @@ module vt_refm_chk
 );
 
   localparam int unsigned RFM_SEEN_W = 3;
+  localparam int unsigned RUN_W = TCK_W - PHASE_W + 1;
 
   logic                                  debt_ok;
   logic                                  armed;
@@ -32,6 +33,7 @@ module vt_refm_chk
   logic                                  gate_needed;
   logic                                  gate_ok;
   logic                                  low_ok;
+  logic [ NUM_RANKS-1:0][     RUN_W-1:0] run_left;
 
   // Debt bound
   always_comb begin
@@ -42,7 +44,8 @@ module vt_refm_chk
   end
 
   // Gate model: from an alert seen with alert_n high since the last RFM, until
-  // every rank not in self-refresh has had its RFMs
+  // every rank not in self-refresh has had its RFMs. An RFMab still in its tRFM
+  // at the alert is the first of them.
   always_comb begin
     unique case (cfg.rfm_count)
       2'd0:    rfm_num = RFM_SEEN_W'(1);
@@ -57,7 +60,7 @@ module vt_refm_chk
   always_comb begin
     for (int r = 0; r < NUM_RANKS; r++) begin
       rfm_rank[r]      = rfm_issued && row_issued.rank == RANK_W'(r);
-      rfm_seen_next[r] = start ? '0 : rfm_seen[r];
+      rfm_seen_next[r] = start ? RFM_SEEN_W'(run_left[r] != '0) : rfm_seen[r];
       if (rfm_rank[r] && rfm_seen_next[r] != '1) rfm_seen_next[r] = rfm_seen_next[r] + 1'b1;
       rank_done[r] = rfm_seen_next[r] >= rfm_num || sr_state[r] || (start ? 1'b0 : !served[r]);
     end
@@ -69,8 +72,17 @@ module vt_refm_chk
       pending  <= 1'b0;
       served   <= '0;
       rfm_seen <= '0;
+      run_left <= '0;
     end else begin
-      if (rfm_issued) armed <= 1'b0;
+      for (int r = 0; r < NUM_RANKS; r++) begin
+        if (rfm_rank[r]) begin
+          run_left[r] <= RUN_W'(({1'b0, cfg.timing.t_rfm} + TCK_W'(row_issued.phase) + TCK_W'(PHASES - 1)) >>
+                                PHASE_W) - 1'b1;
+        end else if (run_left[r] != '0) begin
+          run_left[r] <= run_left[r] - 1'b1;
+        end
+      end
+      if (rfm_issued || start) armed <= 1'b0;
       else if (alert_n) armed <= 1'b1;
       if (start) served <= ~sr_state;
       rfm_seen <= rfm_seen_next;

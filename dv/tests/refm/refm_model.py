@@ -247,14 +247,19 @@ class RefmModel:
                 served = [not self.sr[r] for r in range(n)]
             else:
                 served = a.served
-            self.abo = a = Abo(seen=k, served=served, rfm_done=[0] * n,
-                               first_rfm=[False] * n, ref_first=[False] * n,
+            # An RFMab whose tRFM has not elapsed is the rank's first RFM for the alert
+            running = [served[r] and self.rfm_at[r][1] > k for r in range(n)]
+            self.abo = a = Abo(seen=k, served=served, rfm_done=[int(x) for x in running],
+                               first_rfm=list(running), ref_first=[False] * n,
                                chained=old is not None)
+            if any(running):
+                a.last_issue = max(self.rfm_at[r][0] for r in range(n) if running[r])
+                a.rfm_end = max(self.rfm_at[r][1] for r in range(n) if running[r])
             if old is not None:
                 # After the last RFM: a rank with a critical refresh that is not
                 # refreshing takes it before its first RFM
                 for r in range(n):
-                    if not served[r] or self.sr[r]:
+                    if not served[r] or self.sr[r] or running[r]:
                         continue
                     refreshing = k < self.busy_end[r] and not self.rfm_running(r, k)
                     if not refreshing and self.ref_critical(r):
@@ -438,7 +443,7 @@ class RefmModel:
         # Catch-up: ranks served by the alert, from the cycle after it is seen
         # until their debt is paid
         a = self.abo
-        no_abo = a is None or k == a.seen
+        no_abo = a is None or (k == a.seen and not a.chained)
         for r in range(n):
             refreshed = cmd in (ROW["REFAB"], ROW["REFSB"]) and rank == r
             if not catching_before[r] or refreshed:
@@ -501,6 +506,7 @@ class RefmModel:
                 self.error(k, f"rank {r} pulled in to debt {self.debt[r]}, below -PULLIN")
         elif cmd == ROW["RFMAB"]:
             self.stats.rfms[r] += 1
+            self.rfm_at[r] = (k, k + cycles(cfg.t_rfm, phase))
             if a is None:
                 self.error(k, f"RFM on rank {r} outside an ABO")
                 return
@@ -516,8 +522,7 @@ class RefmModel:
             a.rfm_done[r] += 1
             a.first_rfm[r] = True
             a.last_issue = k
-            a.rfm_end = k + cycles(cfg.t_rfm, phase)
-            self.rfm_at[r] = (k, a.rfm_end)
+            a.rfm_end = self.rfm_at[r][1]
             self.busy_end[r] = a.rfm_end
             a.high_since = False
             served = [x for x in range(self.n) if a.served[x] and not self.sr[x]]
