@@ -619,6 +619,67 @@ async def refab_alerts_at_rfm_end(dut):
     await alerts_back_to_back(dut, 0, 46, 1)
 
 
+async def alert_during_last_rfm(dut, seed, mode, rfm_count, at_end):
+    """A second alert while the last RFMs of the first recovery may still run. With
+    `at_end` it is seen in the cycle the earliest of those RFMs ends, otherwise three
+    cycles after alert_n went high. A rank whose RFMab is still in its tRFM counts it
+    as its first RFM and gets RFM_COUNT - 1 more."""
+    bench = await started(dut, seed=seed, refsb_mode=mode, rfm_count=rfm_count)
+    model = bench.model
+    set_demand(bench, 1)
+    await bench.run(40)
+    bench.alert_n = 0
+    await wait_for(bench, lambda: model.abo is not None and model.rfms_done(), 3000, "RFMs")
+    bench.alert_n = 1
+    await bench.step()
+    ends = [model.rfm_at[r][1] for r in range(bench.n)]
+    seen = min(ends) if at_end else bench.cycle + 2
+    while bench.cycle < seen:
+        await bench.step()
+    running = [end > seen for end in ends]
+    bench.alert_n = 0
+    await bench.step()
+    await wait_for(bench, lambda: model.rfms_done(), 3000, "RFMs of the second alert")
+    await bench.run(4)
+    bench.alert_n = 1
+    await wait_for(bench, lambda: model.abo is None, 3000, "release")
+    release = bench.cycle
+    await bench.run(200)
+    bench.check()
+    assert model.stats.alerts == 2, model.stats.alerts
+    num = bench.cfg.rfm_num
+    for r in range(bench.n):
+        issued = bench.count(ROW["RFMAB"], r, since=seen)
+        assert issued == num - running[r], (r, issued, running, ends, seen)
+        if running[r]:
+            assert release > ends[r], (release, ends)
+    dut._log.info("alert at cycle %d, RFMs ending at %s, running %s", seen, ends, running)
+
+
+@cocotb.test()
+async def refab_alert_during_last_rfm(dut):
+    """REFab mode, two RFMs per alert: a rank with its last RFM running gets one more."""
+    await alert_during_last_rfm(dut, 51, 0, 1, False)
+
+
+@cocotb.test()
+async def refsb_alert_during_last_rfm(dut):
+    """REFsb mode, four RFMs per alert: a rank with its last RFM running gets three more."""
+    await alert_during_last_rfm(dut, 52, 1, 2, False)
+
+
+@cocotb.test()
+async def abo_running_rfm_is_whole_recovery(dut):
+    """One RFM per alert: the running RFMs are the whole recovery, and ACTs wait for them."""
+    await alert_during_last_rfm(dut, 53, 0, 0, False)
+
+
+@cocotb.test()
+async def abo_alert_as_rfm_ends(dut):
+    """An alert seen in the cycle the earliest last RFM's tRFM ends: that rank is not running."""
+    await alert_during_last_rfm(dut, 54, 0, 1, True)
+
+
 async def alert_stuck_long(dut, mode, seed):
     bench = await started(dut, seed=seed, refsb_mode=mode, abo_stuck_cyc=300, t_refi_cyc=780,
                           t_refisb_cyc=195, ref_postpone=8, ref_pullin=0)
