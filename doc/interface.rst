@@ -896,6 +896,12 @@ ALERT_n and ABO
    cycles, at most ``72 - ALERT_LAT - ceil(T_WRP / 8) - ceil(T_RP / 8) - 5``
    cycles.
 
+   An RFMab that is still running when the alert is seen counts as the
+   rank's first RFM, by the rule given under Alerts in the timing-safe
+   section, which holds in both modes. When such RFMs make up the whole
+   recovery, nothing is drained, ACTs wait for ``alert_n`` to be seen high
+   after the alert, and ``ABO_STUCK`` is counted from the alert.
+
    No refresh starts on a rank between an alert and that rank's first RFM.
    During a recovery only critical refreshes go. After its first RFM, a
    critical rank takes one REFab ahead of its next RFM, and again while it
@@ -908,13 +914,15 @@ ALERT_n and ABO
 
    Alerts that follow each other closely need one more rule. When a new
    alert is seen after the RFMs of the previous one, a critical rank that is
-   not running a refresh takes one REFab before its first RFM. If the rank
-   is idle, its banks are already closed and the RFM starts inside the
-   window as long as ``ALERT_LAT + 6 + ceil(T_RFC / 8)`` is at most 72
-   cycles (72 with the reset values). If the rank is still in the ``T_RFM``
-   of its last RFM, the window for the new alert cannot be met in any case.
-   Without this rule, alerts raised as each ``T_RFM`` ends would keep the
-   rank in RFMs and its debt would grow without limit.
+   running neither a refresh nor an RFMab takes one REFab before its first
+   RFM. If the rank is idle, its banks are already closed and the RFM starts
+   inside the window as long as ``ALERT_LAT + 6 + ceil(T_RFC / 8)`` is at
+   most 72 cycles (72 with the reset values). Without this rule, alerts
+   raised as each ``T_RFM`` ends would keep the rank in RFMs and its debt
+   would grow without limit. A rank still in the ``T_RFM`` of its last RFM
+   already has its first RFM for the new alert, so its critical REFab goes
+   ahead of its next RFM, or before ACTs resume when ``CTRL.RFM_COUNT``
+   gives one RFM.
 
    For the latency-class target, one ABO recovery lasts
    ``R = 72 + N * (ceil(T_RFM / 8) + 1) + ranks - 1`` cycles, where ``N`` is
