@@ -152,7 +152,7 @@ module vt_refm_abo
 
     assign refreshing[r] = busy_left[r] != '0 && !busy_rfm[r];
 
-    // An RFMab issued in this cycle runs too, from a maintenance window or a repeat
+    // An RFMab issued in this very cycle is running too
     assign rfm_running[r] = (busy_left[r] != '0 && busy_rfm[r]) ||
         (rfm_issued && issued_rank == RANK_W'(r));
   end

@@ -43,9 +43,9 @@ module vt_refm_chk
     end
   end
 
-  // Gate model: from an alert seen with alert_n high since the last RFM, until
-  // every rank not in self-refresh has had its RFMs. An RFMab still in its tRFM
-  // at the alert is the first of them.
+  // Gate model: from an alert seen with alert_n high since the last RFM and the
+  // last alert, until every rank not in self-refresh has had its RFMs. An RFMab
+  // still in its tRFM at the alert is the first of them.
   always_comb begin
     unique case (cfg.rfm_count)
       2'd0:    rfm_num = RFM_SEEN_W'(1);

@@ -7,7 +7,8 @@ In REFsb mode the ranks an alert served owe catch-up REFsb from the alert until
 their debt is paid; those are urgent, claim no rank, and wait while a
 latency-class read holds a bank of the next index (below the critical level).
 Inside a recovery only a critical refresh goes (a REFab in both modes), ahead of
-the rank's next RFM or before ACTs resume.
+the rank's next RFM or before ACTs resume. An RFMab still in its tRFM when an
+alert is seen is the rank's first RFM for that alert.
 """
 
 from dataclasses import dataclass, field
