@@ -1,10 +1,10 @@
-// Reorder buffer and R channel of one port. Slots are taken in AR order from a free vector,
-// and each slot links to the next slot of the same ID, so only the oldest slot of an ID can
-// be sent. Every subchannel writes its lines into a line RAM of its own, so the buffer takes
-// one line per subchannel per cycle. A sendable slot (oldest of its ID, with its line or a
-// DECERR descriptor) is picked round-robin, its line and descriptor are read from RAM, and
-// the held RAM outputs are formatted into beats on a registered R channel, one whole line
-// before the next pick.
+// Reorder buffer and R channel of one port. Slots are taken in AR order from a registered
+// free slot, and each slot records the slot of its ID allocated before it, so only the oldest
+// slot of an ID can be sent. Every subchannel writes its lines into a line RAM of its own, so
+// the buffer takes one line per subchannel per cycle. A sendable slot (oldest of its ID, with
+// its line or a DECERR descriptor) is picked round-robin, its line and descriptor are read
+// from RAM, and the held RAM outputs are formatted into beats on a registered R channel, one
+// whole line before the next pick.
 module vt_rdret_rob
   import vt_pkg::*;
 #(
@@ -48,82 +48,119 @@ module vt_rdret_rob
 
   localparam int unsigned DESC_W = $bits(desc_t);
 
+  // Inclusive prefix OR towards higher slots, in log depth
+  function automatic logic [ROB_DEPTH-1:0] prefix_or(input logic [ROB_DEPTH-1:0] x);
+    for (int unsigned d = 1; d < ROB_DEPTH; d *= 2) x = x | (x << d);
+    return x;
+  endfunction
+
+  // Lowest set bit, one-hot
+  function automatic logic [ROB_DEPTH-1:0] lowest_one(input logic [ROB_DEPTH-1:0] x);
+    return x & ~(prefix_or(x) << 1);
+  endfunction
+
+  // One-hot to index, one OR tree per bit
+  function automatic logic [SLOT_W-1:0] encode(input logic [ROB_DEPTH-1:0] onehot);
+    logic [SLOT_W-1:0] index;
+    for (int b = 0; b < SLOT_W; b++) begin
+      logic [ROB_DEPTH-1:0] with_bit;
+      for (int s = 0; s < ROB_DEPTH; s++) with_bit[s] = onehot[s] && s[b];
+      index[b] = |with_bit;
+    end
+    return index;
+  endfunction
+
   // Slot state
   logic [ROB_DEPTH-1:0] busy;
   logic [ROB_DEPTH-1:0] ready;
   logic [ROB_DEPTH-1:0] head;
   logic [ROB_DEPTH-1:0] tail;
   logic [ROB_DEPTH-1:0][AXI_ID_W-1:0] slot_id;
-  logic [ROB_DEPTH-1:0][SLOT_W-1:0] succ;
+  logic [ROB_DEPTH-1:0][SLOT_W-1:0] pred;
 
-  // Allocation, lowest free slot
+  // Allocation from the registered lowest free slot
+  logic [ROB_DEPTH-1:0] free_onehot;
   logic [SLOT_W-1:0] free_slot;
   logic free_any;
   logic alloc_fire;
-
-  always_comb begin
-    free_slot = '0;
-    free_any  = 1'b0;
-    for (int s = ROB_DEPTH - 1; s >= 0; s--) begin
-      if (!busy[s]) begin
-        free_slot = SLOT_W'(s);
-        free_any  = 1'b1;
-      end
-    end
-  end
+  logic [ROB_DEPTH-1:0] alloc_onehot;
 
   assign rob.alloc_ready = free_any;
   assign rob.alloc_slot = ROB_IDX_W'(free_slot);
   assign alloc_fire = rob.alloc_valid && free_any;
+  assign alloc_onehot = alloc_fire ? free_onehot : '0;
 
-  // Pick among sendable slots, round-robin from the last pick
+  // Pick among sendable slots, round-robin above the last pick
   logic [ROB_DEPTH-1:0] sendable;
   logic [ROB_DEPTH-1:0] above_last;
-  logic [SLOT_W-1:0] last_pick;
+  logic [ROB_DEPTH-1:0] upper;
+  logic [ROB_DEPTH-1:0] pick_onehot;
   logic [SLOT_W-1:0] pick_slot;
   logic pick_any;
   logic pick_fire;
   logic pick_enable;
 
   assign sendable = busy & head & ready;
-
-  always_comb begin
-    for (int s = 0; s < ROB_DEPTH; s++) above_last[s] = SLOT_W'(s) > last_pick;
-  end
-
-  always_comb begin
-    logic [ROB_DEPTH-1:0] upper;
-    upper = sendable & above_last;
-    pick_slot = '0;
-    pick_any = 1'b0;
-    for (int s = ROB_DEPTH - 1; s >= 0; s--) begin
-      if (sendable[s]) begin
-        pick_slot = SLOT_W'(s);
-        pick_any  = 1'b1;
-      end
-    end
-    for (int s = ROB_DEPTH - 1; s >= 0; s--) begin
-      if (upper[s]) pick_slot = SLOT_W'(s);
-    end
-  end
-
+  assign upper = sendable & above_last;
+  assign pick_onehot = |upper ? lowest_one(upper) : lowest_one(sendable);
+  assign pick_slot = encode(pick_onehot);
+  assign pick_any = |sendable;
   assign pick_fire = pick_enable && pick_any;
 
-  // Tail of the new slot's ID, not counting a slot that leaves this cycle
+  // Next free slot, with and without this cycle's pick
+  // Both candidates are built from state and the allocation alone, and the late pick_fire
+  // (it follows rready) only selects between them.
+  logic [ROB_DEPTH-1:0] busy_kept;
+  logic [ROB_DEPTH-1:0] free_kept;
+  logic [ROB_DEPTH-1:0] free_picked;
+
+  assign busy_kept = busy | alloc_onehot;
+  assign free_kept = lowest_one(~busy_kept);
+  assign free_picked = lowest_one(~(busy_kept & ~pick_onehot));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      free_onehot <= ROB_DEPTH'(1);
+      free_slot <= '0;
+      free_any <= 1'b1;
+    end else if (pick_fire) begin
+      free_onehot <= free_picked;
+      free_slot <= encode(free_picked);
+      free_any <= 1'b1;
+    end else begin
+      free_onehot <= free_kept;
+      free_slot <= encode(free_kept);
+      free_any <= ~&busy_kept;
+    end
+  end
+
+  // Tail of the new slot's ID
+  // A new slot waits on the current tail of its ID through pred. When that tail leaves in
+  // the same cycle the new slot starts as head, and the stale tail bit is harmless because
+  // the slot is no longer busy.
   logic [ROB_DEPTH-1:0] id_match;
   logic match_any;
-  logic [SLOT_W-1:0] match_slot;
+  logic match_leaves;
+  logic alloc_head;
 
   always_comb begin
-    match_any  = 1'b0;
-    match_slot = '0;
     for (int s = 0; s < ROB_DEPTH; s++) begin
-      id_match[s] = busy[s] && tail[s] && slot_id[s] == rob.alloc_id &&
-          !(pick_fire && pick_slot == SLOT_W'(s));
-      if (id_match[s]) begin
-        match_any  = 1'b1;
-        match_slot = SLOT_W'(s);
-      end
+      id_match[s] = busy[s] && tail[s] && slot_id[s] == rob.alloc_id;
+    end
+  end
+
+  assign match_any = |id_match;
+  assign match_leaves = |(id_match & pick_onehot);
+  assign alloc_head = !match_any || pick_fire && match_leaves;
+
+  // Successor wake-up
+  // A waiting slot compares its predecessor with the encoded pick, so no successor pointer
+  // has to be looked up behind the pick.
+  logic [ROB_DEPTH-1:0] wake;
+
+  always_comb begin
+    for (int s = 0; s < ROB_DEPTH; s++) begin
+      wake[s] = busy[s] && !head[s] && pred[s] == pick_slot;
     end
   end
 
@@ -133,31 +170,35 @@ module vt_rdret_rob
       ready <= '0;
       head <= '0;
       tail <= '0;
-      last_pick <= '0;
+      above_last <= ~ROB_DEPTH'(1);
     end else begin
-      if (alloc_fire) begin
-        busy[free_slot]  <= 1'b1;
-        ready[free_slot] <= rob.alloc_decerr;
-        head[free_slot]  <= !match_any;
-        tail[free_slot]  <= 1'b1;
-        if (match_any) tail[match_slot] <= 1'b0;
+      for (int s = 0; s < ROB_DEPTH; s++) begin
+        if (alloc_onehot[s]) begin
+          busy[s]  <= 1'b1;
+          ready[s] <= rob.alloc_decerr;
+          head[s]  <= alloc_head;
+          tail[s]  <= 1'b1;
+        end
+        if (alloc_fire && id_match[s]) tail[s] <= 1'b0;
+        if (pick_fire && pick_onehot[s]) begin
+          busy[s] <= 1'b0;
+          head[s] <= 1'b0;
+        end
+        if (pick_fire && wake[s]) head[s] <= 1'b1;
       end
       for (int k = 0; k < NUM_SUBCH; k++) begin
         if (line_valid[k]) ready[line_slot[k]] <= 1'b1;
       end
-      if (pick_fire) begin
-        busy[pick_slot] <= 1'b0;
-        head[pick_slot] <= 1'b0;
-        last_pick <= pick_slot;
-        if (!tail[pick_slot]) head[succ[pick_slot]] <= 1'b1;
-      end
+      if (pick_fire) above_last <= ~prefix_or(pick_onehot);
     end
   end
 
   always_ff @(posedge clk) begin
-    if (alloc_fire) begin
-      slot_id[free_slot] <= rob.alloc_id;
-      if (match_any) succ[match_slot] <= free_slot;
+    for (int s = 0; s < ROB_DEPTH; s++) begin
+      if (alloc_onehot[s]) begin
+        slot_id[s] <= rob.alloc_id;
+        pred[s] <= encode(id_match);
+      end
     end
   end
 

@@ -13,11 +13,16 @@ module vt_rdret_chk
     input logic                              rst_n,
     input logic                              alloc_fire,
     input logic [    SLOT_W-1:0]             alloc_slot,
+    input logic [ ROB_DEPTH-1:0]             free_onehot,
+    input logic                              free_any,
     input logic [  AXI_ID_W-1:0]             alloc_id,
     input logic [    BEAT_W-1:0]             alloc_beats,
     input logic                              alloc_last,
     input logic                              pick_fire,
     input logic [    SLOT_W-1:0]             pick_slot,
+    input logic [ ROB_DEPTH-1:0]             pick_onehot,
+    input logic [ ROB_DEPTH-1:0]             id_match,
+    input logic [ ROB_DEPTH-1:0]             wake,
     input logic [ NUM_SUBCH-1:0]             line_valid,
     input logic [ NUM_SUBCH-1:0][SLOT_W-1:0] line_slot,
     input logic [ ROB_DEPTH-1:0]             busy,
@@ -65,6 +70,31 @@ module vt_rdret_chk
     end
   end
   assert property (@(posedge clk) !rst_n || !alloc_fire || !busy[alloc_slot]);
+
+  // The registered free slot is the lowest slot not busy
+  logic [ROB_DEPTH-1:0] lowest_free;
+  logic any_free;
+
+  always_comb begin
+    lowest_free = '0;
+    any_free = 1'b0;
+    for (int s = 0; s < ROB_DEPTH; s++) begin
+      if (!busy[s] && !any_free) begin
+        lowest_free[s] = 1'b1;
+        any_free = 1'b1;
+      end
+    end
+  end
+
+  assert property (@(posedge clk) !rst_n || free_any == any_free);
+  assert property (@(posedge clk) !rst_n || !free_any ||
+                   free_onehot == lowest_free && free_onehot[alloc_slot]);
+
+  // One tail per ID, one pick, and at most one successor woken by it
+  assert property (@(posedge clk) !rst_n || $onehot0(id_match));
+  assert property (@(posedge clk) !rst_n || !pick_fire || $onehot(pick_onehot) &&
+                   pick_onehot[pick_slot]);
+  assert property (@(posedge clk) !rst_n || !pick_fire || $onehot0(wake));
   assert property (@(posedge clk) !rst_n || !pick_fire || busy[pick_slot] && ready[pick_slot]);
 
   // Shadow descriptors by slot, and the picked lines still being sent
@@ -167,11 +197,16 @@ bind vt_rdret_rob vt_rdret_chk #(
     .rst_n      (rst_n),
     .alloc_fire (alloc_fire),
     .alloc_slot (free_slot),
+    .free_onehot(free_onehot),
+    .free_any   (free_any),
     .alloc_id   (rob.alloc_id),
     .alloc_beats(rob.alloc_beats),
     .alloc_last (rob.alloc_last),
     .pick_fire  (pick_fire),
     .pick_slot  (pick_slot),
+    .pick_onehot(pick_onehot),
+    .id_match   (id_match),
+    .wake       (wake),
     .line_valid (line_valid),
     .line_slot  (line_slot),
     .busy       (busy),
