@@ -54,11 +54,6 @@ module vt_rdret_rob
     return x;
   endfunction
 
-  // Lowest set bit, one-hot
-  function automatic logic [ROB_DEPTH-1:0] lowest_one(input logic [ROB_DEPTH-1:0] x);
-    return x & ~(prefix_or(x) << 1);
-  endfunction
-
   // One-hot to index, one OR tree per bit
   function automatic logic [SLOT_W-1:0] encode(input logic [ROB_DEPTH-1:0] onehot);
     logic [SLOT_W-1:0] index;
@@ -94,6 +89,8 @@ module vt_rdret_rob
   logic [ROB_DEPTH-1:0] sendable;
   logic [ROB_DEPTH-1:0] above_last;
   logic [ROB_DEPTH-1:0] upper;
+  logic [ROB_DEPTH-1:0] pick_from;
+  logic [ROB_DEPTH-1:0] pick_prefix;
   logic [ROB_DEPTH-1:0] pick_onehot;
   logic [SLOT_W-1:0] pick_slot;
   logic pick_any;
@@ -102,35 +99,40 @@ module vt_rdret_rob
 
   assign sendable = busy & head & ready;
   assign upper = sendable & above_last;
-  assign pick_onehot = |upper ? lowest_one(upper) : lowest_one(sendable);
+  assign pick_from = |upper ? upper : sendable;
+  assign pick_prefix = prefix_or(pick_from);
+  assign pick_onehot = pick_from & ~(pick_prefix << 1);
   assign pick_slot = encode(pick_onehot);
   assign pick_any = |sendable;
   assign pick_fire = pick_enable && pick_any;
 
-  // Next free slot, with and without this cycle's pick
-  // Both candidates are built from state and the allocation alone, and the late pick_fire
-  // (it follows rready) only selects between them.
+  // Next free slot
+  // The lowest free slot is found from state and the allocation alone. The slot picked in
+  // this cycle replaces it only if it lies below, so the late pick_fire (it follows rready)
+  // drives just the final select.
   logic [ROB_DEPTH-1:0] busy_kept;
+  logic [ROB_DEPTH-1:0] free_prefix;
   logic [ROB_DEPTH-1:0] free_kept;
-  logic [ROB_DEPTH-1:0] free_picked;
+  logic pick_below;
 
   assign busy_kept = busy | alloc_onehot;
-  assign free_kept = lowest_one(~busy_kept);
-  assign free_picked = lowest_one(~(busy_kept & ~pick_onehot));
+  assign free_prefix = prefix_or(~busy_kept);
+  assign free_kept = ~busy_kept & ~(free_prefix << 1);
+  assign pick_below = |(pick_onehot & ~free_prefix);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       free_onehot <= ROB_DEPTH'(1);
       free_slot <= '0;
       free_any <= 1'b1;
-    end else if (pick_fire) begin
-      free_onehot <= free_picked;
-      free_slot <= encode(free_picked);
+    end else if (pick_fire && pick_below) begin
+      free_onehot <= pick_onehot;
+      free_slot <= pick_slot;
       free_any <= 1'b1;
     end else begin
       free_onehot <= free_kept;
       free_slot <= encode(free_kept);
-      free_any <= ~&busy_kept;
+      free_any <= free_prefix[ROB_DEPTH-1];
     end
   end
 
@@ -189,7 +191,7 @@ module vt_rdret_rob
       for (int k = 0; k < NUM_SUBCH; k++) begin
         if (line_valid[k]) ready[line_slot[k]] <= 1'b1;
       end
-      if (pick_fire) above_last <= ~prefix_or(pick_onehot);
+      if (pick_fire) above_last <= ~pick_prefix;
     end
   end
 
