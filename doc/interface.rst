@@ -1695,7 +1695,12 @@ never meet on the CA bus.
 The chosen request is the oldest entry of the owner in this subchannel that
 matches the slot's rank and bank group, is not waiting on a predecessor of
 the same line, and is not to a bank on which the owner has reached its ACT
-cap. An entry takes part if it is queued in cycle ``t - 3``. A read slot
+cap. An entry takes part if it is queued in cycle ``t - 3``. An owner that
+holds no ACT token in cycle ``t - 3`` has no candidate in the slot, exactly
+as if every bank were capped. Its token is reserved from that cycle on
+through the same path as for a pick in normal operation, and the ACT is
+debited to the owner, also when a waiting read of another port has
+promoted the entry. A read slot
 takes reads and the reads of read-modify-write entries (partial writes), and
 when the owner has both waiting they take turns, starting with a read. A
 write slot takes writes whose data is complete, so the merged write of a
@@ -1786,8 +1791,10 @@ Admission
    ``WQ_DEPTH / NUM_PORTS`` WQ entries of each subchannel to itself (8 and 4
    in the large build, 16 and 8 in the small one), and the free space of the
    shared queue, the deficit round-robin, the latency class and
-   ``LAT_RESERVE`` play no part. The byte bucket still applies, because it
-   depends on the port alone. The ACT bucket does not hold slots back.
+   ``LAT_RESERVE`` play no part. The byte bucket and the ACT bucket still
+   apply, because each depends on the port alone. The ACT bucket fills at
+   ``QOS_ACT_RATE``, since attribution throttling is off in the mode, and a
+   port without a token has its slots left idle (see slots).
 
 ACT cap
    Each port may issue at most ``SAFE_ACT_CAP`` ACTs to each bank in each

@@ -522,6 +522,7 @@ module vt_sched
       .wq_wr_ready   (q.wq_wr_ready),
       .wq_older      (q.wq_older),
       .abo_block     (maint.abo_block_act),
+      .act_hold      (act.act_hold),
       .row_cmd       (row_cmd),
       .col_cmd       (col_cmd),
       .active        (safe_on),
@@ -605,6 +606,7 @@ module vt_sched
   // ACT tokens are reserved from the pick on. The pick register's ACT is reported, and the
   // issue stage debits a write's ACT to the port whose hold stage 1 checked, so a promotion
   // that arrives after stage 1 cannot move the debit to a port that had no token.
+  // A slot ACT is always debited to the slot owner, as the engine checked only its hold.
   logic [WQ_DEPTH-1:0] wq_prom_picked;
 
   always_ff @(posedge clk) begin

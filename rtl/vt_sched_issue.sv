@@ -78,7 +78,7 @@ module vt_sched_issue
     if (row_pick.from_wq) begin
       row_addr = wq_addr[WQ_W'(row_pick.idx)];
       row_entry_live = wq_valid[WQ_W'(row_pick.idx)];
-      row_port = wq_promote[WQ_W'(row_pick.idx)] ? wq_promote_port[WQ_W'(row_pick.idx)]
+      row_port = (wq_promote[WQ_W'(row_pick.idx)] && !fixed_row) ? wq_promote_port[WQ_W'(row_pick.idx)]
           : wq_port[WQ_W'(row_pick.idx)];
       row_tenant = wq_promote[WQ_W'(row_pick.idx)] || !wq_scrub[WQ_W'(row_pick.idx)];
     end else begin

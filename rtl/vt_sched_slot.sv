@@ -43,6 +43,9 @@ module vt_sched_slot
     // Alert back-off blocks ACTs; slot commands it stops are no configuration error
     input logic [NUM_RANKS-1:0] abo_block,
 
+    // Ports without an ACT token
+    input logic [NUM_PORTS-1:0] act_hold,
+
     // Commands driven this cycle; only their kind is checked
     // verilator lint_off UNUSEDSIGNAL
     input vt_row_slot_t row_cmd,
@@ -181,8 +184,13 @@ module vt_sched_slot
   logic read_slot_q;
   logic [PORT_IDX_W-1:0] owner_q;
   logic [BANKS-1:0] owner_capped;
+  logic owner_held;
 
+  // The owner's hold is sampled in the same cycle, relative to the ACT, as
+  // stage 1 samples it for the pick, so the reservation in admission covers
+  // the slot ACT as well. A held owner leaves its slot idle.
   assign owner_capped = safe.capped[PORT_IDX_W'(entry_q.owner)];
+  assign owner_held = act_hold[PORT_IDX_W'(entry_q.owner)];
 
   always_comb begin
     automatic logic reading = entry_q.dir == SLOT_READ;
@@ -191,7 +199,7 @@ module vt_sched_slot
       automatic logic just_won = winner_q.valid && !winner_q.from_wq && winner_q.idx == IDX_W'(i);
       rq_cand[i] = reading && rq_valid[i] && !rq_blocked[i] && !rq_taken[i] && !just_won &&
           rq_port[i] == entry_q.owner && rq_addr[i].rank == entry_q.rank &&
-          rq_addr[i].bg == entry_q.bg && !owner_capped[bank_of(rq_addr[i])];
+          rq_addr[i].bg == entry_q.bg && !owner_held && !owner_capped[bank_of(rq_addr[i])];
     end
     for (int unsigned j = 0; j < WQ_DEPTH; j++) begin
       automatic logic just_won = winner_q.valid && winner_q.from_wq && winner_q.idx == IDX_W'(j);
@@ -200,7 +208,7 @@ module vt_sched_slot
       kind_ok = reading ? wq_need_rmw_rd[j] : (writing && wq_wr_ready[j] && !wq_need_rmw_rd[j]);
       wq_cand[j] = kind_ok && wq_valid[j] && !wq_blocked[j] && !wq_scrub[j] && !wq_taken[j] &&
           !just_won && wq_port[j] == entry_q.owner && wq_addr[j].rank == entry_q.rank &&
-          wq_addr[j].bg == entry_q.bg && !owner_capped[bank_of(wq_addr[j])];
+          wq_addr[j].bg == entry_q.bg && !owner_held && !owner_capped[bank_of(wq_addr[j])];
     end
   end
 

@@ -13,6 +13,9 @@ module vt_safe_chk
     input logic                        records_full,
     input logic                        launch,
     input logic                        hold_ahead,
+    input logic                        sampling,
+    input logic                        owner_held,
+    input logic                        has_candidate,
     input logic         [RQ_DEPTH-1:0] rq_taken,
     input logic         [RQ_DEPTH-1:0] rq_valid,
     input logic         [WQ_DEPTH-1:0] wq_taken,
@@ -51,6 +54,10 @@ module vt_safe_chk
   assert property (@(posedge clk) disable iff (!rst_n) hold_ahead |-> !launch)
   else $error("slot launched into a maintenance window");
 
+  a_held_owner_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) sampling && owner_held |=> !has_candidate)
+  else $error("slot of an owner without an ACT token has a candidate");
+
   a_record_free :
   assert property (@(posedge clk) disable iff (!rst_n) winner_valid |-> !records_full)
   else $error("slot record overwritten while in flight");
@@ -73,19 +80,22 @@ bind vt_sched_slot vt_safe_chk #(
     .RQ_DEPTH(RQ_DEPTH),
     .WQ_DEPTH(WQ_DEPTH)
 ) u_vt_safe_chk (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .active      (active),
-    .winner_valid(winner_q.valid),
-    .records_full(records_full),
-    .launch      (launch),
-    .hold_ahead  (safe.hold_ahead),
-    .rq_taken    (rq_taken),
-    .rq_valid    (rq_valid),
-    .wq_taken    (wq_taken),
-    .wq_valid    (wq_valid),
-    .row_pick    (row_pick),
-    .col_pick    (col_pick),
-    .row_cmd     (row_cmd),
-    .col_cmd     (col_cmd)
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .active       (active),
+    .winner_valid (winner_q.valid),
+    .records_full (records_full),
+    .launch       (launch),
+    .hold_ahead   (safe.hold_ahead),
+    .sampling     (launch_q1),
+    .owner_held   (owner_held),
+    .has_candidate(|rq_cand_q || |wq_cand_q),
+    .rq_taken     (rq_taken),
+    .rq_valid     (rq_valid),
+    .wq_taken     (wq_taken),
+    .wq_valid     (wq_valid),
+    .row_pick     (row_pick),
+    .col_pick     (col_pick),
+    .row_cmd      (row_cmd),
+    .col_cmd      (col_cmd)
 );

@@ -53,6 +53,8 @@ class SafeBench:
         self.slot_errors = 0
         self.starts = {}
         self.capped = set()
+        self.token_holds = {}
+        self.held_slots = 0
 
     async def start(self):
         global CLOCK
@@ -89,6 +91,10 @@ class SafeBench:
         value = getattr(self.dut, name).value
         return value.to_unsigned() if hasattr(value, "to_unsigned") else int(value)
 
+    def act_hold(self):
+        return sum(1 << port for port, windows in self.token_holds.items()
+                   if any(w <= self.tau < w + length for w, length in windows))
+
     def hold_at(self, tau):
         return any(w <= tau < w + length for w, length in self.holds)
 
@@ -98,6 +104,10 @@ class SafeBench:
         if start not in self.starts:
             return
         entry = self.table[self.starts[start]]
+        # The owner's ACT-token hold is seen with its candidates, and a held owner's slot stays idle
+        if entry.dir != IDLE and self.act_hold() >> entry.owner & 1:
+            self.held_slots += 1
+            return
         live = {uid for uid, col_at in self.inflight.items() if col_at >= self.model.cycle}
         e = self.slots.choose(self.model, entry, live)
         if e is None:
@@ -123,6 +133,7 @@ class SafeBench:
         for port, rank, bg, bank in self.capped:
             capped |= 1 << (port * BANKS + (rank << 5 | bg << 2 | bank))
         dut.capped.value = capped
+        dut.act_hold.value = self.act_hold()
         returning = 1 if self.returns and self.returns[0] <= self.model.cycle else 0
         if returning:
             self.returns.popleft()
@@ -309,3 +320,33 @@ async def illegal_table_sets_error(dut):
         await FallingEdge(dut.clk)
     assert not bench.errors, "\n".join(bench.errors[:10])
     assert bench.slot_errors > 0, "no configuration error"
+
+
+@cocotb.test()
+async def held_owner_leaves_slot_idle(dut):
+    """A port without an ACT token gets no ACT in its slots, no other port takes them, and the other
+    port's commands fall in the same cycles as with no hold."""
+    rng = random.Random(13)
+    victim = stimulus(rng, [1], 40, 2000)
+    throttled = stimulus(rng, [0], 120, 2000)
+    # Port 0 runs out of tokens in bursts, as a drained bucket looks from the scheduler
+    windows = []
+    tau = 50
+    while tau < 3000:
+        length = rng.randrange(5, 200)
+        windows.append((tau, length))
+        tau += length + rng.randrange(20, 200)
+    logs = []
+    for holding in (False, True):
+        bench = SafeBench(dut, example_table())
+        if holding:
+            bench.token_holds = {0: windows}
+        await bench.start()
+        await bench.step(START_AT)
+        await play(bench, sorted(victim + throttled), extra=40)
+        assert bench.slot_errors == 0
+        if holding:
+            assert bench.held_slots > 20, f"only {bench.held_slots} slots of port 0 were held"
+        logs.append([(k, cmd) for k, cmd, port, _ in bench.served if port == 1])
+    assert logs[0] == logs[1], "port 1 columns moved when port 0 was held"
+    assert len(logs[0]) >= 40
