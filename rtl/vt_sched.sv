@@ -295,6 +295,20 @@ module vt_sched
   logic [NUM_RANKS-1:0] rank_demand_d;
   logic [NUM_RANKS-1:0] lat_hit_rank;
   logic [NUM_RANKS-1:0] faw_ok0, faw_ok1;
+  logic [BANKS-1:0] lat_wait_d;
+  logic [BANKS-1:0] lat_wait_hit_d;
+  logic lat_held;
+
+  // ACT-token holds of the previous cycle
+  logic [NUM_PORTS-1:0] act_hold_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      act_hold_q <= '1;
+    end else begin
+      act_hold_q <= act.act_hold;
+    end
+  end
 
   // verilator lint_off UNUSEDSIGNAL
   function automatic logic col_follow_ok(vt_col_pick_t prev, logic write, vt_line_addr_t a,
@@ -324,14 +338,19 @@ module vt_sched
     end
   end
 
+  // The hold arrives late from admission, so it is applied to each entry's
+  // ACT and PRE eligibility with a single gate. The wide per-bank close
+  // request takes the previous cycle's hold, because it only steers column
+  // commands and a cycle's lag cannot let an ACT through without a token.
   always_comb begin
     hit_pending_d = '0;
     first_hit_d = '0;
     want_close_d = '0;
-    reserved_d = '0;
-    lat_hit_d = '0;
+    lat_wait_d = '0;
+    lat_wait_hit_d = '0;
     rank_demand_d = '0;
     lat_hit_rank = '0;
+    lat_held = port_held(act.act_hold, cfg.lat_port);
 
     for (int unsigned i = 0; i < RQ_DEPTH; i++) begin
       automatic vt_line_addr_t a = q.rq_addr[i];
@@ -345,24 +364,21 @@ module vt_sched
       automatic logic first = q.rq_lat[i] || q.rq_promote[i];
       automatic logic urgent = first || q.rq_aged[i];
       automatic logic mode_ok = mode_q == MODE_READ || first;
+      automatic logic held = port_held(act.act_hold, q.rq_port[i]);
+      automatic logic held_q = port_held(act_hold_q, q.rq_port[i]);
       automatic
       logic
-      miss = ready && !q.rq_row_hit[i] && mode_ok && !bank_busy[b]
-          && !block_any[a.rank]
-          && !port_held(
-          act.act_hold, q.rq_port[i]
-      ) && (!reserved_q[b] || first);
+      miss = ready && !q.rq_row_hit[i] && mode_ok && !bank_busy[b] && !block_any[a.rank]
+          && (!reserved_q[b] || first);
 
       if (q.rq_valid[i]) rank_demand_d[a.rank] = 1'b1;
       if (q.rq_valid[i] && q.rq_row_hit[i]) hit_pending_d[b] = 1'b1;
       if (ready && q.rq_row_hit[i] && first && mode_ok) first_hit_d[b] = 1'b1;
-      if (q.rq_valid[i] && q.rq_lat[i] && !q.rq_blocked[i] && cfg.lat_en && !port_held(
-              act.act_hold, cfg.lat_port
-          )) begin
-        reserved_d[b] = 1'b1;
-        if (q.rq_row_hit[i]) lat_hit_d[b] = 1'b1;
+      if (q.rq_valid[i] && q.rq_lat[i] && !q.rq_blocked[i]) begin
+        lat_wait_d[b] = 1'b1;
+        if (q.rq_row_hit[i]) lat_wait_hit_d[b] = 1'b1;
       end
-      if (miss && urgent) want_close_d[b] = 1'b1;
+      if (miss && !held_q && urgent) want_close_d[b] = 1'b1;
       if (ready && q.rq_lat[i] && q.rq_row_hit[i] && !bank_busy[b] && !col_mask[a.rank])
         lat_hit_rank[a.rank] = 1'b1;
 
@@ -370,9 +386,9 @@ module vt_sched
           && rd_soon[b] && col_follow_ok(w2_col, 1'b0, a, col_ok16_q) &&
           !(want_close_q[b] && !urgent);
       rq_act_d[i] = miss && !bank_open[b] && act_soon[b] && act_follow_ok(w2_row, a, act_ok16_q) &&
-          faw_ok0[a.rank];
+          faw_ok0[a.rank] && !held;
       rq_pre_d[i] = miss && bank_open[b] && pre_soon[b] && !col_flight_bank[b]
-          && (!hit_pending_q[b] || urgent) && !first_hit_q[b];
+          && (!hit_pending_q[b] || urgent) && !first_hit_q[b] && !held;
     end
 
     for (int unsigned j = 0; j < WQ_DEPTH; j++) begin
@@ -388,22 +404,19 @@ module vt_sched
       automatic logic ready = live && !q.wq_blocked[j] && (rmw || write);
       automatic logic urgent = q.wq_aged[j] || q.wq_promote[j];
       automatic logic mode_ok = rmw || mode_q == MODE_DRAIN;
-      automatic
-      logic
-      held = q.wq_promote[j] ? port_held(
-          act.act_hold, q.wq_promote_port[j]
-      ) : !q.wq_scrub[j] && port_held(
-          act.act_hold, q.wq_port[j]
-      );
+      automatic logic [PORT_W-1:0] payer = q.wq_promote[j] ? q.wq_promote_port[j] : q.wq_port[j];
+      automatic logic tenant = q.wq_promote[j] || !q.wq_scrub[j];
+      automatic logic held = tenant && port_held(act.act_hold, payer);
+      automatic logic held_q = tenant && port_held(act_hold_q, payer);
       automatic
       logic
       miss = ready && !q.wq_row_hit[j] && mode_ok && !bank_busy[b] && !block_any[a.rank]
-          && !held && (!reserved_q[b] || q.wq_promote[j]);
+          && (!reserved_q[b] || q.wq_promote[j]);
 
       if (q.wq_valid[j]) rank_demand_d[a.rank] = 1'b1;
       if (q.wq_valid[j] && q.wq_row_hit[j]) hit_pending_d[b] = 1'b1;
       if (ready && q.wq_row_hit[j] && q.wq_promote[j] && mode_ok) first_hit_d[b] = 1'b1;
-      if (miss && urgent) want_close_d[b] = 1'b1;
+      if (miss && !held_q && urgent) want_close_d[b] = 1'b1;
 
       wq_write_d[j] = write;
       // A latency-class read waiting on this rank holds the writes off, because
@@ -413,10 +426,13 @@ module vt_sched
           && (write ? wr_soon[b] : rd_soon[b]) && col_follow_ok(w2_col, write, a, col_ok16_q) &&
           !(want_close_q[b] && !urgent);
       wq_act_d[j] = miss && !bank_open[b] && act_soon[b] && act_follow_ok(w2_row, a, act_ok16_q) &&
-          faw_ok0[a.rank];
+          faw_ok0[a.rank] && !held;
       wq_pre_d[j] = miss && bank_open[b] && pre_soon[b] && !col_flight_bank[b]
-          && (!hit_pending_q[b] || urgent) && !first_hit_q[b];
+          && (!hit_pending_q[b] || urgent) && !first_hit_q[b] && !held;
     end
+
+    reserved_d = (cfg.lat_en && !lat_held) ? lat_wait_d : '0;
+    lat_hit_d  = (cfg.lat_en && !lat_held) ? lat_wait_hit_d : '0;
   end
 
   // Stage 1 registers
