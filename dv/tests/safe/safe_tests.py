@@ -1,27 +1,20 @@
 """Timing-safe slot engine inside vt_sched, against the slot model and the queue model."""
 
-import os
 import random
 from collections import deque
 
 import cocotb
-from cocotb.clock import Clock
-from cocotb.triggers import FallingEdge, RisingEdge
+from cocotb.triggers import FallingEdge
 
 from slot_model import COL_PHASE, IDLE, READ, ROW_PHASE, WRITE, CANDIDATE_LEAD, Slot, SlotModel, pack_table
 from tests.sched.queue_model import COL_NAMES, ROW_NAMES, QueueModel
-from tests.tcheck.timing_model import RESET_TIMING, pack_timing
+from tests.sched.sched_bench import PORTS, RANKS, RQ_DEPTH, WQ_DEPTH, SchedBench
+from tests.tcheck.timing_model import RESET_TIMING
 
-RANKS = int(os.environ.get("VT_RANKS", "2"))
-RQ_DEPTH = int(os.environ.get("VT_RQ", "64"))
-WQ_DEPTH = int(os.environ.get("VT_WQ", "32"))
-PORTS = int(os.environ.get("VT_PORTS", "8"))
 BANKS = RANKS * 32
 CREDIT_DELAY = 12
 SAFE_ON = 2
 START_AT = 10
-
-CLOCK = None
 
 
 def example_table():
@@ -33,10 +26,9 @@ def example_table():
     return slots
 
 
-class SafeBench:
+class SafeBench(SchedBench):
     def __init__(self, dut, table, slot_len=5, timing=None, holds=(), seed=1):
-        self.dut = dut
-        self.timing = dict(timing or RESET_TIMING)
+        super().__init__(dut, timing)
         self.table = list(table)
         self.slot_len = slot_len
         self.model = QueueModel(RANKS, RQ_DEPTH, WQ_DEPTH, self.timing)
@@ -57,39 +49,20 @@ class SafeBench:
         self.held_slots = 0
 
     async def start(self):
-        global CLOCK
-        if CLOCK is None or CLOCK.done():
-            CLOCK = cocotb.start_soon(Clock(self.dut.clk, 2500, unit="ps").start())
-        dut = self.dut
-        dut.rst_n.value = 0
-        dut.timing.value = pack_timing(self.timing)
-        for name, value in dict(page_policy=1, wm_high=24, wm_low=8, rank_switch=16, lat_en=0, lat_port=0,
-                                adapt_idle=32).items():
-            getattr(dut, name).value = value
-        dut.slot_len.value = self.slot_len
-        dut.frame_slots.value = len(self.table)
-        dut.slot_table.value = pack_table(self.table)
+        inputs = dict(page_policy=1, wm_high=24, wm_low=8, rank_switch=16, lat_en=0, lat_port=0, adapt_idle=32,
+                      slot_len=self.slot_len, frame_slots=len(self.table), slot_table=pack_table(self.table),
+                      abo_col_allow=1, safe_state=SAFE_ON)
         for name in ("abo_req", "ref_req", "tbl_req", "pwr_req", "ref_urgent", "abo_block_act", "abo_close",
                      "ref_block_act", "ref_close", "tbl_block_act", "tbl_close", "pwr_block_act", "pwr_close",
-                     "act_hold", "credit_return", "safe_start", "hold_ahead", "capped"):
-            getattr(dut, name).value = 0
-        dut.abo_col_allow.value = 1
-        dut.safe_state.value = SAFE_ON
-        self.drive()
-        for _ in range(4):
-            await RisingEdge(dut.clk)
-        dut.rst_n.value = 1
-        await FallingEdge(dut.clk)
+                     "act_hold", "credit_return"):
+            inputs[name] = 0
+        await self.reset(inputs)
         horizon = 200000
         self.starts = {t: j for t, j in self.slots.starts(horizon)}
 
     @property
     def tau(self):
         return self.model.cycle - START_AT
-
-    def read(self, name):
-        value = getattr(self.dut, name).value
-        return value.to_unsigned() if hasattr(value, "to_unsigned") else int(value)
 
     def act_hold(self):
         return sum(1 << port for port, windows in self.token_holds.items()
@@ -320,6 +293,7 @@ async def illegal_table_sets_error(dut):
         await FallingEdge(dut.clk)
     assert not bench.errors, "\n".join(bench.errors[:10])
     assert bench.slot_errors > 0, "no configuration error"
+
 
 
 @cocotb.test()

@@ -1,23 +1,16 @@
 """vt_sched against the queue-side model: pick order, drain rules, maintenance claims and timing."""
 
-import os
 import random
 from collections import deque
 
 import cocotb
-from cocotb.clock import Clock
-from cocotb.triggers import FallingEdge, RisingEdge
+from cocotb.triggers import FallingEdge
 
 from queue_model import COL_NAMES, ROW_NAMES, QueueModel
-from tests.tcheck.timing_model import RESET_TIMING, pack_timing
+from tests.sched.sched_bench import PORTS, RANKS, RQ_DEPTH, WQ_DEPTH, SchedBench
+from tests.tcheck.timing_model import RESET_TIMING
 
-RANKS = int(os.environ.get("VT_RANKS", "2"))
-RQ_DEPTH = int(os.environ.get("VT_RQ", "64"))
-WQ_DEPTH = int(os.environ.get("VT_WQ", "32"))
-PORTS = int(os.environ.get("VT_PORTS", "8"))
 RDQ_DEPTH = 16
-
-CLOCK = None
 
 MAINT_FIELDS = [("valid", 1), ("slot", 2), ("row_cmd", 4), ("col_cmd", 2), ("rank", 1), ("bg", 3), ("bank", 2),
                 ("mr_addr", 8), ("mr_data", 8)]
@@ -46,11 +39,10 @@ class Owner:
         self.issued_at = None
 
 
-class Bench:
+class Bench(SchedBench):
     def __init__(self, dut, timing=None, age_cap=512, wr_age_cap=1024, page_policy=0, wm_high=24, wm_low=8,
                  rank_switch=16, lat_en=0, lat_port=0, credit_delay=12, seed=1):
-        self.dut = dut
-        self.timing = dict(timing or RESET_TIMING)
+        super().__init__(dut, timing)
         self.model = QueueModel(RANKS, RQ_DEPTH, WQ_DEPTH, self.timing, age_cap, wr_age_cap)
         self.model.rng = random.Random(seed)
         self.cfg = dict(page_policy=page_policy, wm_high=wm_high, wm_low=wm_low, rank_switch=rank_switch,
@@ -71,23 +63,7 @@ class Bench:
         self.block = {}
 
     async def start(self):
-        global CLOCK
-        # Each cocotb test ends its own clock task, so start one per test
-        if CLOCK is None or CLOCK.done():
-            CLOCK = cocotb.start_soon(Clock(self.dut.clk, 2500, unit="ps").start())
-        self.dut.rst_n.value = 0
-        self.dut.timing.value = pack_timing(self.timing)
-        for name, value in self.cfg.items():
-            getattr(self.dut, name).value = value
-        self.drive()
-        for _ in range(4):
-            await RisingEdge(self.dut.clk)
-        self.dut.rst_n.value = 1
-        await FallingEdge(self.dut.clk)
-
-    def read(self, name):
-        value = getattr(self.dut, name).value
-        return value.to_unsigned() if hasattr(value, "to_unsigned") else int(value)
+        await self.reset(self.cfg)
 
     def drive(self):
         dut = self.dut

@@ -1,4 +1,4 @@
-// Flat-port wrapper around vt_sched for the cocotb tests
+// Flat-port wrapper around vt_sched for the scheduler and slot engine tests
 module tb_vt_sched
   import vt_pkg::*;
 #(
@@ -19,6 +19,16 @@ module tb_vt_sched
     input  logic                                     lat_en,
     input  logic          [              PORT_W-1:0] lat_port,
     input  logic          [               CYC_W-1:0] adapt_idle,
+    // Timing-safe mode
+    input  logic          [                     1:0] safe_state,
+    input  logic                                     safe_start,
+    input  logic                                     hold_ahead,
+    input  logic          [     NUM_PORTS*BANKS-1:0] capped,
+    input  logic          [                     7:0] slot_len,
+    input  logic          [                     7:0] frame_slots,
+    input  logic          [SAFE_SLOTS*$bits(vt_safe_slot_t)-1:0] slot_table,
+    output logic                                     safe_busy,
+    output logic                                     slot_err,
     // Read queue
     input  logic          [            RQ_DEPTH-1:0] rq_valid,
     input  logic          [            RQ_DEPTH-1:0] rq_blocked,
@@ -115,6 +125,9 @@ module tb_vt_sched
     cfg.lat_en = lat_en;
     cfg.lat_port = lat_port;
     cfg.adapt_idle_cyc = adapt_idle;
+    cfg.safe.slot_len = slot_len;
+    cfg.safe.frame_slots = frame_slots;
+    cfg.safe.slot = slot_table;
   end
 
   assign q.rq_valid = rq_valid;
@@ -159,16 +172,17 @@ module tb_vt_sched
   assign act.act_hold = act_hold;
   assign rdtag.credit_return = credit_return;
 
-  // Timing-safe mode stays off in these tests
   vt_safe_if #(
       .NUM_PORTS(NUM_PORTS),
       .NUM_RANKS(NUM_RANKS)
   ) safe ();
 
-  assign safe.state = SAFE_OFF;
-  assign safe.start = 1'b0;
-  assign safe.hold_ahead = 1'b0;
-  assign safe.capped = '0;
+  assign safe.state = vt_safe_state_e'(safe_state);
+  assign safe.start = safe_start;
+  assign safe.hold_ahead = hold_ahead;
+  assign safe.capped = capped;
+  assign safe_busy = safe.busy;
+  assign slot_err = safe.slot_err;
 
   vt_sched #(
       .NUM_PORTS(NUM_PORTS),

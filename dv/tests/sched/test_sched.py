@@ -1,44 +1,15 @@
 """Build vt_sched with its checkers in both builds and run the scheduler tests."""
 
 import os
+from pathlib import Path
 
 import pytest
 
-from common.vt_sim import REPO, run
-
-SOURCES = [
-    REPO / "rtl/vt_pkg.sv",
-    REPO / "rtl/vt_tcheck_pkg.sv",
-    REPO / "rtl/vt_sched_pkg.sv",
-    REPO / "rtl/vt_sched_if.sv",
-    REPO / "rtl/vt_maint_if.sv",
-    REPO / "rtl/vt_act_if.sv",
-    REPO / "rtl/vt_rdtag_if.sv",
-    REPO / "rtl/vt_tcheck_if.sv",
-    REPO / "rtl/vt_safe_if.sv",
-    REPO / "rtl/vt_tcheck.sv",
-    REPO / "rtl/vt_bank.sv",
-    REPO / "rtl/vt_sched_maint.sv",
-    REPO / "rtl/vt_sched_pick.sv",
-    REPO / "rtl/vt_sched_issue.sv",
-    REPO / "rtl/vt_sched_slot.sv",
-    REPO / "rtl/vt_sched.sv",
-    REPO / "dv/checkers/vt_tcheck_chk.sv",
-    REPO / "dv/checkers/vt_sched_chk.sv",
-    REPO / "dv/tests/sched/tb_vt_sched.sv",
-]
-
-BUILDS = {
-    "large": dict(NUM_PORTS=8, NUM_RANKS=2, RQ_DEPTH=64, WQ_DEPTH=32),
-    "small": dict(NUM_PORTS=2, NUM_RANKS=1, RQ_DEPTH=32, WQ_DEPTH=16),
-}
+from tests.sched.sched_bench import bench_run
 
 
 @pytest.mark.parametrize("build", ["large", "small"])
 def test_sched(build):
-    p = BUILDS[build]
     # VT_SCHED_TEST picks one cocotb test, for debugging
-    run(f"sched_{build}", "tb_vt_sched", SOURCES, "sched_tests", parameters=p,
-        testcase=os.environ.get("VT_SCHED_TEST"),
-        extra_env={"VT_RANKS": str(p["NUM_RANKS"]), "VT_RQ": str(p["RQ_DEPTH"]), "VT_WQ": str(p["WQ_DEPTH"]),
-                   "VT_PORTS": str(p["NUM_PORTS"])})
+    bench_run("sched", build, "sched_tests", Path(__file__).resolve().parent,
+              testcase=os.environ.get("VT_SCHED_TEST"))
