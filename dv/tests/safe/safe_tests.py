@@ -1,27 +1,20 @@
 """Timing-safe slot engine inside vt_sched, against the slot model and the queue model."""
 
-import os
 import random
 from collections import deque
 
 import cocotb
-from cocotb.clock import Clock
-from cocotb.triggers import FallingEdge, RisingEdge
+from cocotb.triggers import FallingEdge
 
 from slot_model import COL_PHASE, IDLE, READ, ROW_PHASE, WRITE, CANDIDATE_LEAD, Slot, SlotModel, pack_table
 from tests.sched.queue_model import COL_NAMES, ROW_NAMES, QueueModel
-from tests.tcheck.timing_model import RESET_TIMING, pack_timing
+from tests.sched.sched_bench import PORTS, RANKS, RQ_DEPTH, WQ_DEPTH, SchedBench
+from tests.tcheck.timing_model import RESET_TIMING
 
-RANKS = int(os.environ.get("VT_RANKS", "2"))
-RQ_DEPTH = int(os.environ.get("VT_RQ", "64"))
-WQ_DEPTH = int(os.environ.get("VT_WQ", "32"))
-PORTS = int(os.environ.get("VT_PORTS", "8"))
 BANKS = RANKS * 32
 CREDIT_DELAY = 12
 SAFE_ON = 2
 START_AT = 10
-
-CLOCK = None
 
 
 def example_table():
@@ -33,10 +26,9 @@ def example_table():
     return slots
 
 
-class SafeBench:
+class SafeBench(SchedBench):
     def __init__(self, dut, table, slot_len=5, timing=None, holds=(), seed=1):
-        self.dut = dut
-        self.timing = dict(timing or RESET_TIMING)
+        super().__init__(dut, timing)
         self.table = list(table)
         self.slot_len = slot_len
         self.model = QueueModel(RANKS, RQ_DEPTH, WQ_DEPTH, self.timing)
@@ -53,31 +45,18 @@ class SafeBench:
         self.slot_errors = 0
         self.starts = {}
         self.capped = set()
+        self.token_holds = {}
+        self.held_slots = 0
 
     async def start(self):
-        global CLOCK
-        if CLOCK is None or CLOCK.done():
-            CLOCK = cocotb.start_soon(Clock(self.dut.clk, 2500, unit="ps").start())
-        dut = self.dut
-        dut.rst_n.value = 0
-        dut.timing.value = pack_timing(self.timing)
-        for name, value in dict(page_policy=1, wm_high=24, wm_low=8, rank_switch=16, lat_en=0, lat_port=0,
-                                adapt_idle=32).items():
-            getattr(dut, name).value = value
-        dut.slot_len.value = self.slot_len
-        dut.frame_slots.value = len(self.table)
-        dut.slot_table.value = pack_table(self.table)
+        inputs = dict(page_policy=1, wm_high=24, wm_low=8, rank_switch=16, lat_en=0, lat_port=0, adapt_idle=32,
+                      slot_len=self.slot_len, frame_slots=len(self.table), slot_table=pack_table(self.table),
+                      abo_col_allow=1, safe_state=SAFE_ON)
         for name in ("abo_req", "ref_req", "tbl_req", "pwr_req", "ref_urgent", "abo_block_act", "abo_close",
                      "ref_block_act", "ref_close", "tbl_block_act", "tbl_close", "pwr_block_act", "pwr_close",
-                     "act_hold", "credit_return", "safe_start", "hold_ahead", "capped"):
-            getattr(dut, name).value = 0
-        dut.abo_col_allow.value = 1
-        dut.safe_state.value = SAFE_ON
-        self.drive()
-        for _ in range(4):
-            await RisingEdge(dut.clk)
-        dut.rst_n.value = 1
-        await FallingEdge(dut.clk)
+                     "act_hold", "credit_return"):
+            inputs[name] = 0
+        await self.reset(inputs)
         horizon = 200000
         self.starts = {t: j for t, j in self.slots.starts(horizon)}
 
@@ -85,9 +64,9 @@ class SafeBench:
     def tau(self):
         return self.model.cycle - START_AT
 
-    def read(self, name):
-        value = getattr(self.dut, name).value
-        return value.to_unsigned() if hasattr(value, "to_unsigned") else int(value)
+    def act_hold(self):
+        return sum(1 << port for port, windows in self.token_holds.items()
+                   if any(w <= self.tau < w + length for w, length in windows))
 
     def hold_at(self, tau):
         return any(w <= tau < w + length for w, length in self.holds)
@@ -98,6 +77,10 @@ class SafeBench:
         if start not in self.starts:
             return
         entry = self.table[self.starts[start]]
+        # The owner's ACT-token hold is seen with its candidates, and a held owner's slot stays idle
+        if entry.dir != IDLE and self.act_hold() >> entry.owner & 1:
+            self.held_slots += 1
+            return
         live = {uid for uid, col_at in self.inflight.items() if col_at >= self.model.cycle}
         e = self.slots.choose(self.model, entry, live)
         if e is None:
@@ -123,6 +106,7 @@ class SafeBench:
         for port, rank, bg, bank in self.capped:
             capped |= 1 << (port * BANKS + (rank << 5 | bg << 2 | bank))
         dut.capped.value = capped
+        dut.act_hold.value = self.act_hold()
         returning = 1 if self.returns and self.returns[0] <= self.model.cycle else 0
         if returning:
             self.returns.popleft()
@@ -309,3 +293,34 @@ async def illegal_table_sets_error(dut):
         await FallingEdge(dut.clk)
     assert not bench.errors, "\n".join(bench.errors[:10])
     assert bench.slot_errors > 0, "no configuration error"
+
+
+
+@cocotb.test()
+async def held_owner_leaves_slot_idle(dut):
+    """A port without an ACT token gets no ACT in its slots, no other port takes them, and the other
+    port's commands fall in the same cycles as with no hold."""
+    rng = random.Random(13)
+    victim = stimulus(rng, [1], 40, 2000)
+    throttled = stimulus(rng, [0], 120, 2000)
+    # Port 0 runs out of tokens in bursts, as a drained bucket looks from the scheduler
+    windows = []
+    tau = 50
+    while tau < 3000:
+        length = rng.randrange(5, 200)
+        windows.append((tau, length))
+        tau += length + rng.randrange(20, 200)
+    logs = []
+    for holding in (False, True):
+        bench = SafeBench(dut, example_table())
+        if holding:
+            bench.token_holds = {0: windows}
+        await bench.start()
+        await bench.step(START_AT)
+        await play(bench, sorted(victim + throttled), extra=40)
+        assert bench.slot_errors == 0
+        if holding:
+            assert bench.held_slots > 20, f"only {bench.held_slots} slots of port 0 were held"
+        logs.append([(k, cmd) for k, cmd, port, _ in bench.served if port == 1])
+    assert logs[0] == logs[1], "port 1 columns moved when port 0 was held"
+    assert len(logs[0]) >= 40
