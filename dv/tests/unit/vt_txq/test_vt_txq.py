@@ -25,3 +25,22 @@ def test_txq():
         "vt_txq_tests",
         parameters={"RQ_DEPTH": 8, "WQ_DEPTH": 4, "NUM_RANKS": 2},
     )
+
+
+def run_same_cycle(testcase):
+    run(
+        "vt_txq",
+        "tb_vt_txq",
+        [REPO / s for s in SOURCES],
+        "vt_txq_same_cycle_tests",
+        testcase=testcase,
+        parameters={"RQ_DEPTH": 8, "WQ_DEPTH": 4, "NUM_RANKS": 2},
+    )
+
+
+def test_txq_insert_same_cycle_pre_act():
+    run_same_cycle("txq_insert_same_cycle_pre_act")
+
+
+def test_txq_retire_insert_same_cycle():
+    run_same_cycle("txq_retire_insert_same_cycle")

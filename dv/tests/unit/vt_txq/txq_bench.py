@@ -5,7 +5,7 @@ import random
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import FallingEdge, Timer
+from cocotb.triggers import FallingEdge, RisingEdge, Timer
 
 from txq_model import (CLEAN, CORRECTED, FULL, FULL_STROBE, PARTIAL, READ, SCRUB, UNCORRECTABLE,
                        Dram, LineOrderModel)
@@ -17,6 +17,12 @@ ROW_W = 16
 LINE_ADDR_W = 28
 BANKS_PER_RANK = 32
 ROW_ACT, ROW_PRE, ROW_PREAB = 0, 1, 2
+ROW_CODES = {"ACT": 0, "PRE": 1, "PREAB": 2, "REFAB": 3, "REFSB": 4, "RFMAB": 5, "MRW": 6,
+             "PDE": 7, "PDX": 8, "SRE": 9, "SRX": 10}
+EDGE_INPUTS = ("admit_valid", "admit_write", "admit_addr", "row_valid", "row_cmd", "row_rank",
+               "row_bg", "row_bank", "row_addr", "col_valid", "col_cmd", "col_from_wq",
+               "col_wq_idx", "col_rq_idx", "col_rmw_rd", "merge_valid", "merge_wq_idx",
+               "merge_status")
 COL_RD, COL_WR = 0, 1
 
 
@@ -87,6 +93,8 @@ class TxqBench:
         self.last_insert = None
         self.issued = 0
         self.errors = []
+        self.edge = {}
+        self.before = {}
 
     # setup
 
@@ -263,35 +271,46 @@ class TxqBench:
 
         # row command
         closing = set()
+        paired = set()
         if row is not None:
             kind = row[0]
             dut.row_valid.value = 1
+            dut.row_cmd.value = ROW_CODES[kind]
             if kind == "ACT":
                 bank, row_addr = row[1], row[2]
                 self.check(not self.bank_open[bank], f"ACT to open bank {bank}")
-                dut.row_cmd.value = ROW_ACT
                 dut.row_addr.value = row_addr
             elif kind == "PRE":
                 bank = row[1]
-                dut.row_cmd.value = ROW_PRE
                 closing.add(bank)
             else:
                 rank = row[1]
+                rank_banks = range(rank * BANKS_PER_RANK, (rank + 1) * BANKS_PER_RANK)
                 bank = rank * BANKS_PER_RANK
-                dut.row_cmd.value = ROW_PREAB
-                closing.update(range(rank * BANKS_PER_RANK, (rank + 1) * BANKS_PER_RANK))
+                if kind == "REFSB":
+                    bank |= row[2]
+                paired.update(rank_banks)
+                if kind == "PREAB":
+                    closing.update(rank_banks)
+                elif kind in ("REFAB", "RFMAB", "MRW", "SRE"):
+                    self.check(not any(self.bank_open[b] for b in rank_banks),
+                               f"{kind} to rank {rank} with open banks")
+                elif kind == "REFSB":
+                    self.check(not any(self.bank_open[b] for b in rank_banks if b & 3 == row[2]),
+                               f"REFsb of index {row[2]} with one of its banks open")
             dut.row_rank.value = bank // BANKS_PER_RANK
             dut.row_bg.value = (bank >> 2) & 0x7
             dut.row_bank.value = bank & 0x3
+        paired |= closing
 
         # column command
         if col is None and pick is not None:
-            ready = [e for e in self.entries.values() if self.eligible(e, closing)]
+            ready = [e for e in self.entries.values() if self.eligible(e, paired)]
             col = pick(ready)
         if col is not None:
             e = self.entry(col)
             self.check(e is not None, f"{col} is not queued")
-            self.check(self.eligible(e, closing), f"{col} is not eligible: {e.flags}")
+            self.check(self.eligible(e, paired), f"{col} is not eligible: {e.flags}")
             self.issue(e)
 
         # RMW read data due this cycle, in RD order
@@ -345,7 +364,10 @@ class TxqBench:
             "wq": s["wq_free"] - int(admitted is not None and admitted.kind != READ),
         }
 
-        # clock edge, then the bank state after this cycle's row command
+        # inputs as sampled at the clock edge, then the bank state after this cycle's row command
+        self.before = dict(s)
+        await RisingEdge(dut.clk)
+        self.edge = {n: unsigned(getattr(dut, n).value) for n in EDGE_INPUTS}
         await FallingEdge(dut.clk)
         if row is not None:
             if row[0] == "ACT":
