@@ -66,3 +66,4 @@ clean:
 include dv/murphi/model.mk
 -include dv/mutants/mutants.mk
 -include syn/synth.mk
+-include dv/formal/formal.mk

@@ -51,8 +51,10 @@ Architecture review
      - Row-hit state at insert is computed against the bank's next state,
        including the same cycle's ACT, PRE, PREab and refresh.
      - ``top_review::page_policy_closed``, ``top_review::page_policy_adaptive``,
-       ``top_random::random_long``; vt_txq unit test of insert with a
-       same-cycle PRE or ACT (planned, ``txq_insert_same_cycle_pre_act``)
+       ``top_random::random_long``; vt_txq unit test
+       ``txq_insert_same_cycle_pre_act`` (a read and a write inserted in the
+       cycle of every row command to their bank or rank and to others, with
+       the row-hit bit and the ACTs the access then needs checked)
    * - DR4
      - A scrub at the tail of line X retires clean in the cycle a read of X is
        inserted. The read takes the retiring scrub as its predecessor and waits
@@ -62,9 +64,11 @@ Architecture review
      - A predecessor that issues, retires or is dropped in the insert cycle is
        not taken. A checker asserts that every predecessor pointer names a live
        entry.
-     - Murphi pipeline model (``make model``); vt_txq unit test of retire and
-       insert in one cycle (planned, ``txq_retire_insert_same_cycle``);
-       ``top_ecc::scrub_under_same_line_traffic``
+     - Murphi pipeline model (``make model``); vt_txq unit test
+       ``txq_retire_insert_same_cycle`` (a read, full write, partial write or
+       scrub at the tail issues, retires or is dropped as a read or write of
+       its line is inserted, and an RMW read or merge that does not release
+       it); ``top_ecc::scrub_under_same_line_traffic``
    * - DR5
      - A latency-class read waits behind aged row misses of other ports to
        other rows of its bank, about 23 cycles each, and its worst latency goes

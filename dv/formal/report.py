@@ -1,0 +1,70 @@
+"""Per-property results of SymbiYosys task folders, one line each; fails unless every property passed."""
+
+import re
+import sqlite3
+import sys
+from pathlib import Path
+
+
+def options(folder):
+    text = (folder / "config.sby").read_text()
+    section = None
+    found = {"engine": ""}
+    for line in text.splitlines():
+        line = line.strip()
+        if line.startswith("["):
+            section = line.strip("[]")
+        elif line and section == "options":
+            key, _, value = line.partition(" ")
+            found[key] = value.strip()
+        elif line and section == "engines" and not found["engine"]:
+            found["engine"] = line
+    return found
+
+
+def elapsed(folder):
+    match = re.findall(r"Elapsed clock time \[H:MM:SS \(secs\)\]: \S+ \((\d+)\)",
+                       (folder / "logfile.txt").read_text())
+    return int(match[-1]) if match else None
+
+
+def results(folder):
+    """Last status of every property, and the task status."""
+    db = sqlite3.connect(folder / "status.sqlite")
+    names = {}
+    for prop, hdlname, source in db.execute("select id, hdlname, src from task_property"):
+        name = hdlname.split(".", 1)[-1].replace("\\", "")
+        names[prop] = source.split("/")[-1].split("-")[0] if "_witness_" in name else name
+    last = {}
+    for prop, status in db.execute("select task_property, status from task_property_status order by id"):
+        last[prop] = status
+    task = db.execute("select status from task_status order by id desc limit 1").fetchone()
+    return {names[p]: last.get(p, "UNKNOWN") for p in names}, task[0] if task else "ERROR"
+
+
+def main(folders):
+    ok = True
+    rows = []
+    for folder in map(Path, folders):
+        if not (folder / "status.sqlite").exists():
+            rows.append((folder.name, "(no result)", "", "", "ERROR", ""))
+            ok = False
+            continue
+        opts = options(folder)
+        mode = "unbounded" if opts.get("mode") == "prove" else f"bounded, depth {opts.get('depth', '?')}"
+        props, task = results(folder)
+        seconds = elapsed(folder)
+        for name, status in sorted(props.items()):
+            if status == "UNKNOWN":
+                status = "UNDECIDED" if task in ("PASS", "FAIL", "UNKNOWN") else task
+            ok &= status == "PASS"
+            rows.append((folder.name, name, opts["engine"], mode, status,
+                         "" if seconds is None else f"{seconds} s"))
+    widths = [max(len(row[i]) for row in rows) for i in range(6)]
+    for row in rows:
+        print("  ".join(cell.ljust(width) for cell, width in zip(row, widths)).rstrip())
+    return 0 if ok else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main(sys.argv[1:]))
