@@ -5,22 +5,20 @@ from collections import Counter
 
 import cocotb
 
-from txq_bench import BANKS_PER_RANK, ROW_CODES, TxqBench, field, line_bank, line_row, make_line
+from txq_bench import (BANKS_PER_RANK, LINE_ADDR_W, ROW_CODES, TxqBench, field, line_bank, line_row,
+                       make_line)
 from txq_model import CLEAN, CORRECTED, FULL, PARTIAL, READ, SCRUB, UNCORRECTABLE
 
 SEED = int(os.environ.get("VT_SEED", "7"))
-LINE_ADDR_W = 28
-COL_RD, COL_WR = 0, 1
 LOW_HALF = (1 << 32) - 1
 
-# rank 0, bank group 3, bank 1, row 0x55
 LINE = make_line(rank=0, bg=3, bank=1, row=0x55, col=9)
 NEIGHBOUR = make_line(rank=0, bg=3, bank=1, row=0x55, col=10)
 BANK = line_bank(LINE)
 ROW = line_row(LINE)
 OTHER_ROW = 0x1234
-SAME_RANK_BANK = make_line(rank=0, bg=5, bank=2) >> 22
-OTHER_RANK_BANK = make_line(rank=1, bg=3, bank=1) >> 22
+SAME_RANK_BANK = line_bank(make_line(rank=0, bg=5, bank=2))
+OTHER_RANK_BANK = line_bank(make_line(rank=1, bg=3, bank=1))
 
 CODE_NAMES = {code: name for name, code in ROW_CODES.items()}
 
@@ -184,7 +182,7 @@ def leaving_event(bench, line):
 
 
 async def prepare_tail(bench, kind, status):
-    """Queue a tail of LINE and bring it to the cycle before its event."""
+    """Queue a tail of LINE whose RMW read, if it has one, returns `status`."""
     data = bench.rng.getrandbits(512)
     tail = await bench.step(admit=(kind, LINE, 0, data, LOW_HALF))
     if status is not None:
