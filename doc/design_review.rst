@@ -97,7 +97,8 @@ Architecture review
        REFab), ``top_abo::max_with_one_rfm``, ``top_abo::max_with_two_rfms``,
        ``top_abo::max_with_four_rfms`` (the device model checks the window
        and that no refresh starts before the first RFMs); formal
-       refresh-debt bound of vt_refm (``make formal``, planned)
+       refresh-debt bound of vt_refm (``make formal``), not yet decided in
+       ten minutes of ``abc pdr`` with shortened refresh timing
    * - DR7
      - Rank 1 is in self-refresh when rank 0 raises the shared ALERT_n. RFMab to
        every rank either hits a rank in self-refresh or waits for an SRX that

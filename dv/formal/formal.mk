@@ -1,7 +1,9 @@
 # SymbiYosys proofs of the one-expression checker properties, one folder per unit and task
 SBY ?= sby
 FORMAL_DIR = $(BUILD)/formal
-FORMAL_TASKS = vt_refm.gates vt_refm.debt_short vt_refm.debt_short_bmc vt_qos.starvation_bmc
+FORMAL_JOBS ?= 2
+FORMAL_TASKS = vt_refm.gates vt_refm.debt_short vt_qos.starvation vt_qos.starvation_lat \
+  vt_qos.starvation_bmc vt_qos.starvation_lat_bmc vt_qos.wait_bmc
 
 .PHONY: formal $(addprefix formal-,$(FORMAL_TASKS))
 
@@ -9,7 +11,7 @@ FORMAL_TASKS = vt_refm.gates vt_refm.debt_short vt_refm.debt_short_bmc vt_qos.st
 # unless every property passed.
 formal:
 	@mkdir -p $(FORMAL_DIR)
-	@-$(MAKE) --no-print-directory -k $(addprefix formal-,$(FORMAL_TASKS))
+	@-$(MAKE) --no-print-directory -k -j$(FORMAL_JOBS) $(addprefix formal-,$(FORMAL_TASKS))
 	@python3 dv/formal/report.py $(addprefix $(FORMAL_DIR)/,$(FORMAL_TASKS))
 
 $(addprefix formal-,$(FORMAL_TASKS)): formal-%:

@@ -34,12 +34,17 @@ def results(folder):
     names = {}
     for prop, hdlname, source in db.execute("select id, hdlname, src from task_property"):
         name = hdlname.split(".", 1)[-1].replace("\\", "")
-        names[prop] = source.split("/")[-1].split("-")[0] if "_witness_" in name else name
+        if "_witness_" in name:
+            # unnamed assertion: its source line and the cell that Yosys gave it
+            line = re.match(r"[^:]*:\d+", source.split("/")[-1]).group(0)
+            name = f"{line} ({name.split('.')[-1]})"
+        names[prop] = name
     last = {}
     for prop, status in db.execute("select task_property, status from task_property_status order by id"):
         last[prop] = status
-    task = db.execute("select status from task_status order by id desc limit 1").fetchone()
-    return {names[p]: last.get(p, "UNKNOWN") for p in names}, task[0] if task else "ERROR"
+    status_file = folder / "status"
+    task = status_file.read_text().split()[0] if status_file.exists() else "ERROR"
+    return {names[p]: last.get(p, "UNKNOWN") for p in names}, task
 
 
 def main(folders):

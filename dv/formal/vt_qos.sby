@@ -13,7 +13,8 @@ starvation_bmc: depth 40
 starvation_lat_bmc: depth 40
 wait_bmc: depth 40
 admission: depth 20
-timeout 1500
+pdr: timeout 600
+bmc: timeout 1200
 
 [engines]
 pdr: abc pdr

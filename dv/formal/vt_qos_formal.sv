@@ -117,10 +117,9 @@ module vt_qos_formal
   end
 
   // Settings of the bound table, fixed in the netlist so that the bucket and
-  // bound arithmetic folds: quanta of 64 or 256 bytes, byte and ACT buckets at
-  // reset, the latency class as the parameter sets it. The checker picks E = D + 1 from a
-  // turn of two lines or more, which is the rule for a quantum of 128 bytes or
-  // more only while quanta are whole lines.
+  // bound arithmetic folds. Quanta are 64 or 256 bytes, because the checker
+  // picks E = D + 1 from a turn of two lines or more, which matches the rule
+  // for a quantum of 128 bytes or more only while quanta are whole lines.
   always_comb begin
     cfg          = cfg_in;
     cfg.lat_en   = LAT_PORT >= 0;

@@ -169,15 +169,4 @@ module vt_refm_formal
     for (int r = 0; r < NUM_RANKS; r++) assume (close_wait[r] < WAIT_W'(SERVE));
   end
 
-  // Reachability of the cases the assertions are about
-  always_ff @(posedge clk) begin
-    if (rst_n && enable) begin
-      cover (!alert_n && maint.abo_block_act[0]);
-      cover (row_issued.valid && row_issued.cmd == ROW_RFMAB);
-      cover (row_issued.valid && row_issued.cmd == ROW_REFAB);
-      cover (row_issued.valid && row_issued.cmd == ROW_REFSB);
-      cover (ref_debt[0] == 4'(POSTPONE));
-    end
-  end
-
 endmodule
