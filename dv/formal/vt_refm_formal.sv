@@ -116,20 +116,33 @@ module vt_refm_formal
     end
   end
 
-  // Row commands of the maintenance owners go only on request
+  // Row commands of the maintenance owners go only on request. An owner drops
+  // its request in the cycle its command issues, so the command is matched
+  // against the request of the cycle before.
   function automatic logic requested(vt_maint_req_t req, vt_row_slot_t slot);
     return req.valid && req.slot == MAINT_ROW && req.row_cmd == slot.cmd && req.rank == slot.rank;
   endfunction
 
+  vt_maint_req_t abo_req_q;
+  vt_maint_req_t ref_req_q;
   logic maint_cmd;
   logic [NUM_RANKS-1:0] act_blocked;
+
+  always_ff @(posedge clk) begin
+    abo_req_q <= maint.abo_req;
+    ref_req_q <= maint.ref_req;
+    if (!rst_n) begin
+      abo_req_q.valid <= 1'b0;
+      ref_req_q.valid <= 1'b0;
+    end
+  end
 
   assign maint_cmd = row_issued.cmd inside {ROW_REFAB, ROW_REFSB, ROW_RFMAB};
   assign act_blocked = maint.abo_block_act | maint.ref_block_act;
 
   always_comb begin
     if (row_issued.valid && maint_cmd) begin
-      assume (requested(maint.abo_req, row_issued) || requested(maint.ref_req, row_issued));
+      assume (requested(abo_req_q, row_issued) || requested(ref_req_q, row_issued));
     end
     if (row_issued.valid) assume (int'(row_issued.rank) < NUM_RANKS);
   end
@@ -152,10 +165,8 @@ module vt_refm_formal
       ref_wait   <= '0;
       close_wait <= '0;
     end else begin
-      abo_wait <= maint.abo_req.valid && !(row_issued.valid && requested(maint.abo_req, row_issued))
-          ? abo_wait + 1'b1 : '0;
-      ref_wait <= maint.ref_req.valid && !(row_issued.valid && requested(maint.ref_req, row_issued))
-          ? ref_wait + 1'b1 : '0;
+      abo_wait <= maint.abo_req.valid ? abo_wait + 1'b1 : '0;
+      ref_wait <= maint.ref_req.valid ? ref_wait + 1'b1 : '0;
       for (int r = 0; r < NUM_RANKS; r++) begin
         close_wait[r] <= (maint.abo_close[r] || maint.ref_close[r]) && !rank_closed[r]
             ? close_wait[r] + 1'b1 : '0;
