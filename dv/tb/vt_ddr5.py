@@ -764,13 +764,14 @@ class Ddr5Subchannel:
                 self.cover.alert_released(self, alert)
 
     def inject_alert(self):
-        """Assert ALERT_n between two steps, as a counter crossing its threshold would.
+        """A forced alert raised at once, so it is in `alerts` when this returns.
 
-        The PHY model has already sampled ALERT_n for the coming cycle, so the
-        alert is dated one cycle later than one raised inside a step.
+        It gets the date that a forced alert gets in the next step, one cycle
+        after the step it is raised in, because the PHY model has already
+        sampled ALERT_n for the coming cycle.
         """
-        if self.alert_n:
-            self._raise_alert(self.cycle + 1)
+        self.force_alert()
+        self._alert_tick(self.cycle + 1)
 
     def _check_abo(self, rank, command):
         alert = self.alert
