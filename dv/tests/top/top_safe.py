@@ -2,14 +2,15 @@
 
 import math
 import random
+import time
 from pathlib import Path
 
 import cocotb
-from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
+from cocotb.triggers import ClockCycles, Event, RisingEdge
 from cocotb.utils import get_sim_time
 
 from tb.vt_ddr5 import BANKS_PER_GROUP, ROW_COMMANDS
-from tb.vt_env import CLK_PERIOD_NS, PCLK_PERIOD_NS, build_of
+from tb.vt_env import CLK_PERIOD_NS, PCLK_PERIOD_NS, RFM_COUNTS, build_of
 from tb.vt_latency import LatencyHistogram, LatencyMonitor, compare, report
 from tb.vt_model import LINE_BYTES
 from tb.vt_traffic import (Bench, HammerTraffic, LoopTraffic, PortSet, RandomTraffic, Traffic,
@@ -32,7 +33,7 @@ READ, WRITE = 1, 2
 # the specification). The RFM window sits between two REF windows.
 SLOT_LEN = 5
 RFM_COUNT_FIELD = 2
-RFMS_PER_WINDOW = 4
+RFMS_PER_WINDOW = RFM_COUNTS[RFM_COUNT_FIELD]
 ACT_CAP = 4
 LEAD = 40
 REF_WINDOW = (64, 128)
@@ -157,6 +158,8 @@ class SafeBench(Bench):
         self.configured = False
         self.cadence = None
         self.on_cycle = None
+        self.lap = (0, time.monotonic(), time.process_time())
+        self.begin = self.lap[1:]
 
     async def start(self, mode=True, threshold=ALERT_THRESHOLD):
         await self.env.start(seed=named_seed(self.name))
@@ -198,6 +201,7 @@ class SafeBench(Bench):
         self.on_cycle = None
         if mode:
             await self.enter()
+        self.log_lap("bring-up")
 
     async def configure(self):
         env = self.env
@@ -216,7 +220,7 @@ class SafeBench(Bench):
     def entry_bound(self, queued_per_port=None, rates=None):
         """The specification's bound D on the entry drain, in cycles, for the given queue fill."""
         timing = self.timing
-        depth = 64 + 32 if self.build.ports > 2 else 32 + 16
+        depth = self.build.rq_depth + self.build.wq_depth
         tokens = 0
         for port in range(self.build.ports):
             queued = (queued_per_port or {}).get(port, 0)
@@ -263,6 +267,20 @@ class SafeBench(Bench):
     async def config_error(self):
         return ((await self.env.reg_read("SAFE_STATUS")) >> 4) & 3
 
+    # Run time per phase, for the CI budget
+
+    def log_lap(self, what):
+        cycle, wall, cpu = self.lap
+        self.lap = (self.env.cycle, time.monotonic(), time.process_time())
+        self.dut._log.info("%s: %d cycles, %.1f s wall, %.1f s CPU", what, self.lap[0] - cycle,
+                           self.lap[1] - wall, self.lap[2] - cpu)
+
+    async def finish(self):
+        await super().finish()
+        self.log_lap("end")
+        self.dut._log.info("%s: %d cycles, %.1f s wall, %.1f s CPU in all", self.name, self.env.cycle,
+                           time.monotonic() - self.begin[0], time.process_time() - self.begin[1])
+
 
 def alerts(env):
     return [(device.index, alert.cycle) for device in env.dev for alert in device.alerts]
@@ -303,6 +321,7 @@ async def measure(bench, label, victim, attacker=None, background=(), settle=400
     monitor.recording = True
     await victim()
     monitor.recording = False
+    bench.log_lap(f"{label}, victim")
 
     for generator in others:
         generator.stop()
@@ -310,6 +329,7 @@ async def measure(bench, label, victim, attacker=None, background=(), settle=400
         await task
     await bench.ports.drain()
     monitor.stop()
+    bench.log_lap(f"{label}, drain")
     config_error = await bench.config_error() if safe else 0
     bench.model.check_idle()
     env.check()
@@ -479,27 +499,25 @@ async def open_row_of_bank_5(dut):
 # Test 3 (TS5): capped ACTs spread over the rows an undersized setting leaves unmitigated
 
 class RowCommands:
-    """Row commands of one subchannel as (cycle, name, rank, bg, bank, row), read from the slots."""
+    """Row commands of one subchannel as (cycle, name, rank, bg, bank, row), as the device model takes them."""
 
     def __init__(self, env, subchannel=0):
-        self.env = env
-        self.slots = env.slots[subchannel]
+        self.device = env.dev[subchannel]
         self.listeners = []
         self.log = []
-        self.task = cocotb.start_soon(self._watch())
+        self.device.step = self._step
 
-    async def _watch(self):
-        while True:
-            await FallingEdge(self.env.dut.clk)
-            if int(self.slots.row_valid.value):
-                code, rank, bg, bank, row, _ = self.slots.row()
-                command = (self.env.cycle, ROW_COMMANDS.get(code), rank, bg, bank, row)
-                self.log.append(command)
-                for listener in self.listeners:
-                    listener(command)
+    def _step(self, cycle, row=None, column=None):
+        if row is not None:
+            code, rank, bg, bank, address, _ = row
+            command = (cycle, ROW_COMMANDS.get(code), rank, bg, bank, address)
+            self.log.append(command)
+            for listener in self.listeners:
+                listener(command)
+        return type(self.device).step(self.device, cycle, row, column)
 
     def stop(self):
-        self.task.cancel()
+        del self.device.step
 
 
 class ShadowBank:
@@ -522,6 +540,7 @@ class ShadowBank:
         self.open_row = None
         self.alert_cycle = None
         self.peak = 0
+        self.window = Event()
 
     def __call__(self, command):
         cycle, name, rank, bg, bank, row = command
@@ -544,6 +563,9 @@ class ShadowBank:
                 hottest = max(self.counts, key=self.counts.get)
                 self.counts[hottest] = 0
                 self.mitigated.add(hottest)
+            if self.rfm_seen % RFMS_PER_WINDOW == 0:
+                opened, self.window = self.window, Event()
+                opened.set()
             self.rfm_seen += 1
 
     def next_row(self):
@@ -558,12 +580,24 @@ class ShadowBank:
 
 
 class SpreadTraffic(Traffic):
-    """Full-line reads and writes, each to the row the shadow bank picks next."""
+    """Full-line reads and writes, each to the row the shadow bank picks next, ACT_CAP per cadence period."""
 
-    def __init__(self, driver, name, bench, shadow, **kwargs):
-        super().__init__(driver, name, **kwargs)
+    def __init__(self, driver, name, bench, shadow):
+        super().__init__(driver, name, depth=ACT_CAP, ids=4)
         self.map = bench.model.map
         self.shadow = shadow
+        self.budget = 0
+
+    async def _room(self):
+        # Every slot opens its own row, so one request is one ACT. The period's
+        # requests go out at the window's first RFMab, after the mitigation, so
+        # no row is picked from counts that a window is about to change.
+        while not self.budget:
+            await self.shadow.window.wait()
+            waiting = sum(1 for request in self.in_flight if not request.done.is_set())
+            self.budget = max(ACT_CAP - waiting, 0)
+        self.budget -= 1
+        await super()._room()
 
     def next_request(self):
         bg, bank = self.shadow.place
@@ -574,7 +608,12 @@ class SpreadTraffic(Traffic):
         return self.driver.issue_read(address, length=2, ident=self.ident())
 
 
-SPREAD_ROWS = range(0x400, 0x428)
+def harmonic(count):
+    return sum(1 / k for k in range(1, count + 1))
+
+
+SPREAD_ROWS = range(0x400, 0x430)
+UNDERSIZED_RFMS = 1
 
 
 @cocotb.test()
@@ -583,39 +622,55 @@ async def spread_hammer_no_alert(dut):
     name = "safe-spread"
     bench = SafeBench(dut, name)
     env = bench.env
-    env.watchdog(400_000)
-    await bench.start()
     bank = (BANK_5[0], BANK_5[1])
-    undersized = ShadowBank(SPREAD_ROWS, 0, *bank, rfms=1, threshold=ALERT_THRESHOLD)
+    owners = {entry[0] for entry in bench.table if entry is not None and (entry[3], entry[2]) == (0, bank[0])}
+    total = len(owners) * ACT_CAP
+    rows = len(SPREAD_ROWS)
+
+    # Sizing rule, met by these settings and broken by one RFM per window
+    reach = {rfms: total / rfms * harmonic(rows) for rfms in (RFMS_PER_WINDOW, UNDERSIZED_RFMS)}
+    assert reach[RFMS_PER_WINDOW] < ALERT_THRESHOLD < reach[UNDERSIZED_RFMS], (
+        f"{rows} rows, {total} ACTs per period: (A / R) * H(N) is {reach}, threshold {ALERT_THRESHOLD}")
+
+    # The undersized shadow mitigates one row per period, so it reaches the
+    # threshold only once nearly every row has had its turn
+    periods = rows + 4
+    await bench.start()
+    env.watchdog((periods + 6) * bench.cadence)
+    undersized = ShadowBank(SPREAD_ROWS, 0, *bank, rfms=UNDERSIZED_RFMS, threshold=ALERT_THRESHOLD)
     documented = ShadowBank(SPREAD_ROWS, 0, *bank, rfms=RFMS_PER_WINDOW, threshold=ALERT_THRESHOLD)
     commands = RowCommands(env)
     commands.listeners += [undersized, documented]
-    attackers = [SpreadTraffic(bench.ports[port], f"{name}-{port}", bench, undersized, depth=16, ids=4)
-                 for port in (ATTACKER, VICTIM)]
+    attackers = [SpreadTraffic(bench.ports[port], f"{name}-{port}", bench, undersized) for port in sorted(owners)]
     tasks = [cocotb.start_soon(attacker.run(count=10 ** 6)) for attacker in attackers]
 
     # Run two cadence periods past the undersized setting's alert
-    limit = env.cycle + 100 * bench.cadence
+    limit = bench.on_cycle + periods * bench.cadence
     while undersized.alert_cycle is None and env.cycle < limit:
         await ClockCycles(dut.clk, 256)
         assert_no_alert(env, "spread-out hammering")
     assert undersized.alert_cycle is not None, (
-        f"one RFM per window reached only {undersized.peak} of {ALERT_THRESHOLD} in {100} cadence periods")
+        f"{UNDERSIZED_RFMS} RFM per window reached only {undersized.peak} of {ALERT_THRESHOLD} "
+        f"in {periods} cadence periods")
     await ClockCycles(dut.clk, 2 * bench.cadence)
 
+    # Stop, waking attackers that wait for a window
     for attacker in attackers:
         attacker.stop()
+    undersized.window.set()
     for task in tasks:
         await task
     commands.stop()
     assert_no_alert(env, "spread-out hammering")
     acts = sum(1 for command in commands.log if command[1] == "ACT" and command[2] == 0
                and command[3:5] == bank)
-    periods = (env.cycle - bench.on_cycle) / bench.cadence
-    dut._log.info("%d ACTs to the bank in %.1f cadence periods (%.1f per period); one RFM per window "
-                  "would alert after %d cycles in the mode, %d RFMs keep the highest count at %d of %d",
-                  acts, periods, acts / periods, undersized.alert_cycle - bench.on_cycle, RFMS_PER_WINDOW,
-                  documented.peak, ALERT_THRESHOLD)
+    elapsed = (env.cycle - bench.on_cycle) / bench.cadence
+    dut._log.info("%d ACTs to the bank over %d rows in %.1f cadence periods (%.1f per period). "
+                  "(A / R) * H(N) is %.1f with %d RFMs and %.1f with %d. %d RFM per window would alert "
+                  "%d cycles into the mode, %d RFMs keep the highest count at %d of %d",
+                  acts, rows, elapsed, acts / elapsed, reach[RFMS_PER_WINDOW], RFMS_PER_WINDOW,
+                  reach[UNDERSIZED_RFMS], UNDERSIZED_RFMS, UNDERSIZED_RFMS,
+                  undersized.alert_cycle - bench.on_cycle, RFMS_PER_WINDOW, documented.peak, ALERT_THRESHOLD)
     assert not await bench.config_error(), "CONFIG_ERR set during the spread-out hammering"
     await bench.finish()
 
@@ -696,8 +751,7 @@ async def entry_and_exit_under_traffic(dut):
         assert env.cycle < limit, f"refresh debt reached only {max_debt(env)} under traffic, postpone {postpone}"
         await ClockCycles(dut.clk, 16)
     debt_at_entry = max_debt(env)
-    qcap = env.regs[f"QOS_QCAP_RESET_{bench.build_name.upper()}"]
-    queued = ((qcap & 0xFF) + (qcap >> 8 & 0xFF)) * bench.build.subchannels
+    queued = (bench.build.rq_depth + bench.build.wq_depth) * bench.build.subchannels
     bound = bench.entry_bound({port: queued for port in range(bench.build.ports)}, {ATTACKER: THROTTLED_RATE})
     entry = await bench.enter(bound)
     dut._log.info("entry with debt %.2f (postpone %d) took %d cycles (SAFE_ENTRY), bound %d",
@@ -852,7 +906,7 @@ def check_rfms_after(device, log, alert):
     A rank whose RFMab ends in between may count it or not, so it is not checked.
     """
     seen = alert.cycle + device.alert_latency + 1
-    expected = RFMS_PER_WINDOW
+    expected = device.rfm_per_alert
     for rank in alert.ranks:
         issued = sum(1 for cycle, name, command_rank, *_ in log
                      if name == "RFMab" and command_rank == rank and cycle >= alert.cycle)
