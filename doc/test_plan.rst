@@ -326,30 +326,6 @@ the device model, and from those grades predict each subchannel's
 syndrome. Scrub cases stop the scrubber once ``SCRUB_ADDR`` has passed the
 lines they damaged, so no case waits for a whole pass.
 
-Timing-safe mode
-----------------
-
-``dv/tests/top/top_safe.py`` checks the claim of timing-safe mode. Most of
-its cases run the same stimulus twice in one simulation, first with the
-attacker idle and then with it active. Between the runs both clock domains
-are reset together and released on an edge that ``clk`` and ``pclk`` share
-with the first release (every 182.5 ns), and the init sequence, the mode's
-registers and the entry run again. The victim therefore starts at the same
-``tau`` in both runs, and the test checks that it does. A monitor on the
-victim's AXI channels records the latency from each AR handshake to the
-first and to the last R beat, and from each AW handshake to its B, in bins of
-8 cycles. Every bin's share must differ by at most 2 percentage points
-between the runs, for each of the three. The device model's alert threshold
-is 32, and no alert may be raised.
-
-Every case uses the same slot table. Ports 0 and 1 own a read slot and a
-write slot on each bank group of rank 0, and in the large build ports 2 to 7
-own rank 1 slots for a background load, which runs in both runs. Slots are
-5 cycles long, each RFM window gives every rank 4 RFMs, and the cap is 4
-ACTs per port and bank, so a rank 0 bank sees at most 8 ACTs per cadence
-period against 4 RFMs. The table and window settings are checked against the
-specification's rules before they are loaded.
-
 .. list-table::
    :header-rows: 1
 
@@ -414,6 +390,37 @@ specification's rules before they are loaded.
        in self-refresh and no port traffic
      - an SRX on every rank the scrubber reads, and the next SRE no sooner
        than ``SR_IDLE`` after the rank's last scrub access
+
+Timing-safe mode
+----------------
+
+``dv/tests/top/top_safe.py`` checks the claim of timing-safe mode. Most of
+its cases run the same stimulus twice in one simulation, first with the
+attacker idle and then with it active. Between the runs both clock domains
+are reset together and released on an edge that ``clk`` and ``pclk`` share
+with the first release (every 182.5 ns), and the init sequence, the mode's
+registers and the entry run again. The victim therefore starts at the same
+``tau`` in both runs, and the test checks that it does. A monitor on the
+victim's AXI channels records the latency from each AR handshake to the
+first and to the last R beat, and from each AW handshake to its B, in bins of
+8 cycles. Every bin's share must differ by at most 2 percentage points
+between the runs, for each of the three. The device model's alert threshold
+is 32, and no alert may be raised.
+
+Every case uses the same slot table. Ports 0 and 1 own a read slot and a
+write slot on each bank group of rank 0, and in the large build ports 2 to 7
+own rank 1 slots for a background load, which runs in both runs. Slots are
+5 cycles long, each RFM window gives every rank 4 RFMs, and the cap is 4
+ACTs per port and bank, so a rank 0 bank sees at most 8 ACTs per cadence
+period against 4 RFMs. The table and window settings are checked against the
+specification's rules before they are loaded.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus
+     - checks
    * - ``use_case_histogram``
      - victim (port 1) reads random lines of 8 rows over every bank of its
        bank groups, 100 one at a time and 300 with four outstanding. The
@@ -433,12 +440,16 @@ specification's rules before they are loaded.
        slots just before every window carry an attacker write
      - as above
    * - ``spread_hammer_no_alert``
-     - ports 0 and 1 read and write bank 5 of rank 0, each request to the
-       row with the fewest ACTs among the 40 rows that a device with one RFM
-       per window would not yet have mitigated. A shadow of the row counters
-       with one RFM per window follows the ACTs and PREs on the slots.
-     - no alert from the device model until two cadence periods after the
-       shadow reaches 32, and the shadow must reach it within 100 periods
+     - ports 0 and 1 read and write 48 rows of bank 5 of rank 0. Each port
+       sends four requests per cadence period, at the first RFMab of the
+       RFM window, and each request goes to the row with the fewest ACTs
+       among those that a device with one RFM per window would not yet have
+       mitigated. A shadow of that device's row counters follows the row
+       commands.
+     - the sizing rule gives 8.9 with 4 RFMs per window and 35.7 with one,
+       against the threshold of 32. The shadow must reach 32 within 52
+       periods, and the device model raises no alert up to two periods
+       after that.
    * - ``entry_and_exit_under_traffic``
      - every port runs random traffic in its own slots, port 0 throttled to
        0.024 ACT per cycle with 64 requests outstanding. The mode is entered
@@ -459,7 +470,9 @@ specification's rules before they are loaded.
    * - ``alert_during_recovery_rfms``
      - an alert injected 4 cycles after the last RFMab of a recovery, first
        out of the mode and then in it
-     - as above
+     - as above. Out of the mode, a rank whose RFMab still runs when the
+       controller sees the alert gets ``RFM_COUNT`` - 1 more RFMab and every
+       other rank ``RFM_COUNT``.
 
 The device model also has cases of its own for the running-RFMab rule
 (``dv/tests/models/test_ddr5_model.py``): an alert from rank 1 during a
