@@ -708,7 +708,12 @@ Every hole of the merged run is listed here with its reason.
        6 uncorrectable reads, and 42 clean ones on the small build and 90
        on the large)
    * - ``top.refresh.cadence_rfm``
-     - timing-safe mode is not built yet
+     - the run above predates timing-safe mode. The ``top_safe`` cases,
+       run on their own on both builds, hit this point and both bins of
+       ``top.abo.alert_during_rfm``.
+   * - ``top.safe.mode_change`` exit under traffic
+     - not hit. ``entry_and_exit_under_traffic`` is stopped by the ACT-token
+       checker in the mode, before it leaves.
    * - ``top.abo.alert_during_refresh`` REFab
      - not hit. ``alert_during_refresh`` on the large build sends a hammer
        read to rank 0 at each REFab of rank 1, but in this run no alert
