@@ -480,6 +480,49 @@ cadence RFM of rank 0, a second alert during the last recovery RFMs, a
 running RFMab that makes up the whole recovery, and an RFMab that ended
 just before the alert.
 
+The victim's own slots set the length of the histogram cases. Each bank
+group comes round once per frame, and with these settings the windows take
+56% of every cadence period, so nearly all of a case is the victim's reads
+in its two runs. The open-row case is the longest because every read goes to
+one bank group. Every case logs its simulated cycles and its wall and CPU
+time per phase. One run of each case gave these lengths, in ``clk`` cycles.
+The simulation took about 0.75 ms of CPU time per cycle on the small build
+and 2.7 to 3.2 ms on the large one.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - small
+     - large
+   * - ``use_case_histogram``
+     - 146,809
+     - 208,538
+   * - ``open_row_of_bank_5``
+     - 321,852
+     - 461,563
+   * - ``victim_partial_writes_against_write_stream``
+     - 206,108
+     - 296,944
+   * - ``attacker_writes_before_windows``
+     - 142,040
+     - 201,064
+   * - ``spread_hammer_no_alert``
+     - 78,171
+     - 78,726
+   * - ``entry_and_exit_under_traffic`` (stops on the ACT-token checker)
+     - 11,212
+     - 12,003
+   * - ``mode_off_histogram``
+     - 19,632
+     - 21,941
+   * - ``alert_during_cadence_rfm``
+     - 4,940
+     - 6,966
+   * - ``alert_during_recovery_rfms`` (stops on the RFM count)
+     - 3,159
+     - 3,226
+
 Results
 -------
 
