@@ -73,6 +73,14 @@ interface vt_maint_if
       output row_issued, col_issued, rank_closed, rank_demand, rank_busy, lat_wait
   );
 
+  // Scheduler stage 1, which drives only the latency-class holds
+  modport sched_maint(
+      input abo_req, ref_req, ref_urgent, tbl_req, pwr_req,
+      input abo_block_act, abo_close, ref_block_act, ref_close, tbl_block_act, tbl_close, pwr_block_act, pwr_close,
+      input abo_col_allow, row_issued,
+      output lat_wait
+  );
+
   modport subch(
       input tbl_req, tbl_block_act, tbl_close, commit_hold,
       output abo_req, ref_req, ref_urgent, pwr_req,

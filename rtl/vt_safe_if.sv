@@ -41,6 +41,8 @@ interface vt_safe_if
 
   modport sched(input state, start, hold_ahead, capped, output busy, slot_err);
 
+  modport sched_slot(input state, start, hold_ahead, capped, output slot_err);
+
   modport gov(input state, period_start, output capped);
 
   // A subchannel's side, handed on to its refresh unit and scheduler through a local copy

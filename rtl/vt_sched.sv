@@ -67,6 +67,36 @@ module vt_sched
   // Submodule connections
   vt_tcheck_if #(.NUM_RANKS(NUM_RANKS)) tc ();
 
+  // A modport port cannot be handed on under another modport, so stage 1 and
+  // the slot engine get local copies whose views list as outputs only what
+  // each of them drives.
+  vt_maint_if #(.NUM_RANKS(NUM_RANKS)) maint_view ();
+
+  assign maint_view.abo_req       = maint.abo_req;
+  assign maint_view.ref_req       = maint.ref_req;
+  assign maint_view.ref_urgent    = maint.ref_urgent;
+  assign maint_view.tbl_req       = maint.tbl_req;
+  assign maint_view.pwr_req       = maint.pwr_req;
+  assign maint_view.abo_block_act = maint.abo_block_act;
+  assign maint_view.abo_close     = maint.abo_close;
+  assign maint_view.ref_block_act = maint.ref_block_act;
+  assign maint_view.ref_close     = maint.ref_close;
+  assign maint_view.tbl_block_act = maint.tbl_block_act;
+  assign maint_view.tbl_close     = maint.tbl_close;
+  assign maint_view.pwr_block_act = maint.pwr_block_act;
+  assign maint_view.pwr_close     = maint.pwr_close;
+  assign maint_view.abo_col_allow = maint.abo_col_allow;
+  assign maint_view.row_issued    = row_cmd;
+  assign maint.lat_wait           = maint_view.lat_wait;
+
+  vt_safe_if #(.NUM_PORTS(NUM_PORTS), .NUM_RANKS(NUM_RANKS)) safe_view ();
+
+  assign safe_view.state      = safe.state;
+  assign safe_view.start      = safe.start;
+  assign safe_view.hold_ahead = safe.hold_ahead;
+  assign safe_view.capped     = safe.capped;
+  assign safe.slot_err        = safe_view.slot_err;
+
   vt_row_pick_t w2_row;
   vt_col_pick_t w2_col;
   vt_row_pick_t slot_row;
@@ -212,8 +242,8 @@ module vt_sched
   ) u_maint (
       .clk(clk),
       .rst_n(rst_n),
-      .maint(maint),
-      .tc(tc.sched),
+      .maint(maint_view),
+      .tc(tc.sched_maint),
       .rank_closed(rank_closed),
       .bank_open(bank_open),
       .rank_row_busy(rank_row_busy),
@@ -507,7 +537,7 @@ module vt_sched
       .clk           (clk),
       .rst_n         (rst_n),
       .cfg           (cfg),
-      .safe          (safe),
+      .safe          (safe_view),
       .rq_valid      (q.rq_valid),
       .rq_blocked    (q.rq_blocked),
       .rq_addr       (q.rq_addr),

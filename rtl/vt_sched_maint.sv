@@ -14,8 +14,8 @@ module vt_sched_maint
 ) (
     input  logic                              clk,
     input  logic                              rst_n,
-           vt_maint_if.sched                  maint,
-           vt_tcheck_if.sched                 tc,
+           vt_maint_if.sched_maint            maint,
+           vt_tcheck_if.sched_maint           tc,
     input  logic              [NUM_RANKS-1:0] rank_closed,
     input  logic              [    BANKS-1:0] bank_open,
     input  logic              [NUM_RANKS-1:0] rank_row_busy,

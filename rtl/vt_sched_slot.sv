@@ -23,7 +23,7 @@ module vt_sched_slot
     input vt_cfg_t cfg,
     // verilator lint_on UNUSEDSIGNAL
 
-    vt_safe_if.sched safe,
+    vt_safe_if.sched_slot safe,
 
     // Queue entries
     input logic          [RQ_DEPTH-1:0]               rq_valid,

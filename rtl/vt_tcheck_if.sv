@@ -60,6 +60,8 @@ interface vt_tcheck_if
       output act_phase, pre_phase, rd_phase, wr_phase, rank_rem, rank_ok, rank_phase, faw_rem, rank_timer, busy0, pair_ok
   );
 
+  modport sched_maint(input act_rem, pre_rem, rank_rem);
+
   modport mon(
       input row, col, act_rem, pre_rem, rd_rem, wr_rem, act_ok, pre_ok, rd_ok, wr_ok,
       input act_phase, pre_phase, rd_phase, wr_phase, rank_rem, rank_ok, rank_phase, faw_rem, rank_timer, busy0, pair_ok
