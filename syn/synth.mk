@@ -18,9 +18,30 @@ synth_params_init = NUM_PORTS=8 NUM_SUBCH=2 NUM_RANKS=2 RQ_DEPTH=64 WQ_DEPTH=32 
 synth_params_actgov = NUM_PORTS=8 NUM_SUBCH=2 NUM_RANKS=2
 synth_params_ecc_log = NUM_SUBCH=2
 
-synth_flow = $(MAKE) --no-print-directory -C $(SYNTH_DIR)/$(1) -f $(FLOW_HOME)/Makefile \
-  DESIGN_CONFIG=$(SYNTH_CONFIG) DESIGN_NAME=$(1) WORK_HOME=$(SYNTH_DIR)/$(1)/flow \
-  VERILOG_FILES=$(SYNTH_DIR)/$(1)/elab.v NUM_CORES=$(SYNTH_CORES)
+# What the flow reads: flat, a netlist that read_slang elaborated flat, or
+# direct, the build's file list with the hierarchy kept until synthesis
+# flattens it
+SYNTH_SOURCES ?= flat
+
+# A large-build unit's top module and its parameters as the flow takes them
+synth_top = $(patsubst vt_large_%,vt_%,$(1))
+synth_unit_params = $(if $(filter vt_large_%,$(1)),$(subst =, ,$(synth_params_$(patsubst vt_large_%,%,$(1)))))
+
+synth_flow_common = $(MAKE) --no-print-directory -C $(SYNTH_DIR)/$(1) -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(SYNTH_CONFIG) WORK_HOME=$(SYNTH_DIR)/$(1)/flow NUM_CORES=$(SYNTH_CORES)
+
+ifeq ($(SYNTH_SOURCES),flat)
+synth_flow = $(synth_flow_common) DESIGN_NAME=$(1) VERILOG_FILES=$(SYNTH_DIR)/$(1)/elab.v
+synth_netlist_top = $(1)
+else ifeq ($(SYNTH_SOURCES),direct)
+synth_flow = $(synth_flow_common) DESIGN_NAME=$(call synth_top,$(1)) DESIGN_NICKNAME=$(1) \
+  $(if $(filter vt_large_%,$(1)),VT_FILE_LIST=rtl/vt_dmc_common.f \
+    SYNTH_SLANG_ARGS='--unroll-limit=65536 --allow-toplevel-iface-ports' \
+    VERILOG_TOP_PARAMS='$(call synth_unit_params,$(1))')
+synth_netlist_top = $(call synth_top,$(1))
+else
+$(error SYNTH_SOURCES must be flat or direct)
+endif
 
 .PHONY: synth synth-tools synth-small synth-large $(addprefix synth-large-,$(SYNTH_LARGE_UNITS))
 .PRECIOUS: $(SYNTH_DIR)/vt_large_%/elab.v $(SYNTH_DIR)/%/netlist.v
@@ -32,6 +53,31 @@ synth-large:
 	@set -e; for unit in $(SYNTH_LARGE_UNITS); do $(MAKE) --no-print-directory synth-large-$$unit; done
 
 synth-small: synth-sta-vt_dmc_small
+
+# Cells by unit of the small build. The flow reads the file list and
+# synthesizes hierarchically, so every module above the platform's minimum
+# size is kept and its cells count towards the unit whose instance contains
+# it. Nothing is optimized across a kept module's ports, so the total comes
+# out a little above the flat build's count.
+SYNTH_SMALL_UNITS = vt_port vt_qos vt_subch vt_txq vt_sched vt_refm vt_pwr vt_ecc \
+  vt_safe_ctrl vt_rdret vt_ecc_log vt_actgov vt_init
+
+.PHONY: synth-small-units
+synth-small-units: | synth-tools
+	@set -e; \
+	work=$(SYNTH_DIR)/vt_dmc_small_units; \
+	rm -rf $$work/flow; \
+	mkdir -p $$work; \
+	echo "synth vt_dmc_small by unit: OpenROAD flow synth, log in $$work/flow.log"; \
+	$(MAKE) --no-print-directory -C $$work -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(SYNTH_CONFIG) \
+	  DESIGN_NAME=vt_dmc_small DESIGN_NICKNAME=vt_dmc_small_units WORK_HOME=$$work/flow \
+	  NUM_CORES=$(SYNTH_CORES) SYNTH_HIERARCHICAL=1 synth \
+	  > $$work/flow.log 2>&1 || { tail -20 $$work/flow.log >&2; exit 1; }; \
+	if grep -q "Driver-driver conflict" $$work/flow.log; then \
+	  echo "synth vt_dmc_small by unit: driver conflicts in $$work/flow.log" >&2; exit 1; \
+	fi; \
+	python3 syn/unit_cells.py $$work/flow/reports/asap7/vt_dmc_small_units/base/synth_stat.txt \
+	  $(SYNTH_SMALL_UNITS) | tee $$work/units.txt
 
 $(addprefix synth-large-,$(SYNTH_LARGE_UNITS)): synth-large-%: synth-sta-vt_large_%
 
@@ -68,8 +114,15 @@ $(SYNTH_DIR)/vt_dmc_small/elab.v: $(wildcard rtl/*.sv rtl/*.f) | synth-tools
 $(SYNTH_DIR)/vt_large_%/elab.v: $(wildcard rtl/*.sv rtl/*.f) | synth-tools
 	@$(call synth_elab,vt_large_$*,rtl/vt_dmc_common.f,--allow-toplevel-iface-ports $(addprefix -G ,$(synth_params_$*)),vt_$*)
 
-$(SYNTH_DIR)/%/netlist.v: $(SYNTH_DIR)/%/elab.v $(SYNTH_CONFIG) $(SYNTH_SDC)
-	@echo "synth $*: OpenROAD flow synth, log in $(@D)/flow.log"
+ifeq ($(SYNTH_SOURCES),flat)
+synth_netlist_inputs = $(SYNTH_DIR)/%/elab.v
+else
+synth_netlist_inputs = $(wildcard rtl/*.sv rtl/*.f)
+endif
+
+$(SYNTH_DIR)/%/netlist.v: $(synth_netlist_inputs) $(SYNTH_CONFIG) $(SYNTH_SDC) | synth-tools
+	@echo "synth $*: OpenROAD flow synth from $(SYNTH_SOURCES) sources, log in $(@D)/flow.log"
+	@mkdir -p $(@D)
 	@rm -rf $(@D)/flow
 	@start=$$(date +%s); \
 	TMPDIR=/tmp $(call synth_flow,$*) synth > $(@D)/flow.log 2>&1 \
@@ -80,7 +133,7 @@ $(SYNTH_DIR)/%/netlist.v: $(SYNTH_DIR)/%/elab.v $(SYNTH_CONFIG) $(SYNTH_SDC)
 	fi
 	@cp $(SYNTH_DIR)/$*/flow/results/asap7/$*/base/1_2_yosys.v $@
 
-synth-sta-%: $(SYNTH_DIR)/%/elab.v $(SYNTH_DIR)/%/netlist.v syn/sta.tcl | synth-tools
+synth-sta-%: $(SYNTH_DIR)/%/netlist.v syn/sta.tcl | synth-tools
 	@set -euo pipefail; \
 	work=$(SYNTH_DIR)/$*; \
 	mkdir -p $$work/sta; \
@@ -88,7 +141,7 @@ synth-sta-%: $(SYNTH_DIR)/%/elab.v $(SYNTH_DIR)/%/netlist.v syn/sta.tcl | synth-
 	bc_libs=$$($(call synth_flow,$*) print-BC_LIB_FILES | sed -n 's/^BC_LIB_FILES: //p'); \
 	test -n "$$wc_libs" && test -n "$$bc_libs"; \
 	echo "synth $*: OpenSTA, reports in $$work/sta"; \
-	VT_DESIGN=$* VT_NETLIST=$$work/netlist.v VT_SDC=$(SYNTH_SDC) \
+	VT_DESIGN=$(call synth_netlist_top,$*) VT_NETLIST=$$work/netlist.v VT_SDC=$(SYNTH_SDC) \
 	  VT_WC_LIBS="$$wc_libs" VT_BC_LIBS="$$bc_libs" VT_REPORTS=$$work/sta \
 	  $(STA) -no_init -no_splash -exit syn/sta.tcl > $$work/sta/sta.log 2>&1 \
 	  || { tail -20 $$work/sta/sta.log >&2; exit 1; }; \
@@ -98,6 +151,8 @@ synth-sta-%: $(SYNTH_DIR)/%/elab.v $(SYNTH_DIR)/%/netlist.v syn/sta.tcl | synth-
 	done; \
 	test $$(grep -cE '^ +[0-9]+ +-?[0-9.]+ ' $$summary) -eq 20 \
 	  || { echo "fewer than 20 setup paths in $$summary" >&2; exit 1; }; \
-	printf '%-24s %d s\n' "elaboration time" $$(cat $$work/elab_seconds) >> $$summary; \
+	if [ $(SYNTH_SOURCES) = flat ]; then \
+	  printf '%-24s %d s\n' "elaboration time" $$(cat $$work/elab_seconds) >> $$summary; \
+	fi; \
 	printf '%-24s %d s\n' "flow synth time" $$(cat $$work/flow_seconds) >> $$summary; \
 	cat $$summary

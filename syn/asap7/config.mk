@@ -10,9 +10,11 @@ VT_ROOT := $(abspath $(VT_SYN_DIR)/../..)
 # Expand a .f file list, nested -f lists included
 vt_file_list = $(if $(1),$(foreach entry,$(shell cat $(VT_ROOT)/$(1)),$(if $(filter %.f,$(entry)),$(call vt_file_list,$(entry)),$(if $(filter -f,$(entry)),,$(VT_ROOT)/$(entry)))))
 
-# A build's file list, unless the caller hands over its own netlist
+# A build's file list, unless the caller hands over its own netlist. A
+# large-build unit reads the common list.
+VT_FILE_LIST ?= rtl/$(DESIGN_NAME).f
 ifeq ($(origin VERILOG_FILES),undefined)
-export VERILOG_FILES := $(call vt_file_list,rtl/$(DESIGN_NAME).f)
+export VERILOG_FILES := $(call vt_file_list,$(VT_FILE_LIST))
 endif
 export SDC_FILE = $(VT_SYN_DIR)/constraint.sdc
 
@@ -20,6 +22,7 @@ export SDC_FILE = $(VT_SYN_DIR)/constraint.sdc
 export SYNTH_HDL_FRONTEND = slang
 export VERILOG_DEFINES = -D VT_ASAP7
 export SYNTH_ARGS = -noabc
+export SYNTH_SLANG_ARGS ?= --unroll-limit=65536
 
 # abc's speed script ran for over 50 minutes on the small build without
 # finishing, so we map with the area script.

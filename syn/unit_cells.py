@@ -1,0 +1,78 @@
+#!/usr/bin/env python3
+"""Cells and area by unit, from the flow's statistics of a hierarchical synthesis."""
+
+import re
+import sys
+
+BLOCK = re.compile(r"^=== (.+) ===$")
+CELLS = re.compile(r"^\s+(\d+)(?:\s+\S+)?\s+cells$")
+AREA = re.compile(r"^\s+Chip area for module '\\?(.+)': ([0-9.]+)$")
+
+
+def read_stat(path):
+    modules = {}
+    name = None
+    with open(path) as stat:
+        for line in stat:
+            line = line.rstrip("\n")
+            block = BLOCK.match(line)
+            if block:
+                name = block.group(1).lstrip("\\")
+                if name == "design hierarchy":
+                    name = None
+                else:
+                    modules[name] = {"cells": 0, "area": 0.0}
+                continue
+            if name is None:
+                continue
+            cells = CELLS.match(line)
+            if cells:
+                modules[name]["cells"] = int(cells.group(1))
+            area = AREA.match(line)
+            if area and area.group(1) == name:
+                modules[name]["area"] = float(area.group(2))
+    return modules
+
+
+def split_name(name):
+    # The front end names a module after its type and instance path
+    kind, _, path = name.partition("$")
+    return kind, path
+
+
+def main():
+    modules = read_stat(sys.argv[1])
+    unit_kinds = set(sys.argv[2:])
+
+    units = {}
+    for name in modules:
+        kind, path = split_name(name)
+        if kind in unit_kinds and path:
+            units[path] = kind
+
+    # Every kept module counts towards the innermost unit that contains it
+    own = {path: [0, 0.0] for path in units}
+    glue = [0, 0.0]
+    for name, module in modules.items():
+        _, path = split_name(name)
+        owners = [unit for unit in units if path == unit or path.startswith(unit + ".")]
+        target = own[max(owners, key=len)] if owners else glue
+        target[0] += module["cells"]
+        target[1] += module["area"]
+
+    print(f"| {'unit':44} | {'own cells':>9} | {'cells':>9} | {'area (um^2)':>11} |")
+    print(f"|{'-' * 46}|{'-' * 10}:|{'-' * 10}:|{'-' * 12}:|")
+    total = list(glue)
+    for path in sorted(units):
+        cells = sum(own[unit][0] for unit in units if unit == path or unit.startswith(path + "."))
+        area = sum(own[unit][1] for unit in units if unit == path or unit.startswith(path + "."))
+        instance = path.split(".", 2)[-1]
+        print(f"| {units[path] + ' (' + instance + ')':44} | {own[path][0]:9,d} | {cells:9,d} | {area:11,.1f} |")
+        total[0] += own[path][0]
+        total[1] += own[path][1]
+    print(f"| {'top glue':44} | {glue[0]:9,d} | {glue[0]:9,d} | {glue[1]:11,.1f} |")
+    print(f"| {'total':44} | {'':9} | {total[0]:9,d} | {total[1]:11,.1f} |")
+
+
+if __name__ == "__main__":
+    main()
