@@ -18,9 +18,12 @@ synth_params_init = NUM_PORTS=8 NUM_SUBCH=2 NUM_RANKS=2 RQ_DEPTH=64 WQ_DEPTH=32 
 synth_params_actgov = NUM_PORTS=8 NUM_SUBCH=2 NUM_RANKS=2
 synth_params_ecc_log = NUM_SUBCH=2
 
-# What the flow reads: flat, a netlist that read_slang elaborated flat, or
-# direct, the build's file list with the hierarchy kept until synthesis
-# flattens it
+# What the flow reads. With flat we elaborate with read_slang first and hand
+# the flow that netlist as its only source. With direct the flow reads the
+# build's file list, and its own front end keeps the hierarchy until synthesis
+# flattens it. A modport must then list as outputs only what its module
+# drives, because the front end gives a listed output that the module leaves
+# undriven an X driver, which opt_clean prefers to the real one.
 SYNTH_SOURCES ?= flat
 
 # A large-build unit's top module and its parameters as the flow takes them
@@ -87,11 +90,7 @@ synth-tools:
 	done
 	@test -f "$(FLOW_HOME)/Makefile" || { echo "FLOW_HOME is not an OpenROAD-flow-scripts tree" >&2; exit 1; }
 
-# We elaborate flat with read_slang first and hand that netlist to the flow as
-# its only source. The flow's own front end keeps the hierarchy, and there an
-# interface output that a submodule's modport lists but leaves undriven gets
-# an X driver of its own, which synthesis then prefers to the real one
-# (vt_sched_maint and its maint and tc ports).
+# Flat elaboration
 synth_elab = \
 	set -e; \
 	mkdir -p $(@D); \

@@ -12,6 +12,7 @@ AREA = re.compile(r"^\s+Chip area for module '\\?(.+)': ([0-9.]+)$")
 def read_stat(path):
     modules = {}
     name = None
+    hierarchy_cells = None
     with open(path) as stat:
         for line in stat:
             line = line.rstrip("\n")
@@ -20,10 +21,14 @@ def read_stat(path):
                 name = block.group(1).lstrip("\\")
                 if name == "design hierarchy":
                     name = None
+                    hierarchy_cells = 0
                 else:
                     modules[name] = {"cells": 0, "area": 0.0}
                 continue
             if name is None:
+                cells = CELLS.match(line)
+                if cells and hierarchy_cells is not None:
+                    hierarchy_cells = int(cells.group(1))
                 continue
             cells = CELLS.match(line)
             if cells:
@@ -31,7 +36,7 @@ def read_stat(path):
             area = AREA.match(line)
             if area and area.group(1) == name:
                 modules[name]["area"] = float(area.group(2))
-    return modules
+    return modules, hierarchy_cells
 
 
 def split_name(name):
@@ -41,7 +46,7 @@ def split_name(name):
 
 
 def main():
-    modules = read_stat(sys.argv[1])
+    modules, hierarchy_cells = read_stat(sys.argv[1])
     unit_kinds = set(sys.argv[2:])
 
     units = {}
@@ -72,6 +77,10 @@ def main():
         total[1] += own[path][1]
     print(f"| {'top glue':44} | {glue[0]:9,d} | {glue[0]:9,d} | {glue[1]:11,.1f} |")
     print(f"| {'total':44} | {'':9} | {total[0]:9,d} | {total[1]:11,.1f} |")
+
+    # A module instantiated twice would be counted once above
+    if hierarchy_cells is not None and hierarchy_cells != total[0]:
+        sys.exit(f"unit_cells: {total[0]} cells by unit, {hierarchy_cells} in the design hierarchy")
 
 
 if __name__ == "__main__":
