@@ -59,11 +59,13 @@ synth-small: synth-sta-vt_dmc_small
 
 # Cells by unit of the small build. The flow reads the file list and
 # synthesizes hierarchically, so every module above the platform's minimum
-# size is kept and its cells count towards the unit whose instance contains
-# it. Nothing is optimized across a kept module's ports, so the total comes
-# out a little above the flat build's count.
-SYNTH_SMALL_UNITS = vt_port vt_qos vt_subch vt_txq vt_sched vt_refm vt_pwr vt_ecc \
-  vt_safe_ctrl vt_rdret vt_ecc_log vt_actgov vt_init
+# size is kept and its cells count towards the innermost unit instance that
+# contains it. A unit's own module may be dissolved into its parent, and its
+# logic then counts there. Nothing is optimized across a kept module's ports,
+# so the total comes out a little above the flat build's count.
+SYNTH_SMALL_UNITS = u_dmc.g_port[*].u_port u_dmc.u_qos u_dmc.g_subch[*].u_subch \
+  $(addprefix u_dmc.g_subch[*].u_subch.,u_txq u_sched u_refm u_pwr u_ecc) \
+  $(addprefix u_dmc.,u_safe_ctrl u_rdret u_ecc_log u_actgov u_init)
 
 .PHONY: synth-small-units
 synth-small-units: | synth-tools
@@ -80,7 +82,7 @@ synth-small-units: | synth-tools
 	  echo "synth vt_dmc_small by unit: driver conflicts in $$work/flow.log" >&2; exit 1; \
 	fi; \
 	python3 syn/unit_cells.py $$work/flow/reports/asap7/vt_dmc_small_units/base/synth_stat.txt \
-	  $(SYNTH_SMALL_UNITS) | tee $$work/units.txt
+	  $(foreach unit,$(SYNTH_SMALL_UNITS),'$(unit)') | tee $$work/units.txt
 
 $(addprefix synth-large-,$(SYNTH_LARGE_UNITS)): synth-large-%: synth-sta-vt_large_%
 

@@ -39,42 +39,41 @@ def read_stat(path):
     return modules, hierarchy_cells
 
 
-def split_name(name):
-    # The front end names a module after its type and instance path
-    kind, _, path = name.partition("$")
-    return kind, path
+def unit_of(path, patterns):
+    # The innermost instance on the path that is a unit
+    parts = path.split(".")
+    for end in range(len(parts), 0, -1):
+        prefix = ".".join(parts[:end])
+        if any(pattern.fullmatch(prefix) for pattern in patterns):
+            return prefix
+    return None
 
 
 def main():
     modules, hierarchy_cells = read_stat(sys.argv[1])
-    unit_kinds = set(sys.argv[2:])
+    patterns = [re.compile(re.escape(unit).replace(r"\[\*\]", r"\[\d+\]")) for unit in sys.argv[2:]]
 
-    units = {}
-    for name in modules:
-        kind, path = split_name(name)
-        if kind in unit_kinds and path:
-            units[path] = kind
-
-    # Every kept module counts towards the innermost unit that contains it
-    own = {path: [0, 0.0] for path in units}
+    # The front end names a module after its type and instance path below the
+    # top. A module the flow dissolved counts towards its kept parent.
+    own = {}
     glue = [0, 0.0]
     for name, module in modules.items():
-        _, path = split_name(name)
-        owners = [unit for unit in units if path == unit or path.startswith(unit + ".")]
-        target = own[max(owners, key=len)] if owners else glue
+        path = name.partition("$")[2].partition(".")[2]
+        unit = unit_of(path, patterns) if path else None
+        target = own.setdefault(unit, [0, 0.0]) if unit else glue
         target[0] += module["cells"]
         target[1] += module["area"]
 
-    print(f"| {'unit':44} | {'own cells':>9} | {'cells':>9} | {'area (um^2)':>11} |")
+    print(f"| {'unit instance':44} | {'own cells':>9} | {'cells':>9} | {'area (um^2)':>11} |")
     print(f"|{'-' * 46}|{'-' * 10}:|{'-' * 10}:|{'-' * 12}:|")
     total = list(glue)
-    for path in sorted(units):
-        cells = sum(own[unit][0] for unit in units if unit == path or unit.startswith(path + "."))
-        area = sum(own[unit][1] for unit in units if unit == path or unit.startswith(path + "."))
-        instance = path.split(".", 2)[-1]
-        print(f"| {units[path] + ' (' + instance + ')':44} | {own[path][0]:9,d} | {cells:9,d} | {area:11,.1f} |")
-        total[0] += own[path][0]
-        total[1] += own[path][1]
+    for unit in sorted(own):
+        nested = [inner for inner in own if inner == unit or inner.startswith(unit + ".")]
+        cells = sum(own[inner][0] for inner in nested)
+        area = sum(own[inner][1] for inner in nested)
+        print(f"| {unit:44} | {own[unit][0]:9,d} | {cells:9,d} | {area:11,.1f} |")
+        total[0] += own[unit][0]
+        total[1] += own[unit][1]
     print(f"| {'top glue':44} | {glue[0]:9,d} | {glue[0]:9,d} | {glue[1]:11,.1f} |")
     print(f"| {'total':44} | {'':9} | {total[0]:9,d} | {total[1]:11,.1f} |")
 
