@@ -62,7 +62,7 @@ synth-small: synth-sta-vt_dmc_small
 # size is kept and its cells count towards the innermost unit instance that
 # contains it. A unit's own module may be dissolved into its parent, and its
 # logic then counts there. Nothing is optimized across a kept module's ports,
-# so the total comes out a little above the flat build's count.
+# so the total comes out above the flat build's count.
 SYNTH_SMALL_UNITS = u_dmc.g_port[*].u_port u_dmc.u_qos u_dmc.g_subch[*].u_subch \
   $(addprefix u_dmc.g_subch[*].u_subch.,u_txq u_sched u_refm u_pwr u_ecc) \
   $(addprefix u_dmc.,u_safe_ctrl u_rdret u_ecc_log u_actgov u_init)
