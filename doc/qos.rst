@@ -52,6 +52,16 @@ Per-port occupancy is counted from the grants and from the queue's release
 reports (``rq_release`` and ``wq_release`` with the port number). A release
 flagged as a scrub counts against no port. Scrubs always enter the WQ.
 
+The grant reaches the requester's ``ready`` in the cycle it is made, so the
+arbiter takes everything except the valid bits and the timing-safe turn from
+registers. It works from its own copies of ``CTRL.LAT_EN``, ``CTRL.LAT_PORT``,
+``LAT_RESERVE``, ``QOS_QUANTUM`` and ``QOS_QCAP``, and a change of these
+reaches admission one cycle after it reaches the arbiter. The queue's free
+counts are rebuilt in the arbiter from the previous cycle's ``rq_free`` and
+``wq_free``, insert and release. This relies on the counts being registered
+and counting every insert and release before the current cycle (Line order in
+the queues, entry allocation).
+
 Token buckets
 ~~~~~~~~~~~~~
 

@@ -4,6 +4,10 @@
 // port the read and the write alternate when both are eligible. Every queue keeps one entry
 // per other port free for ports that hold none of it, so no port can be locked out of a
 // queue that the others keep full.
+//
+// The grant leaves as the ports' ready in the cycle it is made, so everything but the
+// requests' valid bits and the timing-safe turn is taken from registers: the configuration
+// fields, the queues' free counts and the round-robin order.
 module vt_qos_arb
   import vt_pkg::*;
 #(
@@ -50,8 +54,53 @@ module vt_qos_arb
   localparam int unsigned RQ_CNT_W = RQ_IDX_W + 1;
   localparam int unsigned WQ_CNT_W = WQ_IDX_W + 1;
   localparam int unsigned QUANTUM_W = $bits(cfg.port[0].quantum);
+  localparam int unsigned RQ_CAP_W = $bits(cfg.port[0].rq_cap);
+  localparam int unsigned WQ_CAP_W = $bits(cfg.port[0].wq_cap);
+  localparam int unsigned RESERVE_W = $bits(cfg.lat_reserve);
   localparam int unsigned DEFICIT_W = QUANTUM_W + 1;
   localparam logic [DEFICIT_W-1:0] LINE_COST = DEFICIT_W'(LINE_BYTES);
+
+  // Configuration copies
+  logic                                lat_en;
+  logic [NUM_PORTS-1:0]                is_lat;
+  logic [RESERVE_W-1:0]                lat_reserve;
+  logic [NUM_PORTS-1:0][QUANTUM_W-1:0] quantum;
+  logic [NUM_PORTS-1:0][ RQ_CAP_W-1:0] rq_cap;
+  logic [NUM_PORTS-1:0][ WQ_CAP_W-1:0] wq_cap;
+
+  always_ff @(posedge clk) begin
+    lat_en      <= cfg.lat_en;
+    lat_reserve <= cfg.lat_reserve;
+    for (int n = 0; n < NUM_PORTS; n++) begin
+      is_lat[n]  <= cfg.lat_en && cfg.lat_port == PORT_W'(n);
+      quantum[n] <= cfg.port[n].quantum;
+      rq_cap[n]  <= cfg.port[n].rq_cap;
+      wq_cap[n]  <= cfg.port[n].wq_cap;
+    end
+  end
+
+  // Queue free counts of this cycle, rebuilt from the previous cycle's count, insert and
+  // release. We keep our own copy because the queue's count arrives too late to reach
+  // the ports' ready in the same cycle.
+  logic [RQ_CNT_W:0] rq_free;
+  logic [WQ_CNT_W:0] wq_free;
+  logic rq_insert;
+  logic wq_insert;
+
+  assign rq_insert = admit.valid && !(admit.req.write || admit.req.scrub);
+  assign wq_insert = admit.valid && (admit.req.write || admit.req.scrub);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rq_free <= (RQ_CNT_W + 1)'(RQ_DEPTH);
+      wq_free <= (WQ_CNT_W + 1)'(WQ_DEPTH);
+    end else begin
+      rq_free <= (RQ_CNT_W + 1)'(admit.rq_free) - (RQ_CNT_W + 1)'(rq_insert) +
+          (RQ_CNT_W + 1)'(admit.rq_release);
+      wq_free <= (WQ_CNT_W + 1)'(admit.wq_free) - (WQ_CNT_W + 1)'(wq_insert) +
+          (WQ_CNT_W + 1)'(admit.wq_release);
+    end
+  end
 
   // Queue space, less the insert of this cycle. The write queue may report
   // zero free entries while an insert is under way, so compare, never subtract.
@@ -70,16 +119,16 @@ module vt_qos_arb
   logic wq_space;
   logic wq_space_more;
 
-  assign rq_need_lat = (RQ_CNT_W + 1)'(admit.valid && !admit.req.write);
-  assign rq_need_other = rq_need_lat + (cfg.lat_en ? (RQ_CNT_W + 1)'(cfg.lat_reserve) : '0);
+  assign rq_need_lat = (RQ_CNT_W + 1)'(rq_insert);
+  assign rq_need_other = rq_need_lat + (lat_en ? (RQ_CNT_W + 1)'(lat_reserve) : '0);
   assign rq_need_more = rq_need_other + (RQ_CNT_W + 1)'(PORT_RESERVE);
-  assign rq_space_lat = (RQ_CNT_W + 1)'(admit.rq_free) > rq_need_lat;
-  assign rq_space_other = (RQ_CNT_W + 1)'(admit.rq_free) > rq_need_other;
-  assign rq_space_more = (RQ_CNT_W + 1)'(admit.rq_free) > rq_need_more;
-  assign wq_need = (WQ_CNT_W + 1)'(admit.valid && admit.req.write);
+  assign rq_space_lat = rq_free > rq_need_lat;
+  assign rq_space_other = rq_free > rq_need_other;
+  assign rq_space_more = rq_free > rq_need_more;
+  assign wq_need = (WQ_CNT_W + 1)'(wq_insert);
   assign wq_need_more = wq_need + (WQ_CNT_W + 1)'(PORT_RESERVE);
-  assign wq_space = (WQ_CNT_W + 1)'(admit.wq_free) > wq_need;
-  assign wq_space_more = (WQ_CNT_W + 1)'(admit.wq_free) > wq_need_more;
+  assign wq_space = wq_free > wq_need;
+  assign wq_space_more = wq_free > wq_need_more;
 
   // Per-port occupancy of this subchannel's queues
   logic [NUM_PORTS-1:0][RQ_CNT_W-1:0] rq_count;
@@ -92,8 +141,8 @@ module vt_qos_arb
   logic [NUM_PORTS-1:0] wq_release;
 
   for (genvar n = 0; n < NUM_PORTS; n++) begin : g_count
-    assign rq_room[n] = rq_count[n] < RQ_CNT_W'(cfg.port[n].rq_cap);
-    assign wq_room[n] = wq_count[n] < WQ_CNT_W'(cfg.port[n].wq_cap);
+    assign rq_room[n] = rq_count[n] < RQ_CNT_W'(rq_cap[n]);
+    assign wq_room[n] = wq_count[n] < WQ_CNT_W'(wq_cap[n]);
     assign rq_release[n] = admit.rq_release && admit.rq_release_port == PORT_W'(n);
     assign wq_release[n] = admit.wq_release && !admit.wq_release_scrub &&
         admit.wq_release_port == PORT_W'(n);
@@ -115,8 +164,12 @@ module vt_qos_arb
   localparam int unsigned WQ_SHARE = WQ_DEPTH / NUM_PORTS;
 
   logic safe_mode;
+  logic [NUM_PORTS-1:0] last_was_read;
   logic [NUM_PORTS-1:0] safe_rd;
   logic [NUM_PORTS-1:0] safe_wr;
+  logic [NUM_PORTS-1:0] safe_pick_read;
+  logic [NUM_PORTS-1:0] safe_rq_grant;
+  logic [NUM_PORTS-1:0] safe_wq_grant;
 
   assign safe_mode = safe_state != SAFE_OFF;
 
@@ -125,82 +178,92 @@ module vt_qos_arb
     assign turn = safe_state == SAFE_ON && safe_port == PORT_IDX_W'(n);
     assign safe_rd[n] = turn && rd_valid[n] && byte_ok[n] && rq_count[n] < RQ_CNT_W'(RQ_SHARE);
     assign safe_wr[n] = turn && wr_valid[n] && byte_ok[n] && wq_count[n] < WQ_CNT_W'(WQ_SHARE);
+    assign safe_pick_read[n] = safe_rd[n] && (!safe_wr[n] || !last_was_read[n]);
+    assign safe_rq_grant[n] = safe_pick_read[n];
+    assign safe_wq_grant[n] = safe_wr[n] && !safe_pick_read[n];
   end
 
-  // Eligibility
-  logic [NUM_PORTS-1:0] is_lat;
-  logic [NUM_PORTS-1:0] rd_eligible;
-  logic [NUM_PORTS-1:0] wr_eligible;
-  logic [NUM_PORTS-1:0] last_was_read;
-  logic [NUM_PORTS-1:0] pick_read;
+  // Eligibility outside timing-safe mode. Only the valid bits are late, so
+  // each one meets terms that are ready early in the cycle.
+  logic [NUM_PORTS-1:0] rd_open;
+  logic [NUM_PORTS-1:0] wr_open;
+  logic [NUM_PORTS-1:0] rd_ok;
+  logic [NUM_PORTS-1:0] wr_ok;
   logic [NUM_PORTS-1:0] drr_eligible;
-  logic [NUM_PORTS-1:0] eligible;
 
   logic [NUM_PORTS-1:0] rq_holds;
   logic [NUM_PORTS-1:0] wq_holds;
 
   for (genvar n = 0; n < NUM_PORTS; n++) begin : g_eligible
-    assign is_lat[n] = cfg.lat_en && cfg.lat_port == PORT_W'(n);
     assign rq_holds[n] = rq_count[n] != '0;
     assign wq_holds[n] = wq_count[n] != '0;
-    assign rd_eligible[n] = safe_mode ? safe_rd[n] : rd_valid[n] && rq_room[n] && byte_ok[n] &&
+    assign rd_open[n] = rq_room[n] && byte_ok[n] &&
         (is_lat[n] ? rq_space_lat : (rq_holds[n] ? rq_space_more : rq_space_other));
-    assign wr_eligible[n] = safe_mode ? safe_wr[n] : wr_valid[n] && wq_room[n] && byte_ok[n] &&
+    assign wr_open[n] = wq_room[n] && byte_ok[n] &&
         ((wq_holds[n] && !is_lat[n]) ? wq_space_more : wq_space);
-    assign eligible[n] = rd_eligible[n] || wr_eligible[n];
-    assign pick_read[n] = rd_eligible[n] && (!wr_eligible[n] || !last_was_read[n]);
-    assign drr_eligible[n] = eligible[n] && !is_lat[n];
+    assign rd_ok[n] = rd_valid[n] && rd_open[n];
+    assign wr_ok[n] = wr_valid[n] && wr_open[n];
+    assign drr_eligible[n] = (rd_ok[n] || wr_ok[n]) && !is_lat[n];
   end
 
   // Latency-class port
   logic [NUM_PORTS-1:0] lat_pick;
   logic lat_grant;
 
-  assign lat_pick  = eligible & is_lat;
+  assign lat_pick  = (rd_ok | wr_ok) & is_lat;
   assign lat_grant = |lat_pick;
 
-  // Deficit round-robin over the other ports
+  // Deficit round-robin over the other ports. The turn order starts at the
+  // current port while its deficit covers another line, else at the port after
+  // it, and the first eligible port in that order goes if its deficit and
+  // quantum cover a line.
   logic [PORT_IDX_W-1:0] current;
   logic [NUM_PORTS-1:0][DEFICIT_W-1:0] deficit;
   logic [NUM_PORTS-1:0][DEFICIT_W-1:0] refilled;
   logic [NUM_PORTS-1:0] refilled_ok;
-  logic [NUM_PORTS-1:0] current_onehot;
-  logic current_continues;
+  logic current_ok;
+  logic [PORT_IDX_W-1:0] first;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] ahead;
+  logic [NUM_PORTS-1:0] blocked;
   logic [NUM_PORTS-1:0] next_onehot;
   logic next_found;
   logic [PORT_IDX_W-1:0] next_index;
-  logic [NUM_PORTS-1:0] drr_pick;
+  logic current_continues;
 
   for (genvar n = 0; n < NUM_PORTS; n++) begin : g_refill
-    assign refilled[n] = deficit[n] + DEFICIT_W'(cfg.port[n].quantum);
+    assign refilled[n] = deficit[n] + DEFICIT_W'(quantum[n]);
     assign refilled_ok[n] = refilled[n] >= LINE_COST;
-    assign current_onehot[n] = current == PORT_IDX_W'(n);
   end
 
-  assign current_continues = |(current_onehot & drr_eligible) && deficit[current] >= LINE_COST;
+  assign current_ok = deficit[current] >= LINE_COST;
+  assign first = current_ok ? current :
+      (32'(current) + 1 >= NUM_PORTS) ? '0 : current + 1'b1;
 
-  // Next eligible port after the current one, the current one itself last
+  // Port m is ahead of port n when it comes earlier in the turn order
   always_comb begin
-    next_onehot = '0;
-    next_found  = 1'b0;
-    next_index  = current;
-    for (int step = 1; step <= NUM_PORTS; step++) begin
-      int unsigned candidate;
-      candidate = int'(current) + step;
-      if (candidate >= NUM_PORTS) candidate -= NUM_PORTS;
-      if (!next_found && drr_eligible[candidate]) begin
-        next_found = 1'b1;
-        next_index = PORT_IDX_W'(candidate);
-        next_onehot[candidate] = 1'b1;
+    for (int n = 0; n < NUM_PORTS; n++) begin
+      for (int m = 0; m < NUM_PORTS; m++) begin
+        int unsigned n_place;
+        int unsigned m_place;
+        n_place = (n >= int'(first)) ? n - int'(first) : n + NUM_PORTS - int'(first);
+        m_place = (m >= int'(first)) ? m - int'(first) : m + NUM_PORTS - int'(first);
+        ahead[n][m] = m_place < n_place;
       end
     end
   end
 
+  for (genvar n = 0; n < NUM_PORTS; n++) begin : g_order
+    assign blocked[n] = |(ahead[n] & drr_eligible);
+    assign next_onehot[n] = drr_eligible[n] && !blocked[n];
+  end
+
+  assign next_found = |drr_eligible;
+  assign current_continues = current_ok && next_onehot[current];
+
   always_comb begin
-    drr_pick = '0;
-    if (!lat_grant) begin
-      if (current_continues) drr_pick = current_onehot;
-      else if (next_found && refilled_ok[next_index]) drr_pick = next_onehot;
+    next_index = current;
+    for (int n = 0; n < NUM_PORTS; n++) begin
+      if (next_onehot[n]) next_index = PORT_IDX_W'(n);
     end
   end
 
@@ -220,54 +283,94 @@ module vt_qos_arb
     end
   end
 
-  // Grants
+  // Grants. For the ready outputs the latency-class port is placed ahead of the
+  // turn order, and each port's grant is a flat sum of products of the valid bits
+  // with terms taken from registers. The round-robin state above follows the
+  // same order.
+  logic [NUM_PORTS-1:0] port_ok;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] rd_ahead;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] wr_ahead;
+  logic [NUM_PORTS-1:0] beaten;
+  logic [NUM_PORTS-1:0] normal_rq_grant;
+  logic [NUM_PORTS-1:0] normal_wq_grant;
   logic scrub_pick;
 
-  assign grant = safe_mode ? eligible : lat_pick | drr_pick;
-  assign scrub_pick = !(|grant) && scrub_valid && wq_space_more && !safe_mode;
+  always_comb begin
+    for (int n = 0; n < NUM_PORTS; n++) begin
+      port_ok[n] = is_lat[n] || refilled_ok[n];
+      for (int m = 0; m < NUM_PORTS; m++) begin
+        rd_ahead[n][m] = !is_lat[n] && (is_lat[m] || ahead[n][m]) && rd_open[m];
+        wr_ahead[n][m] = !is_lat[n] && (is_lat[m] || ahead[n][m]) && wr_open[m];
+      end
+    end
+  end
+
+  for (genvar n = 0; n < NUM_PORTS; n++) begin : g_grant
+    assign beaten[n] = |(rd_valid & rd_ahead[n]) || |(wr_valid & wr_ahead[n]);
+    assign normal_rq_grant[n] = rd_ok[n] && !(wr_ok[n] && last_was_read[n]) && port_ok[n] &&
+        !beaten[n];
+    assign normal_wq_grant[n] = wr_ok[n] && !(rd_ok[n] && !last_was_read[n]) && port_ok[n] &&
+        !beaten[n];
+  end
+
+  assign rq_grant = safe_mode ? safe_rq_grant : normal_rq_grant;
+  assign wq_grant = safe_mode ? safe_wq_grant : normal_wq_grant;
+  assign grant = rq_grant | wq_grant;
+  assign scrub_pick = !(|{normal_rq_grant, normal_wq_grant}) && scrub_valid && wq_space_more &&
+      !safe_mode;
   assign scrub_ready = scrub_pick;
-  assign rq_grant = grant & pick_read;
-  assign wq_grant = grant & ~pick_read;
   assign rd_ready = rq_grant;
   assign wr_ready = wq_grant;
+
+  // Eligibility in either mode, read by the bound checker
+  // verilator lint_off UNUSEDSIGNAL
+  logic [NUM_PORTS-1:0] rd_eligible;
+  logic [NUM_PORTS-1:0] wr_eligible;
+  logic [NUM_PORTS-1:0] eligible;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign rd_eligible = safe_mode ? safe_rd : rd_ok;
+  assign wr_eligible = safe_mode ? safe_wr : wr_ok;
+  assign eligible = rd_eligible | wr_eligible;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       last_was_read <= '0;
     end else begin
       for (int n = 0; n < NUM_PORTS; n++) begin
-        if (grant[n]) last_was_read[n] <= pick_read[n];
+        if (grant[n]) last_was_read[n] <= rq_grant[n];
       end
     end
   end
 
-  // Admitted request, registered
+  // Admitted request, registered. The request and data are selected by the
+  // granted port's index rather than by the grant bits themselves, because the
+  // wide select trees would otherwise sit between the grant and the ready outputs.
+  logic [PORT_IDX_W-1:0] grant_index;
+  logic grant_write;
   vt_req_t chosen_req;
   logic [LINE_W-1:0] chosen_data;
   logic [LINE_BYTES-1:0] chosen_strb;
 
   always_comb begin
-    chosen_req  = scrub_req;
-    chosen_data = '0;
-    chosen_strb = '0;
+    grant_index = '0;
     for (int n = 0; n < NUM_PORTS; n++) begin
-      if (rq_grant[n]) begin
-        chosen_req = rd_req[n];
-        chosen_req.write = 1'b0;
-      end
-      if (wq_grant[n]) begin
-        chosen_req = wr_req[n];
-        chosen_req.write = 1'b1;
-        chosen_data = wr_data[n];
-        chosen_strb = wr_strb[n];
-      end
-      if (grant[n]) begin
-        chosen_req.port = PORT_W'(n);
-        chosen_req.scrub = 1'b0;
-        chosen_req.lat_class = is_lat[n] && !safe_mode;
-      end
+      if (grant[n]) grant_index |= PORT_IDX_W'(n);
     end
+  end
+
+  assign grant_write = |wq_grant;
+
+  always_comb begin
+    chosen_req  = grant_write ? wr_req[grant_index] : rd_req[grant_index];
+    chosen_data = grant_write ? wr_data[grant_index] : '0;
+    chosen_strb = grant_write ? wr_strb[grant_index] : '0;
+    chosen_req.write = grant_write;
+    chosen_req.port = PORT_W'(grant_index);
+    chosen_req.scrub = 1'b0;
+    chosen_req.lat_class = is_lat[grant_index] && !safe_mode;
     if (scrub_pick) begin
+      chosen_req = scrub_req;
       chosen_req.write = 1'b1;
       chosen_req.scrub = 1'b1;
       chosen_req.lat_class = 1'b0;

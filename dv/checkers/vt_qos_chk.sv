@@ -21,6 +21,7 @@ module vt_qos_chk
     input logic    [NUM_PORTS-1:0] rq_holds,
     input logic    [NUM_PORTS-1:0] wq_holds,
     input logic    [NUM_PORTS-1:0] byte_ok,
+    input logic                    lat_en,
     input logic    [NUM_PORTS-1:0] is_lat,
     input logic    [NUM_PORTS-1:0] grant,
     input logic    [NUM_PORTS-1:0] rq_grant,
@@ -29,6 +30,8 @@ module vt_qos_chk
     input logic                    scrub_pick,
     input logic    [   RQ_IDX_W:0] rq_free,
     input logic    [   WQ_IDX_W:0] wq_free,
+    input logic    [ RQ_IDX_W+1:0] rq_free_copy,
+    input logic    [ WQ_IDX_W+1:0] wq_free_copy,
     input logic                    insert_valid,
     input logic                    insert_write,
     input logic                    safe_mode
@@ -38,6 +41,10 @@ module vt_qos_chk
   localparam int unsigned PRODUCT_W = 48;
   localparam int unsigned RATE_ONE_LINE = LINE_BYTES << 8;
   localparam int unsigned OVERDRAFT = (NUM_SUBCH - 1) * RATE_ONE_LINE;
+
+  // The arbiter's own free counts follow the queue's
+  assert property (@(posedge clk) !rst_n || int'(rq_free_copy) == int'(rq_free));
+  assert property (@(posedge clk) !rst_n || int'(wq_free_copy) == int'(wq_free));
 
   // At most one admission per cycle, and never into a full queue
   assert property (@(posedge clk) !rst_n || $countones({grant, scrub_pick}) <= 1);
@@ -185,10 +192,10 @@ module vt_qos_chk
     // With the latency class off, a port holding no entry of a queue always has
     // room in it, so the wait above starts with the request
     f_room_rd :
-    assert property (@(posedge clk) !rst_n || cfg.lat_en || safe_mode ||
+    assert property (@(posedge clk) !rst_n || lat_en || safe_mode ||
                      !(rd_valid[n] && rq_room[n] && byte_ok[n] && !rq_holds[n]) || rd_eligible[n]);
     f_room_wr :
-    assert property (@(posedge clk) !rst_n || cfg.lat_en || safe_mode ||
+    assert property (@(posedge clk) !rst_n || lat_en || safe_mode ||
                      !(wr_valid[n] && wq_room[n] && byte_ok[n] && !wq_holds[n]) || wr_eligible[n]);
   end
 
@@ -210,6 +217,7 @@ bind vt_qos_arb vt_qos_chk #(
     .rq_holds   (rq_holds),
     .wq_holds   (wq_holds),
     .byte_ok    (byte_ok),
+    .lat_en     (lat_en),
     .is_lat     (is_lat),
     .grant      (grant),
     .rq_grant   (rq_grant),
@@ -218,6 +226,8 @@ bind vt_qos_arb vt_qos_chk #(
     .scrub_pick (scrub_pick),
     .rq_free     (admit.rq_free),
     .wq_free     (admit.wq_free),
+    .rq_free_copy(rq_free),
+    .wq_free_copy(wq_free),
     .insert_valid(admit.valid),
     .insert_write(admit.req.write),
     .safe_mode   (safe_mode)

@@ -19,8 +19,8 @@ SOURCES = [
 ]
 
 BUILDS = {
-    "large": {"NUM_PORTS": 8, "NUM_SUBCH": 2},
-    "small": {"NUM_PORTS": 2, "NUM_SUBCH": 1},
+    "large": {"NUM_PORTS": 8, "NUM_SUBCH": 2, "RQ_DEPTH": 64, "WQ_DEPTH": 32},
+    "small": {"NUM_PORTS": 2, "NUM_SUBCH": 1, "RQ_DEPTH": 32, "WQ_DEPTH": 16},
 }
 
 

@@ -3,7 +3,9 @@ module vt_qos_tb
   import vt_pkg::*;
 #(
     parameter int unsigned NUM_PORTS = 8,
-    parameter int unsigned NUM_SUBCH = 2
+    parameter int unsigned NUM_SUBCH = 2,
+    parameter int unsigned RQ_DEPTH  = 64,
+    parameter int unsigned WQ_DEPTH  = 32
 ) (
     input logic clk,
     input logic rst_n,
@@ -108,7 +110,9 @@ module vt_qos_tb
 
   vt_qos #(
       .NUM_PORTS(NUM_PORTS),
-      .NUM_SUBCH(NUM_SUBCH)
+      .NUM_SUBCH(NUM_SUBCH),
+      .RQ_DEPTH (RQ_DEPTH),
+      .WQ_DEPTH (WQ_DEPTH)
   ) u_qos (
       .clk        (clk),
       .rst_n      (rst_n),

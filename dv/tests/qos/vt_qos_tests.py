@@ -39,8 +39,8 @@ class QosBench:
         self.rng = rng
         self.ports = int(dut.NUM_PORTS.value)
         self.subch = int(dut.NUM_SUBCH.value)
-        self.rq_depth = 64 if self.ports > 2 else 32
-        self.wq_depth = 32 if self.ports > 2 else 16
+        self.rq_depth = int(dut.RQ_DEPTH.value)
+        self.wq_depth = int(dut.WQ_DEPTH.value)
         self.cfg = cfg
         self.seq = 0
         # Per port, subchannel and direction: queued requests
@@ -296,8 +296,10 @@ async def start(dut, cfg):
                  "rq_release", "wq_release", "rq_release_port", "wq_release_port",
                  "wq_release_scrub", "act_valid", "act_port", "pick_act", "scrub_valid", "scrub_req"):
         getattr(dut, name).value = 0
-    dut.rq_free.value = 0
-    dut.wq_free.value = 0
+    # The queues come out of reset empty
+    subch = int(dut.NUM_SUBCH.value)
+    dut.rq_free.value = sum(int(dut.RQ_DEPTH.value) << (7 * k) for k in range(subch))
+    dut.wq_free.value = sum(int(dut.WQ_DEPTH.value) << (6 * k) for k in range(subch))
     for _ in range(4):
         await FallingEdge(dut.clk)
     dut.rst_n.value = 1
