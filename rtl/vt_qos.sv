@@ -49,6 +49,7 @@ module vt_qos
   // the one in the pick register and the one being picked
   localparam int unsigned RESERVE_MAX = 3 * NUM_SUBCH;
   localparam int unsigned RESERVE_W = $clog2(RESERVE_MAX + 1);
+  localparam int unsigned LATE_MAX = 2 * NUM_SUBCH;
   localparam int unsigned UNITS_W = $clog2(RESERVE_MAX + NUM_SUBCH + 1);
   localparam int unsigned SPARE_W = UNITS_W + 1;
   localparam int unsigned SUBCH_IDX_W = NUM_SUBCH > 1 ? $clog2(NUM_SUBCH) : 1;
@@ -154,34 +155,60 @@ module vt_qos
   for (genvar n = 0; n < NUM_PORTS; n++) begin : g_bucket
     logic [DEBIT_W-1:0] byte_debits;
     logic [DEBIT_W-1:0] act_debits;
-    logic [RESERVE_W-1:0] reserved;
+    logic [RESERVE_W-1:0] early;
+    logic [LATE_MAX:0] late;
     logic [UNITS_W-1:0] act_units;
-    logic signed [SPARE_W-1:0] spare;
-    logic [NUM_SUBCH-1:0] port_allowed;
+    logic signed [SPARE_W-1:0] head;
+    logic [NUM_SUBCH-1:0][LATE_MAX:0] fits;
     // verilator lint_off UNUSEDSIGNAL
     // Admission needs only the byte bucket's ok, the scheduler only the ACT bucket's units
     logic byte_units;
     logic act_ok;
     // verilator lint_on UNUSEDSIGNAL
 
+    // Reservations split by arrival. The ones from the previous cycle's holds are
+    // known early, so we work out the hold for every possible count of the late ones
+    // (this cycle's ACTs and pick-register ACTs) and let that count pick the answer.
+    // The late count is kept as a thermometer code, which is quicker than a sum.
     always_comb begin
       byte_debits = '0;
       act_debits  = '0;
-      reserved    = '0;
+      early       = '0;
       for (int k = 0; k < NUM_SUBCH; k++) begin
         byte_debits += DEBIT_W'(grant[k][n]);
         act_debits += DEBIT_W'(act_valid[k] && act_port[k] == PORT_W'(n));
-        reserved += RESERVE_W'(allowed_q[k][n]) + RESERVE_W'(pick_act[k] && allowed_qq[k][n]);
+        early += RESERVE_W'(allowed_q[k][n]);
       end
-      reserved += RESERVE_W'(act_debits);
-      spare = $signed(SPARE_W'(act_units)) - $signed(SPARE_W'(reserved));
+      head = $signed(SPARE_W'(act_units)) - $signed(SPARE_W'(early));
       for (int k = 0; k < NUM_SUBCH; k++) begin
-        port_allowed[k] = spare >= SPARE_ALL || (spare >= SPARE_ONE && turn == SUBCH_IDX_W'(k));
+        for (int c = 0; c <= LATE_MAX; c++) begin
+          fits[k][c] = head - $signed(SPARE_W'(c)) >= SPARE_ALL ||
+              (head - $signed(SPARE_W'(c)) >= SPARE_ONE && turn == SUBCH_IDX_W'(k));
+        end
+      end
+    end
+
+    // Late count as a thermometer, one subchannel's pair of terms at a time
+    always_comb begin
+      logic [LATE_MAX:0] merged;
+      logic picked;
+      logic issued;
+      late = '0;
+      late[0] = 1'b1;
+      for (int k = 0; k < NUM_SUBCH; k++) begin
+        picked = pick_act[k] && allowed_qq[k][n];
+        issued = act_valid[k] && act_port[k] == PORT_W'(n);
+        merged = late;
+        for (int c = 1; c <= LATE_MAX; c++) begin
+          merged[c] = late[c] || ((picked || issued) && late[c-1]) ||
+              (c >= 2 && picked && issued && late[(c >= 2) ? c - 2 : 0]);
+        end
+        late = merged;
       end
     end
 
     for (genvar k = 0; k < NUM_SUBCH; k++) begin : g_allowed
-      assign allowed[k][n] = port_allowed[k];
+      assign allowed[k][n] = &(fits[k] | ~late);
     end
 
     vt_qos_bucket #(
