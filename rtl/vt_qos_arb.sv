@@ -316,8 +316,16 @@ module vt_qos_arb
   assign rq_grant = safe_mode ? safe_rq_grant : normal_rq_grant;
   assign wq_grant = safe_mode ? safe_wq_grant : normal_wq_grant;
   assign grant = rq_grant | wq_grant;
-  assign scrub_pick = !(|{normal_rq_grant, normal_wq_grant}) && scrub_valid && wq_space_more &&
-      !safe_mode;
+
+  // The scrubber goes when no port is eligible or the first eligible port lacks
+  // the deficit for a line. This is the same as no port grant, but it does not
+  // wait for the grant nets, which carry the datapath selects.
+  logic [NUM_PORTS-1:0] port_eligible;
+  logic stalled;
+
+  assign port_eligible = rd_ok | wr_ok;
+  assign stalled = |(port_eligible & ~port_ok & ~beaten);
+  assign scrub_pick = (!(|port_eligible) || stalled) && scrub_valid && wq_space_more && !safe_mode;
   assign scrub_ready = scrub_pick;
   assign rd_ready = rq_grant;
   assign wr_ready = wq_grant;

@@ -28,6 +28,8 @@ module vt_qos_chk
     input logic    [NUM_PORTS-1:0] wq_grant,
     input logic                    lat_grant,
     input logic                    scrub_pick,
+    input logic                    scrub_valid,
+    input logic                    scrub_room,
     input logic    [   RQ_IDX_W:0] rq_free,
     input logic    [   WQ_IDX_W:0] wq_free,
     input logic    [ RQ_IDX_W+1:0] rq_free_copy,
@@ -52,6 +54,9 @@ module vt_qos_chk
   assert property (@(posedge clk) !rst_n || rq_grant == '0 || int'(rq_free) > int'(insert_valid && !insert_write));
   assert property (@(posedge clk) !rst_n || wq_grant == '0 && !scrub_pick || int'(wq_free) > int'(insert_valid && insert_write));
   assert property (@(posedge clk) !rst_n || !scrub_pick || grant == '0);
+  // A waiting scrub with room takes every cycle that no port is granted
+  assert property (@(posedge clk) !rst_n || safe_mode || !scrub_valid || !scrub_room ||
+                   grant != '0 || scrub_pick);
 
   // Turn length of each port in grants: floor((quantum + 63) / 64)
   logic [NUM_PORTS-1:0][COUNT_W-1:0] turn;
@@ -224,6 +229,8 @@ bind vt_qos_arb vt_qos_chk #(
     .wq_grant   (wq_grant),
     .lat_grant  (lat_grant),
     .scrub_pick (scrub_pick),
+    .scrub_valid(scrub_valid),
+    .scrub_room (wq_space_more),
     .rq_free     (admit.rq_free),
     .wq_free     (admit.wq_free),
     .rq_free_copy(rq_free),
