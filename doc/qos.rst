@@ -40,8 +40,13 @@ another line and the port stays eligible. Each grant costs 64 bytes. A port
 that is not eligible when its turn ends loses its deficit, and one that stops
 for lack of deficit keeps the remainder (less than 64 bytes) for its next
 turn. When a turn ends, the next turn goes to the next eligible port in
-increasing port order, wrapping from the highest port to port 0. The scrubber
-is granted only in a cycle in which no port is.
+increasing port order, wrapping from the highest port to port 0.
+
+The scrubber is granted in every cycle in which it has a request, no port is
+eligible and the write queue has room beyond the ``P - 1`` reserved entries.
+A cycle in which ports are eligible but none is granted, because the port
+whose turn comes next lacks the deficit for a line (a quantum below 64
+bytes), is not given to the scrubber.
 
 Within one port the read and the write head compete for the same grant.
 When both are eligible they alternate, so a port streaming reads and writes

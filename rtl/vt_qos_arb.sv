@@ -1,13 +1,9 @@
 // Admission into one subchannel: one grant per cycle, registered into the queue's admit bus.
 // The latency-class port wins whenever it is eligible, the other ports share by deficit
-// round-robin in 64-byte lines, and the scrubber takes only cycles no port can use. Within a
-// port the read and the write alternate when both are eligible. Every queue keeps one entry
-// per other port free for ports that hold none of it, so no port can be locked out of a
-// queue that the others keep full.
-//
-// The grant leaves as the ports' ready in the cycle it is made, so everything but the
-// requests' valid bits and the timing-safe turn is taken from registers: the configuration
-// fields, the queues' free counts and the round-robin order.
+// round-robin in 64-byte lines with a port's read and write alternating, and the scrubber
+// takes only cycles in which no port is eligible. Every queue keeps one entry per other port
+// free for ports that hold none of it. The grant is the ports' ready in the same cycle, so
+// apart from the valid bits and the timing-safe turn it is formed from registered terms only.
 module vt_qos_arb
   import vt_pkg::*;
 #(
@@ -317,15 +313,10 @@ module vt_qos_arb
   assign wq_grant = safe_mode ? safe_wq_grant : normal_wq_grant;
   assign grant = rq_grant | wq_grant;
 
-  // The scrubber goes when no port is eligible or the first eligible port lacks
-  // the deficit for a line. This is the same as no port grant, but it does not
-  // wait for the grant nets, which carry the datapath selects.
-  logic [NUM_PORTS-1:0] port_eligible;
-  logic stalled;
-
-  assign port_eligible = rd_ok | wr_ok;
-  assign stalled = |(port_eligible & ~port_ok & ~beaten);
-  assign scrub_pick = (!(|port_eligible) || stalled) && scrub_valid && wq_space_more && !safe_mode;
+  // The scrubber goes only when no port is eligible. Waiting for the round-robin
+  // outcome as well, to also use the cycles in which the first eligible port lacks
+  // the deficit for a line, makes scrub_ready miss timing.
+  assign scrub_pick = !(|(rd_ok | wr_ok)) && scrub_valid && wq_space_more && !safe_mode;
   assign scrub_ready = scrub_pick;
   assign rd_ready = rq_grant;
   assign wr_ready = wq_grant;
@@ -352,8 +343,9 @@ module vt_qos_arb
   end
 
   // Admitted request, registered. The request and data are selected by the
-  // granted port's index rather than by the grant bits themselves, because the
-  // wide select trees would otherwise sit between the grant and the ready outputs.
+  // granted port's index rather than by the grant bits themselves, and the scrub
+  // request whenever no port is granted, because the wide select trees would
+  // otherwise sit between the grant and the ready outputs.
   logic [PORT_IDX_W-1:0] grant_index;
   logic grant_write;
   vt_req_t chosen_req;
@@ -377,7 +369,7 @@ module vt_qos_arb
     chosen_req.port = PORT_W'(grant_index);
     chosen_req.scrub = 1'b0;
     chosen_req.lat_class = is_lat[grant_index] && !safe_mode;
-    if (scrub_pick) begin
+    if (!(|grant)) begin
       chosen_req = scrub_req;
       chosen_req.write = 1'b1;
       chosen_req.scrub = 1'b1;

@@ -54,9 +54,9 @@ module vt_qos_chk
   assert property (@(posedge clk) !rst_n || rq_grant == '0 || int'(rq_free) > int'(insert_valid && !insert_write));
   assert property (@(posedge clk) !rst_n || wq_grant == '0 && !scrub_pick || int'(wq_free) > int'(insert_valid && insert_write));
   assert property (@(posedge clk) !rst_n || !scrub_pick || grant == '0);
-  // A waiting scrub with room takes every cycle that no port is granted
+  // A waiting scrub with room takes every cycle in which no port is eligible
   assert property (@(posedge clk) !rst_n || safe_mode || !scrub_valid || !scrub_room ||
-                   grant != '0 || scrub_pick);
+                   eligible != '0 || scrub_pick);
 
   // Turn length of each port in grants: floor((quantum + 63) / 64)
   logic [NUM_PORTS-1:0][COUNT_W-1:0] turn;
