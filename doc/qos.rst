@@ -40,8 +40,13 @@ another line and the port stays eligible. Each grant costs 64 bytes. A port
 that is not eligible when its turn ends loses its deficit, and one that stops
 for lack of deficit keeps the remainder (less than 64 bytes) for its next
 turn. When a turn ends, the next turn goes to the next eligible port in
-increasing port order, wrapping from the highest port to port 0. The scrubber
-is granted only in a cycle in which no port is.
+increasing port order, wrapping from the highest port to port 0.
+
+The scrubber is granted in every cycle in which it has a request, no port is
+eligible and the write queue has room beyond the ``P - 1`` reserved entries.
+A cycle in which ports are eligible but none is granted, because the port
+whose turn comes next lacks the deficit for a line (a quantum below 64
+bytes), is not given to the scrubber.
 
 Within one port the read and the write head compete for the same grant.
 When both are eligible they alternate, so a port streaming reads and writes
@@ -51,6 +56,16 @@ goes.
 Per-port occupancy is counted from the grants and from the queue's release
 reports (``rq_release`` and ``wq_release`` with the port number). A release
 flagged as a scrub counts against no port. Scrubs always enter the WQ.
+
+The grant reaches the requester's ``ready`` in the cycle it is made, so the
+arbiter takes everything except the valid bits and the timing-safe turn from
+registers. It works from its own copies of ``CTRL.LAT_EN``, ``CTRL.LAT_PORT``,
+``LAT_RESERVE``, ``QOS_QUANTUM`` and ``QOS_QCAP``, and a change of these
+reaches admission one cycle after it reaches the arbiter. The queue's free
+counts are rebuilt in the arbiter from the previous cycle's ``rq_free`` and
+``wq_free``, insert and release. This relies on the counts being registered
+and counting every insert and release before the current cycle (Line order in
+the queues, entry allocation).
 
 Token buckets
 ~~~~~~~~~~~~~
