@@ -42,6 +42,11 @@ def cocotb_cases(module):
     return [(build or None, name) for build, name in CASE.findall(text)]
 
 
+# The testbench reaches only the top-level ports, so the rest of the design
+# stays private and Verilator can optimize it
+PUBLIC = ["--no-public-flat-rw", str(REPO / "dv" / "common" / "vt_top.vlt")]
+
+
 def sources(build):
     checkers = sorted((REPO / "dv" / "checkers").glob("vt_*_chk.sv"))
     return read_filelist(f"rtl/vt_dmc_{build}.f") + checkers
@@ -69,4 +74,4 @@ def test_known_failures_exist():
 
 @pytest.mark.parametrize("build,module,case", [case_param(*item) for item in CASES])
 def test_top(build, module, case):
-    run(f"top_{build}", f"vt_dmc_{build}", sources(build), module, testcase=case)
+    run(f"top_{build}", f"vt_dmc_{build}", sources(build), module, testcase=case, build_args=PUBLIC)
