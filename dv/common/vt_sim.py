@@ -1,15 +1,21 @@
 """Build and run cocotb tests on Verilator, one build folder per simulation."""
 
 import fcntl
+import hashlib
 import inspect
 import os
+import resource
+import shutil
+import subprocess
+import tempfile
 import time
 from pathlib import Path
 
-from cocotb_tools.runner import get_results, get_runner
+from cocotb_tools.runner import Verilator, get_results
 
 REPO = Path(__file__).resolve().parents[2]
 BUILD = Path(os.environ.get("VT_BUILD", REPO / "build" / "sim"))
+RUNTIME_CACHE = Path(os.environ.get("VT_RUNTIME_CACHE", BUILD / "runtime"))
 JOBS = os.environ.get("VT_JOBS", str(os.cpu_count() or 2))
 
 BUILD_ARGS = [
@@ -20,8 +26,66 @@ BUILD_ARGS = [
     "--x-assign", "unique",
     "--x-initial", "unique",
     "-j", JOBS,
-    "-CFLAGS", "-O1",
 ]
+
+# Model code at -O1 by default. Constructors and other run-once code stay at
+# -O0, because they are half of the C++ and never run long.
+OPT_FAST = os.environ.get("VT_OPT", "-O1")
+
+
+class Runner(Verilator):
+    """The cocotb Verilator runner with our optimization levels and a shared runtime.
+
+    Every model links the same Verilator runtime objects (verilated.o and the
+    like), which took a quarter of a unit bench's compile. The first build
+    compiles them and leaves them in RUNTIME_CACHE, under a key made of the
+    exact commands that compile them, and later builds copy them in.
+    """
+
+    def _build_command(self):
+        commands = super()._build_command()
+        commands[-1] += [f"OPT_FAST={OPT_FAST}", f"OPT_GLOBAL={OPT_FAST}", "OPT_SLOW=-O0"]
+        return commands
+
+    def _execute_cmds(self, cmds, cwd, stdout=None):
+        if cmds[-1][0] != "make":
+            return super()._execute_cmds(cmds, cwd, stdout)
+        verilate, make = cmds
+        super()._execute_cmds([verilate], cwd, stdout)
+        objects, cache = self._runtime(make)
+        for name in objects:
+            if (cache / name).exists() and not (self.build_dir / name).exists():
+                # A fresh copy is newer than Vtop.mk, so make takes it as built
+                shutil.copyfile(cache / name, self.build_dir / name)
+        super()._execute_cmds([make], cwd, stdout)
+        cache.mkdir(parents=True, exist_ok=True)
+        for name in objects:
+            if not (cache / name).exists():
+                with tempfile.NamedTemporaryFile(dir=cache, delete=False) as part:
+                    shutil.copyfile(self.build_dir / name, part.name)
+                os.replace(part.name, cache / name)
+
+    def _runtime(self, make):
+        """Runtime object names of this build, and their cache folder."""
+        names = []
+        listing = False
+        for line in (self.build_dir / "Vtop_classes.mk").read_text().splitlines():
+            if line.startswith(("VM_GLOBAL_FAST +=", "VM_GLOBAL_SLOW +=")):
+                listing = True
+            elif listing and line.strip():
+                names.append(line.strip(" \\") + ".o")
+            else:
+                listing = False
+        dry_run = subprocess.run(make + ["-n", "-B"] + names, cwd=self.build_dir, env=self.env,
+                                 capture_output=True, text=True, check=True).stdout
+        compiles = [line for line in dry_run.splitlines() if " -c " in line]
+        key = hashlib.sha256("\n".join(compiles).encode()).hexdigest()[:16]
+        return names, RUNTIME_CACHE / key
+
+
+def cpu_seconds():
+    usage = resource.getrusage(resource.RUSAGE_CHILDREN)
+    return usage.ru_utime + usage.ru_stime
 
 
 def read_filelist(path):
@@ -47,7 +111,7 @@ def run(name, toplevel, sources, test_module, testcase=None, parameters=None,
     """
     if module_dir is None:
         module_dir = Path(inspect.stack()[1].filename).resolve().parent
-    runner = get_runner("verilator")
+    runner = Runner()
     build_dir = BUILD / name
     build_dir.mkdir(parents=True, exist_ok=True)
 
@@ -56,6 +120,7 @@ def run(name, toplevel, sources, test_module, testcase=None, parameters=None,
     with open(build_dir / ".build.lock", "w") as lock:
         fcntl.flock(lock, fcntl.LOCK_EX)
         start = time.monotonic()
+        cpu_start = cpu_seconds()
         runner.build(
             sources=[str(source) for source in sources],
             hdl_toplevel=toplevel,
@@ -65,9 +130,9 @@ def run(name, toplevel, sources, test_module, testcase=None, parameters=None,
             build_args=BUILD_ARGS + list(build_args or []),
             timescale=("1ns", "1ps"),
         )
-        # Compile time per build, for the CI time budget
+        # Wall and CPU seconds per build, for the CI time budget
         with open(BUILD / "build_seconds.txt", "a") as log:
-            log.write(f"{name} {time.monotonic() - start:.1f}\n")
+            log.write(f"{name} {time.monotonic() - start:.1f} {cpu_seconds() - cpu_start:.1f}\n")
         fcntl.flock(lock, fcntl.LOCK_UN)
 
     search = [str(module_dir), str(REPO / "dv"), str(REPO), os.environ.get("PYTHONPATH", "")]
