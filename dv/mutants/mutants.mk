@@ -1,5 +1,7 @@
 # Mutation runs for the units listed in dv/mutants/ci_units.txt
 .PHONY: mutants
 
+# The mutant builds link the Verilator runtime that make test compiles
 mutants: venv
-	$(PYTHON) dv/mutants/run.py --units-file dv/mutants/ci_units.txt --build $(BUILD)/mutants
+	VT_RUNTIME_CACHE=$(BUILD)/sim/runtime $(PYTHON) dv/mutants/run.py --units-file dv/mutants/ci_units.txt \
+	  --build $(BUILD)/mutants
