@@ -1,0 +1,51 @@
+"""Profile of one top-level case over a bounded number of clk cycles.
+
+Usage from dv/: python -m common.vt_profile <build> <module> <case> [cycles]
+The cProfile statistics of the Python side land in the run folder as cocotb.pstat.
+"""
+
+import importlib
+import os
+import pstats
+import sys
+import time
+from pathlib import Path
+
+import cocotb
+from cocotb.triggers import ClockCycles, First
+
+
+@cocotb.test()
+async def bounded_case(dut):
+    sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "tests" / "top"))
+    module = importlib.import_module(os.environ["VT_CASE_MODULE"])
+    case = getattr(module, os.environ["VT_CASE"]).func
+    task = cocotb.start_soon(case(dut))
+    await First(task, ClockCycles(dut.clk, int(os.environ["VT_CASE_CYCLES"])))
+    if not task.done():
+        task.cancel()
+        dut._log.info("stopped %s after %s cycles", os.environ["VT_CASE"], os.environ["VT_CASE_CYCLES"])
+
+
+def main():
+    from common.vt_sim import BUILD, run
+    from tests.top.test_top import PUBLIC, sources
+
+    build, module, case = sys.argv[1:4]
+    cycles = sys.argv[4] if len(sys.argv) > 4 else "20000"
+    start = time.monotonic()
+    try:
+        run(f"top_{build}", f"vt_dmc_{build}", sources(build), "common.vt_profile", testcase="bounded_case", build_args=PUBLIC,
+            extra_env={"COCOTB_ENABLE_PROFILING": "1", "VT_CASE_MODULE": module, "VT_CASE": case,
+                       "VT_CASE_CYCLES": cycles})
+    finally:
+        print(f"wall {time.monotonic() - start:.1f} s")
+        stats = Path(BUILD / f"top_{build}" / "run_bounded_case" / "cocotb.pstat")
+        if stats.exists():
+            profile = pstats.Stats(str(stats))
+            print(f"python {profile.total_tt:.1f} s")
+            profile.sort_stats("tottime").print_stats(40)
+
+
+if __name__ == "__main__":
+    main()
