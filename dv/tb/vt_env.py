@@ -49,6 +49,11 @@ def only_on(build):
     return mark
 
 
+def read(handle):
+    """int(handle.value) without building a LogicArray first; an X or Z bit raises all the same."""
+    return int(handle._handle.get_signal_val_binstr(), 2)
+
+
 def pause_pattern(seed, probability):
     """Endless random pause flags for a cocotbext-axi channel."""
     rng = random.Random(seed)
@@ -87,14 +92,14 @@ class Slots:
 
     def row(self):
         return (
-            int(self.row_cmd.value), int(self.row_rank.value), int(self.row_bg.value),
-            int(self.row_bank.value), int(self.row_addr.value), int(self.row_phase.value),
+            read(self.row_cmd), read(self.row_rank), read(self.row_bg),
+            read(self.row_bank), read(self.row_addr), read(self.row_phase),
         )
 
     def column(self):
         return (
-            int(self.col_cmd.value), int(self.col_rank.value), int(self.col_bg.value),
-            int(self.col_bank.value), int(self.col_addr.value), int(self.col_phase.value),
+            read(self.col_cmd), read(self.col_rank), read(self.col_bg),
+            read(self.col_bank), read(self.col_addr), read(self.col_phase),
         )
 
 
@@ -272,12 +277,13 @@ class DmcEnv:
     async def _monitor(self):
         """Sample the slots at every falling clk edge and drive the PHY inputs for that cycle."""
         dut = self.dut
+        dram_reset_n = dut.dram_reset_n
         in_reset = False
         while True:
             await FallingEdge(dut.clk)
             self.cycle += 1
             cycle = self.cycle
-            reset_n = int(dut.dram_reset_n.value)
+            reset_n = read(dram_reset_n)
             if not reset_n and not in_reset:
                 for device, phy in zip(self.dev, self.phy):
                     device.reset()
@@ -288,9 +294,9 @@ class DmcEnv:
             for k, slots in enumerate(self.slots):
                 device = self.dev[k]
                 phy = self.phy[k]
-                row_valid = int(slots.row_valid.value)
-                column_valid = int(slots.col_valid.value)
-                wr_valid = int(slots.wr_valid.value)
+                row_valid = read(slots.row_valid)
+                column_valid = read(slots.col_valid)
+                wr_valid = read(slots.wr_valid)
                 if in_reset:
                     device.idle_in_reset(cycle, row_valid, column_valid)
                     phy.sample(cycle, [], wr_valid)
@@ -300,7 +306,7 @@ class DmcEnv:
                     events = device.step(cycle, row, column)
                     self.cover.slots(k, cycle, row, column, events)
                     if wr_valid:
-                        phy.sample(cycle, events, 1, int(slots.wr_data.value), int(slots.wr_ecc.value))
+                        phy.sample(cycle, events, 1, read(slots.wr_data), read(slots.wr_ecc))
                     else:
                         phy.sample(cycle, events, 0)
                 self._drive(k, *phy.drive(cycle))

@@ -5,6 +5,8 @@ from collections import defaultdict, deque
 import cocotb
 from cocotb.triggers import FallingEdge
 
+from .vt_env import read
+
 
 class LatencyMonitor:
     """Watches the AR, R, AW and B handshakes of one port and records each request's latency in cycles.
@@ -49,14 +51,14 @@ class LatencyMonitor:
         while True:
             await FallingEdge(self.clk)
             self.cycle += 1
-            if int(signal["arvalid"].value) and int(signal["arready"].value):
-                self.reads[int(signal["arid"].value)].append([self.cycle, self.recording, None])
-            if int(signal["rvalid"].value) and int(signal["rready"].value):
-                self._read_beat(int(signal["rid"].value), int(signal["rlast"].value))
-            if int(signal["awvalid"].value) and int(signal["awready"].value):
-                self.writes[int(signal["awid"].value)].append((self.cycle, self.recording))
-            if int(signal["bvalid"].value) and int(signal["bready"].value):
-                ident = int(signal["bid"].value)
+            if read(signal["arvalid"]) and read(signal["arready"]):
+                self.reads[read(signal["arid"])].append([self.cycle, self.recording, None])
+            if read(signal["rvalid"]) and read(signal["rready"]):
+                self._read_beat(read(signal["rid"]), read(signal["rlast"]))
+            if read(signal["awvalid"]) and read(signal["awready"]):
+                self.writes[read(signal["awid"])].append((self.cycle, self.recording))
+            if read(signal["bvalid"]) and read(signal["bready"]):
+                ident = read(signal["bid"])
                 assert self.writes[ident], f"{self.name}: B of id {ident:#x} with no write open"
                 start, recorded = self.writes[ident].popleft()
                 if recorded:

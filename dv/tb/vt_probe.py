@@ -7,7 +7,7 @@ from cocotb.triggers import FallingEdge
 from cocotb.utils import get_sim_time
 
 from .vt_ddr5 import ROW_COMMANDS
-from .vt_env import CLK_PERIOD_NS
+from .vt_env import CLK_PERIOD_NS, read
 from .vt_model import LINE_BYTES
 
 
@@ -47,19 +47,19 @@ class PortProbe:
         while True:
             await FallingEdge(self.dut.clk)
             self.cycle = clock_cycle()
-            if int(signal["arvalid"].value) and int(signal["arready"].value):
-                self.reads[int(signal["arid"].value)].append((self.cycle, int(signal["araddr"].value)))
-                self._tell("ar", int(signal["araddr"].value))
-            if int(signal["awvalid"].value) and int(signal["awready"].value):
-                self.aw.append(int(signal["awaddr"].value))
-            if int(signal["wvalid"].value) and int(signal["wready"].value) and int(signal["wlast"].value):
+            if read(signal["arvalid"]) and read(signal["arready"]):
+                self.reads[read(signal["arid"])].append((self.cycle, read(signal["araddr"])))
+                self._tell("ar", read(signal["araddr"]))
+            if read(signal["awvalid"]) and read(signal["awready"]):
+                self.aw.append(read(signal["awaddr"]))
+            if read(signal["wvalid"]) and read(signal["wready"]) and read(signal["wlast"]):
                 self.w_last.append(self.cycle)
                 self._tell("w", None)
-            if int(signal["bvalid"].value) and int(signal["bready"].value):
+            if read(signal["bvalid"]) and read(signal["bready"]):
                 self.b.append(self.cycle)
-                self._tell("b", int(signal["bid"].value))
-            if int(signal["rvalid"].value) and int(signal["rready"].value) and int(signal["rlast"].value):
-                start, address = self.reads[int(signal["rid"].value)].popleft()
+                self._tell("b", read(signal["bid"]))
+            if read(signal["rvalid"]) and read(signal["rready"]) and read(signal["rlast"]):
+                start, address = self.reads[read(signal["rid"])].popleft()
                 latency = self.cycle - start
                 self.read_latencies.append(latency)
                 self.read_log.append((start, self.cycle, address))
