@@ -68,12 +68,16 @@ def snapshot(destination):
     return destination
 
 
-def run_pytest(work, test, timeout, log):
+def run_pytest(work, test, timeout, log, first_failure_ends=False):
     """Run one test node on a copy of the snapshot; return (status, detail)."""
     env = {k: v for k, v in os.environ.items() if k != "PYTHONPATH"}
     env["VT_BUILD"] = str(work / "build" / "sim")
     env["PYTHONDONTWRITEBYTECODE"] = "1"
     env.setdefault("VT_JOBS", "2")
+    # One failing cocotb test is a kill, so a mutant's run ends there. cocotb
+    # scores the tests it then leaves out as failed after the real one.
+    if first_failure_ends:
+        env["COCOTB_MAX_FAILURES"] = "1"
     # Known failures are run as ordinary tests, so an xfail mark can hide neither a kill nor a broken baseline
     command = [str(work / ".venv" / "bin" / "python"), "-m", "pytest", "-q", "-x", "--runxfail",
                "-p", "no:cacheprovider", *test.split()]
@@ -162,7 +166,8 @@ def mutant(snap, build, row, timeout, keep, base):
     if not prepare(snap, work, row):
         shutil.rmtree(work, ignore_errors=True)
         return row, "line gone", f"{row['file']}:{row['line']} differs from the old text", 0.0
-    status, detail = run_pytest(work, row["test"], timeout, build / "logs" / f"{row['id']}.log")
+    status, detail = run_pytest(work, row["test"], timeout, build / "logs" / f"{row['id']}.log",
+                                first_failure_ends=True)
     if not keep:
         shutil.rmtree(work, ignore_errors=True)
     return row, status, detail, time.monotonic() - start
