@@ -26,7 +26,14 @@ $(addprefix lint-,$(BUILDS)): lint-%:
 	@$(VERILATOR) --lint-only -Wall -f rtl/vt_dmc_$*.f --top-module vt_dmc_$*
 	@slang --quiet -f rtl/vt_dmc_$*.f --top vt_dmc_$*
 
-# No latch, no combinational loop, no undriven or multiply driven net
+# No latch, no combinational loop, no undriven or multiply driven net.
+# The passes of proc are listed without proc_prune, which only drops
+# assignments that a later one overwrites and took a third of the large
+# build's time. Latches are found by proc_dlatch on the whole decision tree
+# either way.
+ELAB_PROC = proc_clean; proc_rmdead; proc_init; proc_arst; proc_rom; proc_mux; \
+  proc_dlatch; proc_dff; proc_memwr; proc_clean; opt_expr -keepdc
+
 elab: $(addprefix elab-,$(BUILDS))
 
 $(addprefix elab-,$(BUILDS)): elab-%:
@@ -35,17 +42,19 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 	@$(YOSYS) -q -l $(BUILD)/elab/vt_dmc_$*.log -p " \
 	  read_slang --unroll-limit=65536 -f rtl/vt_dmc_$*.f --top vt_dmc_$*; \
 	  hierarchy -check -top vt_dmc_$*; \
-	  proc; \
+	  $(ELAB_PROC); \
 	  opt_clean; \
 	  check -assert; \
 	  select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr"
 
 # Tests spread over one worker per core; each simulation is compiled once.
+# Workers take one item at a time in the order of dv/tests/conftest.py.
 # TESTS narrows the run to a folder, file or pytest node id.
 TESTS ?= dv/tests
 JOBS ?= auto
 test: venv
-	VT_BUILD=$(BUILD)/sim VT_JOBS=2 $(PYTHON) -m pytest -q -rfEX -n $(JOBS) --dist worksteal $(TESTS)
+	VT_BUILD=$(BUILD)/sim VT_JOBS=2 $(PYTHON) -m pytest -q -rfEX -n $(JOBS) --dist load --maxschedchunk 1 \
+	  --durations=20 $(TESTS)
 
 # Functional coverage of the last test run, merged over every run folder
 cover: venv

@@ -1,29 +1,38 @@
-"""Puts dv/ on the import path of every pytest file and starts the long tests first."""
+"""Puts dv/ on the import path of every pytest file and orders the items for the workers."""
 
 import sys
 from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 
-# Node id parts in the order their items start, as measured: the large
-# build's top-level cases, the timing checker and scheduler unit tests,
-# then the small build's top-level cases. Everything else follows.
-LONG_FIRST = (
-    "test_top[top/large/",
-    "tests/tcheck/",
-    "tests/sched/",
-    "test_top[top/small/",
-)
+# Top-level modules whose cases run longest, longest first
+LONG_TOP = ("top_safe::", "top_abo::", "top_random::", "top_latency::", "top_qos::", "top_review::",
+            "top_perf::", "top_power::", "top_commit::", "top_ecc::")
+
+# Unit benches with the longest compile and run, longest first
+LONG_UNITS = ("tests/tcheck/", "tests/sched/", "tests/safe/", "tests/rdret/", "tests/qos/", "tests/actgov/")
 
 
-def run_order(item):
-    for rank, part in enumerate(LONG_FIRST):
-        if part in item.nodeid:
-            return rank
-    return len(LONG_FIRST)
+def rank(nodeid, parts):
+    for index, part in enumerate(parts):
+        if part in nodeid:
+            return index
+    return len(parts)
 
 
 def pytest_collection_modifyitems(items):
-    # A worker that is handed the longest items early leaves no long item for
-    # the end of the run, when the other workers would have nothing to take.
-    items.sort(key=run_order)
+    large = sorted((item for item in items if "test_top[top/large/" in item.nodeid),
+                   key=lambda item: rank(item.nodeid, LONG_TOP))
+    small = sorted((item for item in items if "test_top[top/small/" in item.nodeid),
+                   key=lambda item: rank(item.nodeid, LONG_TOP))
+    top = set(large) | set(small)
+    units = sorted((item for item in items if item not in top and "/tests/models/" not in str(item.path)
+                    and item.name != "test_known_failures_exist"),
+                   key=lambda item: rank(item.nodeid, LONG_UNITS))
+    rest = [item for item in items if item not in top and item not in units]
+
+    # The first item of a build compiles it and the workers that get the
+    # build's other items wait for that. Both top-level builds start at once,
+    # the unit benches fill the other workers meanwhile, and the long
+    # top-level cases follow as soon as their build is there.
+    items[:] = large[:2] + small[:2] + units + large[2:] + small[2:] + rest
