@@ -29,14 +29,14 @@ async def bounded_case(dut):
 
 def main():
     from common.vt_sim import BUILD, run
-    from tests.top.test_top import PUBLIC, sources
+    from tests.top.test_top import BUILD_ARGS, sources
 
     build, module, case = sys.argv[1:4]
     cycles = sys.argv[4] if len(sys.argv) > 4 else "20000"
     start = time.monotonic()
     try:
-        run(f"top_{build}", f"vt_dmc_{build}", sources(build), "common.vt_profile", testcase="bounded_case", build_args=PUBLIC,
-            extra_env={"COCOTB_ENABLE_PROFILING": "1", "VT_CASE_MODULE": module, "VT_CASE": case,
+        run(f"top_{build}", f"vt_dmc_{build}", sources(build), "common.vt_profile", testcase="bounded_case",
+            build_args=BUILD_ARGS, extra_env={"COCOTB_ENABLE_PROFILING": "1", "VT_CASE_MODULE": module, "VT_CASE": case,
                        "VT_CASE_CYCLES": cycles})
     finally:
         print(f"wall {time.monotonic() - start:.1f} s")

@@ -43,8 +43,9 @@ def cocotb_cases(module):
 
 
 # The testbench reaches only the top-level ports, so the rest of the design
-# stays private and Verilator can optimize it
-PUBLIC = ["--no-public-flat-rw", str(REPO / "dv" / "common" / "vt_top.vlt")]
+# stays private and Verilator can optimize it. The model code is compiled in
+# four parts at once because the large build is the first thing its cases wait for.
+BUILD_ARGS = ["--no-public-flat-rw", str(REPO / "dv" / "common" / "vt_top.vlt"), "--output-groups", "4"]
 
 
 def sources(build):
@@ -74,4 +75,4 @@ def test_known_failures_exist():
 
 @pytest.mark.parametrize("build,module,case", [case_param(*item) for item in CASES])
 def test_top(build, module, case):
-    run(f"top_{build}", f"vt_dmc_{build}", sources(build), module, testcase=case, build_args=PUBLIC)
+    run(f"top_{build}", f"vt_dmc_{build}", sources(build), module, testcase=case, build_args=BUILD_ARGS)
