@@ -36,7 +36,8 @@ def main():
     start = time.monotonic()
     try:
         run(f"top_{build}", f"vt_dmc_{build}", sources(build), "common.vt_profile", testcase="bounded_case",
-            build_args=BUILD_ARGS, extra_env={"COCOTB_ENABLE_PROFILING": "1", "VT_CASE_MODULE": module, "VT_CASE": case,
+            build_args=BUILD_ARGS,
+            extra_env={"COCOTB_ENABLE_PROFILING": "1", "VT_CASE_MODULE": module, "VT_CASE": case,
                        "VT_CASE_CYCLES": cycles})
     finally:
         print(f"wall {time.monotonic() - start:.1f} s")
