@@ -28,23 +28,23 @@ BUILD_ARGS = [
     "-j", JOBS,
 ]
 
-# Model code at -O1 by default. Constructors and other run-once code stay at
-# -O0, because they are half of the C++ and never run long.
-OPT_FAST = os.environ.get("VT_OPT", "-O1")
+# Model code at -O1. Constructors and other run-once code stay at -O0,
+# because they are half of the C++ and never run long.
+MAKE_OPT = ["OPT_FAST=-O1", "OPT_GLOBAL=-O1", "OPT_SLOW=-O0"]
 
 
 class Runner(Verilator):
     """The cocotb Verilator runner with our optimization levels and a shared runtime.
 
     Every model links the same Verilator runtime objects (verilated.o and the
-    like), which took a quarter of a unit bench's compile. The first build
+    like), a good part of a unit bench's compile. The first build
     compiles them and leaves them in RUNTIME_CACHE, under a key made of the
     exact commands that compile them, and later builds copy them in.
     """
 
     def _build_command(self):
         commands = super()._build_command()
-        commands[-1] += [f"OPT_FAST={OPT_FAST}", f"OPT_GLOBAL={OPT_FAST}", "OPT_SLOW=-O0"]
+        commands[-1] += MAKE_OPT
         return commands
 
     def _execute_cmds(self, cmds, cwd, stdout=None):
