@@ -27,10 +27,10 @@ $(addprefix lint-,$(BUILDS)): lint-%:
 	@slang --quiet -f rtl/vt_dmc_$*.f --top vt_dmc_$*
 
 # No latch, no combinational loop, no undriven or multiply driven net.
-# The passes of proc are listed without proc_prune, which only drops
-# assignments that a later one overwrites and took a third of the large
-# build's time. Latches are found by proc_dlatch on the whole decision tree
-# either way.
+# read_slang lowers its processes with a proc_prune of its own, which took a
+# third of the large build's time, so we read with --no-proc and list the
+# passes of proc without proc_prune. It only drops assignments that a later
+# one overwrites. Latches are found by proc_dlatch either way.
 ELAB_PROC = proc_clean; proc_rmdead; proc_init; proc_arst; proc_rom; proc_mux; \
   proc_dlatch; proc_dff; proc_memwr; proc_clean; opt_expr -keepdc
 
@@ -40,7 +40,7 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 	@mkdir -p $(BUILD)/elab
 	@echo "elab vt_dmc_$*"
 	@$(YOSYS) -q -l $(BUILD)/elab/vt_dmc_$*.log -p " \
-	  read_slang --unroll-limit=65536 -f rtl/vt_dmc_$*.f --top vt_dmc_$*; \
+	  read_slang --no-proc --unroll-limit=65536 -f rtl/vt_dmc_$*.f --top vt_dmc_$*; \
 	  hierarchy -check -top vt_dmc_$*; \
 	  $(ELAB_PROC); \
 	  opt_clean; \
