@@ -296,11 +296,11 @@ review and read once more against these cases.
      - high
      - An RFMab running on a rank when the alert is seen counts as that rank's
        first RFM for the alert, in both modes. The device model applies the
-       same rule. The rule is in the specification but not in the RTL, whose
-       recovery still issues the full count after the running RFMab, so
-       ``alert_during_recovery_rfms`` is a known failure.
+       same rule, and so does the refresh unit's model in its unit bench.
      - ``top_safe::alert_during_cadence_rfm``,
-       ``top_safe::alert_during_recovery_rfms``, and the device model cases
+       ``top_safe::alert_during_recovery_rfms``, the refm unit cases
+       ``refab_alert_during_last_rfm``, ``refsb_alert_during_last_rfm`` and
+       ``abo_running_rfm_is_whole_recovery``, and the device model cases
        ``test_alert_during_cadence_rfm`` and ``test_alert_during_recovery_rfms``
    * - TS2
      - Entering the mode through the timing commit blocks ACTs before the
@@ -311,8 +311,11 @@ review and read once more against these cases.
      - Entry is its own sequence: admission stops, the queues drain under
        normal scheduling with refresh running and ACT-token holds kept, the
        debt is paid to zero, and the frame and windows start at a fixed time.
-       The drain is bounded in the specification.
-     - ``top_safe::entry_and_exit_under_traffic``
+       The drain is bounded in the specification. A slot whose owner holds
+       no ACT token stays idle, so the bucket never goes below zero in the
+       mode.
+     - ``top_safe::entry_and_exit_under_traffic``, and the slot engine's unit
+       case ``held_owner_leaves_slot_idle``
    * - TS3
      - A victim's partial write in a write run issues its RMW read right after
        another port's WR and misses tWTR_S, so whether it goes depends on that

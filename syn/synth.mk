@@ -8,9 +8,16 @@ STA ?= sta
 
 # The large build does not fit the machine in one run, so it is synthesized
 # unit by unit at the large build's parameters. vt_init, vt_actgov and
-# vt_ecc_log make up the top glue.
-SYNTH_LARGE_UNITS = subch qos rdret port init actgov ecc_log
+# vt_ecc_log make up the top glue. A whole vt_subch ran abc out of memory
+# (10 GB), so the subchannel goes as its units, and synth-large-subch is left
+# for a machine with room.
+SYNTH_LARGE_UNITS = sched txq refm ecc pwr qos rdret port init actgov ecc_log
 synth_params_subch = NUM_PORTS=8 NUM_RANKS=2 RQ_DEPTH=64 WQ_DEPTH=32
+synth_params_sched = NUM_PORTS=8 NUM_RANKS=2 RQ_DEPTH=64 WQ_DEPTH=32
+synth_params_txq = RQ_DEPTH=64 WQ_DEPTH=32 NUM_RANKS=2
+synth_params_refm = NUM_RANKS=2
+synth_params_ecc = NUM_SUBCH=2 NUM_RANKS=2 WQ_DEPTH=32
+synth_params_pwr = NUM_RANKS=2
 synth_params_qos = NUM_PORTS=8 NUM_SUBCH=2
 synth_params_rdret = NUM_PORTS=8 NUM_SUBCH=2 ROB_DEPTH=64
 synth_params_port = NUM_SUBCH=2 NUM_RANKS=2 PORT_INDEX=0
@@ -46,7 +53,7 @@ else
 $(error SYNTH_SOURCES must be flat or direct)
 endif
 
-.PHONY: synth synth-tools synth-small synth-large $(addprefix synth-large-,$(SYNTH_LARGE_UNITS))
+.PHONY: synth synth-tools synth-small synth-large $(addprefix synth-large-,$(SYNTH_LARGE_UNITS) subch)
 .PRECIOUS: $(SYNTH_DIR)/vt_large_%/elab.v $(SYNTH_DIR)/%/netlist.v
 
 synth: synth-small synth-large
@@ -84,7 +91,7 @@ synth-small-units: | synth-tools
 	python3 syn/unit_cells.py $$work/flow/reports/asap7/vt_dmc_small_units/base/synth_stat.txt \
 	  $(foreach unit,$(SYNTH_SMALL_UNITS),'$(unit)') | tee $$work/units.txt
 
-$(addprefix synth-large-,$(SYNTH_LARGE_UNITS)): synth-large-%: synth-sta-vt_large_%
+$(addprefix synth-large-,$(SYNTH_LARGE_UNITS) subch): synth-large-%: synth-sta-vt_large_%
 
 synth-tools:
 	@for tool in $(YOSYS) $(STA); do \
