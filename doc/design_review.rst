@@ -163,7 +163,9 @@ Architecture review
      - The pick is split into three stages: eligibility for both outcomes of
        the previous command, a 2:1 select with a parallel class pick, and the
        command mux.
-     - ``make synth`` timing of vt_sched at 400 MHz, slow corner (planned)
+     - ``make synth-large-sched``, timing of vt_sched at the large build's
+       parameters, slow corner: -430.9 ps, so the finding is not closed (see
+       the README's known issues)
    * - DR13
      - The read data queue was sized small, but the credit loop from RD issue
        to its exit is about 17 cycles, so fewer than 16 lines hold RD issue

@@ -629,8 +629,9 @@ the write queue as a read-modify-write entry. A line is offered
 scrubber started to run), and never in the cycle right after an admission, so
 ``SCRUB_INTERVAL`` values 0, 1 and 2 all give at most one line every two
 cycles. A new ``SCRUB_INTERVAL`` takes effect at the next admission. The
-line is admitted only in a cycle in which no port is granted and the write
-queue has a free entry, so a scrub can wait behind port traffic for any time.
+line is admitted only in a cycle in which no port is eligible for admission
+and the write queue has a free entry, so a scrub can wait behind port traffic
+for any time.
 At most a quarter of the write queue (8 entries in the large build, 4 in the
 small) holds scrubs whose read has not yet returned, and the scrubber stops
 while that many are out. Scrub entries

@@ -242,5 +242,15 @@ WR line against the model's line, every read's DRAM data at its RD, and every
 commit. Besides the directed tests above, ``same_line_many_sources`` runs 2,500
 cycles of random reads, full and partial writes and scrubs from three ports and
 the scrubber on four lines in two banks, with random ECC outcomes, PREs and
-PREabs, and checks that every access finishes within 400 cycles. All eight
-tests pass.
+PREabs, and checks that every access finishes within 400 cycles.
+
+Two more tests place the hazards of the design review in one cycle.
+``txq_insert_same_cycle_pre_act`` inserts a read or a full write in the cycle
+an ACT, PRE, PREab, refresh, RFMab, MRW, power-down or self-refresh command
+goes to the line's bank or rank (or to another one), and checks the row-hit
+bit against the bank's next state and that the drain sees no RD or WR to a
+closed bank and no extra ACT. ``txq_retire_insert_same_cycle`` inserts a read
+or a write of line X in the cycle the entry at X's tail issues, retires or is
+dropped, and checks that the new entry does not wait on the leaving one and
+completes with the right data. Each asserts that every coincidence it aims
+at was hit. All ten tests pass.

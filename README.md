@@ -77,12 +77,14 @@ header is `sw/vt_dmc_regs.h`.
 | `make safe-histogram` | the timing-safe use case with the mode on and off, printing the victim's largest bin difference for each build |
 | `make synth` | ORFS synthesis at ASAP7 of the whole small build (`make synth-small`) and of the large build unit by unit (`make synth-large`), then OpenSTA at the slow and fast corners (not part of CI) |
 | `make model` | the Murphi models of same-line memory order (needs Debian's `rumur`; not part of CI) |
+| `make formal` | SymbiYosys proofs of the one-expression checker properties of `vt_refm` and `vt_qos` (not part of CI, results in `dv/formal/README.rst`) |
 
 The test command is `make lint elab mutants test`. CI runs it through
 `bash .ci/run`, which installs what it needs, builds the Python venv from
-`dv/requirements.txt`, runs lint and elaboration of both builds in parallel,
-then the mutants beside the tests, and prints the wall and CPU time of the
-whole run as its last line.
+`dv/requirements.txt`, runs lint of both builds and the small build's
+elaboration, then the large build's elaboration, the mutants and the tests
+side by side, and prints the wall and CPU time of the whole run as its last
+line.
 
 Verification uses cocotb 2.1 with cocotbext-axi and cocotbext-apb on
 Verilator 5.052. The testbench (`dv/tb`) has a transaction model of the
@@ -95,7 +97,10 @@ and several smaller ones. Bound checker modules in `dv/checkers` are
 compiled into every simulation. The test plan's functional cover points
 (`doc/test_plan.rst`) are sampled with cocotb-coverage in every top-level
 run. Each top-level case is its own pytest item on one simulation build per
-configuration, and the longest items start first. Cases that fail on the
+configuration, and the longest items start first. Top-level builds make only
+the top's ports visible to cocotb (`dv/common/vt_top.vlt`), so Verilator can
+optimize across the design. A test that needs an internal signal names it
+there. Cases that fail on the
 current design are listed in `dv/tests/known_failures.txt` and run as
 expected failures.
 
@@ -105,43 +110,105 @@ faults (test bugs, never switches in the product), drawn by
 logic. Each row names the smallest pytest item shown to kill its fault.
 `dv/mutants/run.py` applies each fault to a copy of the repository and runs
 that test. A build error or a wall-clock time-out is never counted as a kill.
+Rows m14 and m15 were moved onto the same kind of expression in the
+restructured admission arbiter when its old lines went away.
 
 ## Synthesis
 
 `make synth` runs OpenROAD-flow-scripts at ASAP7 (config `syn/asap7/config.mk`,
 constraints `syn/asap7/constraint.sdc`) up to the synthesized netlist, then
 OpenSTA with the slow corner for setup and the fast corner for hold, before
-placement and with ideal clocks. Each design is elaborated flat with Yosys
-first and handed to the flow as one netlist, because the flow's slang front
-end keeps the hierarchy and gives a modport output that a submodule lists but
-does not drive an X driver of its own, which synthesis prefers to the real
-driver (`vt_sched_maint` has two such ports). The netlist step stops on any
-driver conflict in the flow log.
+placement and with ideal clocks. The netlist step stops on any driver
+conflict in the flow log.
 
-The small build is synthesized whole (`make synth-small`). The large build
-does not fit next to the simulations on a 24 GB machine, so `make
-synth-large` synthesizes one unit at a time at the large build's parameters
-from the same config and SDC. Every unit port gets the SDC's input and
-output budget (40% of the period outside), so a path that crosses units is
-timed in two halves. `vt_init`, `vt_actgov` and `vt_ecc_log` make up the top
-glue. Results for one instance of each unit, at the slow corner:
+By default each design is elaborated flat with Yosys `read_slang` first and
+handed to the flow as one netlist. With `SYNTH_SOURCES=direct` the flow reads
+the build's file list itself, and its slang front end keeps the hierarchy
+until synthesis flattens it. That route needs every modport to list as
+outputs only what its module drives, because the front end gives a listed
+output that the module leaves undriven an X driver of its own, and the
+flow's `opt_clean` then resolves the conflict in favour of the constant.
+`vt_sched_maint` (which drives only `lat_wait`) and `vt_sched_slot` (only
+`slot_err`) take their own views of `vt_maint_if`, `vt_tcheck_if` and
+`vt_safe_if`, and a hierarchical read of either build reports no conflicting
+driver. Both routes give the same unit results within the noise of
+technology mapping:
+
+| unit (large parameters) | cells, flat / direct | area (um^2), flat / direct | setup WNS (ps), flat / direct |
+|---|---|---|---|
+| `vt_port` | 23,676 / 24,063 | 3,401.4 / 3,404.8 | +395.2 / +414.5 |
+| `vt_init` | 35,639 / 35,617 | 4,911.6 / 4,885.2 | +126.4 / +174.7 |
+| `vt_ecc_log` | 2,614 / 2,621 | 431.4 / 431.3 | +1,185.4 / +1,188.8 |
+
+Flat stays the default because the small build has not been compared on
+both routes. Its direct synthesis was stopped by the out-of-memory killer in
+technology mapping (`yosys-abc` at 5.0 GB) while other jobs shared the
+machine.
+
+`make synth-small-units` synthesizes the small build hierarchically through
+the direct route (`SYNTH_HIERARCHICAL=1`, ASAP7's minimum keep size of 1,000
+NAND2 equivalents) and adds up the kept modules by unit instance. The flow
+dissolves smaller modules into their parents, so the own logic of
+`vt_subch`, `vt_pwr` and `vt_safe_ctrl` counts as top glue. Nothing is
+optimized across a kept module's ports, so these 344,927 cells cannot be
+compared directly with the earlier flat count of 238,667, which was taken on
+the design before this release's features.
+
+| unit instance (small build) | cells | area (um^2) |
+|---|---|---|
+| `vt_sched` | 163,248 | 17,118.0 |
+| `vt_txq` | 40,134 | 8,889.5 |
+| `vt_init` | 35,770 | 4,639.9 |
+| `vt_actgov` | 25,311 | 3,398.1 |
+| `vt_rdret` | 21,328 | 9,124.0 |
+| `vt_port` (port 0) | 18,893 | 2,609.2 |
+| `vt_port` (port 1) | 18,718 | 2,598.3 |
+| `vt_ecc` | 8,255 | 1,476.8 |
+| `vt_qos` | 6,748 | 888.2 |
+| `vt_refm` | 3,176 | 357.0 |
+| `vt_ecc_log` | 1,272 | 212.3 |
+| top glue (`vt_dmc`, own logic of `vt_subch`, `vt_pwr`, `vt_safe_ctrl`) | 2,074 | 292.0 |
+| total | 344,927 | 51,603.3 |
+
+The subchannel (`vt_sched`, `vt_txq`, `vt_ecc`, `vt_refm`) holds 214,813 of
+these cells, and the scheduler alone 47%.
+
+The large build does not fit next to the simulations on a 24 GB machine, so
+`make synth-large` synthesizes one unit at a time at the large build's
+parameters from the same config and SDC. A whole `vt_subch` ran abc out of
+memory (10 GB after 57 minutes), so the subchannel is synthesized as its
+units (`vt_sched`, `vt_txq`, `vt_refm`, `vt_ecc`, `vt_pwr`), and `make
+synth-large-subch` remains for a machine with more room. Every unit port gets
+the SDC's input and output budget (40% of the period outside), so a path
+that crosses units is timed in two halves. `vt_init`, `vt_actgov` and
+`vt_ecc_log` make up the top glue. Results for one instance of each unit, at
+the slow corner:
 
 | unit | instances | cells | RAM macros | area (um^2) | setup WNS (ps) | worst path |
 |---|---|---|---|---|---|---|
+| `vt_sched` | 2 | 323,200 | 0 | 34,150.7 | -430.9 | `q.wq_waits_on_read` from the queues to the write-drain state, 53 cells, and the configuration to the maintenance pick register, 51 cells |
+| `vt_txq`, `vt_refm`, `vt_ecc`, `vt_pwr` | 2 each | not finished | | | | |
+| `vt_qos` | 1 | 45,003 | 0 | 5,144.9 | +21.0 | port 5's `wr_valid` to port 7's `rd_ready`, 12 cells |
+| `vt_rdret` | 1 | 181,880 | 162 | 61,571.9 | +476.1 | read data queue `out_tag` to `mrr.tag`, 3 cells |
 | `vt_port` | 8 | 23,676 | 0 | 3,401.4 | +395.2 | `cfg` to `s_axi_arready` |
-| `vt_qos` | 1 | 34,980 | 0 | 3,997.7 | -756.9 | `cfg` to `scrub_ready` and each port's `wr_ready`, 37 cells |
-| `vt_subch` | 2 | not finished | | | | |
-| `vt_rdret` | 1 | 147,293 | 162 | 58,398.4 | -692.8 | reorder buffer `busy` to `succ` in `vt_rdret_rob`, 86 cells |
-| `vt_init` | 1 | 27,982 | 0 | 3,830.3 | +143.3 | `maint.row_issued` to `maint.tbl_req` |
-| `vt_actgov` | 1 | 15,237 | 8 | 3,693.2 | +617.6 | ACT counter read stage to `counted` |
+| `vt_init` | 1 | 35,639 | 0 | 4,911.6 | +126.4 | `maint.row_issued` to `maint.tbl_req`, 10 cells |
+| `vt_actgov` | 1 | 108,920 | 8 | 15,736.5 | +475.7 | `act.act_port` to the ACT-cap counters of `vt_actgov_cap`, 25 cells |
 | `vt_ecc_log` | 1 | 2,614 | 0 | 431.4 | +1,185.4 | `clear` to `ue_addr` |
 
-These unit figures were taken before the timing-safe hooks and the ACT-token
-reservation were merged into `vt_qos`. Hold at the fast corner is met in
-every finished unit. The RAM arrays of the plan are all behind
-`vt_ram_1r1w`, which maps an array over 4,096 bits to `fakeregfile_64x64`
-tiles: the write data buffer, the reorder buffers and their descriptors, the
-read data queues and the ACT counters.
+`vt_qos` now keeps its own copy of the queues' free counts and registered
+copies of the configuration it reads, and works out the ACT-token hold for
+every possible count of the cycle's ACTs in advance, so its grants leave as
+the ports' ready within the cycle (it was at -868.5 ps before). The reorder
+buffer of `vt_rdret` keeps its lowest free slot in a register and links each
+slot to its predecessor instead of writing a successor pointer (it was at
+-828.8 ps, 146,974 cells). `vt_actgov` has grown sevenfold since its
+previous run, because `vt_actgov_cap` holds an ACT counter for every port and
+bank (13,562 of its cells are flip-flops). Hold at the fast corner is met in
+every finished unit. The tightest is `vt_actgov` at +1.4 ps, from the ACT
+counter read stage into the counter RAM tiles. The RAM arrays of the plan
+are all behind `vt_ram_1r1w`, which maps an array over 4,096 bits to
+`fakeregfile_64x64` tiles: the write data buffer, the reorder buffers and
+their descriptors, the read data queues and the ACT counters.
 
 ## Measured results
 
@@ -149,7 +216,7 @@ read data queues and the ACT counters.
 |---|---|---|---|
 | hammering tenant (large): bandwidth of each of ports 1 to 7 while port 0 hammers, against port 0 sending row hits at the same request rate | at least 85% | 86.4% to 90.9% with `THROTTLE.FLOOR` 0x0600 (table below); the case passes with the reset floor 0x0480 | `make test` (`top_abo::hammering_tenant`) |
 | ACTs per rank / per bank between ALERT_n at the device and the first RFM (`ABO_MAX_RANK` / `ABO_MAX_BANK`), reset settings | at most 7 / 1 (bound below) | worst 3 / 1 on both builds, equal to the device model's count in every `top_abo` case | `make test` (`top_abo::max_with_one_rfm`, `max_with_two_rfms`, `max_with_four_rfms`) |
-| timing-safe use case, largest difference of a latency bin's share (8-cycle bins) between attacker idle and hammering | at most 2 points | 0.00 points on both builds, every bin equal (400 reads per run); with the mode off 18.75 points (small) and 5.00 points (large) | `make safe-histogram` (`top_safe::use_case_histogram`, `top_safe::mode_off_histogram`) |
+| timing-safe use case, largest difference of a latency bin's share (8-cycle bins) between attacker idle and hammering | at most 2 points | 0.00 points on both builds, every bin equal (400 reads per run); with the mode off 18.75 points (small) and 6.00 points (large) | `make safe-histogram` (`top_safe::use_case_histogram`, `top_safe::mode_off_histogram`) |
 | row-hit read streams across bank groups, data-bus use per subchannel, one rank, refresh excluded | at least 90% | 99.6% on both builds (92.9% with refresh time counted) | `make test` (`top_perf::row_hit_streams_one_rank`) |
 | the same with streams on both ranks (large) | at least 90% | 96.5% on both subchannels | `make test` (`top_perf::row_hit_streams_two_ranks`) |
 | latency-class worst read under full mixed load, REFab | 120 cycles plus one recovery (474 small, 475 large) | 700 (small), 1153 (large) | `make test` (`top_latency::worst_read_under_mixed_load_refab`) |
@@ -160,7 +227,7 @@ read data queues and the ACT counters.
 | timing commit with every rank in self-refresh | the commit bound (161 cycles) | 81 (large), 80 (small) | `make test` (`top_power::timing_commit_in_self_refresh`) |
 | timing violations seen by the device model | zero | zero in every passing test | `make test` |
 | controller clock, small build, setup slack at the ASAP7 slow corner after synthesis | 400 MHz (2.5 ns) | +273.9 ps, on the design before this release's features | `make synth-small` |
-| controller clock, large build by unit | 400 MHz (2.5 ns) | `vt_qos` -756.9 ps, `vt_rdret` -692.8 ps, `vt_subch` not finished, the rest met | `make synth-large` |
+| controller clock, large build by unit | 400 MHz (2.5 ns) | `vt_sched` -430.9 ps; `vt_qos` +21.0 ps, `vt_rdret` +476.1 ps and the top glue and ports met; `vt_txq`, `vt_refm`, `vt_ecc` and `vt_pwr` not finished | `make synth-large` |
 | planted faults killed | 30, at most two waived | 29 killed, 1 waived as equivalent | `make mutants` |
 | Murphi line-protocol model | no error, under 5 minutes | 3,639,815 states, 49 s, no error | `make model` |
 | Murphi queue-pipeline model | no error, under 5 minutes | 296,454 states, 84 s, no error | `make model` |
@@ -217,43 +284,36 @@ tFAW 32 and tRC 167 tCK) that is min(7, 8) = 7 ACTs per rank and 1 per bank.
   its AR to its RD against the specified 897. Other ports' aged row hits
   keep the bank's column path busy, so the aged miss finds no cycle for its
   precharge. The small build and every write meet their bounds.
-- The rule that an RFMab still running when an alert is seen counts as the
-  rank's first RFM is specified but not in the RTL. The recovery issues the
-  full RFM count after the running RFM ends, so a rank hit by an alert during
-  an RFMab (a cadence window or the end of a recovery) gets one RFM more than
-  needed and its first new RFM starts later than 180 ns after the alert. The
-  device model applies the rule and accepts that. The timing-safe cases that
-  count those RFMs are listed as known failures.
 - In the large build `top_review::latency_read_without_act_token` does not
   finish within its watchdog since ACT tokens are reserved from the pick: a
   latency-class port with almost no ACT tokens, reads queued behind another
   port's writes of the same lines, and that other port's row misses to the
   same bank. The small build finishes the case in under 4,000 cycles.
-- Timing-safe slots do not honour ACT-token holds, so a throttled port's
-  slot ACTs take its ACT bucket below zero during the mode, and
-  `top_safe::entry_and_exit_under_traffic` fails on the token checker. The
-  entry drain itself was within its bound (635 against 2678 cycles in the
-  small build) before the token reservation was merged.
-- The spread-out hammering case of timing-safe mode raised no alert, but its
-  stimulus took a shadow count of one RFM per window only to 16 of 32, so it
-  does not yet show that an undersized setting would alert.
-- The 400 MHz clock is not shown for this release. The large build's
-  `vt_qos` (-756.9 ps, the grant leaves combinationally as the ports'
-  ready) and `vt_rdret` (-692.8 ps, encoders in series in the reorder
-  buffer's successor write) fail setup in unit synthesis, `vt_subch` did not
-  finish, and the ACT-token hold now reaches the scheduler's stage 1 through
-  about ten gate levels that no synthesis run has timed. No placement or
-  routing (`make pnr`) exists yet.
-- `vt_subch`'s timing-safe interface port has no modport, against the house
-  style.
+- The 400 MHz clock is not shown for the whole design. In unit synthesis of
+  the large build `vt_sched` misses setup by 430.9 ps. Its worst paths are
+  the write-drain decision, a count over every write-queue entry's
+  `wq_waits_on_read` from the queues into `drain_high_q` (53 cells), and the
+  configuration into the maintenance pick register (51 cells). Neither has
+  been pipelined yet. `vt_txq`, `vt_refm`, `vt_ecc` and `vt_pwr` had not
+  finished synthesis at the large build's parameters, and a whole `vt_subch`
+  ran abc out of memory. No placement or routing (`make pnr`) exists yet.
+- Unit synthesis times each unit port against a fixed 40% budget, so a path
+  that crosses units, such as the ACT-token hold from the reservation sum of
+  `vt_qos` into the scheduler's stage 1, is timed only in two halves.
+- `vt_actgov` meets hold at the fast corner by only 1.4 ps, from the ACT
+  counter read stage into the counter RAM tiles, before clock tree
+  synthesis.
+- The scrubber is admitted only in cycles in which no port is eligible, so
+  ports that keep admission busy in every cycle hold scrub requests back
+  without bound, as the specification states. No test measures how long a
+  scrub waits under such load.
 - The hammering target is met with a small margin, and port 0 is held as
   much by its own read latency as by the floor.
-- No line or branch coverage is measured and there is no `formal` or
-  `coverage` target. The refresh-debt and ABO properties of `vt_refm` and the
-  starvation bound of `vt_qos` are written as one-expression assertions for
-  SymbiYosys but have not been proved. The design review's planned unit tests
-  of `vt_txq` (same-cycle insert with PRE or ACT, retire and insert in one
-  cycle) and the synthesis timing of `vt_sched` at large size do not exist.
-- CI time has not been shown within its aims. A full `bash .ci/run` before
-  the final merge took about an hour on 8 cores, most of it the large build's
-  top-level cases and its 20-minute model compile.
+- No line or branch coverage is measured and there is no `coverage`
+  target. `make formal` fails: of the one-expression properties of `vt_refm`
+  and `vt_qos` some are proved, several are undecided within their time
+  limit, and the write-queue admission property of `vt_qos` has a
+  counterexample in bounded model checking (`dv/formal/README.rst`).
+- The elaboration check does not find an undriven internal signal, because
+  `read_slang` ties it to x before `check` runs.
+CI_ITEM
