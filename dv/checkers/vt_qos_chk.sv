@@ -41,20 +41,28 @@ module vt_qos_chk
 
   localparam int unsigned COUNT_W = 16;
   localparam int unsigned PRODUCT_W = 48;
+  localparam int unsigned BOUND_W = 32;
   localparam int unsigned RATE_ONE_LINE = LINE_BYTES << 8;
   localparam int unsigned OVERDRAFT = (NUM_SUBCH - 1) * RATE_ONE_LINE;
 
   // The arbiter's own free counts follow the queue's
+  f_rq_free_copy :
   assert property (@(posedge clk) !rst_n || int'(rq_free_copy) == int'(rq_free));
+  f_wq_free_copy :
   assert property (@(posedge clk) !rst_n || int'(wq_free_copy) == int'(wq_free));
 
   // At most one admission per cycle, and never into a full queue
+  f_one_grant :
   assert property (@(posedge clk) !rst_n || $countones({grant, scrub_pick}) <= 1);
   // A grant needs a free entry beyond the insert already under way
+  f_rq_space :
   assert property (@(posedge clk) !rst_n || rq_grant == '0 || int'(rq_free) > int'(insert_valid && !insert_write));
+  f_wq_space :
   assert property (@(posedge clk) !rst_n || wq_grant == '0 && !scrub_pick || int'(wq_free) > int'(insert_valid && insert_write));
+  f_scrub_alone :
   assert property (@(posedge clk) !rst_n || !scrub_pick || grant == '0);
   // A waiting scrub with room takes every cycle in which no port is eligible
+  f_scrub_idle :
   assert property (@(posedge clk) !rst_n || safe_mode || !scrub_valid || !scrub_room ||
                    eligible != '0 || scrub_pick);
 
@@ -67,8 +75,8 @@ module vt_qos_chk
 
   for (genvar n = 0; n < NUM_PORTS; n++) begin : g_wait
     logic [COUNT_W-1:0] drr_bound;
-    logic [COUNT_W-1:0] lat_bound;
-    logic [COUNT_W-1:0] bound;
+    logic [BOUND_W-1:0] lat_bound;
+    logic [BOUND_W-1:0] bound;
     logic bounded;
     logic waiting;
     logic [COUNT_W-1:0] other_count;
@@ -104,10 +112,10 @@ module vt_qos_chk
       if (|is_lat) begin
         if (lat_rate >= PRODUCT_W'(RATE_ONE_LINE)) bounded = 1'b0;
         else
-          lat_bound = COUNT_W'((lat_budget + lat_rate * PRODUCT_W'(drr_bound + 1)) /
+          lat_bound = BOUND_W'((lat_budget + lat_rate * PRODUCT_W'(drr_bound + 1)) /
                                (PRODUCT_W'(RATE_ONE_LINE) - lat_rate));
       end
-      bound = drr_bound + lat_bound;
+      bound = BOUND_W'(drr_bound) + lat_bound;
     end
 
     // Grants to other requesters since this port's request became eligible. The
@@ -131,9 +139,12 @@ module vt_qos_chk
     assign lat_spent = PRODUCT_W'(lat_count) * PRODUCT_W'(RATE_ONE_LINE);
 
     // One-expression forms for the formal flow
+    f_other_grants :
     assert property (@(posedge clk) !rst_n || !waiting || other_count <= drr_bound);
+    f_lat_spent :
     assert property (@(posedge clk) !rst_n || !waiting ||
                      lat_spent <= lat_budget + lat_rate * PRODUCT_W'(cycle_count + 1));
+    f_wait_bound :
     assert property (@(posedge clk) !rst_n || !waiting || !bounded ||
                      other_count + lat_count <= bound);
 
@@ -144,22 +155,23 @@ module vt_qos_chk
 `endif
 
     // Admission wait in cycles, per direction. The other direction of the same
-    // port may go once in the port's turn, so a port whose turn is a single line
-    // can see a whole round of the other ports twice.
+    // port may go once in the port's turn. Both fit in one turn only from a
+    // quantum of 128 bytes, below that a whole round of the other ports can
+    // come twice.
     logic [COUNT_W-1:0] cycle_bound;
-    logic [COUNT_W-1:0] cycle_lat;
-    logic [COUNT_W-1:0] cycle_total;
+    logic [BOUND_W-1:0] cycle_lat;
+    logic [BOUND_W-1:0] cycle_total;
     logic [PRODUCT_W-1:0] cycle_lat_budget;
 
-    assign cycle_bound = (turn[n] >= COUNT_W'(2)) ? drr_bound + 1'b1 : 2 * drr_bound + 1'b1;
+    assign cycle_bound = (cfg.port[n].quantum >= 16'd128) ? drr_bound + 1'b1 : 2 * drr_bound + 1'b1;
     assign cycle_lat_budget = lat_budget + lat_rate * PRODUCT_W'(cycle_bound + 1'b1);
 
     always_comb begin
       cycle_lat = '0;
       if (|is_lat && bounded) begin
-        cycle_lat = COUNT_W'(cycle_lat_budget / (PRODUCT_W'(RATE_ONE_LINE) - lat_rate));
+        cycle_lat = BOUND_W'(cycle_lat_budget / (PRODUCT_W'(RATE_ONE_LINE) - lat_rate));
       end
-      cycle_total = cycle_bound + cycle_lat;
+      cycle_total = BOUND_W'(cycle_bound) + cycle_lat;
     end
 
     for (genvar d = 0; d < 2; d++) begin : g_dir
@@ -236,6 +248,6 @@ bind vt_qos_arb vt_qos_chk #(
     .rq_free_copy(rq_free),
     .wq_free_copy(wq_free),
     .insert_valid(admit.valid),
-    .insert_write(admit.req.write),
+    .insert_write(admit.req.write || admit.req.scrub),
     .safe_mode   (safe_mode)
 );

@@ -519,3 +519,79 @@ async def rotation_backlogged(dut):
             bench.heads[n][k][0].clear()
             bench.heads[n][k][1].clear()
     await drain(bench)
+
+
+@cocotb.test()
+async def quanta_below_two_lines(dut):
+    """Backlogged reads and writes at quanta of 65 to 127 bytes stay within the admission bound."""
+    ports = int(dut.NUM_PORTS.value)
+    subch = int(dut.NUM_SUBCH.value)
+    quantum = [(65, 96, 127)[n % 3] for n in range(ports)]
+    cfg = ample_cfg(ports, subch, quantum)
+    await start(dut, cfg)
+    rng = random.Random(8)
+    bench = QosBench(dut, rng, cfg)
+    bench.release_prob = 1.0
+    for _ in range(3000):
+        for n in range(ports):
+            for k in range(subch):
+                while len(bench.heads[n][k][0]) < 2:
+                    bench.offer(n, k, 0)
+                while len(bench.heads[n][k][1]) < 2:
+                    bench.offer(n, k, 1)
+        await bench.cycle()
+    dut._log.info("grants per port %s", bench.grants)
+
+    # Shares follow the quanta
+    total = sum(bench.grants)
+    for n in range(ports):
+        want = total * quantum[n] / sum(quantum)
+        assert abs(bench.grants[n] - want) < 0.05 * want + 2, \
+            f"port {n}: {bench.grants[n]} grants, expected about {want:.0f}"
+    for n in range(ports):
+        for k in range(subch):
+            bench.heads[n][k][0].clear()
+            bench.heads[n][k][1].clear()
+    await drain(bench)
+
+
+@cocotb.test()
+async def latency_burst_near_line_rate(dut):
+    """A full latency bucket of almost 64 KiB at almost a line per cycle holds the other ports back."""
+    ports = int(dut.NUM_PORTS.value)
+    subch = int(dut.NUM_SUBCH.value)
+    cfg = ample_cfg(ports, subch, [256] * ports)
+    lat = ports - 1
+    cfg["lat_en"] = 1
+    cfg["lat_port"] = lat
+    cfg["lat_check"] = True
+    # With this burst and rate a 16-bit bound in the checker wraps to a few hundred cycles
+    cfg["byte_rate"][lat] = 0x3FFF
+    cfg["byte_burst"][lat] = 0xFF81
+    await start(dut, cfg)
+    rng = random.Random(9)
+    bench = QosBench(dut, rng, cfg)
+    bench.release_prob = 1.0
+
+    # Fill the latency bucket
+    for _ in range(1100):
+        await bench.cycle()
+
+    # Latency reads against backlogged ports, shorter than the bucket lasts in both subchannels
+    for _ in range(600):
+        for n in range(ports):
+            for k in range(subch):
+                while len(bench.heads[n][k][0]) < 2:
+                    bench.offer(n, k, 0)
+                if n != lat:
+                    while len(bench.heads[n][k][1]) < 2:
+                        bench.offer(n, k, 1)
+        await bench.cycle()
+    dut._log.info("latency grants %d, grants per port %s", bench.lat_checks, bench.grants)
+    assert bench.lat_checks > 500 * subch
+
+    for n in range(ports):
+        for k in range(subch):
+            bench.heads[n][k][0].clear()
+            bench.heads[n][k][1].clear()
+    await drain(bench)
