@@ -23,8 +23,9 @@ The last rule keeps one entry of every queue for each port that holds none
 of it. A port (other than the latency-class port) whose request finds its
 own count at zero is therefore never turned away for lack of room, however
 full the other ports keep the queue. The latency-class port is exempt
-because it has ``LAT_RESERVE``, and the scrubber always leaves the ``P - 1``
-entries free.
+because it has ``LAT_RESERVE``. The scrubber leaves ``P`` entries free,
+one more than a port, because scrubs can fill the write queue while every
+port holds none of it.
 
 ``QOS_QCAP`` resets to the whole queue (``RQ_CAP`` 64 and ``WQ_CAP`` 32 in the
 large build, 32 and 16 in the small build). A port working alone should get
@@ -43,7 +44,7 @@ turn. When a turn ends, the next turn goes to the next eligible port in
 increasing port order, wrapping from the highest port to port 0.
 
 The scrubber is granted in every cycle in which it has a request, no port is
-eligible and the write queue has room beyond the ``P - 1`` reserved entries.
+eligible and the write queue has room beyond ``P`` reserved entries.
 A cycle in which ports are eligible but none is granted, because the port
 whose turn comes next lacks the deficit for a line (a quantum below 64
 bytes), is not given to the scrubber.

@@ -100,8 +100,9 @@ module vt_qos_arb
 
   // Queue space, less the insert of this cycle. The write queue may report
   // zero free entries while an insert is under way, so compare, never subtract.
-  // A port that already holds entries of a queue, and the scrubber, leave
-  // NUM_PORTS - 1 entries free for the ports that hold none.
+  // A port that already holds entries of a queue leaves NUM_PORTS - 1 entries
+  // free for the ports that hold none. The scrubber leaves NUM_PORTS, because
+  // every port may hold none of the write queue while scrubs fill it.
   localparam int unsigned PORT_RESERVE = NUM_PORTS - 1;
 
   logic [RQ_CNT_W:0] rq_need_lat;
@@ -109,11 +110,13 @@ module vt_qos_arb
   logic [RQ_CNT_W:0] rq_need_more;
   logic [WQ_CNT_W:0] wq_need;
   logic [WQ_CNT_W:0] wq_need_more;
+  logic [WQ_CNT_W:0] wq_need_scrub;
   logic rq_space_lat;
   logic rq_space_other;
   logic rq_space_more;
   logic wq_space;
   logic wq_space_more;
+  logic wq_space_scrub;
 
   assign rq_need_lat = (RQ_CNT_W + 1)'(rq_insert);
   assign rq_need_other = rq_need_lat + (lat_en ? (RQ_CNT_W + 1)'(lat_reserve) : '0);
@@ -125,6 +128,8 @@ module vt_qos_arb
   assign wq_need_more = wq_need + (WQ_CNT_W + 1)'(PORT_RESERVE);
   assign wq_space = wq_free > wq_need;
   assign wq_space_more = wq_free > wq_need_more;
+  assign wq_need_scrub = wq_need_more + 1'b1;
+  assign wq_space_scrub = wq_free > wq_need_scrub;
 
   // Per-port occupancy of this subchannel's queues
   logic [NUM_PORTS-1:0][RQ_CNT_W-1:0] rq_count;
@@ -316,7 +321,7 @@ module vt_qos_arb
   // The scrubber goes only when no port is eligible. Waiting for the round-robin
   // outcome as well, to also use the cycles in which the first eligible port lacks
   // the deficit for a line, makes scrub_ready miss timing.
-  assign scrub_pick = !(|(rd_ok | wr_ok)) && scrub_valid && wq_space_more && !safe_mode;
+  assign scrub_pick = !(|(rd_ok | wr_ok)) && scrub_valid && wq_space_scrub && !safe_mode;
   assign scrub_ready = scrub_pick;
   assign rd_ready = rq_grant;
   assign wr_ready = wq_grant;

@@ -242,7 +242,7 @@ bind vt_qos_arb vt_qos_chk #(
     .lat_grant  (lat_grant),
     .scrub_pick (scrub_pick),
     .scrub_valid(scrub_valid),
-    .scrub_room (wq_space_more),
+    .scrub_room (wq_space_scrub),
     .rq_free     (admit.rq_free),
     .wq_free     (admit.wq_free),
     .rq_free_copy(rq_free),
