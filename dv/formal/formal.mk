@@ -3,7 +3,7 @@ SBY ?= sby
 FORMAL_DIR = $(BUILD)/formal
 FORMAL_JOBS ?= 2
 FORMAL_TASKS = vt_refm.gates vt_refm.debt_short vt_qos.starvation vt_qos.starvation_lat vt_refm.gates_bmc \
-  vt_qos.starvation_bmc vt_qos.starvation_lat_bmc vt_qos.wait_bmc
+  vt_qos.starvation_bmc vt_qos.starvation_lat_bmc vt_qos.wait_bmc vt_qos.admission
 
 .PHONY: formal $(addprefix formal-,$(FORMAL_TASKS))
 

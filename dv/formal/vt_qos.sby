@@ -25,10 +25,10 @@ nolat: read_slang -DFORMAL --unroll-limit=65536 -f rtl/vt_dmc_common.f dv/checke
 lat: read_slang -DFORMAL --unroll-limit=65536 -f rtl/vt_dmc_common.f dv/checkers/vt_qos_chk.sv dv/formal/vt_qos_formal.sv --top vt_qos_formal -G LAT_PORT=0
 prep -top vt_qos_formal
 # the admission checks at the top of the checker are left to their own task
-starvation_bound: chformal -assert -remove vt_qos_formal/a:src=*vt_qos_chk.sv:4?.*
-# the wait bounds alone, without the room lemmas that come after them
-wait_bmc: chformal -assert -remove vt_qos_formal/a:src=*vt_qos_chk.sv:1[89]?.*
-admission: chformal -assert -remove vt_qos_formal/a:src=*vt_qos_chk.sv:1??.*
+starvation_bound: chformal -assert -remove vt_qos_formal/*.u_qos_chk.f_*
+# the wait bounds alone, without the room lemmas
+wait_bmc: chformal -assert -remove vt_qos_formal/*.f_room_*
+admission: chformal -assert -remove vt_qos_formal/*.g_wait*
 
 [files]
 rtl/ rtl/

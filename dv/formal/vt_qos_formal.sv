@@ -117,9 +117,7 @@ module vt_qos_formal
   end
 
   // Settings of the bound table, fixed in the netlist so that the bucket and
-  // bound arithmetic folds. Quanta are 64 or 256 bytes, because the checker
-  // picks E = D + 1 from a turn of two lines or more, which matches the rule
-  // for a quantum of 128 bytes or more only while quanta are whole lines.
+  // bound arithmetic folds. Quanta are 64 or 256 bytes, one of each rule for E.
   always_comb begin
     cfg          = cfg_in;
     cfg.lat_en   = LAT_PORT >= 0;
@@ -134,8 +132,8 @@ module vt_qos_formal
   end
 
   // Queue occupancy behind the admit bus
-  assign rq_insert = admit[0].valid && !admit[0].req.write;
-  assign wq_insert = admit[0].valid && admit[0].req.write;
+  assign rq_insert = admit[0].valid && !(admit[0].req.write || admit[0].req.scrub);
+  assign wq_insert = admit[0].valid && (admit[0].req.write || admit[0].req.scrub);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -171,6 +169,29 @@ module vt_qos_formal
       assume (int'(wq_release_port) < NUM_PORTS);
       assume (wq_count[wq_release_port[PORT_IDX_W-1:0]] != '0);
     end
+  end
+
+  // Timing-safe state as vt_safe_ctrl moves it. On is reached only through
+  // entering and with both queues empty and no insert on the admit bus, because
+  // the per-port shares of the mode hold only when it starts from empty queues.
+  always_ff @(posedge clk) begin
+    if (started && !$past(rst_n)) begin
+      assume (safe_state == SAFE_OFF);
+    end else if (started) begin
+      unique case ($past(safe_state))
+        SAFE_OFF:      assume (safe_state inside {SAFE_OFF, SAFE_ENTERING});
+        SAFE_ENTERING: assume (safe_state inside {SAFE_ENTERING, SAFE_OFF, SAFE_ON});
+        SAFE_ON:       assume (safe_state inside {SAFE_ON, SAFE_LEAVING});
+        default:       assume (safe_state inside {SAFE_LEAVING, SAFE_OFF});
+      endcase
+      if (safe_state == SAFE_ON && $past(safe_state) == SAFE_ENTERING) begin
+        assume ($past(rq_used) == '0 && $past(wq_used) == '0 && !$past(admit[0].valid));
+      end
+    end
+  end
+
+  always_comb begin
+    if (!rst_n) assume (safe_state == SAFE_OFF);
   end
 
   // Requests name their own port, and ACTs a port of the build
