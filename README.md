@@ -314,6 +314,11 @@ tFAW 32 and tRC 167 tCK) that is min(7, 8) = 7 ACTs per rank and 1 per bank.
   and `vt_qos` some are proved, several are undecided within their time
   limit, and the write-queue admission property of `vt_qos` has a
   counterexample in bounded model checking (`dv/formal/README.rst`).
+- The bound checker of admission (`vt_qos_chk`) takes the build's number of
+  subchannels at its default of two, so in the small build its latency-class
+  budget is 64 bytes looser than the specification gives. Its wait counters
+  are 16 bits wide, so a wait of over 65,535 cycles would wrap and hide a
+  violation of a long latency-class bound.
 - The elaboration check does not find an undriven internal signal, because
   `read_slang` ties it to x before `check` runs.
 CI_ITEM
