@@ -158,6 +158,10 @@ async def worst_read_under_mixed_load(dut, name, refsb):
     for port in load_ports:
         await env.reg_write(f"QOS_BYTE_RATE({port})", 0xFFFF)
 
+    # Throttling off, so the hammer keeps raising alerts for the whole measurement
+    throttle = await env.reg_read("THROTTLE")
+    await env.reg_write("THROTTLE", throttle & ~(1 << 24))
+
     # Load first, so the queues are full when the first latency-class read goes
     generators = [HammerTraffic(bench.ports[0], f"{name}-hammer", *hammer, depth=8)]
     for port in load_ports:
