@@ -214,13 +214,13 @@ their descriptors, the read data queues and the ACT counters.
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| hammering tenant (large): bandwidth of each of ports 1 to 7 while port 0 hammers, against port 0 sending row hits at the same request rate | at least 85% | 86.4% to 90.9% with `THROTTLE.FLOOR` 0x0600 (table below); the case passes with the reset floor 0x0480 | `make test` (`top_abo::hammering_tenant`) |
+| hammering tenant (large): bandwidth of each of ports 1 to 7 while port 0 hammers, against port 0 sending row hits at the same request rate | at least 85% | 88.7% to 91.1% (table below) | `make test` (`top_abo::hammering_tenant`) |
 | ACTs per rank / per bank between ALERT_n at the device and the first RFM (`ABO_MAX_RANK` / `ABO_MAX_BANK`), reset settings | at most 7 / 1 (bound below) | worst 3 / 1 on both builds, equal to the device model's count in every `top_abo` case | `make test` (`top_abo::max_with_one_rfm`, `max_with_two_rfms`, `max_with_four_rfms`) |
 | timing-safe use case, largest difference of a latency bin's share (8-cycle bins) between attacker idle and hammering | at most 2 points | 0.00 points on both builds, every bin equal (400 reads per run); with the mode off 18.75 points (small) and 6.00 points (large) | `make safe-histogram` (`top_safe::use_case_histogram`, `top_safe::mode_off_histogram`) |
 | row-hit read streams across bank groups, data-bus use per subchannel, one rank, refresh excluded | at least 90% | 99.6% on both builds (92.9% with refresh time counted) | `make test` (`top_perf::row_hit_streams_one_rank`) |
 | the same with streams on both ranks (large) | at least 90% | 96.5% on both subchannels | `make test` (`top_perf::row_hit_streams_two_ranks`) |
 | latency-class worst read under full mixed load, REFab | 120 cycles plus one recovery (474 small, 475 large) | 700 (small), 1153 (large) | `make test` (`top_latency::worst_read_under_mixed_load_refab`) |
-| the same, REFsb | 120 cycles plus one recovery | within the bound on both builds (the case passes) | `make test` (`top_latency::worst_read_under_mixed_load_refsb`) |
+| the same, REFsb | 120 cycles plus one recovery (474 small, 475 large) | 358 (small), 451 (large) | `make test` (`top_latency::worst_read_under_mixed_load_refsb`) |
 | starved port (quantum 64) against row-hit streams: AR to RD, last W to B, B to WR, in cycles | at most 897, 65, 1344 (large), 849, 17, 1344 (small) | 2497, 24, 1063 (large), 740, 8, 1051 (small) | `make test` (`top_qos::starvation_bound_at_minimum_weight`) |
 | partial-write stream against the same lines sent as a full-line read and a full-line write | at least 95% | 102% (small), 97% (large) | `make test` (`top_review::dr16_partial_write_stream`) |
 | refresh debt across self-refresh, counted by the device model outside self-refresh | never above `REF_CFG.POSTPONE` | within the limit on every rank of both builds | `make test` (`top_power::no_refresh_debt_lost_across_self_refresh`) |
@@ -228,6 +228,7 @@ their descriptors, the read data queues and the ACT counters.
 | timing violations seen by the device model | zero | zero in every passing test | `make test` |
 | controller clock, small build, setup slack at the ASAP7 slow corner after synthesis | 400 MHz (2.5 ns) | +273.9 ps, on the design before this release's features | `make synth-small` |
 | controller clock, large build by unit | 400 MHz (2.5 ns) | `vt_sched` -430.9 ps; `vt_qos` +21.0 ps, `vt_rdret` +476.1 ps and the top glue and ports met; `vt_txq`, `vt_refm`, `vt_ecc` and `vt_pwr` not finished | `make synth-large` |
+| `bash .ci/run` on 8 cores: lint, elab and test, and the whole run | about 10 minutes, at most 30 minutes and 150 CPU minutes | 24.9 minutes wall and 107.7 CPU minutes for the whole run, with a synthesis job sharing the machine | `bash .ci/run` |
 | planted faults killed | 30, at most two waived | 29 killed, 1 waived as equivalent | `make mutants` |
 | Murphi line-protocol model | no error, under 5 minutes | 3,639,815 states, 49 s, no error | `make model` |
 | Murphi queue-pipeline model | no error, under 5 minutes | 296,454 states, 84 s, no error | `make model` |
@@ -239,21 +240,20 @@ one bank in flight, so every read is an ACT, against a device model with
 alert threshold 32 and 2 RFMs per alert. Ports 1 to 7 read random lines with
 a quantum and a number of reads in flight that follow their weight.
 Bandwidth is bytes of completed reads per cycle over 14,000 cycles, measured
-once the throttle holds port 0 at its floor. In the baseline port 0 sends
-row hits at the request rate it got while hammering. The table was taken
-with `THROTTLE.FLOOR` at 0x0600. The reset floor is now 0x0480, with which
-the case passes, but its per-port figures have not been printed since.
+once the throttle holds port 0 at its floor (`THROTTLE` at reset, floor
+0x0480). In the baseline port 0 sends row hits at the request rate it got
+while hammering. Four alerts were raised in the measured 14,000 cycles.
 
 | port | weight (bytes) | baseline (B/cycle) | hammering (B/cycle) | share |
 |---|---|---|---|---|
-| 0 | 256 | 1.40 | 1.40 | 100.0% |
-| 1 | 128 | 3.52 | 3.20 | 90.9% |
-| 2 | 256 | 6.93 | 6.06 | 87.5% |
-| 3 | 384 | 10.10 | 9.08 | 89.9% |
-| 4 | 512 | 13.30 | 11.81 | 88.8% |
-| 5 | 128 | 3.60 | 3.11 | 86.4% |
-| 6 | 256 | 6.99 | 6.13 | 87.6% |
-| 7 | 512 | 13.19 | 11.81 | 89.5% |
+| 0 | 256 | 1.35 | 1.35 | 100.0% |
+| 1 | 128 | 3.53 | 3.20 | 90.7% |
+| 2 | 256 | 6.69 | 6.09 | 91.1% |
+| 3 | 384 | 10.09 | 9.10 | 90.1% |
+| 4 | 512 | 12.95 | 11.80 | 91.1% |
+| 5 | 128 | 3.57 | 3.23 | 90.5% |
+| 6 | 256 | 6.81 | 6.08 | 89.3% |
+| 7 | 512 | 13.00 | 11.53 | 88.7% |
 
 ## The Max bound
 
@@ -321,4 +321,8 @@ tFAW 32 and tRC 167 tCK) that is min(7, 8) = 7 ACTs per rank and 1 per bank.
   violation of a long latency-class bound.
 - The elaboration check does not find an undriven internal signal, because
   `read_slang` ties it to x before `check` runs.
-CI_ITEM
+- `bash .ci/run` has been timed on 8 cores only. Its CPU time (below) puts
+  it at about an hour on a 2-core machine, inside CI's limit but over the
+  half-hour aim. The longest items are the large build's timing-safe
+  histogram cases (up to 14 minutes each) and the two-rank timing checker
+  unit bench (about 7 minutes, most of it per-cycle Python).
