@@ -164,8 +164,9 @@ Architecture review
        the previous command, a 2:1 select with a parallel class pick, and the
        command mux.
      - ``make synth-large-sched``, timing of vt_sched at the large build's
-       parameters, slow corner: -430.9 ps, so the finding is not closed (see
-       the README's known issues)
+       parameters, slow corner: register-to-register paths meet timing
+       (+465.9 ps), paths from the unit's inputs miss by up to 430.9 ps
+       under the unit budgets (see the README's known issues)
    * - DR13
      - The read data queue was sized small, but the credit loop from RD issue
        to its exit is about 17 cycles, so fewer than 16 lines hold RD issue

@@ -187,13 +187,25 @@ the slow corner:
 | unit | instances | cells | RAM macros | area (um^2) | setup WNS (ps) | worst path |
 |---|---|---|---|---|---|---|
 | `vt_sched` | 2 | 323,200 | 0 | 34,150.7 | -430.9 | `q.wq_waits_on_read` from the queues to the write-drain state, 53 cells, and the configuration to the maintenance pick register, 51 cells |
-| `vt_txq`, `vt_refm`, `vt_ecc`, `vt_pwr` | 2 each | not finished | | | | |
+| `vt_txq` | 2 | 103,909 | 17 | 16,777.9 | -1,595.8 | `cfg` through the unit to `admit.wq_release_port`, 32 cells |
+| `vt_refm` | 2 | 3,291 | 0 | 379.8 | -249.6 | `cfg` through the unit to `maint.ref_close`, 23 cells |
+| `vt_ecc` | 2 | 7,300 | 0 | 1,388.8 | +376.1 | `cfg` to `scrub_valid` |
+| `vt_pwr` | 2 | 760 | 0 | 85.1 | +142.0 | `cfg` to `maint.pwr_req` |
 | `vt_qos` | 1 | 45,003 | 0 | 5,144.9 | +21.0 | port 5's `wr_valid` to port 7's `rd_ready`, 12 cells |
 | `vt_rdret` | 1 | 181,880 | 162 | 61,571.9 | +476.1 | read data queue `out_tag` to `mrr.tag`, 3 cells |
 | `vt_port` | 8 | 23,676 | 0 | 3,401.4 | +395.2 | `cfg` to `s_axi_arready` |
 | `vt_init` | 1 | 35,639 | 0 | 4,911.6 | +126.4 | `maint.row_issued` to `maint.tbl_req`, 10 cells |
 | `vt_actgov` | 1 | 108,920 | 8 | 15,736.5 | +475.7 | `act.act_port` to the ACT-cap counters of `vt_actgov_cap`, 25 cells |
 | `vt_ecc_log` | 1 | 2,614 | 0 | 431.4 | +1,185.4 | `clear` to `ue_addr` |
+
+Every failing path of `vt_sched`, `vt_txq` and `vt_refm` starts at a unit
+input. Paths from register to register meet timing inside each of them
+(+465.9 ps in `vt_sched`, +786.5 ps in `vt_txq`, timed with OpenSTA on the
+same netlists). A path from an input to an output gets only 20% of the
+period under the budgets, so `cfg`, which comes from registers and changes
+only at a timing commit, sets most of these figures. Whether they fail in
+the whole design depends on where each input starts in the neighbouring
+unit, which only a synthesis of the whole large build can show.
 
 `vt_qos` now keeps its own copy of the queues' free counts and registered
 copies of the configuration it reads, and works out the ACT-token hold for
@@ -227,7 +239,7 @@ their descriptors, the read data queues and the ACT counters.
 | timing commit with every rank in self-refresh | the commit bound (161 cycles) | 81 (large), 80 (small) | `make test` (`top_power::timing_commit_in_self_refresh`) |
 | timing violations seen by the device model | zero | zero in every passing test | `make test` |
 | controller clock, small build, setup slack at the ASAP7 slow corner after synthesis | 400 MHz (2.5 ns) | +273.9 ps, on the design before this release's features | `make synth-small` |
-| controller clock, large build by unit | 400 MHz (2.5 ns) | `vt_sched` -430.9 ps; `vt_qos` +21.0 ps, `vt_rdret` +476.1 ps and the top glue and ports met; `vt_txq`, `vt_refm`, `vt_ecc` and `vt_pwr` not finished | `make synth-large` |
+| controller clock, large build by unit | 400 MHz (2.5 ns) | `vt_txq` -1,595.8 ps, `vt_sched` -430.9 ps and `vt_refm` -249.6 ps on paths from their inputs (register to register met); `vt_qos` +21.0 ps, `vt_rdret` +476.1 ps, `vt_ecc`, `vt_pwr`, the top glue and the ports met | `make synth-large` |
 | `bash .ci/run` on 8 cores: lint, elab and test, and the whole run | about 10 minutes, at most 30 minutes and 150 CPU minutes | 24.9 minutes wall and 107.7 CPU minutes for the whole run, with a synthesis job sharing the machine | `bash .ci/run` |
 | planted faults killed | 30, at most two waived | 29 killed, 1 waived as equivalent | `make mutants` |
 | Murphi line-protocol model | no error, under 5 minutes | 3,639,815 states, 49 s, no error | `make model` |
@@ -290,13 +302,14 @@ tFAW 32 and tRC 167 tCK) that is min(7, 8) = 7 ACTs per rank and 1 per bank.
   port's writes of the same lines, and that other port's row misses to the
   same bank. The small build finishes the case in under 4,000 cycles.
 - The 400 MHz clock is not shown for the whole design. In unit synthesis of
-  the large build `vt_sched` misses setup by 430.9 ps. Its worst paths are
-  the write-drain decision, a count over every write-queue entry's
-  `wq_waits_on_read` from the queues into `drain_high_q` (53 cells), and the
-  configuration into the maintenance pick register (51 cells). Neither has
-  been pipelined yet. `vt_txq`, `vt_refm`, `vt_ecc` and `vt_pwr` had not
-  finished synthesis at the large build's parameters, and a whole `vt_subch`
-  ran abc out of memory. No placement or routing (`make pnr`) exists yet.
+  the large build `vt_txq` (-1,595.8 ps), `vt_sched` (-430.9 ps) and
+  `vt_refm` (-249.6 ps) miss setup on paths that start at their inputs. The
+  worst are `cfg` through `vt_txq` to the write-queue release port (32
+  cells), `q.wq_waits_on_read` into the scheduler's write-drain state (53
+  cells, a count over every write-queue entry), and `cfg` through `vt_refm`
+  to its close requests (23 cells). Register-to-register paths meet timing in
+  all three. None of these paths has been pipelined, a whole `vt_subch` ran
+  abc out of memory, and no placement or routing (`make pnr`) exists yet.
 - Unit synthesis times each unit port against a fixed 40% budget, so a path
   that crosses units, such as the ACT-token hold from the reservation sum of
   `vt_qos` into the scheduler's stage 1, is timed only in two halves.
