@@ -78,6 +78,14 @@ class QosBench:
         self.heads[port][subch][write].append(
             (pack_req(port, write, partial, tag, addr), data, strb if write else 0))
 
+    def keep_backlogged(self, port, writes=True):
+        """Keep two reads, and two writes unless told otherwise, waiting at each subchannel."""
+        for k in range(self.subch):
+            while len(self.heads[port][k][0]) < 2:
+                self.offer(port, k, 0)
+            while writes and len(self.heads[port][k][1]) < 2:
+                self.offer(port, k, 1)
+
     def drive_heads(self):
         dut = self.dut
         rd_valid = wr_valid = 0
@@ -361,11 +369,7 @@ async def weighted_shares(dut):
     bench.release_prob = 1.0
     for _ in range(4000):
         for n in range(ports):
-            for k in range(subch):
-                while len(bench.heads[n][k][0]) < 2:
-                    bench.offer(n, k, 0)
-                while len(bench.heads[n][k][1]) < 2:
-                    bench.offer(n, k, 1)
+            bench.keep_backlogged(n)
         await bench.cycle()
     total = sum(bench.grants)
     weights = [1 + (n % 4) for n in range(ports)]
@@ -399,15 +403,12 @@ async def latency_priority(dut):
     bench.release_prob = 0.45
     for _ in range(3000):
         for n in range(ports):
+            if n != cfg["lat_port"]:
+                bench.keep_backlogged(n)
+                continue
             for k in range(subch):
-                if n == cfg["lat_port"]:
-                    if rng.random() < 0.1:
-                        bench.offer(n, k, 0)
-                else:
-                    while len(bench.heads[n][k][0]) < 2:
-                        bench.offer(n, k, 0)
-                    while len(bench.heads[n][k][1]) < 2:
-                        bench.offer(n, k, 1)
+                if rng.random() < 0.1:
+                    bench.offer(n, k, 0)
         await bench.cycle()
     dut._log.info("latency grants %d, grants per port %s", bench.lat_checks, bench.grants)
     assert bench.lat_checks > 50
@@ -497,11 +498,7 @@ async def rotation_backlogged(dut):
     bench.release_prob = 1.0
     for _ in range(1500):
         for n in eligible:
-            for k in range(subch):
-                while len(bench.heads[n][k][0]) < 2:
-                    bench.offer(n, k, 0)
-                while len(bench.heads[n][k][1]) < 2:
-                    bench.offer(n, k, 1)
+            bench.keep_backlogged(n)
         await bench.cycle()
 
     # Compare from the first whole turn on
@@ -534,11 +531,7 @@ async def quanta_below_two_lines(dut):
     bench.release_prob = 1.0
     for _ in range(3000):
         for n in range(ports):
-            for k in range(subch):
-                while len(bench.heads[n][k][0]) < 2:
-                    bench.offer(n, k, 0)
-                while len(bench.heads[n][k][1]) < 2:
-                    bench.offer(n, k, 1)
+            bench.keep_backlogged(n)
         await bench.cycle()
     dut._log.info("grants per port %s", bench.grants)
 
@@ -580,12 +573,7 @@ async def latency_burst_near_line_rate(dut):
     # Latency reads against backlogged ports, shorter than the bucket lasts in both subchannels
     for _ in range(600):
         for n in range(ports):
-            for k in range(subch):
-                while len(bench.heads[n][k][0]) < 2:
-                    bench.offer(n, k, 0)
-                if n != lat:
-                    while len(bench.heads[n][k][1]) < 2:
-                        bench.offer(n, k, 1)
+            bench.keep_backlogged(n, writes=n != lat)
         await bench.cycle()
     dut._log.info("latency grants %d, grants per port %s", bench.lat_checks, bench.grants)
     assert bench.lat_checks > 500 * subch
