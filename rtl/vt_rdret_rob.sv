@@ -191,7 +191,7 @@ module vt_rdret_rob
       for (int k = 0; k < NUM_SUBCH; k++) begin
         if (line_valid[k]) ready[line_slot[k]] <= 1'b1;
       end
-      if (pick_fire) above_last <= ~pick_prefix;
+      if (pick_fire) above_last <= pick_prefix << 1;
     end
   end
 

@@ -23,6 +23,7 @@ module vt_rdret_chk
     input logic [ ROB_DEPTH-1:0]             pick_onehot,
     input logic [ ROB_DEPTH-1:0]             id_match,
     input logic [ ROB_DEPTH-1:0]             wake,
+    input logic [ ROB_DEPTH-1:0]             sendable,
     input logic [ NUM_SUBCH-1:0]             line_valid,
     input logic [ NUM_SUBCH-1:0][SLOT_W-1:0] line_slot,
     input logic [ ROB_DEPTH-1:0]             busy,
@@ -96,6 +97,31 @@ module vt_rdret_chk
                    pick_onehot[pick_slot]);
   assert property (@(posedge clk) !rst_n || !pick_fire || $onehot0(wake));
   assert property (@(posedge clk) !rst_n || !pick_fire || busy[pick_slot] && ready[pick_slot]);
+
+  // Round-robin: the pick is the first sendable slot after the previous pick
+  logic [SLOT_W-1:0] last_pick;
+  logic [SLOT_W-1:0] next_in_turn;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) last_pick <= '0;
+    else if (pick_fire) last_pick <= pick_slot;
+  end
+
+  always_comb begin
+    logic found;
+    found = 1'b0;
+    next_in_turn = last_pick;
+    for (int step = 1; step <= ROB_DEPTH; step++) begin
+      int unsigned slot;
+      slot = (int'(last_pick) + step) % ROB_DEPTH;
+      if (!found && sendable[slot]) begin
+        found = 1'b1;
+        next_in_turn = SLOT_W'(slot);
+      end
+    end
+  end
+
+  assert property (@(posedge clk) !rst_n || !pick_fire || pick_slot == next_in_turn);
 
   // Shadow descriptors by slot, and the picked lines still being sent
   logic [ROB_DEPTH-1:0][BEAT_W-1:0] shadow_beats;
@@ -207,6 +233,7 @@ bind vt_rdret_rob vt_rdret_chk #(
     .pick_onehot(pick_onehot),
     .id_match   (id_match),
     .wake       (wake),
+    .sendable   (sendable),
     .line_valid (line_valid),
     .line_slot  (line_slot),
     .busy       (busy),
