@@ -240,7 +240,7 @@ their descriptors, the read data queues and the ACT counters.
 | timing violations seen by the device model | zero | zero in every passing test | `make test` |
 | controller clock, small build, setup slack at the ASAP7 slow corner after synthesis | 400 MHz (2.5 ns) | +273.9 ps, on the design before this release's features | `make synth-small` |
 | controller clock, large build by unit | 400 MHz (2.5 ns) | `vt_txq` -1,595.8 ps, `vt_sched` -430.9 ps and `vt_refm` -249.6 ps on paths from their inputs (register to register met); `vt_qos` +21.0 ps, `vt_rdret` +476.1 ps, `vt_ecc`, `vt_pwr`, the top glue and the ports met | `make synth-large` |
-| `bash .ci/run` on 8 cores: lint, elab and test, and the whole run | about 10 minutes, at most 30 minutes and 150 CPU minutes | 18.4 minutes wall and 107.5 CPU minutes for the whole run, with a synthesis job sharing the machine | `bash .ci/run` |
+| `bash .ci/run` on 8 cores: lint, elab and test, and the whole run | about 10 minutes, at most 30 minutes and 150 CPU minutes | 18.8 minutes wall and 108.8 CPU minutes for the whole run | `bash .ci/run` |
 | planted faults killed | 30, at most two waived | 29 killed, 1 waived as equivalent | `make mutants` |
 | Murphi line-protocol model | no error, under 5 minutes | 3,639,815 states, 49 s, no error | `make model` |
 | Murphi queue-pipeline model | no error, under 5 minutes | 296,454 states, 84 s, no error | `make model` |
