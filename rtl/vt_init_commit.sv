@@ -38,7 +38,8 @@ module vt_init_commit
     S_GUARD,
     S_CLOSE,
     S_SETTLE,
-    S_APPLY
+    S_APPLY,
+    S_LIVE
   } state_e;
 
   state_e                            state_q;
@@ -179,7 +180,12 @@ module vt_init_commit
             state_q <= S_APPLY;
           end
         end
+        // Units keep registered copies of cfg, so the claim holds one cycle
+        // after the new set is live to let every copy catch up.
         S_APPLY: begin
+          state_q <= S_LIVE;
+        end
+        S_LIVE: begin
           claim   <= '0;
           done    <= 1'b1;
           state_q <= S_IDLE;

@@ -141,15 +141,16 @@ $(SYNTH_DIR)/%/netlist.v: $(synth_netlist_inputs) $(SYNTH_CONFIG) $(SYNTH_SDC) |
 	fi
 	@cp $(SYNTH_DIR)/$*/flow/results/asap7/$*/base/1_2_yosys.v $@
 
-synth-sta-%: $(SYNTH_DIR)/%/netlist.v syn/sta.tcl | synth-tools
-	@set -euo pipefail; \
-	work=$(SYNTH_DIR)/$*; \
+# OpenSTA of a netlist at both corners: $(1) is the run's name, $(2) its top module
+synth_sta = \
+	set -euo pipefail; \
+	work=$(SYNTH_DIR)/$(1); \
 	mkdir -p $$work/sta; \
-	wc_libs=$$($(call synth_flow,$*) print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p'); \
-	bc_libs=$$($(call synth_flow,$*) print-BC_LIB_FILES | sed -n 's/^BC_LIB_FILES: //p'); \
+	wc_libs=$$($(call synth_flow,$(1)) print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p'); \
+	bc_libs=$$($(call synth_flow,$(1)) print-BC_LIB_FILES | sed -n 's/^BC_LIB_FILES: //p'); \
 	test -n "$$wc_libs" && test -n "$$bc_libs"; \
-	echo "synth $*: OpenSTA, reports in $$work/sta"; \
-	VT_DESIGN=$(call synth_netlist_top,$*) VT_NETLIST=$$work/netlist.v VT_SDC=$(SYNTH_SDC) \
+	echo "synth $(1): OpenSTA, reports in $$work/sta"; \
+	VT_DESIGN=$(2) VT_NETLIST=$$work/netlist.v VT_SDC=$(SYNTH_SDC) \
 	  VT_WC_LIBS="$$wc_libs" VT_BC_LIBS="$$bc_libs" VT_REPORTS=$$work/sta \
 	  $(STA) -no_init -no_splash -exit syn/sta.tcl > $$work/sta/sta.log 2>&1 \
 	  || { tail -20 $$work/sta/sta.log >&2; exit 1; }; \
@@ -159,8 +160,40 @@ synth-sta-%: $(SYNTH_DIR)/%/netlist.v syn/sta.tcl | synth-tools
 	done; \
 	test $$(grep -cE '^ +[0-9]+ +-?[0-9.]+ ' $$summary) -eq 20 \
 	  || { echo "fewer than 20 setup paths in $$summary" >&2; exit 1; }; \
-	if [ $(SYNTH_SOURCES) = flat ]; then \
+	if [ -f $$work/elab_seconds ]; then \
 	  printf '%-24s %d s\n' "elaboration time" $$(cat $$work/elab_seconds) >> $$summary; \
 	fi; \
 	printf '%-24s %d s\n' "flow synth time" $$(cat $$work/flow_seconds) >> $$summary; \
 	cat $$summary
+
+synth-sta-%: $(SYNTH_DIR)/%/netlist.v syn/sta.tcl | synth-tools
+	@$(call synth_sta,$*,$(call synth_netlist_top,$*))
+
+# One subchannel at the large build's parameters, synthesized hierarchically
+# so that abc maps one unit at a time and stays within the machine's memory.
+# Paths between the subchannel's units are then timed whole, and only the
+# subchannel's own ports get the SDC's budgets.
+SUBCH_UNITS = u_txq u_sched u_refm u_pwr u_ecc
+
+.PHONY: synth-large-subch-units
+synth-large-subch-units: syn/sta.tcl | synth-tools
+	@set -e; \
+	work=$(SYNTH_DIR)/vt_large_subch_units; \
+	rm -rf $$work; \
+	mkdir -p $$work; \
+	echo "synth vt_large_subch_units: OpenROAD flow synth, log in $$work/flow.log"; \
+	start=$$(date +%s); \
+	TMPDIR=/tmp $(MAKE) --no-print-directory -C $$work -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(SYNTH_CONFIG) \
+	  DESIGN_NAME=vt_subch DESIGN_NICKNAME=vt_large_subch_units WORK_HOME=$$work/flow \
+	  NUM_CORES=$(SYNTH_CORES) SYNTH_HIERARCHICAL=1 VT_FILE_LIST=rtl/vt_dmc_common.f \
+	  SYNTH_SLANG_ARGS='--unroll-limit=65536 --allow-toplevel-iface-ports' \
+	  VERILOG_TOP_PARAMS='$(subst =, ,$(synth_params_subch))' synth \
+	  > $$work/flow.log 2>&1 || { tail -20 $$work/flow.log >&2; exit 1; }; \
+	echo $$(( $$(date +%s) - start )) > $$work/flow_seconds; \
+	if grep -q "Driver-driver conflict" $$work/flow.log; then \
+	  echo "synth vt_large_subch_units: driver conflicts in $$work/flow.log" >&2; exit 1; \
+	fi; \
+	cp $$work/flow/results/asap7/vt_large_subch_units/base/1_2_yosys.v $$work/netlist.v; \
+	python3 syn/unit_cells.py $$work/flow/reports/asap7/vt_large_subch_units/base/synth_stat.txt \
+	  $(foreach unit,$(SUBCH_UNITS),'$(unit)') | tee $$work/units.txt
+	@$(call synth_sta,vt_large_subch_units,vt_subch)
