@@ -301,6 +301,13 @@ raised. A case marked large runs on the large build only (``only_on`` in
      - ``QOS_ABO_COST`` of port 0 is the recovery time and zero on the
        others, ``THROTTLE_RATE(0)`` stepped down once and the others at
        ``QOS_ACT_RATE``
+   * - ``act_rate_below_floor``
+     - ``QOS_ACT_RATE`` of every port set to a random value below
+       ``THROTTLE.FLOOR`` with the throttle on, then eight row-miss reads per
+       port
+     - ``THROTTLE_RATE`` of every port equals its ``QOS_ACT_RATE`` before and
+       after the traffic, and the throttle checker's floor assertion holds on
+       every port
    * - ``alert_around_self_refresh_entry``
      - ``SR_EN`` and ``PD_EN`` with ``PD_IDLE`` 32, ``SR_IDLE`` 256 and no
        pull-in, short read bursts to rank 0 and one alert at a random point

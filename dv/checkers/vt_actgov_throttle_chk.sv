@@ -30,8 +30,13 @@ module vt_actgov_throttle_chk
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
     logic [RATE_W-1:0] lowest;
+    logic [RATE_W-1:0] lowest_q;
 
     assign lowest = (cfg.throttle_floor < cfg.port[p].act_rate) ? cfg.throttle_floor : cfg.port[p].act_rate;
+
+    // With Verilator 5.052, $past of a signal declared in a generate block reads
+    // the first block's copy for every port, so we keep the previous value here.
+    always_ff @(posedge clk) lowest_q <= lowest;
 
     a_rate_limit :
     assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> act_rate[p] <= $past(
@@ -46,9 +51,7 @@ module vt_actgov_throttle_chk
         throttle_on
     ) && !floor_moved && $stable(
         cfg
-    ) |-> act_rate[p] >= $past(
-        lowest
-    ))
+    ) |-> act_rate[p] >= lowest_q)
     else $error("port %0d: throttled rate below the floor", p);
 
     a_rate_off :

@@ -707,6 +707,37 @@ async def alert_after_epoch_boundary(dut):
     assert rates[1:] == limits[1:], f"other ports throttled: {rates[1:]} against QOS_ACT_RATE {limits[1:]}"
 
 
+# A QOS_ACT_RATE below THROTTLE.FLOOR is legal: the rate in force is then
+# QOS_ACT_RATE itself, on every port, and traffic runs on at that rate.
+@cocotb.test()
+async def act_rate_below_floor(dut):
+    name = "abo-low-rate"
+    bench = await Bench(dut, name).start()
+    env = bench.env
+    env.watchdog(100000)
+    rng = random.Random(named_seed(name))
+    ports = bench.build.ports
+    throttle = await env.reg_read("THROTTLE")
+    floor = throttle & 0xFFFF
+    assert throttle >> 24 & 1, f"THROTTLE 0x{throttle:08x} has EN clear at reset"
+    limits = [rng.randrange(0x0100, floor) for _ in range(ports)]
+    for port, limit in enumerate(limits):
+        await env.reg_write(f"QOS_ACT_RATE({port})", limit)
+    await ClockCycles(dut.clk, 16)
+    rates = [await env.reg_read(f"THROTTLE_RATE({port})") for port in range(ports)]
+    assert rates == limits, f"THROTTLE_RATE {rates} against QOS_ACT_RATE {limits}, floor 0x{floor:04x}"
+
+    # Row misses from every port at the low rates
+    lines = random_lines(bench, rng, 8 * ports)
+    tasks = [cocotb.start_soon(bench.ports[port].read(address, length=2))
+             for port in range(ports) for address in lines[port::ports]]
+    for task in tasks:
+        await task
+    rates = [await env.reg_read(f"THROTTLE_RATE({port})") for port in range(ports)]
+    assert rates == limits, f"THROTTLE_RATE {rates} after traffic, QOS_ACT_RATE {limits}"
+    await bench.finish()
+
+
 # ALERT_n around self-refresh entry and with ranks in power-down or
 # self-refresh. Traffic comes in short bursts to rank 0, so between bursts the
 # ranks power down and then enter self-refresh, and rank 1 of the large build
