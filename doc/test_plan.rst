@@ -391,6 +391,131 @@ lines they damaged, so no case waits for a whole pass.
      - an SRX on every rank the scrubber reads, and the next SRE no sooner
        than ``SR_IDLE`` after the rank's last scrub access
 
+Queues and write drains
+-----------------------
+
+``dv/tests/top/top_queue.py`` checks the per-port queue caps, the admission
+reserve and the write-drain watermarks at the ports and the device model,
+with no internal signal. Two observations carry most of it. A full write is
+answered with B at admission, so B less WR is a port's write-queue
+occupancy once its WRs have been read out. A port with no ACT token keeps
+its row misses queued, while a read of a row that another port left open is
+a hit and is served as soon as it is admitted. Because a port admits its
+reads into a subchannel in AR order, the RD of such a hit shows that every
+earlier read of that port to the subchannel is in the queue.
+
+We take the ACT tokens away with ``QOS_ACT_BURST`` 0 and leave
+``QOS_ACT_RATE`` alone. Every case sets ``T_REFI`` to 65,535 cycles and
+waits 1,200 cycles for the pulled-in refreshes, so that no refresh closes a
+probe row or splits a drain. The time bounds are those of the issue bound.
+A read is served within 6 + *A* + 1 + ``AGE_CAP`` + 320 cycles of its AR,
+and a full write gets B within 6 + *A* + 1 cycles of its last W beat, where
+*A* is the admission bound at the quanta in force (6 cycles in the small
+build and 30 in the large one at reset). A request that would be admitted is
+therefore served within that time, and one that is not served by then was
+held at admission.
+
+A drain that starts with exactly ``HIGH`` writes queued, while no write is
+admitted, ends when ``LOW`` are left, so it issues ``HIGH - LOW`` WRs. The
+issue bound counts at most ``HIGH - LOW`` writes per drain, which leaves no
+room for a WR that is already picked when the count reaches ``LOW``, so we
+expect the count exactly. The drain cases top the write queue up to
+``HIGH`` before every drain from the B and WR counts, so a drain that
+overshoots does not shift the next one.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus
+     - checks
+   * - ``read_cap_below_reserve``
+     - ``RQ_CAP`` 6 on port 0. Port 1 opens one row per subchannel. Port 0,
+       with no ACT token, reads 5 misses and a hit of that row on every
+       subchannel, then one more miss and a second hit.
+     - the first hits are served (the port holds its cap), the second hits
+       are not served within the read bound plus 200 cycles, and no miss
+       issues before the tokens come back
+   * - ``read_cap_at_reset``
+     - reset ``QOS_QCAP``, so the reserve sets the limit (31 of 32 RQ
+       entries in the small build, 57 of 64 in the large one), subchannel 0
+       only. In the large build the misses are FIXED bursts of two beats,
+       each two reads of one line, because a port has 32 reads outstanding.
+     - as above
+   * - ``write_cap_below_reserve``
+     - ``WQ_CAP`` 5 on port 0 with no ACT token, 7 full-line misses per
+       subchannel
+     - exactly 5 B per subchannel, and no further B in 1,000 cycles
+   * - ``reserve_for_late_writer``
+     - no port has ACT tokens. Every port but the last writes misses into
+       subchannel 0 until the queue stops taking them. The last port then
+       writes two lines.
+     - the other ports hold the write queue less ``P - 1`` entries (15 of
+       16, 25 of 32), the late port's first write gets B within the bound
+       (13 and 37 cycles), its second gets none in 1,000 cycles and the
+       other ports get no further entry
+   * - ``reserve_for_late_reader``
+     - the same on the read queue. The late port opens a row first, and
+       once the other ports' misses fill the queue it reads a hit, a miss
+       and a second hit.
+     - the first hit is served within the read bound (845 and 869 cycles),
+       the second is not served within the read bound plus 200 cycles
+   * - ``drain_bursts_at_reset_watermarks``, ``drain_bursts_at_other_watermarks``
+     - ``WR_AGE_CAP`` 0xFFFF. Port 1 reads row hits of one row of bank
+       group 0 at ``QOS_BYTE_RATE`` 0xFFFF with 16 reads outstanding, so a
+       read is always queued. Port 0 writes full lines into rows of bank
+       groups 1 to 7 in six batches, each bringing the queue to ``HIGH``.
+       ``WATERMARK`` at reset (12 / 4 and 24 / 8) and at 9 / 2 (small) and
+       16 / 5 (large).
+     - six runs of WR with no RD between them, each of ``HIGH - LOW`` WRs
+       and each starting after the last W beat of its batch. The device
+       model checks ``T_RTW`` and ``T_WTR_S`` at both turnarounds.
+   * - ``aged_write_starts_drain``
+     - ``WR_AGE_CAP`` 400 under the same read stream, four single writes
+       one after another
+     - each WR more than 400 cycles after its last W beat, and at most
+       ``WR_AGE_CAP`` + 321 cycles after its B (the insert lies between the
+       last W beat and the cycle after B)
+
+The cases were run on both builds. The drain cases fail on both, because
+every drain issues one WR more than ``HIGH - LOW`` and leaves ``LOW - 1``
+writes queued. They are listed in ``dv/tests/known_failures.txt``.
+
+.. list-table:: Results
+   :header-rows: 1
+
+   * - test
+     - small
+     - large
+   * - ``read_cap_below_reserve``
+     - pass, the hit served 16 cycles after the first read was issued
+     - pass, 22 cycles, both subchannels
+   * - ``read_cap_at_reset``
+     - pass, cap 31, the hit served after 41 cycles
+     - pass, cap 57, 67 cycles
+   * - ``write_cap_below_reserve``
+     - pass, 5 B
+     - pass, 10 B (5 per subchannel)
+   * - ``reserve_for_late_writer``
+     - pass, 15 entries held, late write B 5 cycles after its last W
+     - pass, 25 entries held (2 to 4 per port), 5 cycles
+   * - ``reserve_for_late_reader``
+     - pass, first hit served 11 cycles after it was issued
+     - pass, 11 cycles
+   * - ``drain_bursts_at_reset_watermarks``
+     - fail, 9 WRs in each of the six drains against 8, 18 to 24 cycles
+       from the last RD before a drain to the first RD after it
+     - fail, 17 against 16, 26 to 32 cycles
+   * - ``drain_bursts_at_other_watermarks``
+     - fail, 8 against 7, 17 to 22 cycles
+     - fail, 12 against 11, 21 to 27 cycles
+   * - ``aged_write_starts_drain``
+     - pass, WR 415 or 416 cycles after the last W beat and 410 after B
+     - pass, the same
+
+Each case simulates 3,300 to 4,500 cycles and took at most 4.5 s (small) and
+9 s (large) of wall time in that run.
+
 Timing-safe mode
 ----------------
 
