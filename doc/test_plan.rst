@@ -402,10 +402,14 @@ occupancy once its WRs have been read out. A port with no ACT token keeps
 its row misses queued, while a read of a row that another port left open is
 a hit and is served as soon as it is admitted. Because a port admits its
 reads into a subchannel in AR order, the RD of such a hit shows that every
-earlier read of that port to the subchannel is in the queue.
+earlier read of that port to the subchannel is in the queue. A lone writer
+at the reset caps is covered by
+``top_qos::single_writer_fills_write_queue_to_cap``, so these cases set a
+smaller ``WQ_CAP`` and add the read queue and the ports that start late.
 
 We take the ACT tokens away with ``QOS_ACT_BURST`` 0 and leave
-``QOS_ACT_RATE`` alone. Every case sets ``T_REFI`` to 65,535 cycles and
+``QOS_ACT_RATE`` alone, because a rate below ``THROTTLE.FLOOR`` on any port
+but port 0 stops the simulation on the throttle checker. Every case sets ``T_REFI`` to 65,535 cycles and
 waits 1,200 cycles for the pulled-in refreshes, so that no refresh closes a
 probe row or splits a drain. The time bounds are those of the issue bound.
 A read is served within 6 + *A* + 1 + ``AGE_CAP`` + 320 cycles of its AR,
