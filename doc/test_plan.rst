@@ -472,7 +472,11 @@ overshoots does not shift the next one.
        ``WATERMARK`` at reset (12 / 4 and 24 / 8) and at 9 / 2 (small) and
        16 / 5 (large).
      - six runs of WR with no RD between them, each of ``HIGH - LOW`` WRs
-       and each starting after the last W beat of its batch. The device
+       and each starting after the last W beat of its batch. From the
+       second drain on, when its rows are open, the last RD before a drain
+       and the first RD after it are at most ``HIGH - LOW`` +
+       ceil(``T_WTR_L`` / 8) + ceil(``T_RTW`` / 8) cycles apart, the cost
+       of a drain in the issue bound (22, 21, 30 and 25 cycles). The device
        model checks ``T_RTW`` and ``T_WTR_S`` at both turnarounds.
    * - ``aged_write_starts_drain``
      - ``WR_AGE_CAP`` 400 under the same read stream, four single writes
@@ -483,7 +487,8 @@ overshoots does not shift the next one.
 
 The cases were run on both builds. The drain cases fail on both, because
 every drain issues one WR more than ``HIGH - LOW`` and leaves ``LOW - 1``
-writes queued. They are listed in ``dv/tests/known_failures.txt``.
+writes queued. Their other checks pass. They are listed in
+``dv/tests/known_failures.txt``.
 
 .. list-table:: Results
    :header-rows: 1
@@ -507,12 +512,12 @@ writes queued. They are listed in ``dv/tests/known_failures.txt``.
      - pass, first hit served 11 cycles after it was issued
      - pass, 11 cycles
    * - ``drain_bursts_at_reset_watermarks``
-     - fail, 9 WRs in each of the six drains against 8, 18 to 24 cycles
-       from the last RD before a drain to the first RD after it
-     - fail, 17 against 16, 26 to 32 cycles
+     - fail, 9 WRs in each of the six drains against 8. RD to RD across a
+       drain 18 or 19 cycles from the second drain on (24 for the first).
+     - fail, 17 against 16, 26 or 27 cycles (32)
    * - ``drain_bursts_at_other_watermarks``
-     - fail, 8 against 7, 17 to 22 cycles
-     - fail, 12 against 11, 21 to 27 cycles
+     - fail, 8 against 7, 17 or 18 cycles (22)
+     - fail, 12 against 11, 21 or 22 cycles (27)
    * - ``aged_write_starts_drain``
      - pass, WR 415 or 416 cycles after the last W beat and 410 after B
      - pass, the same

@@ -488,6 +488,14 @@ async def drain_bursts(dut, name, watermark=None):
     assert len(runs) == DRAIN_ROUNDS, f"{len(runs)} write bursts for {DRAIN_ROUNDS} drains: {counts}"
     for (first, _, _), end in zip(runs, batch_ends):
         assert first > end, f"drain started in cycle {first}, before the write that reached HIGH (last W {end})"
+
+    # The issue bound's cost of one drain. The first drain opens its rows, so
+    # it is left out.
+    timing = env.timing_shadow
+    turnarounds = -(-timing["T_WTR_L"] // 8) - (-timing["T_RTW"] // 8)
+    assert max(spans[1:]) <= high - low + turnarounds, (
+        f"RD to RD across a drain took up to {max(spans[1:])} cycles, HIGH - LOW writes and the "
+        f"turnarounds take {high - low + turnarounds}")
     assert all(count == high - low for count in counts), (
         f"WR per drain {counts}, each drain should take the queue from HIGH {high} to LOW {low}")
 
