@@ -414,10 +414,8 @@ at the reset caps is covered by
 ``top_qos::single_writer_fills_write_queue_to_cap``, so these cases set a
 smaller ``WQ_CAP`` and add the read queue and the ports that start late.
 
-We take the ACT tokens away with ``QOS_ACT_BURST`` 0 and leave
-``QOS_ACT_RATE`` alone, because a rate below ``THROTTLE.FLOOR`` on any port
-but port 0 stops the simulation on the throttle checker. Every case sets ``T_REFI`` to 65,535 cycles and
-waits 1,200 cycles for the pulled-in refreshes, so that no refresh closes a
+We take the ACT tokens away with ``QOS_ACT_BURST`` 0. Every case sets
+``T_REFI`` to 65,535 cycles and waits 1,200 cycles for the pulled-in refreshes, so that no refresh closes a
 probe row or splits a drain. The time bounds are those of the issue bound.
 A read is served within 6 + *A* + 1 + ``AGE_CAP`` + 320 cycles of its AR,
 and a full write gets B within 6 + *A* + 1 cycles of its last W beat, where

@@ -47,9 +47,7 @@ async def bounds(bench, port):
 
 async def hold_acts(env, port):
     """No ACT token for the port from now on, so its row misses stay queued."""
-    # A zero bucket depth holds the tokens. We leave QOS_ACT_RATE alone,
-    # because a rate below THROTTLE.FLOOR on port 1 stops the simulation on
-    # the throttle checker.
+    # A zero bucket depth holds the tokens
     await env.reg_write(f"QOS_ACT_BURST({port})", 0)
     await ClockCycles(env.dut.clk, 16)
 
