@@ -9,11 +9,11 @@ interface vt_admit_if
   logic [LINE_W-1:0]     data;
   logic [LINE_BYTES-1:0] strb;
 
-  // Free entries, registered, counting every insert and release before this cycle.
+  // Free entries, registered, counting every insert and every reported release before this cycle
   logic [RQ_IDX_W:0]     rq_free;
   logic [WQ_IDX_W:0]     wq_free;
 
-  // Entry releases, at most one per queue and cycle
+  // Entry releases, at most one per queue and cycle, reported the cycle after the entry is freed
   logic                  rq_release;
   logic [PORT_W-1:0]     rq_release_port;
   logic                  wq_release;

@@ -522,50 +522,81 @@ module vt_txq
       .older     (sched.wq_older)
   );
 
-  // Free counts and releases
+  // Releases reach admission from registers, one cycle after the entry is
+  // free, and the free counts follow these reports. The queue then looks one
+  // entry fuller for a cycle, which only holds admission back.
+  logic              rq_release_q;
+  logic [PORT_W-1:0] rq_release_port_q;
+  logic              wq_release_q;
+  logic [PORT_W-1:0] wq_release_port_q;
+  logic              wq_release_scrub_q;
+  logic [PORT_W-1:0] wq_release_port;
+  logic              wq_release_scrub;
+
+  always_comb begin
+    wq_release_port  = '0;
+    wq_release_scrub = 1'b0;
+    for (int unsigned i = 0; i < WQ_DEPTH; i++) begin
+      if (wq_release[i]) begin
+        wq_release_port  = wq_port_q[i];
+        wq_release_scrub = wq_scrub_q[i];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rq_release_q <= 1'b0;
+      wq_release_q <= 1'b0;
+    end else begin
+      rq_release_q <= col_rd;
+      wq_release_q <= |wq_release;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    rq_release_port_q  <= rq_port_q[RQ_W'(sched.col_rq_idx)];
+    wq_release_port_q  <= wq_release_port;
+    wq_release_scrub_q <= wq_release_scrub;
+  end
+
+  assign admit.rq_release       = rq_release_q;
+  assign admit.rq_release_port  = rq_release_port_q;
+  assign admit.wq_release       = wq_release_q;
+  assign admit.wq_release_port  = wq_release_port_q;
+  assign admit.wq_release_scrub = wq_release_scrub_q;
+
+  // Free counts
   logic [RQ_IDX_W:0] rq_free_q;
   logic [WQ_IDX_W:0] wq_free_q;
-  logic [RQ_IDX_W:0] rq_free_next;
-  logic [WQ_IDX_W:0] wq_free_next;
-
-  assign rq_free_next = rq_free_q - (RQ_IDX_W + 1)'(ins_rq) + (RQ_IDX_W + 1)'(col_rd);
-  assign wq_free_next = wq_free_q - (WQ_IDX_W + 1)'(ins_wq) + (WQ_IDX_W + 1)'(|wq_release);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       rq_free_q <= (RQ_IDX_W + 1)'(RQ_DEPTH);
       wq_free_q <= (WQ_IDX_W + 1)'(WQ_DEPTH);
     end else begin
-      rq_free_q <= rq_free_next;
-      wq_free_q <= wq_free_next;
+      rq_free_q <= rq_free_q - (RQ_IDX_W + 1)'(ins_rq) + (RQ_IDX_W + 1)'(rq_release_q);
+      wq_free_q <= wq_free_q - (WQ_IDX_W + 1)'(ins_wq) + (WQ_IDX_W + 1)'(wq_release_q);
     end
   end
 
   assign admit.rq_free = rq_free_q;
   assign admit.wq_free = wq_free_q;
-  assign admit.rq_release = col_rd;
-  assign admit.wq_release = |wq_release;
 
-  always_comb begin
-    admit.rq_release_port  = '0;
-    admit.wq_release_port  = '0;
-    admit.wq_release_scrub = 1'b0;
-    for (int unsigned i = 0; i < RQ_DEPTH; i++) begin
-      if (rq_issue[i]) admit.rq_release_port = rq_port_q[i];
-    end
-    for (int unsigned i = 0; i < WQ_DEPTH; i++) begin
-      if (wq_release[i]) begin
-        admit.wq_release_port  = wq_port_q[i];
-        admit.wq_release_scrub = wq_scrub_q[i];
-      end
+  // Partial-write commit or drop, registered after the merge
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wcommit.valid <= 1'b0;
+    end else begin
+      wcommit.valid <= merge_partial;
     end
   end
 
-  // Partial-write commit or drop, in the merge cycle. The port's tracker registers it on arrival.
-  assign wcommit.valid = merge_partial;
-  assign wcommit.port  = wq_port_q[merge_idx];
-  assign wcommit.tag   = wq_tag_q[merge_idx];
-  assign wcommit.err   = merge.status == ECC_UNCORR;
+  always_ff @(posedge clk) begin
+    wcommit.port <= wq_port_q[merge_idx];
+    wcommit.tag  <= wq_tag_q[merge_idx];
+    wcommit.err  <= merge.status == ECC_UNCORR;
+  end
 
   // Scheduler view
   for (genvar i = 0; i < RQ_DEPTH; i++) begin : g_rq_out
@@ -591,7 +622,7 @@ module vt_txq
     assign sched.wq_aged[i] = wq_aged_q[i];
     assign sched.wq_need_rmw_rd[i]   = wq_state_q[i] == WQ_FIRST
         && (wq_partial_q[i] || wq_scrub_q[i]);
-    assign sched.wq_wr_ready[i]      = merge_write[i] || wq_state_q[i] == WQ_MERGED
+    assign sched.wq_wr_ready[i]      = wq_state_q[i] == WQ_MERGED
         || (wq_state_q[i] == WQ_FIRST && !wq_partial_q[i] && !wq_scrub_q[i]);
     assign sched.wq_waits_on_read[i] = wq_pending[i] && wq_waits_read_q[i];
     assign sched.wq_promote[i] = wq_pending[i] && wq_promote_q[i];

@@ -42,25 +42,45 @@ module vt_txq_wdb
   localparam int unsigned ADM_W = LINE_W + LINE_BYTES;
 
   // WR delay line, entry s holds the WR issued s + 1 cycles ago
-  logic [DELAYS-1:0]           delay_valid_q;
-  logic [DELAYS-1:0][WQ_W-1:0] delay_idx_q;
-  logic [ TAP_W-1:0]           tap;
+  logic [DELAYS-2:0]           delay_valid_q;
+  logic [DELAYS-2:0][WQ_W-1:0] delay_idx_q;
+  logic [DELAYS-1:0]           line_valid;
+  logic [DELAYS-1:0][WQ_W-1:0] line_idx;
+  logic [ TAP_W-1:0]           tap_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       delay_valid_q <= '0;
     end else begin
-      delay_valid_q <= {delay_valid_q[DELAYS-2:0], wr_issue};
+      delay_valid_q <= line_valid[DELAYS-2:0];
     end
   end
 
   always_ff @(posedge clk) begin
-    delay_idx_q <= {delay_idx_q[DELAYS-2:0], wr_idx};
+    delay_idx_q <= line_idx[DELAYS-2:0];
   end
 
-  assign tap = wrlat < WRLAT_W'(MIN_WRLAT) ? '0 : TAP_W'(wrlat - WRLAT_W'(MIN_WRLAT));
-  assign ro_valid = delay_valid_q[tap];
-  assign ro_idx = delay_idx_q[tap];
+  assign line_valid = {delay_valid_q, wr_issue};
+  assign line_idx   = {delay_idx_q, wr_idx};
+
+  // Read-out, taken one cycle ahead. The tap is registered as well, so WRLAT
+  // reaches neither the RAM address nor the releases, and a new WRLAT applies
+  // one cycle after its register write.
+  always_ff @(posedge clk) begin
+    tap_q <= wrlat < WRLAT_W'(MIN_WRLAT) ? '0 : TAP_W'(wrlat - WRLAT_W'(MIN_WRLAT));
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ro_valid <= 1'b0;
+    end else begin
+      ro_valid <= line_valid[tap_q];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    ro_idx <= line_idx[tap_q];
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -34,6 +34,8 @@ module vt_txq_chk
     input logic [WQ_DEPTH-1:0] wq_match,
     input logic [  RQ_IDX_W:0] rq_free_count,
     input logic [  WQ_IDX_W:0] wq_free_count,
+    input logic                rq_release_report,
+    input logic                wq_release_report,
 
     // events
     input logic [RQ_DEPTH-1:0] rq_issue,
@@ -90,15 +92,23 @@ module vt_txq_chk
   // One chain tail per line, so the CAM finds at most one
   assert property (@(posedge clk) !rst_n || $onehot0({rq_match, wq_match}));
 
-  // No insert into a full queue, and the free counts match the entries
+  // No insert into a full queue
   assert property (@(posedge clk) !rst_n || !ins_rq || !(&rq_valid));
   assert property (@(posedge clk) !rst_n || !ins_wq || |wq_state_is_free());
-  assert property (@(posedge clk) !rst_n || rq_free_count == (RQ_IDX_W + 1)'($countones(
-      ~rq_valid
-  )));
-  assert property (@(posedge clk) !rst_n || wq_free_count == (WQ_IDX_W + 1)'($countones(
-      wq_state_is_free()
-  )));
+
+  // The free counts match the entries once the release being reported is added
+  assert property (@(posedge clk) !rst_n || rq_free_count + (RQ_IDX_W + 1)'(rq_release_report)
+      == (RQ_IDX_W + 1)'($countones(~rq_valid)));
+  assert property (@(posedge clk) !rst_n || wq_free_count + (WQ_IDX_W + 1)'(wq_release_report)
+      == (WQ_IDX_W + 1)'($countones(wq_state_is_free())));
+
+  // A release is reported in the cycle after its entry left
+  assert property (@(posedge clk) disable iff (!rst_n) |rq_issue |=> rq_release_report);
+  assert property (@(posedge clk) disable iff (!rst_n) |wq_release |=> wq_release_report);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rq_release_report |-> $past(|rq_issue));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wq_release_report |-> $past(|wq_release));
 
   // One column command, one release per queue
   assert property (@(posedge clk) !rst_n || $onehot0({rq_issue, wq_rmw_issue, wq_wr_issue}));
@@ -139,6 +149,8 @@ bind vt_txq vt_txq_chk #(
     .wq_match     (wq_match),
     .rq_free_count(rq_free_q),
     .wq_free_count(wq_free_q),
+    .rq_release_report(rq_release_q),
+    .wq_release_report(wq_release_q),
     .rq_issue     (rq_issue),
     .wq_rmw_issue (wq_rmw_issue),
     .wq_wr_issue  (wq_wr_issue),

@@ -95,6 +95,8 @@ class TxqBench:
         self.errors = []
         self.edge = {}
         self.before = {}
+        self.rq_release_port = None
+        self.retired = []
 
     # setup
 
@@ -142,7 +144,8 @@ class TxqBench:
                  "rq_addr", "rq_port", "wq_valid", "wq_blocked", "wq_row_hit", "wq_need_rmw_rd",
                  "wq_wr_ready", "wq_waits_on_read", "wq_promote", "wq_promote_port", "wq_tag",
                  "wq_addr", "wq_scrub", "rq_free", "wq_free", "commit_valid", "commit_port",
-                 "commit_tag", "commit_err", "wdb_valid", "wdb_data", "wq_aged")
+                 "commit_tag", "commit_err", "wdb_valid", "wdb_data", "wq_aged", "rq_release",
+                 "rq_release_port", "wq_release", "wq_release_port", "wq_release_scrub")
         self.sample = {n: unsigned(getattr(dut, n).value) for n in names}
         s = self.sample
         self.entries = {}
@@ -188,6 +191,29 @@ class TxqBench:
 
     def check_state(self):
         s = self.sample
+
+        # releases, reported from registers one cycle after the entry is freed
+        if self.rq_release_port is not None:
+            self.check(s["rq_release"] and s["rq_release_port"] == self.rq_release_port,
+                       f"RD release reported as {s['rq_release']} port {s['rq_release_port']}, "
+                       f"expected port {self.rq_release_port}")
+        else:
+            self.check(not s["rq_release"], "RQ release without a RD")
+        wr_due = bool(self.wr_fifo) and self.wr_fifo[0][2] + self.wrlat - 1 == self.cycle
+        if wr_due:
+            op = self.wr_fifo[0][0]
+            self.check(s["wq_release"] and s["wq_release_scrub"] == int(op.kind == SCRUB)
+                       and (op.kind == SCRUB or s["wq_release_port"] == op.port),
+                       f"release of {op} after its read-out reported as {s['wq_release']} "
+                       f"port {s['wq_release_port']} scrub {s['wq_release_scrub']}")
+        elif s["wq_release"]:
+            found = [r for r in self.retired if r[1] + 2 <= self.cycle
+                     and s["wq_release_scrub"] == int(r[0].kind == SCRUB)
+                     and (r[0].kind == SCRUB or s["wq_release_port"] == r[0].port)]
+            self.check(bool(found), f"WQ release port {s['wq_release_port']} scrub "
+                                    f"{s['wq_release_scrub']} matches no retired entry")
+            if found:
+                self.retired.remove(found[0])
 
         # write data for the oldest WR
         if s["wdb_valid"]:
@@ -268,6 +294,7 @@ class TxqBench:
         self.idle_inputs()
         s = self.sample
         admitted = None
+        self.rq_release_port = None
 
         # row command
         closing = set()
@@ -327,11 +354,13 @@ class TxqBench:
                 if dropped:
                     self.model.finish(op, dropped=True)
                     del self.live[op.tag]
+                    self.retired.append((op, self.cycle))
                 else:
                     op.dropped = False
             elif status != CORRECTED:
                 self.model.finish(op)
                 del self.live[op.tag]
+                self.retired.append((op, self.cycle))
 
         # admission against the registered free counts
         if admit is not None:
@@ -389,6 +418,7 @@ class TxqBench:
         if e.queue == "rq":
             dut.col_cmd.value = COL_RD
             dut.col_rq_idx.value = e.idx
+            self.rq_release_port = op.port
             self.model.start(op)
             self.model.finish(op)
             del self.live[op.tag]
@@ -447,3 +477,5 @@ class TxqBench:
     def check_progress(self, limit):
         for op in self.outstanding():
             self.check(self.cycle - op.admit_cycle < limit, f"{op} has waited {limit} cycles")
+        for op, cycle in self.retired:
+            self.check(self.cycle - cycle < limit, f"{op} retired {limit} cycles ago and is not released")

@@ -31,16 +31,15 @@ async def until_merge(bench, op):
         await bench.step()
 
 
-@cocotb.test()
-async def same_line_many_sources(dut):
+async def random_traffic(dut, cycles, wrlat=None):
     """Random reads, full and partial writes and scrubs from three ports and the scrubber on few lines."""
-    bench = TxqBench(dut, seed=SEED)
+    bench = TxqBench(dut, seed=SEED, wrlat=wrlat)
     await bench.start()
     lines = [LINE_A, LINE_B, LINE_C, LINE_D]
     kinds = [READ] * 4 + [FULL] * 2 + [PARTIAL] * 2 + [SCRUB]
-    for cycle in range(3000):
+    for cycle in range(cycles):
         admit = None
-        if cycle < 2500 and bench.rng.random() < 0.6:
+        if cycle < cycles - 500 and bench.rng.random() < 0.6:
             kind = bench.rng.choice(kinds)
             if bench.room(kind):
                 strobe = bench.rng.getrandbits(64) | 1
@@ -56,7 +55,27 @@ async def same_line_many_sources(dut):
         await bench.step(admit=admit, row=bench.random_row(), pick=bench.random_pick)
         bench.check_progress(400)
     bench.check(not bench.outstanding(), f"unfinished: {bench.outstanding()}")
-    dut._log.info("%d accesses, %d column commands", len(bench.model.ops), bench.issued)
+    bench.check(not bench.retired, f"retired but not released: {bench.retired}")
+    dut._log.info("WRLAT %d: %d accesses, %d column commands", bench.wrlat, len(bench.model.ops),
+                  bench.issued)
+
+
+@cocotb.test()
+async def same_line_many_sources(dut):
+    """Random traffic from several sources on few lines."""
+    await random_traffic(dut, 3000)
+
+
+@cocotb.test()
+async def same_line_shortest_write_latency(dut):
+    """Random traffic with WRLAT 3, where the WR line is read out in the cycle after the WR."""
+    await random_traffic(dut, 1500, wrlat=3)
+
+
+@cocotb.test()
+async def same_line_longest_write_latency(dut):
+    """Random traffic with WRLAT 15, the last tap of the WR delay line."""
+    await random_traffic(dut, 1500, wrlat=15)
 
 
 @cocotb.test()
