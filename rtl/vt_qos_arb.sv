@@ -64,14 +64,29 @@ module vt_qos_arb
   logic [NUM_PORTS-1:0][ RQ_CAP_W-1:0] rq_cap;
   logic [NUM_PORTS-1:0][ WQ_CAP_W-1:0] wq_cap;
 
+  // Register reset values (CTRL.LAT_EN clear, SCHED_CFG 0x410, QOS_QUANTUM 256, whole queues)
+  localparam logic [RESERVE_W-1:0] RESERVE_RESET = RESERVE_W'(4);
+  localparam logic [QUANTUM_W-1:0] QUANTUM_RESET = QUANTUM_W'(256);
+
   always_ff @(posedge clk) begin
-    lat_en      <= cfg.lat_en;
-    lat_reserve <= cfg.lat_reserve;
-    for (int n = 0; n < NUM_PORTS; n++) begin
-      is_lat[n]  <= cfg.lat_en && cfg.lat_port == PORT_W'(n);
-      quantum[n] <= cfg.port[n].quantum;
-      rq_cap[n]  <= cfg.port[n].rq_cap;
-      wq_cap[n]  <= cfg.port[n].wq_cap;
+    if (!rst_n) begin
+      lat_en      <= 1'b0;
+      lat_reserve <= RESERVE_RESET;
+      is_lat      <= '0;
+      for (int n = 0; n < NUM_PORTS; n++) begin
+        quantum[n] <= QUANTUM_RESET;
+        rq_cap[n]  <= RQ_CAP_W'(RQ_DEPTH);
+        wq_cap[n]  <= WQ_CAP_W'(WQ_DEPTH);
+      end
+    end else begin
+      lat_en      <= cfg.lat_en;
+      lat_reserve <= cfg.lat_reserve;
+      for (int n = 0; n < NUM_PORTS; n++) begin
+        is_lat[n]  <= cfg.lat_en && cfg.lat_port == PORT_W'(n);
+        quantum[n] <= cfg.port[n].quantum;
+        rq_cap[n]  <= cfg.port[n].rq_cap;
+        wq_cap[n]  <= cfg.port[n].wq_cap;
+      end
     end
   end
 
