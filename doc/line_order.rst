@@ -73,7 +73,9 @@ Row hit on insert
 Entry allocation
    An entry freed in cycle ``c`` is allocated again from cycle ``c + 1`` on.
    ``rq_free`` and ``wq_free`` are registered and count every insert and
-   release before the current cycle.
+   every release reported before the current cycle. A release is reported
+   one cycle after its entry is freed, so for that cycle the counts are one
+   below the free entries.
 
 Merges and admission in the WDB
    The WDB holds each entry's admitted line with a byte-select mask in one
@@ -81,19 +83,20 @@ Merges and admission in the WDB
    admission in the same cycle both write. At read-out each byte comes from
    the admitted line where its select bit is set and from the merged line
    elsewhere. A full write selects every admitted byte and a scrub none.
-   ``wq_free`` counts every free entry.
+   ``wq_free`` counts every free entry whose release has been reported.
 
 Partial-write commit
    A partial write is committed (``vt_wcommit_if`` with ``err`` low) in the
-   cycle of its merge, or dropped (``err`` high) in the cycle its
+   cycle after its merge, or dropped (``err`` high) in the cycle after its
    uncorrectable read data arrives at the queue. Its WR is ready from the
-   merge cycle on.
+   cycle after the merge on.
 
 Releases
-   ``rq_release`` is asserted in the cycle of the RD. ``wq_release`` is
-   asserted in the read-out cycle of a WR. A scrub retirement or partial-write
-   drop releases its entry in the first cycle without a read-out, because the admission interface
-   carries one WQ release per cycle.
+   ``rq_release`` is asserted in the cycle after the RD and ``wq_release``
+   in the cycle after the read-out of a WR. A scrub retirement or
+   partial-write drop frees its entry in the first cycle without a read-out,
+   because the admission interface carries one WQ release per cycle, and is
+   reported in the cycle after that.
 
 Age matrix
    ``rq_older[i][j]`` (and ``wq_older``) is set when entry ``i`` was admitted

@@ -64,9 +64,11 @@ registers. It works from its own copies of ``CTRL.LAT_EN``, ``CTRL.LAT_PORT``,
 ``LAT_RESERVE``, ``QOS_QUANTUM`` and ``QOS_QCAP``, and a change of these
 reaches admission one cycle after it reaches the arbiter. The queue's free
 counts are rebuilt in the arbiter from the previous cycle's ``rq_free`` and
-``wq_free``, insert and release. This relies on the counts being registered
-and counting every insert and release before the current cycle (Line order in
-the queues, entry allocation).
+``wq_free``, insert and reported release. This relies on the counts being
+registered and counting every insert and every reported release before the
+current cycle (Line order in the queues, entry allocation). The queue reports
+a release one cycle after it frees the entry, so the free counts and the
+per-port counts both lag by that cycle, which only holds admission back.
 
 Token buckets
 ~~~~~~~~~~~~~
