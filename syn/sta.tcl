@@ -23,7 +23,10 @@ set sta_recovery_removal_checks_enabled 0
 set cell_count 0
 set macro_count 0
 set area 0.0
-foreach cell [get_cells *] {
+foreach cell [get_cells -hierarchical *] {
+  if { [get_property $cell is_hierarchical] } {
+    continue
+  }
   set liberty [get_property $cell liberty_cell]
   incr cell_count
   set area [expr {$area + [get_property $liberty area]}]
