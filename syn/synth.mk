@@ -197,3 +197,6 @@ synth-large-subch-units: syn/sta.tcl | synth-tools
 	python3 syn/unit_cells.py $$work/flow/reports/asap7/vt_large_subch_units/base/synth_stat.txt \
 	  $(foreach unit,$(SUBCH_UNITS),'$(unit)') | tee $$work/units.txt
 	@$(call synth_sta,vt_large_subch_units,vt_subch)
+
+# Whole large build from its unit netlists
+include syn/top.mk
