@@ -142,6 +142,35 @@ proc path_lines { path_ends with_units } {
   return $lines
 }
 
+# Failing endpoints by the unit that holds them, with their total slack and
+# the worst path into each unit
+proc failing_by_unit { min_max scene } {
+  set failing {}
+  foreach path_end [find_timing_paths -path_delay $min_max -scenes $scene -slack_max 0 \
+                      -group_path_count 1000000 -endpoint_path_count 1] {
+    set unit [pin_unit [get_property $path_end endpoint]]
+    set slack [get_property $path_end slack]
+    if { ![dict exists $failing $unit] } {
+      dict set failing $unit [list 0 0.0 $slack ""]
+    }
+    lassign [dict get $failing $unit] count total worst line
+    if { $line == "" || $slack < $worst } {
+      set worst $slack
+      set line "[get_full_name [get_property $path_end startpoint]] -> [get_full_name [get_property $path_end endpoint]]"
+    }
+    dict set failing $unit [list [expr {$count + 1}] [expr {$total + $slack}] $worst $line]
+  }
+  return $failing
+}
+
+proc put_failing { channel failing } {
+  puts $channel [format "%-40s %9s %11s %9s  %s" "unit" "endpoints" "TNS" "WNS" "worst path"]
+  foreach unit [lsort [dict keys $failing]] {
+    lassign [dict get $failing $unit] count total worst line
+    puts $channel [format "%-40s %9d %11.1f %9.1f  %s" $unit $count $total $worst $line]
+  }
+}
+
 # Worst setup paths
 step "worst paths"
 set worst_paths [find_timing_paths -path_delay max -scenes WC -sort_by_slack \
@@ -249,6 +278,11 @@ sta::redirect_file_begin $reports/across_wc.txt
 sta::report_path_ends $cross_paths
 sta::redirect_file_end
 
+# Failing endpoints
+step "failing endpoints"
+set setup_failing [failing_by_unit max WC]
+set hold_failing [failing_by_unit min BC]
+
 # Worst hold paths
 step "hold paths"
 set hold_paths [find_timing_paths -path_delay min -scenes BC -sort_by_slack \
@@ -278,6 +312,12 @@ close $summary
 
 # Crossings and hold, with the units each path runs through
 set across [open $reports/across.txt w]
+puts $across "failing setup endpoints by unit (WC, ps)"
+put_failing $across $setup_failing
+puts $across ""
+puts $across "failing hold endpoints by unit (BC, ps)"
+put_failing $across $hold_failing
+puts $across ""
 puts $across "worst setup slack by unit crossing (WC, ps), with the failing loads and the worst load"
 puts $across [format "%9s %7s  %s" "slack" "failing" "driver unit -> load unit: load pin"]
 set pairs {}

@@ -1,11 +1,4 @@
 # Whole large build timed from the unit netlists and a netlist of the glue
-#
-# The glue is vt_dmc_large, vt_dmc and vt_subch with every unit instance left
-# as a black box, plus the small modules that are not units (vt_safe_ctrl,
-# the reset synchronizers). It is synthesized by the flow like any unit, and
-# OpenSTA links it with the netlists that synth-large-<unit> left behind. A
-# unit's netlist stands for every instance of it, so port 0's netlist is used
-# for all eight ports and subchannel 0's vt_ecc for both subchannels.
 SYNTH_TOP = vt_large_top
 SYNTH_TOP_WORK = $(SYNTH_DIR)/$(SYNTH_TOP)
 SYNTH_TOP_NETLISTS = $(foreach unit,$(SYNTH_LARGE_UNITS),$(SYNTH_DIR)/vt_large_$(unit)/netlist.v)

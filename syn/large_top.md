@@ -44,7 +44,7 @@ The reports are placed in `<build>/synth/vt_large_top/`.
 | `ports.txt` | unit netlists, instances and port counts, and the outputs that the RTL leaves open |
 | `sta/summary.txt` | cells, area, RAM macros, setup and hold WNS and TNS, the 20 worst setup paths, run times and OpenSTA's peak memory |
 | `sta/units.txt` | cells and area by unit instance |
-| `sta/across.txt` | worst setup slack for every pair of units with a connection, the 20 worst paths through the worst crossings and the 20 worst hold paths, each with the units it runs through |
+| `sta/across.txt` | failing setup and hold endpoints by unit, the worst setup slack for every pair of connected units, the 20 worst paths through the worst crossings and the 20 worst hold paths, each with the units it runs through |
 | `sta/setup_wc.txt`, `sta/across_wc.txt`, `sta/hold_bc.txt` | full path reports |
 
 A crossing is a leaf input pin whose driver sits in another unit instance or in the glue. Its slack is the worst slack of any path through it, so the table in `across.txt` comes straight from the slacks of the main timing run. We don't use `-through` every unit port for this, because that search took about 20 minutes on the whole build. Nets driven by a top-level port are left out of the crossings, since their input budget is the same as in the unit runs. Note that a path from one unit through glue logic into another counts twice, once into the glue and once out of it.
@@ -61,17 +61,19 @@ These figures come from one run on the unit netlists of the last unit runs. The 
 | glue cells | 620 (80.4 um^2) |
 | setup WNS (WC) | -80.6 ps |
 | setup TNS (WC) | -1,347.2 ps |
+| failing setup endpoints | 41 |
 | hold WNS (BC) | -2.3 ps |
 | hold TNS (BC) | -4,634.4 ps |
+| failing hold endpoints | 2,036 |
 | glue elaboration | 79 s |
 | glue synthesis | 12 s |
-| OpenSTA | 332 s, 6.4 GB peak |
+| OpenSTA | 392 s, 6.4 GB peak |
 
 The cells by unit add up to the unit runs' own counts, plus the glue.
 
 ### Setup
 
-Every one of the 20 worst setup paths crosses units. Each starts at `u_regfile.phy_cfg_q[0]` in `u_init` and runs through a `cfg` input of `u_txq`, combinationally to `admit.wq_release_port`, and into `u_qos`, where it ends at a `g_arb[*].u_arb.wq_count` flop. Subchannel 1 gives the worst path (-80.6 ps, 44 cells) and subchannel 0 is next (-68.9 ps). Inside `u_txq` the path contains an inverter that drives 22 loads (88 fF) with a 1.2 ns slew. That is a sizing problem of the unit netlist, not of the stitching.
+All 41 failing setup endpoints are in `u_qos`, and every one of the 20 worst paths crosses units. Each starts at `u_regfile.phy_cfg_q[0]` in `u_init` and runs through a `cfg` input of `u_txq`, combinationally to `admit.wq_release_port`, and into `u_qos`, where it ends at a `g_arb[*].u_arb.wq_count` flop. Subchannel 1 gives the worst path (-80.6 ps, 44 cells) and subchannel 0 is next (-68.9 ps). Inside `u_txq` the path contains an inverter that drives 22 loads (88 fF) with a 1.2 ns slew. That is a sizing problem of the unit netlist, not of the stitching.
 
 | Crossing | Worst slack | Failing loads |
 |---|---:|---:|
@@ -89,7 +91,15 @@ Every other crossing has more than 380 ps of slack. This is the same path that t
 
 ### Hold
 
-Hold fails by 2.3 ps at BC on direct flop-to-macro connections from `u_qos` into `u_txq`. A flop `admit[k].data[i]` in `u_qos` drives `wdata_in` of the write-data RAM tile in `u_txq` (`u_wdb.u_adm_ram`) with no logic between. The unit runs didn't see this because every input there arrives 50 ps after the edge. The clocks are ideal and nothing is placed, so this is for the hold fixing after placement to take care of.
+Hold fails by up to 2.3 ps at BC, always on a flop in one unit that drives the data input of a RAM tile in another with no logic between.
+
+| Endpoint unit | Failing endpoints | TNS | Driver |
+|---|---:|---:|---|
+| `g_subch[0].u_txq` | 512 | -1,165.7 ps | `admit[0].data` flops in `u_qos`, into `wdata_in` of `u_wdb.u_adm_ram` |
+| `g_subch[1].u_txq` | 512 | -1,165.7 ps | `admit[1].data` flops in `u_qos`, into the same RAM |
+| `u_rdret` | 1,012 | -2,303.0 ps | `rdline.data` flops in `u_ecc` of both subchannels, into `wdata_in` of `g_rdq[*].u_rdq.u_line_ram` |
+
+The unit runs didn't see this because every input there arrives 50 ps after the edge. The clocks are ideal and nothing is placed, so this is for the hold fixing after placement to take care of.
 
 ## Limits
 
