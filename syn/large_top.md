@@ -97,7 +97,7 @@ Hold fails by up to 2.3 ps at BC, always on a flop in one unit that drives the d
 |---|---:|---:|---|
 | `g_subch[0].u_txq` | 512 | -1,165.7 ps | `admit[0].data` flops in `u_qos`, into `wdata_in` of `u_wdb.u_adm_ram` |
 | `g_subch[1].u_txq` | 512 | -1,165.7 ps | `admit[1].data` flops in `u_qos`, into the same RAM |
-| `u_rdret` | 1,012 | -2,303.0 ps | `rdline.data` flops in `u_ecc` of both subchannels, into `wdata_in` of `g_rdq[*].u_rdq.u_line_ram` |
+| `u_rdret` | 1,012 | -2,303.0 ps | `rdline.data` flops in `u_ecc` (the worst from subchannel 0), into `wdata_in` of the `g_rdq[*].u_rdq.u_line_ram` tiles |
 
 The unit runs didn't see this because every input there arrives 50 ps after the edge. The clocks are ideal and nothing is placed, so this is for the hold fixing after placement to take care of.
 
