@@ -87,20 +87,22 @@ All 41 failing setup endpoints are in `u_qos`, and every one of the 20 worst pat
 | `u_rdret` -> `g_subch[0].u_txq` | 47.1 ps | 0 |
 | `refm` -> `sched`, both subchannels | 158.7 ps | 0 |
 
-Every other crossing has more than 380 ps of slack. This is the same path that the `vt_txq` run reported as its worst (`cfg[2187]` -> `admit.wq_release_port`, -1,595.8 ps). There it had only the 0.5 ns that the budgets leave for a path from an input straight to an output. Whole, `cfg` leaves its flop after about 100 ps and `u_qos` needs about 390 ps after the `u_txq` output, so the path fails by 80.6 ps. The budgets were pessimistic for `vt_sched` too. It reported -430.9 ps on its own, from inputs such as `q.wq_waits_on_read`, while in the whole build every crossing into it has at least 41.5 ps of slack and none of the 20 worst paths ends in it.
+Every other crossing has more than 380 ps of slack.
+
+The failing chain is the same path that the `vt_txq` run reported as its worst (`cfg[2187]` -> `admit.wq_release_port`, -1,595.8 ps). There it had only the 0.5 ns that the budgets leave for a path from an input straight to an output. Whole, `cfg` leaves its flop after about 100 ps and `u_qos` needs about 390 ps after the `u_txq` output, so the path fails by 80.6 ps. The budgets were pessimistic for `vt_sched` too. It reported -430.9 ps on its own, from inputs such as `q.wq_waits_on_read`, while in the whole build every crossing into it has at least 41.5 ps of slack and none of the 20 worst paths ends in it.
 
 ### Hold
 
-Hold fails by up to 2.3 ps at BC, always on a flop in one unit that drives the data input of a RAM tile in another with no logic between.
+Hold fails by up to 2.3 ps at BC in three unit instances. In each of them the worst path starts at a flop in another unit that drives the data input of a RAM tile with no logic between.
 
 | Endpoint unit | Failing endpoints | TNS | Driver |
 |---|---:|---:|---|
 | `g_subch[0].u_txq` | 512 | -1,165.7 ps | `admit[0].data` flops in `u_qos`, into `wdata_in` of `u_wdb.u_adm_ram` |
-| `g_subch[1].u_txq` | 512 | -1,165.7 ps | `admit[1].data` flops in `u_qos`, into the same RAM |
+| `g_subch[1].u_txq` | 512 | -1,165.7 ps | `admit[1].data` flops in `u_qos`, into its own `u_wdb.u_adm_ram` |
 | `u_rdret` | 1,012 | -2,303.0 ps | `rdline.data` flops in `u_ecc` (the worst from subchannel 0), into `wdata_in` of the `g_rdq[*].u_rdq.u_line_ram` tiles |
 
 The unit runs didn't see this because every input there arrives 50 ps after the edge. The clocks are ideal and nothing is placed, so this is for the hold fixing after placement to take care of.
 
 ## Limits
 
-The run is before placement, like the unit runs. The clocks are ideal and there are no wire loads. Nets between units are not buffered, because each netlist was mapped alone. A glue net such as `cfg` or the synchronized reset drives loads in every unit from a single cell, which makes its delay pessimistic. The unit netlists are used as they are, so a unit's logic is never optimized across its ports.
+The run is before placement, like the unit runs. The clocks are ideal and there are no wire loads. Nets between units are not buffered, because each netlist was mapped alone. A net such as `cfg` or the synchronized reset drives loads in every unit from a single cell, which makes its delay pessimistic. The unit netlists are used as they are, so a unit's logic is never optimized across its ports.
