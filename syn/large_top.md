@@ -65,9 +65,9 @@ These figures come from one run on the unit netlists of the last unit runs. The 
 | hold WNS (BC) | -2.3 ps |
 | hold TNS (BC) | -4,634.4 ps |
 | failing hold endpoints | 2,036 |
-| glue elaboration | 79 s |
-| glue synthesis | 12 s |
-| OpenSTA | 392 s, 6.4 GB peak |
+| glue elaboration | 90 s |
+| glue synthesis | 10 s |
+| OpenSTA | 349 s, 6.4 GB peak |
 
 The cells by unit add up to the unit runs' own counts, plus the glue.
 
