@@ -2,6 +2,7 @@
 
 import os
 import random
+from dataclasses import replace
 
 import cocotb
 from cocotb.clock import Clock
@@ -23,8 +24,14 @@ ALL_RULES = {
 }
 
 
-def field(value, index, width):
-    return (value >> (index * width)) & ((1 << width) - 1)
+BANK_KINDS = (("ACT", "act_rem"), ("PRE", "pre_rem"), ("RD", "rd_rem"), ("WR", "wr_rem"))
+OUTPUTS = ("act_rem", "pre_rem", "rd_rem", "wr_rem", "rank_rem", "faw_rem", "act_ok", "act_phase", "rd_ok",
+           "rd_phase", "rank_ok", "rank_phase", "busy0", "act_soon", "pre_soon", "rd_soon", "wr_soon", "rank_soon")
+
+
+def fields(value, count, width):
+    mask = (1 << width) - 1
+    return [(value >> (index * width)) & mask for index in range(count)]
 
 
 def bank_cmd(kind, rank, index):
@@ -49,6 +56,12 @@ class Bench:
         self.checked = 0
         self.timing = timing
         self.focus = False
+        self.handles = {name: getattr(dut, name) for name in OUTPUTS}
+
+        # Commands whose look-ahead is checked, made once and shared by every cycle's ready list
+        self.bank_targets = [[bank_cmd(kind, index // BANKS_PER_RANK, index % BANKS_PER_RANK)
+                              for kind, _ in BANK_KINDS] for index in range(self.banks)]
+        self.rank_targets = [[rank_cmd(name, rank) for name in RANK_CMDS] for rank in range(ranks)]
 
     async def start(self):
         cocotb.start_soon(Clock(self.dut.clk, 2500, unit="ps").start())
@@ -66,55 +79,64 @@ class Bench:
             getattr(self.dut, name).value = 0
 
     def read(self, name):
-        value = getattr(self.dut, name).value
-        return value.to_unsigned() if hasattr(value, "to_unsigned") else int(value)
+        # The bit string skips building a LogicArray per output and cycle. An X or Z bit still raises.
+        return int(self.handles[name]._handle.get_signal_val_binstr(), 2)
 
     def check_outputs(self):
         """Compare every look-ahead the checker reports with the model, for this cycle."""
         model, cycle = self.model, self.cycle
-        got = {name: self.read(name) for name in ("act_rem", "pre_rem", "rd_rem", "wr_rem", "rank_rem",
-                                                  "faw_rem", "act_ok", "act_phase", "rd_ok", "rd_phase",
-                                                  "rank_ok", "rank_phase", "busy0", "act_soon", "pre_soon",
-                                                  "rd_soon", "wr_soon", "rank_soon")}
+        got = {name: self.read(name) for name in OUTPUTS}
         expect_busy0 = 1 if model.busy0_cycle == cycle else 0
         assert got["busy0"] == expect_busy0, f"cycle {cycle}: busy0 {got['busy0']} expected {expect_busy0}"
+
+        # Per-bank outputs
+        banks = self.banks
+        rems = {name: fields(got[name], banks, LOOK_W) for _, name in BANK_KINDS}
+        soons = {kind: fields(got[kind.lower() + "_soon"], banks, 1) for kind, _ in BANK_KINDS}
+        oks = {name: fields(got[name], banks, 1) for name in ("act_ok", "rd_ok")}
+        phases = {name: fields(got[name], banks, 3) for name in ("act_phase", "rd_phase")}
         ready = {"row": [], "col": []}
-        for index in range(self.banks):
+        for index, cmds in enumerate(self.bank_targets):
             rank = index // BANKS_PER_RANK
-            for kind, name in (("ACT", "act_rem"), ("PRE", "pre_rem"), ("RD", "rd_rem"), ("WR", "wr_rem")):
-                cmd = bank_cmd(kind, rank, index % BANKS_PER_RANK)
+            for cmd, (kind, name) in zip(cmds, BANK_KINDS):
                 expect = model.remaining(cmd, cycle)
-                value = field(got[name], index, LOOK_W)
+                value = rems[name][index]
                 assert value == expect, (
                     f"cycle {cycle}: {kind} rank {rank} bank {index % BANKS_PER_RANK} remaining {value} "
                     f"expected {expect}")
-                soon = field(got[kind.lower() + "_soon"], index, 1)
+                soon = soons[kind][index]
                 assert soon == (expect <= AHEAD2), (
                     f"cycle {cycle}: {kind} rank {rank} bank {index % BANKS_PER_RANK} look-ahead {soon}, "
                     f"remaining {expect}")
                 if expect < PHASES:
                     ready["col" if kind in ("RD", "WR") else "row"].append((cmd, expect))
-            for kind, okname, phname, remname in (("ACT", "act_ok", "act_phase", "act_rem"),
-                                                  ("RD", "rd_ok", "rd_phase", "rd_rem")):
-                rem = field(got[remname], index, LOOK_W)
-                assert field(got[okname], index, 1) == (rem < PHASES)
+            for okname, phname, remname in (("act_ok", "act_phase", "act_rem"), ("rd_ok", "rd_phase", "rd_rem")):
+                rem = rems[remname][index]
+                assert oks[okname][index] == (rem < PHASES)
                 if rem < PHASES:
-                    assert field(got[phname], index, 3) == rem
-        for rank in range(self.ranks):
-            for pos, name in enumerate(RANK_CMDS):
-                cmd = rank_cmd(name, rank)
+                    assert phases[phname][index] == rem
+
+        # Rank-level outputs and the four-ACT window
+        flats = self.ranks * len(RANK_CMDS)
+        rank_rems = fields(got["rank_rem"], flats, LOOK_W)
+        rank_soons = fields(got["rank_soon"], flats, 1)
+        rank_oks = fields(got["rank_ok"], flats, 1)
+        rank_phases = fields(got["rank_phase"], flats, 3)
+        faw_rems = fields(got["faw_rem"], self.ranks * 4, LOOK_W)
+        for rank, cmds in enumerate(self.rank_targets):
+            for pos, (name, cmd) in enumerate(zip(RANK_CMDS, cmds)):
                 expect = model.remaining(cmd, cycle)
                 flat = rank * len(RANK_CMDS) + pos
-                value = field(got["rank_rem"], flat, LOOK_W)
+                value = rank_rems[flat]
                 assert value == expect, f"cycle {cycle}: {name} rank {rank} remaining {value} expected {expect}"
-                soon = field(got["rank_soon"], flat, 1)
+                soon = rank_soons[flat]
                 assert soon == (expect <= AHEAD2), f"cycle {cycle}: {name} rank {rank} look-ahead {soon}, remaining {expect}"
-                assert field(got["rank_ok"], flat, 1) == (expect < PHASES)
+                assert rank_oks[flat] == (expect < PHASES)
                 if expect < PHASES:
-                    assert field(got["rank_phase"], flat, 3) == expect
+                    assert rank_phases[flat] == expect
                     ready["col" if name == "MRR" else "row"].append((cmd, expect))
             for j in range(4):
-                value = field(got["faw_rem"], rank * 4 + j, LOOK_W)
+                value = faw_rems[rank * 4 + j]
                 expect = model.faw_remaining(rank, j, cycle)
                 assert value == expect, f"cycle {cycle}: faw rank {rank} slot {j} {value} expected {expect}"
         self.checked += 1
@@ -136,8 +158,7 @@ class Bench:
         fresh = [o for o in options if o[1] > 0]
         cmd, rem = self.rng.choice(fresh if fresh and self.rng.random() < 0.7 else options)
         phase = rem if self.rng.random() < 0.75 else self.rng.randint(rem, PHASES - 1)
-        cmd.time = PHASES * self.cycle + phase
-        return cmd
+        return replace(cmd, time=PHASES * self.cycle + phase)
 
     def record(self, cmd):
         time, names = self.model.earliest(cmd, self.cycle)

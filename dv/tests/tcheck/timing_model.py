@@ -143,6 +143,25 @@ def separations(src, dst, t):
     return rules
 
 
+def key(cmd):
+    return cmd.kind, cmd.rank, cmd.bg, cmd.bank
+
+
+def targets(ranks):
+    """Every command the checker reports a look-ahead for."""
+    cmds = []
+    for rank in range(ranks):
+        for bg in range(BANK_GROUPS):
+            for bank in range(BANKS_PER_GROUP):
+                cmds += [Cmd(kind, rank, bg, bank) for kind in ("ACT", "PRE", "RD", "WR")]
+        for name in RANK_CMDS:
+            if name.startswith("REFSB"):
+                cmds.append(Cmd("REFSB", rank, 0, int(name[-1])))
+            else:
+                cmds.append(Cmd(name, rank))
+    return cmds
+
+
 class TimingModel:
     def __init__(self, ranks, timing):
         self.ranks = ranks
@@ -153,6 +172,24 @@ class TimingModel:
         self.power_down = [False] * ranks
         self.self_refresh = [False] * ranks
         self.busy0_cycle = None
+
+        # Rule lookups, filled as command pairs turn up
+        self.rules = {}
+        self.targets = targets(ranks)
+        self.effects = {}
+
+        # The largest (source time + rule) per target over every command issued.
+        # A command that has left the window can only bound times before the
+        # current cycle, so remaining() reads this instead of scanning the
+        # window and gets the same answer.
+        self.latest = {key(cmd): 0 for cmd in self.targets}
+
+    def rules_between(self, src, dst):
+        pair = key(src), key(dst)
+        rules = self.rules.get(pair)
+        if rules is None:
+            rules = self.rules[pair] = separations(src, dst, self.t)
+        return rules
 
     def issue(self, cmd):
         self.history.append(cmd)
@@ -168,6 +205,21 @@ class TimingModel:
             self.self_refresh[cmd.rank] = False
         if cmd.kind in LONG and cmd.time % PHASES == PHASES - 1:
             self.busy0_cycle = cmd.time // PHASES + 1
+
+        # Push the source's rules onto every target
+        source = key(cmd)
+        effects = self.effects.get(source)
+        if effects is None:
+            effects = []
+            for dst in self.targets:
+                rules = self.rules_between(cmd, dst)
+                if rules:
+                    effects.append((key(dst), max(value for _, value in rules)))
+            self.effects[source] = effects
+        latest = self.latest
+        for target, value in effects:
+            if cmd.time + value > latest[target]:
+                latest[target] = cmd.time + value
 
     def end_cycle(self, cycle):
         horizon = PHASES * (cycle + 1) - self.window
@@ -188,7 +240,7 @@ class TimingModel:
         best, names = 0, []
         candidates = []
         for src in self.history:
-            for name, value in separations(src, dst, self.t):
+            for name, value in self.rules_between(src, dst):
                 candidates.append((src.time + value, name))
         if dst.kind == "ACT" and len(self.acts[dst.rank]) == 4:
             candidates.append((self.acts[dst.rank][0] + self.t["t_faw"], "tFAW"))
@@ -203,9 +255,16 @@ class TimingModel:
 
     def remaining(self, dst, cycle, limit=63):
         """tCK left from the start of cycle, saturated like the checker's look-ahead."""
-        time, _ = self.earliest(dst, cycle)
-        if time is None:
+        if not self.legal_state(dst):
             return limit
+        time = self.latest.get(key(dst))
+        if time is None:
+            time, _ = self.earliest(dst, cycle)
+        else:
+            if dst.kind == "ACT" and len(self.acts[dst.rank]) == 4:
+                time = max(time, self.acts[dst.rank][0] + self.t["t_faw"])
+            if self.busy0_cycle == cycle:
+                time = max(time, PHASES * cycle + 1)
         return min(max(time - PHASES * cycle, 0), limit)
 
     def faw_remaining(self, rank, index, cycle, limit=63):
