@@ -16,7 +16,10 @@ from cocotb_tools.runner import Verilator, get_results
 REPO = Path(__file__).resolve().parents[2]
 BUILD = Path(os.environ.get("VT_BUILD", REPO / "build" / "sim"))
 RUNTIME_CACHE = Path(os.environ.get("VT_RUNTIME_CACHE", BUILD / "runtime"))
-JOBS = os.environ.get("VT_JOBS", str(os.cpu_count() or 2))
+# Cores this process may run on, which is what nproc and pytest-xdist count.
+# os.cpu_count() and cocotb's compile jobs count every core of the machine.
+CORES = len(os.sched_getaffinity(0))
+JOBS = os.environ.get("VT_JOBS", str(CORES))
 
 BUILD_ARGS = [
     "--assert",
@@ -44,7 +47,10 @@ class Runner(Verilator):
 
     def _build_command(self):
         commands = super()._build_command()
-        commands[-1] += MAKE_OPT
+        make = commands[-1]
+        jobs = make.index("-j") + 1
+        make[jobs] = str(min(int(make[jobs]), CORES))
+        make += MAKE_OPT
         return commands
 
     def _execute_cmds(self, cmds, cwd, stdout=None):
