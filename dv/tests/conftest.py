@@ -10,7 +10,7 @@ LONG_TOP = ("top_safe::", "top_abo::", "top_random::", "top_latency::", "top_qos
             "top_perf::", "top_power::", "top_commit::", "top_ecc::")
 
 # Unit benches with the longest compile and run, longest first
-LONG_UNITS = ("tests/tcheck/", "tests/sched/", "tests/safe/", "tests/rdret/", "tests/qos/", "tests/actgov/")
+LONG_UNITS = ("tests/sched/", "tests/safe/", "tests/rdret/", "tests/qos/", "tests/actgov/", "tests/tcheck/")
 
 
 def rank(nodeid, parts):
