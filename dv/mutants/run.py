@@ -189,7 +189,7 @@ def main():
     parser.add_argument("--units", nargs="+", help="units to run")
     parser.add_argument("--ids", nargs="+", help="row ids to run")
     parser.add_argument("--build", type=Path, default=REPO / "build" / "mutants")
-    parser.add_argument("-j", "--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
+    parser.add_argument("-j", "--jobs", type=int, default=max(1, len(os.sched_getaffinity(0)) // 2))
     parser.add_argument("--timeout", type=int, default=1200, help="wall-clock limit per run, seconds")
     parser.add_argument("--keep", action="store_true", help="keep each copy and its build")
     args = parser.parse_args()
