@@ -58,11 +58,11 @@ module vt_refm
     CLASS_URGENT = 2'd3
   } vt_ref_class_e;
 
-  logic signed   [   DEBT_W-1:0]             urgent_level;
+  logic signed   [   DEBT_W-1:0]             urgent_next;
   logic          [   DEBT_W-1:0]             urgent_margin;
-  logic signed   [   DEBT_W-1:0]             critical_level;
+  logic signed   [   DEBT_W-1:0]             critical_next;
   logic          [   DEBT_W-1:0]             critical_margin;
-  logic signed   [   DEBT_W-1:0]             pullin_floor;
+  logic signed   [   DEBT_W-1:0]             floor_next;
   logic          [    CYC_W-1:0]             interval;
   logic          [  CLOSE_W-1:0]             window_spent;
   logic          [    CYC_W-1:0]             drain_budget;
@@ -72,8 +72,8 @@ module vt_refm
   logic          [NUM_RANKS-1:0][  BA_W-1:0] sb_bank;
   logic          [NUM_RANKS-1:0]             refresh_issued;
   logic                                      refab_issued;
-  logic                                      refsb_mode_q;
-  logic                                      mode_change;
+  logic                                      refsb_mode;
+  logic                                      mode_switch;
   logic          [NUM_RANKS-1:0]             due;
   logic          [NUM_RANKS-1:0]             urgent;
   logic          [NUM_RANKS-1:0]             pull;
@@ -83,14 +83,22 @@ module vt_refm
   logic          [NUM_RANKS-1:0]             catch_up;
   logic          [NUM_RANKS-1:0]             lat_first;
   logic          [NUM_RANKS-1:0]             critical;
+  logic          [NUM_RANKS-1:0]             above_floor;
   logic          [NUM_RANKS-1:0]             ref_critical;
   logic          [NUM_RANKS-1:0]             wanted;
   logic          [NUM_RANKS-1:0]             lat_passed_q;
+  logic          [NUM_RANKS-1:0]             lat_gate;
+  logic          [NUM_RANKS-1:0]             owed;
+  logic          [NUM_RANKS-1:0]             may_pull;
+  logic                                      safe_off;
+  logic          [NUM_RANKS-1:0]             power_down;
+  logic          [NUM_RANKS-1:0]             self_refresh;
   vt_ref_class_e [NUM_RANKS-1:0]             rank_class;
-  vt_ref_class_e                             pick_class;
+  logic                                      refresh_now;
   logic          [   RANK_W-1:0]             pick;
-  logic          [   RANK_W-1:0]             prefer;
-  logic          [   RANK_W-1:0]             candidate;
+  logic                                      req_valid;
+  logic                                      req_urgent;
+  logic          [   RANK_W-1:0]             req_rank;
 
   logic                                      abo_gate;
   logic          [NUM_RANKS-1:0]             abo_close;
@@ -98,19 +106,28 @@ module vt_refm
   logic          [NUM_RANKS-1:0]             served;
   logic                                      refresh_due_served;
 
-  // Thresholds from the configuration, registered
+  // Refresh mode and debt levels
+  // Every output to the scheduler must stay clear of cfg, so we keep our own
+  // copy of REFSB_MODE and a switch takes effect one cycle after the write.
+  // The ranks compare their next debt with the next levels, so the debt and
+  // its levels change units in the same cycle.
+  assign mode_switch     = cfg.refsb_mode != refsb_mode;
+  assign urgent_margin   = DEBT_W'(cfg.refsb_mode ? URGENT_MARGIN_SB : URGENT_MARGIN_AB);
+  assign critical_margin = DEBT_W'(cfg.refsb_mode ? CRITICAL_MARGIN_SB : CRITICAL_MARGIN_AB);
+  assign urgent_next     = postpone_less(DEBT_W'(cfg.ref_postpone), urgent_margin);
+  assign critical_next   = postpone_less(DEBT_W'(cfg.ref_postpone), critical_margin);
+  assign floor_next      = -DEBT_W'(cfg.ref_pullin);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      urgent_level <= DEBT_W'(1);
-      critical_level <= DEBT_W'(1);
-      pullin_floor <= '0;
-      window_spent    <= '0;
+      refsb_mode   <= 1'b0;
+      interval     <= '0;
+      window_spent <= '0;
       drain_budget <= '0;
       drain_len    <= '0;
     end else begin
-      pullin_floor   <= -DEBT_W'(cfg.ref_pullin);
-      urgent_level   <= postpone_less(DEBT_W'(cfg.ref_postpone), urgent_margin);
-      critical_level <= postpone_less(DEBT_W'(cfg.ref_postpone), critical_margin);
+      refsb_mode <= cfg.refsb_mode;
+      interval   <= cfg.refsb_mode ? cfg.timing.t_refisb_cyc : cfg.timing.t_refi_cyc;
 
       // Drain window cut so that alert latency, the last WR recovery and tRP fit the window
       window_spent <= CLOSE_W'((cfg.timing.t_wrp + TCK_W'(PHASES - 1)) >> PHASE_W) +
@@ -125,19 +142,31 @@ module vt_refm
     end
   end
 
-  // Mode seen last cycle, to rescale the debts on a change
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      refsb_mode_q <= 1'b0;
-    end else begin
-      refsb_mode_q <= cfg.refsb_mode;
+  // Power states, followed from the issued commands
+  // vt_pwr changes pd_state and sr_state only on an issued PDE, SRE, PDX or SRX,
+  // so we keep our own copy from those commands. It keeps pd_state and sr_state
+  // off the request paths, and the bound checker compares the two every cycle.
+  for (genvar r = 0; r < NUM_RANKS; r++) begin : g_power
+    logic issued;
+
+    assign issued = maint.row_issued.valid && maint.row_issued.rank == RANK_W'(r);
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        power_down[r]   <= 1'b0;
+        self_refresh[r] <= 1'b0;
+      end else if (issued && maint.row_issued.cmd == ROW_PDE) begin
+        power_down[r]   <= 1'b1;
+        self_refresh[r] <= 1'b0;
+      end else if (issued && maint.row_issued.cmd == ROW_SRE) begin
+        power_down[r]   <= 1'b0;
+        self_refresh[r] <= 1'b1;
+      end else begin
+        power_down[r]   <= pd_state[r] && !(issued && maint.row_issued.cmd == ROW_PDX);
+        self_refresh[r] <= sr_state[r] && !(issued && maint.row_issued.cmd == ROW_SRX);
+      end
     end
   end
-
-  assign mode_change = cfg.refsb_mode != refsb_mode_q;
-  assign urgent_margin = DEBT_W'(cfg.refsb_mode ? URGENT_MARGIN_SB : URGENT_MARGIN_AB);
-  assign critical_margin = DEBT_W'(cfg.refsb_mode ? CRITICAL_MARGIN_SB : CRITICAL_MARGIN_AB);
-  assign interval = cfg.refsb_mode ? cfg.timing.t_refisb_cyc : cfg.timing.t_refi_cyc;
 
   // Per-rank timers and debts
   assign refab_issued = maint.row_issued.cmd == ROW_REFAB;
@@ -154,27 +183,31 @@ module vt_refm
         .rst_n         (rst_n),
         .enable        (enable),
         .interval      (interval),
-        .refsb_mode    (cfg.refsb_mode),
-        .mode_change   (mode_change),
-        .self_refresh  (sr_state[r]),
+        .refsb_mode    (refsb_mode),
+        .mode_switch   (mode_switch),
+        .self_refresh  (self_refresh[r]),
         .refresh_issued(refresh_issued[r]),
         .refab_issued  (refab_issued),
+        .urgent_next   (urgent_next),
+        .critical_next (critical_next),
+        .floor_next    (floor_next),
         .debt          (debt[r]),
+        .due           (due[r]),
+        .urgent        (urgent[r]),
+        .critical      (critical[r]),
+        .above_floor   (above_floor[r]),
         .sb_bank       (sb_bank[r])
     );
 
-    assign due[r] = $signed(debt[r]) >= $signed(DEBT_W'(1));
-    assign urgent[r] = $signed(debt[r]) >= $signed(urgent_level);
-    assign critical[r] = $signed(debt[r]) >= $signed(critical_level);
-    assign ref_critical[r] = enable && critical[r] && !pd_state[r] && !sr_state[r] &&
+    assign ref_critical[r] = enable && critical[r] && !power_down[r] && !self_refresh[r] &&
         !maint.commit_hold;
-    assign pull[r] = !maint.rank_demand[r] && $signed(debt[r]) > $signed(pullin_floor);
+    assign pull[r] = !maint.rank_demand[r] && above_floor[r];
 
     // Catch-up from the alert until the debt is paid
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         catch_up_q[r] <= 1'b0;
-      end else if (!enable || !cfg.refsb_mode || mode_change || !due[r]) begin
+      end else if (!enable || !refsb_mode || mode_switch || !due[r]) begin
         catch_up_q[r] <= 1'b0;
       end else if (abo_active) begin
         catch_up_q[r] <= served[r];
@@ -195,19 +228,18 @@ module vt_refm
       end
     end
 
-    assign lat_first[r] = catch_up[r] && !abo_active && !critical[r] && !lat_passed_q[r] &&
-        maint.lat_wait[r][sb_bank[r]];
+    assign lat_gate[r]  = catch_up[r] && !abo_active && !critical[r] && !lat_passed_q[r];
+    assign lat_first[r] = lat_gate[r] && maint.lat_wait[r][sb_bank[r]];
 
     // During a recovery only a critical refresh goes, and pull-ins stop in
     // timing-safe mode. No refresh for a rank in power-down or self-refresh;
     // vt_pwr wakes one that owes it.
-    always_comb begin
-      if (abo_active) wanted[r] = critical[r];
-      else wanted[r] = due[r] || (pull[r] && safe.state == SAFE_OFF);
-    end
+    assign owed[r]     = abo_active ? critical[r] : due[r];
+    assign may_pull[r] = !abo_active && above_floor[r];
+    assign wanted[r]   = owed[r] || (may_pull[r] && !maint.rank_demand[r] && safe_off);
 
-    assign want[r] = enable && !pd_state[r] && !sr_state[r] && !refresh_hold[r] &&
-        !refresh_issued[r] && !lat_first[r] && wanted[r];
+    assign want[r] = enable && !power_down[r] && !self_refresh[r] && !refresh_hold[r] &&
+        !lat_first[r] && wanted[r];
 
     always_comb begin
       if (urgent[r] || catch_up[r] || abo_active) rank_class[r] = CLASS_URGENT;
@@ -226,26 +258,40 @@ module vt_refm
     end
   end
 
-  // One request: urgent before due before pull-in, alternating ranks on a tie
-  always_comb begin
-    pick       = prefer;
-    pick_class = CLASS_NONE;
-    for (int i = NUM_RANKS - 1; i >= 0; i--) begin
-      candidate = RANK_W'(prefer + RANK_W'(i));
-      if (want[candidate] && rank_class[candidate] >= pick_class) begin
-        pick       = candidate;
-        pick_class = rank_class[candidate];
+  assign safe_off = safe.state == SAFE_OFF;
+
+  // One request: urgent before due before pull-in, alternating ranks on a tie.
+  // The class order depends on registers only, so the wants come in last.
+  // A refresh issued in this cycle drops its rank's request, and the other
+  // rank's request takes its place at once.
+  assign refresh_now = maint.row_issued.valid &&
+      (maint.row_issued.cmd == ROW_REFAB || maint.row_issued.cmd == ROW_REFSB);
+
+  if (NUM_RANKS == 1) begin : g_pick_one
+    assign pick      = '0;
+    assign req_rank  = '0;
+    assign req_valid = want[0] && !refresh_now;
+  end else begin : g_pick_two
+    logic [RANK_W-1:0] prefer;
+    logic [RANK_W-1:0] other;
+    logic              prefer_first;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        prefer <= '0;
+      end else if (|refresh_issued) begin
+        prefer <= maint.row_issued.rank ^ 1'b1;
       end
     end
-  end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      prefer <= '0;
-    end else if (NUM_RANKS > 1 && |refresh_issued) begin
-      prefer <= RANK_W'(maint.row_issued.rank + 1'b1);
-    end
+    assign other        = prefer ^ 1'b1;
+    assign prefer_first = rank_class[prefer] >= rank_class[other];
+    assign pick         = (want[prefer] && (prefer_first || !want[other])) ? prefer :
+                          want[other] ? other : prefer;
+    assign req_rank     = refresh_now ? maint.row_issued.rank ^ 1'b1 : pick;
+    assign req_valid    = refresh_now ? want[maint.row_issued.rank ^ 1'b1] : |want;
   end
+  assign req_urgent = req_valid && rank_class[req_rank] == CLASS_URGENT;
 
   // A timing commit holds the request until its set is applied. The debt keeps
   // counting meanwhile, so an owed refresh goes right after the commit.
@@ -270,12 +316,12 @@ module vt_refm
 
   always_comb begin
     maint.ref_req         = '0;
-    maint.ref_req.valid   = pick_class != CLASS_NONE && !maint.commit_hold;
+    maint.ref_req.valid   = req_valid && !maint.commit_hold;
     maint.ref_req.slot    = MAINT_ROW;
-    maint.ref_req.row_cmd = (cfg.refsb_mode && !abo_active) ? ROW_REFSB : ROW_REFAB;
-    maint.ref_req.rank    = pick;
-    maint.ref_req.bank    = sb_bank[pick];
-    maint.ref_urgent      = pick_class == CLASS_URGENT && !maint.commit_hold;
+    maint.ref_req.row_cmd = (refsb_mode && !abo_active) ? ROW_REFSB : ROW_REFAB;
+    maint.ref_req.rank    = req_rank;
+    maint.ref_req.bank    = sb_bank[req_rank];
+    maint.ref_urgent      = req_urgent && !maint.commit_hold;
     if (window_active) begin
       maint.ref_req    = window_req;
       maint.ref_urgent = window_req.valid;
@@ -284,7 +330,9 @@ module vt_refm
 
   // Claim a rank when the refresh must close it: always when urgent, otherwise
   // only for the picked rank while it is idle or already closed. A catch-up
-  // REFsb makes no claim, so the scheduler closes only its bank index.
+  // REFsb makes no claim, so the scheduler closes only its bank index. A claim
+  // stays up in the cycle its refresh issues, which costs nothing because the
+  // rank is closed and busy with the refresh, and keeps the issue off the claim path.
   for (genvar r = 0; r < NUM_RANKS; r++) begin : g_claim
     assign claim[r] = want[r] && (abo_active || !catch_up[r]) &&
         (urgent[r] || abo_active ||
@@ -296,7 +344,7 @@ module vt_refm
   // Alert back-off. A critical refresh at the end of the RFMs goes before ACTs
   // resume, and the rest is paid after them (as catch-up in REFsb mode). In
   // timing-safe mode the REF windows pay the debt, so recovery does not wait for it.
-  assign refresh_due_served  = |(ref_critical & served & ~sr_state) && !window_active;
+  assign refresh_due_served = |(ref_critical & served & ~self_refresh) && !window_active;
 
   vt_refm_abo #(
       .NUM_RANKS(NUM_RANKS)
@@ -311,8 +359,8 @@ module vt_refm
       .t_rfc       (cfg.timing.t_rfc),
       .t_rfcsb     (cfg.timing.t_rfcsb),
       .rfm_count   (cfg.rfm_count),
-      .power_down  (pd_state),
-      .self_refresh(sr_state),
+      .power_down  (power_down),
+      .self_refresh(self_refresh),
       .refresh_due (refresh_due_served),
       .ref_critical(ref_critical),
       .rfm_issued  (maint.row_issued.valid && maint.row_issued.cmd == ROW_RFMAB),

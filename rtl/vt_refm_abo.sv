@@ -81,6 +81,8 @@ module vt_refm_abo
   logic          [ NUM_RANKS-1:0]                 first_pending;
   logic          [ NUM_RANKS-1:0]                 ref_first;
   logic          [ NUM_RANKS-1:0]                 ref_first_now;
+  logic          [ NUM_RANKS-1:0]                 ref_first_free;
+  logic          [ NUM_RANKS-1:0]                 rfm_busy;
   logic          [ NUM_RANKS-1:0]                 ref_issued_rank;
   logic                                           new_alert_wait;
 
@@ -96,14 +98,22 @@ module vt_refm_abo
   assign alert_seen = enable && !alert_n;
   assign high_now   = high_since_rfm || alert_n;
 
-  // RFMs owed by a new alert from idle, by a new alert after the last RFM, and
-  // by a stuck repeat. A running RFMab is already the first of a new alert.
+  // RFMs a new alert owes the given ranks. A running RFMab is already the first.
+  function automatic logic [NUM_RANKS-1:0][RFM_LEFT_W-1:0] rfm_owed(
+      logic [NUM_RANKS-1:0] ranks, logic [RFM_LEFT_W-1:0] count, logic [NUM_RANKS-1:0] running);
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      rfm_owed[r] = ranks[r] ? count - RFM_LEFT_W'(running[r]) : '0;
+    end
+  endfunction
+
+  // RFMs of a new alert from idle, of a new alert after the last RFM, and of a
+  // stuck repeat
   assign served_now = ~self_refresh;
+  assign rfm_fresh  = rfm_owed(served_now, rfm_num, rfm_running);
+  assign rfm_again  = rfm_owed(served & served_now, rfm_num, rfm_running);
   always_comb begin
     for (int r = 0; r < NUM_RANKS; r++) begin
       rfm_reload[r] = served[r] ? rfm_num : '0;
-      rfm_fresh[r]  = served_now[r] ? rfm_num - RFM_LEFT_W'(rfm_running[r]) : '0;
-      rfm_again[r]  = served[r] ? rfm_num - RFM_LEFT_W'(rfm_running[r]) : '0;
     end
   end
 
@@ -153,8 +163,8 @@ module vt_refm_abo
     assign refreshing[r] = busy_left[r] != '0 && !busy_rfm[r];
 
     // An RFMab issued in this very cycle is running too
-    assign rfm_running[r] = (busy_left[r] != '0 && busy_rfm[r]) ||
-        (rfm_issued && issued_rank == RANK_W'(r));
+    assign rfm_busy[r]    = busy_left[r] != '0 && busy_rfm[r];
+    assign rfm_running[r] = rfm_busy[r] || (rfm_issued && issued_rank == RANK_W'(r));
   end
 
   // Longest tRFM still to run, which the new alert's ACT block must cover
@@ -176,10 +186,14 @@ module vt_refm_abo
   // other this closely would never let the rank refresh.
   assign new_alert_wait = state == ABO_WAIT && high_since_rfm && !alert_n;
 
+  // The hold leaves out an RFMab issued in the alert cycle. Its rank then has
+  // its first RFM, so the refresh may be requested a cycle early but cannot
+  // start before that tRFM, and the issue stays off the request path.
   always_comb begin
     for (int r = 0; r < NUM_RANKS; r++) begin
-      ref_first_now[r] = served[r] && !self_refresh[r] && !refreshing[r] && !rfm_running[r] &&
+      ref_first_free[r] = served[r] && !self_refresh[r] && !refreshing[r] && !rfm_busy[r] &&
           ref_critical[r];
+      ref_first_now[r] = ref_first_free[r] && !rfm_running[r];
     end
   end
 
@@ -253,7 +267,7 @@ module vt_refm_abo
             high_since_rfm <= 1'b0;
             stuck_count    <= '0;
             rfm_left       <= rfm_again;
-            first_pending  <= served & ~self_refresh & ~rfm_running;
+            first_pending  <= served & served_now & ~rfm_running;
             ref_first      <= ref_first_now;
             if (run_left > rfm_wait) rfm_wait <= run_left;
             if (rfm_again != '0) state <= ABO_RFM;
@@ -306,7 +320,7 @@ module vt_refm_abo
   // taken first on a free rank
   always_comb begin
     for (int r = 0; r < NUM_RANKS; r++) begin
-      refresh_hold[r] = (state == ABO_IDLE && alert_seen) || (new_alert_wait && !ref_first_now[r]) ||
+      refresh_hold[r] = (state == ABO_IDLE && alert_seen) || (new_alert_wait && !ref_first_free[r]) ||
           (first_pending[r] && !ref_first[r]);
     end
   end

@@ -1,4 +1,4 @@
-// Refresh interval timer, debt and REFsb bank index of one rank
+// Refresh interval timer, debt, debt levels and REFsb bank index of one rank
 module vt_refm_rank
   import vt_pkg::*;
 #(
@@ -9,11 +9,18 @@ module vt_refm_rank
     input  logic                     enable,
     input  logic        [ CYC_W-1:0] interval,
     input  logic                     refsb_mode,
-    input  logic                     mode_change,
+    input  logic                     mode_switch,
     input  logic                     self_refresh,
     input  logic                     refresh_issued,
     input  logic                     refab_issued,
+    input  logic signed [DEBT_W-1:0] urgent_next,
+    input  logic signed [DEBT_W-1:0] critical_next,
+    input  logic signed [DEBT_W-1:0] floor_next,
     output logic signed [DEBT_W-1:0] debt,
+    output logic                     due,
+    output logic                     urgent,
+    output logic                     critical,
+    output logic                     above_floor,
     output logic        [  BA_W-1:0] sb_bank
 );
 
@@ -30,22 +37,21 @@ module vt_refm_rank
   logic                     tick;
   logic                     self_refresh_q;
   logic                     srx;
-  logic signed [DEBT_W-1:0] debt_q;
-  logic signed [ SUM_W-1:0] debt_wide;
-  logic signed [ SUM_W-1:0] scaled;
   logic signed [ SUM_W-1:0] payment;
   logic signed [ SUM_W-1:0] credit;
   logic signed [ SUM_W-1:0] debt_sum;
+  logic signed [ SUM_W-1:0] scaled;
   logic signed [DEBT_W-1:0] debt_next;
+  logic signed [DEBT_W-1:0] debt_d;
 
-  // Interval timer
+  // Interval timer, restarted by a mode switch
   assign tick = enable && !self_refresh && ({1'b0, elapsed} + 1'b1 >= {1'b0, interval});
   assign srx  = self_refresh_q && !self_refresh;
 
   always_ff @(posedge clk) begin
     if (!rst_n || !enable) begin
       elapsed <= '0;
-    end else if (self_refresh || srx || tick) begin
+    end else if (self_refresh || srx || tick || mode_switch) begin
       elapsed <= '0;
     end else begin
       elapsed <= elapsed + 1'b1;
@@ -60,26 +66,7 @@ module vt_refm_rank
     end
   end
 
-  // Debt in refreshes of the selected mode
-  // When REFSB_MODE changes, the stored debt is rescaled in the same cycle so
-  // that requests never compare old units with new limits. Going to REFab we
-  // round up, so owed REFsb are never dropped and only pulled-in credit is lost.
-  assign debt_wide = SUM_W'(debt_q);
-  always_comb begin
-    scaled = debt_wide;
-    if (mode_change && refsb_mode) begin
-      scaled = debt_wide <<< 2;
-    end else if (mode_change) begin
-      scaled = (debt_wide + SB_ROUND) >>> 2;
-    end
-  end
-
-  always_comb begin
-    if (scaled > SUM_W'(DEBT_MAX)) debt = DEBT_MAX;
-    else if (scaled < SUM_W'(DEBT_MIN)) debt = DEBT_MIN;
-    else debt = DEBT_W'(scaled);
-  end
-
+  // Debt in refreshes of the current mode
   // A refresh of the other kind, picked before a mode change, pays what it
   // covers: four REFsb for a REFab, and nothing in REFab mode for a REFsb
   always_comb begin
@@ -93,20 +80,46 @@ module vt_refm_rank
   assign credit   = tick ? SUM_ONE : '0;
   assign debt_sum = SUM_W'(debt) + credit - payment;
 
+  // A mode switch restates the next debt in the new mode, so the debt and the
+  // levels change units in the same cycle. Going to REFab we round up, so owed
+  // REFsb are never dropped and only pulled-in credit is lost.
   always_comb begin
-    if (debt_sum > SUM_W'(DEBT_MAX)) debt_next = DEBT_MAX;
-    else if (debt_sum < SUM_W'(DEBT_MIN)) debt_next = DEBT_MIN;
-    else debt_next = DEBT_W'(debt_sum);
+    scaled = debt_sum;
+    if (mode_switch && !refsb_mode) begin
+      scaled = debt_sum <<< 2;
+    end else if (mode_switch) begin
+      scaled = (debt_sum + SB_ROUND) >>> 2;
+    end
+  end
+
+  always_comb begin
+    if (scaled > SUM_W'(DEBT_MAX)) debt_next = DEBT_MAX;
+    else if (scaled < SUM_W'(DEBT_MIN)) debt_next = DEBT_MIN;
+    else debt_next = DEBT_W'(scaled);
   end
 
   // No refresh is owed in self-refresh, and one is owed at once after SRX
+  always_comb begin
+    if (!enable) debt_d = '0;
+    else if (srx) debt_d = DEBT_ONE;
+    else debt_d = debt_next;
+  end
+
+  // The level flags are compared a cycle ahead, against the levels the
+  // registers will hold then, to keep the compares off the request paths
   always_ff @(posedge clk) begin
-    if (!rst_n || !enable) begin
-      debt_q <= '0;
-    end else if (srx) begin
-      debt_q <= DEBT_ONE;
+    if (!rst_n) begin
+      debt        <= '0;
+      due         <= 1'b0;
+      urgent      <= 1'b0;
+      critical    <= 1'b0;
+      above_floor <= 1'b0;
     end else begin
-      debt_q <= debt_next;
+      debt        <= debt_d;
+      due         <= debt_d >= DEBT_ONE;
+      urgent      <= debt_d >= urgent_next;
+      critical    <= debt_d >= critical_next;
+      above_floor <= debt_d > floor_next;
     end
   end
 

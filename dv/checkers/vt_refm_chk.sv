@@ -1,4 +1,4 @@
-// Refresh debt bound and ABO ACT gate of vt_refm
+// Refresh debt bound, ABO ACT gate and power-state copy of vt_refm
 module vt_refm_chk
   import vt_pkg::*;
 #(
@@ -11,6 +11,9 @@ module vt_refm_chk
     input logic                                     enable,
     input logic                                     alert_n,
     input logic         [NUM_RANKS-1:0]             sr_state,
+    input logic         [NUM_RANKS-1:0]             pd_state,
+    input logic         [NUM_RANKS-1:0]             power_down,
+    input logic         [NUM_RANKS-1:0]             self_refresh,
     input logic         [NUM_RANKS-1:0][DEBT_W-1:0] debt,
     input vt_row_slot_t                             row_issued,
     input logic         [NUM_RANKS-1:0]             abo_block_act
@@ -34,6 +37,7 @@ module vt_refm_chk
   logic                                  gate_ok;
   logic                                  low_ok;
   logic [ NUM_RANKS-1:0][     RUN_W-1:0] run_left;
+  logic                                  power_ok;
 
   // Debt bound
   always_comb begin
@@ -93,6 +97,7 @@ module vt_refm_chk
   assign gate_needed = start || pending;
   assign gate_ok     = !gate_needed || &abo_block_act;
   assign low_ok      = !(enable && !alert_n) || &abo_block_act;
+  assign power_ok    = power_down == pd_state && self_refresh == sr_state;
 
 `ifdef FORMAL
   // One-expression forms for Yosys, which reads no implication
@@ -102,6 +107,8 @@ module vt_refm_chk
   assert property (@(posedge clk) !rst_n || gate_ok);
   f_alert_low_gate :
   assert property (@(posedge clk) !rst_n || low_ok);
+  f_power_copy :
+  assert property (@(posedge clk) !rst_n || power_ok);
 `else
   a_debt_bound :
   assert property (@(posedge clk) disable iff (!rst_n) enable |-> debt_ok)
@@ -114,6 +121,10 @@ module vt_refm_chk
   a_alert_low_gate :
   assert property (@(posedge clk) disable iff (!rst_n) (enable && !alert_n) |-> &abo_block_act)
   else $error("ACT allowed while alert_n is low");
+
+  a_power_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) power_ok)
+  else $error("power-state copy differs from pd_state or sr_state");
 `endif
 
 endmodule
@@ -128,6 +139,9 @@ bind vt_refm vt_refm_chk #(
     .enable       (enable),
     .alert_n      (alert_n),
     .sr_state     (sr_state),
+    .pd_state     (pd_state),
+    .power_down   (power_down),
+    .self_refresh (self_refresh),
     .debt         (debt),
     .row_issued   (maint.row_issued),
     .abo_block_act(maint.abo_block_act)

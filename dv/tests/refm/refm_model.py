@@ -58,16 +58,25 @@ class Cfg:
 
     @property
     def interval(self):
-        return self.t_refisb_cyc if self.refsb_mode else self.t_refi_cyc
+        return self.interval_in(self.refsb_mode)
 
     @property
     def urgent_level(self):
-        margin = 4 if self.refsb_mode else 2
-        return max(self.ref_postpone - margin, 1)
+        return self.urgent_level_in(self.refsb_mode)
 
     @property
     def critical_level(self):
-        margin = 2 if self.refsb_mode else 1
+        return self.critical_level_in(self.refsb_mode)
+
+    def interval_in(self, refsb_mode):
+        return self.t_refisb_cyc if refsb_mode else self.t_refi_cyc
+
+    def urgent_level_in(self, refsb_mode):
+        margin = 4 if refsb_mode else 2
+        return max(self.ref_postpone - margin, 1)
+
+    def critical_level_in(self, refsb_mode):
+        margin = 2 if refsb_mode else 1
         return max(self.ref_postpone - margin, 1)
 
     @property
@@ -133,7 +142,9 @@ class RefmModel:
         self.catch_up = [False] * nranks
         self.lat_passed = [False] * nranks
         self.enabled = False
+        # The unit takes CTRL.REFSB_MODE one cycle after it changes
         self.refsb_mode = cfg.refsb_mode
+        self.refsb_mode_next = cfg.refsb_mode
         self.stats = Stats(refs=[0] * nranks, ref_debt_at_issue=[[] for _ in range(nranks)],
                            min_debt=[0] * nranks, max_debt=[0] * nranks,
                            rfms=[0] * nranks)
@@ -145,9 +156,15 @@ class RefmModel:
 
     def rescale(self, debt):
         """Debt after a mode change: one REFab is four REFsb, owed REFsb round up."""
-        if self.cfg.refsb_mode:
+        if self.refsb_mode:
             return 4 * debt
         return -((-debt) // 4)
+
+    def urgent_level(self):
+        return self.cfg.urgent_level_in(self.refsb_mode)
+
+    def critical_level(self):
+        return self.cfg.critical_level_in(self.refsb_mode)
 
     # Refresh wants, from the specification
     def due(self, r):
@@ -168,7 +185,7 @@ class RefmModel:
         return a.served[r] and not a.first_rfm[r] and not a.ref_first[r]
 
     def critical(self, r):
-        return self.debt[r] >= self.cfg.critical_level
+        return self.debt[r] >= self.critical_level()
 
     def ref_critical(self, r):
         return self.critical(r) and self.avail(r) and not self.commit
@@ -188,7 +205,7 @@ class RefmModel:
         a = self.abo
         # With every rank in self-refresh there is no RFM to wait for
         none_served = not any(a.served[r] and not self.sr[r] for r in range(self.n))
-        owed = any(self.ref_critical(r) and self.prev_debt[r] >= self.cfg.critical_level
+        owed = any(self.ref_critical(r) and self.prev_debt[r] >= self.critical_level()
                    and a.served[r] for r in range(self.n))
         return (self.rfms_done() and a.high_since and alert_n
                 and (a.last_issue >= 0 or none_served) and k >= a.rfm_end and not owed)
@@ -217,12 +234,15 @@ class RefmModel:
         commit = inp.get("commit_hold", 0)
         self.commit = commit
 
-        # A mode change restates the debt in refreshes of the new mode at once
-        if cfg.refsb_mode != self.refsb_mode:
-            self.refsb_mode = cfg.refsb_mode
+        # A mode change restates the debt in refreshes of the new mode and
+        # restarts the timers, one cycle after the configuration changed
+        if self.refsb_mode_next != self.refsb_mode:
+            self.refsb_mode = self.refsb_mode_next
             self.debt = [self.rescale(d) for d in self.debt]
             self.prev_debt = [self.rescale(d) for d in self.prev_debt]
+            self.count = [0] * n
             self.catch_up = [False] * n
+        self.refsb_mode_next = cfg.refsb_mode
 
         if not enable:
             self.enabled = False
@@ -320,7 +340,7 @@ class RefmModel:
                 if not (self.due(r) or self.pull_ok(r, demand)):
                     self.error(k, f"refresh requested for rank {r} at debt {self.debt[r]} "
                                   f"with demand {demand[r]}")
-                want_cmd = ROW["REFSB"] if cfg.refsb_mode and not abo_on else ROW["REFAB"]
+                want_cmd = ROW["REFSB"] if self.refsb_mode and not abo_on else ROW["REFAB"]
                 if out["ref_req_cmd"] != want_cmd:
                     self.error(k, f"refresh request type {out['ref_req_cmd']}")
                 if want_cmd == ROW["REFSB"] and out["ref_req_bank"] != self.sb_index[r]:
@@ -328,7 +348,7 @@ class RefmModel:
                 if self.lat_first(r, lat_wait):
                     self.error(k, f"REFsb requested for rank {r} index {self.sb_index[r]} while a "
                                   "latency-class read waits there")
-                urgent = self.debt[r] >= cfg.urgent_level or self.catching(r) or abo_on
+                urgent = self.debt[r] >= self.urgent_level() or self.catching(r) or abo_on
                 if bool(out["ref_urgent"]) != urgent:
                     self.error(k, f"ref_urgent {out['ref_urgent']} at debt {self.debt[r]}, "
                                   f"catch-up {self.catching(r)}")
@@ -340,7 +360,7 @@ class RefmModel:
             if cmd in (ROW["REFAB"], ROW["REFSB"]) and rank == r:
                 # The request drops in the cycle its refresh is issued
                 continue
-            urgent = self.debt[r] >= cfg.urgent_level
+            urgent = self.debt[r] >= self.urgent_level()
             wants = self.due(r) or self.pull_ok(r, demand)
             if self.avail(r) and not hold(r) and wants and not self.lat_first(r, lat_wait):
                 any_want = True
@@ -452,7 +472,7 @@ class RefmModel:
             elif no_abo and not lat_wait[r][index_before[r]]:
                 self.lat_passed[r] = True
         for r in range(n):
-            if not cfg.refsb_mode or not due_before[r]:
+            if not self.refsb_mode or not due_before[r]:
                 self.catch_up[r] = False
             elif a is not None and k > a.seen:
                 self.catch_up[r] = a.served[r]
@@ -466,7 +486,7 @@ class RefmModel:
                 self.srx_at[r] = None
             elif not sr_before[r]:
                 self.count[r] += 1
-                if self.count[r] >= cfg.interval:
+                if self.count[r] >= cfg.interval_in(self.refsb_mode):
                     self.count[r] = 0
                     self.debt[r] += 1
             else:
@@ -497,10 +517,10 @@ class RefmModel:
             self.stats.ref_debt_at_issue[r].append(self.debt[r])
             # A refresh of the other kind, picked before a mode change, pays
             # what it covers: four REFsb for a REFab, nothing in REFab mode for a REFsb
-            own = (cmd == ROW["REFSB"]) == bool(cfg.refsb_mode)
+            own = (cmd == ROW["REFSB"]) == bool(self.refsb_mode)
             if own:
                 self.debt[r] -= 1
-            elif cfg.refsb_mode:
+            elif self.refsb_mode:
                 self.debt[r] -= 4
             self.stats.refs[r] += 1
             if own and self.debt[r] < -cfg.ref_pullin:

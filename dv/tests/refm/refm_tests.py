@@ -79,8 +79,9 @@ async def refresh_mode_change(dut):
     assert all(bench.count(ROW["REFAB"], r) == 4 for r in range(bench.n))
 
     # Twelve REFsb are already paid, so the next one waits until the debt is back above -3
+    # The unit takes the new mode one cycle after the write
     bench.set_cfg(refsb_mode=1)
-    await bench.step()
+    await bench.run(2)
     assert all(d in (-12, -11) for d in bench.model.debt), bench.model.debt
     switch = bench.cycle
     await bench.run(750)
@@ -93,7 +94,7 @@ async def refresh_mode_change(dut):
 
     # Back to REFab: -3 REFsb round up to no debt, so three REFab are pulled in again
     bench.set_cfg(refsb_mode=0)
-    await bench.step()
+    await bench.run(2)
     assert all(d in (0, 1) for d in bench.model.debt), bench.model.debt
     back = bench.cycle
     await bench.run(400)
