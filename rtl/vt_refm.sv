@@ -40,7 +40,8 @@ module vt_refm
   localparam int unsigned CRITICAL_MARGIN_SB = 2;
   // 180 ns alert window at 2.5 ns per cycle
   localparam int unsigned ABO_WINDOW_CYC = 72;
-  // Pick stages, scheduler output register and our own alert register
+  // ACTs already past the pick still reach the device up to four cycles after
+  // the alert at our input, so the drain loses five cycles of the window
   localparam int unsigned ABO_PIPE_CYC = 5;
   localparam int unsigned CLOSE_W = TCK_W - PHASE_W + 2;
 
@@ -52,10 +53,9 @@ module vt_refm
   endfunction
 
   typedef enum logic [1:0] {
-    CLASS_NONE   = 2'd0,
-    CLASS_PULL   = 2'd1,
-    CLASS_DUE    = 2'd2,
-    CLASS_URGENT = 2'd3
+    CLASS_PULL   = 2'd0,
+    CLASS_DUE    = 2'd1,
+    CLASS_URGENT = 2'd2
   } vt_ref_class_e;
 
   logic signed   [   DEBT_W-1:0]             urgent_next;
@@ -103,6 +103,9 @@ module vt_refm
   logic                                      abo_gate;
   logic          [NUM_RANKS-1:0]             abo_close;
   logic          [NUM_RANKS-1:0]             refresh_hold;
+  logic          [NUM_RANKS-1:0]             first_hold;
+  logic          [NUM_RANKS-1:0]             alert_hold;
+  logic                                      alert_stop;
   logic          [NUM_RANKS-1:0]             served;
   logic                                      refresh_due_served;
 
@@ -131,8 +134,8 @@ module vt_refm
 
       // Drain window cut so that alert latency, the last WR recovery and tRP fit the window
       window_spent <= CLOSE_W'((cfg.timing.t_wrp + TCK_W'(PHASES - 1)) >> PHASE_W) +
-                   CLOSE_W'((cfg.timing.t_rp + TCK_W'(PHASES - 1)) >> PHASE_W) +
-                   CLOSE_W'(cfg.alert_lat) + CLOSE_W'(ABO_PIPE_CYC);
+                      CLOSE_W'((cfg.timing.t_rp + TCK_W'(PHASES - 1)) >> PHASE_W) +
+                      CLOSE_W'(cfg.alert_lat) + CLOSE_W'(ABO_PIPE_CYC);
       if (window_spent >= CLOSE_W'(ABO_WINDOW_CYC)) begin
         drain_budget <= '0;
       end else begin
@@ -169,12 +172,12 @@ module vt_refm
   end
 
   // Per-rank timers and debts
-  assign refab_issued = maint.row_issued.cmd == ROW_REFAB;
+  assign refresh_now  = maint.row_issued.valid &&
+      (maint.row_issued.cmd == ROW_REFAB || maint.row_issued.cmd == ROW_REFSB);
+  assign refab_issued = maint.row_issued.valid && maint.row_issued.cmd == ROW_REFAB;
 
   for (genvar r = 0; r < NUM_RANKS; r++) begin : g_rank
-    assign refresh_issued[r] = maint.row_issued.valid &&
-        (maint.row_issued.cmd == ROW_REFAB || maint.row_issued.cmd == ROW_REFSB) &&
-        maint.row_issued.rank == RANK_W'(r);
+    assign refresh_issued[r] = refresh_now && maint.row_issued.rank == RANK_W'(r);
 
     vt_refm_rank #(
         .DEBT_W(DEBT_W)
@@ -238,7 +241,7 @@ module vt_refm
     assign may_pull[r] = !abo_active && above_floor[r];
     assign wanted[r]   = owed[r] || (may_pull[r] && !maint.rank_demand[r] && safe_off);
 
-    assign want[r] = enable && !power_down[r] && !self_refresh[r] && !refresh_hold[r] &&
+    assign want[r] = enable && !power_down[r] && !self_refresh[r] && !first_hold[r] &&
         !lat_first[r] && wanted[r];
 
     always_comb begin
@@ -264,9 +267,6 @@ module vt_refm
   // The class order depends on registers only, so the wants come in last.
   // A refresh issued in this cycle drops its rank's request, and the other
   // rank's request takes its place at once.
-  assign refresh_now = maint.row_issued.valid &&
-      (maint.row_issued.cmd == ROW_REFAB || maint.row_issued.cmd == ROW_REFSB);
-
   if (NUM_RANKS == 1) begin : g_pick_one
     assign pick      = '0;
     assign req_rank  = '0;
@@ -286,15 +286,18 @@ module vt_refm
 
     assign other        = prefer ^ 1'b1;
     assign prefer_first = rank_class[prefer] >= rank_class[other];
-    assign pick         = (want[prefer] && (prefer_first || !want[other])) ? prefer :
-                          want[other] ? other : prefer;
+    assign pick         = (want[other] && !(want[prefer] && prefer_first)) ? other : prefer;
     assign req_rank     = refresh_now ? maint.row_issued.rank ^ 1'b1 : pick;
     assign req_valid    = refresh_now ? want[maint.row_issued.rank ^ 1'b1] : |want;
   end
   assign req_urgent = req_valid && rank_class[req_rank] == CLASS_URGENT;
 
-  // A timing commit holds the request until its set is applied. The debt keeps
-  // counting meanwhile, so an owed refresh goes right after the commit.
+  // A new alert stops the request at once, even one for a rank that takes its
+  // refresh first, which then goes a cycle later. The claims follow a cycle
+  // later too, when the first-RFM holds are in place. That is harmless because
+  // a claim raised before the alert has already stopped ACTs and columns there.
+  assign alert_stop = !alert_n && |alert_hold;
+
   // While the timing-safe windows run they own the refresh request and claims
   logic window_active;
   vt_maint_req_t window_req;
@@ -314,14 +317,16 @@ module vt_refm
       .claim     (window_claim)
   );
 
+  // A timing commit holds the request until its set is applied. The debt keeps
+  // counting meanwhile, so an owed refresh goes right after the commit.
   always_comb begin
     maint.ref_req         = '0;
-    maint.ref_req.valid   = req_valid && !maint.commit_hold;
+    maint.ref_req.valid   = req_valid && !alert_stop && !maint.commit_hold;
     maint.ref_req.slot    = MAINT_ROW;
     maint.ref_req.row_cmd = (refsb_mode && !abo_active) ? ROW_REFSB : ROW_REFAB;
     maint.ref_req.rank    = req_rank;
     maint.ref_req.bank    = sb_bank[req_rank];
-    maint.ref_urgent      = req_urgent && !maint.commit_hold;
+    maint.ref_urgent      = req_urgent && !alert_stop && !maint.commit_hold;
     if (window_active) begin
       maint.ref_req    = window_req;
       maint.ref_urgent = window_req.valid;
@@ -362,6 +367,7 @@ module vt_refm
       .power_down  (power_down),
       .self_refresh(self_refresh),
       .refresh_due (refresh_due_served),
+      .critical    (critical),
       .ref_critical(ref_critical),
       .rfm_issued  (maint.row_issued.valid && maint.row_issued.cmd == ROW_RFMAB),
       .refab_issued(maint.row_issued.valid && maint.row_issued.cmd == ROW_REFAB),
@@ -374,6 +380,8 @@ module vt_refm
       .close       (abo_close),
       .col_allow   (maint.abo_col_allow),
       .refresh_hold(refresh_hold),
+      .first_hold  (first_hold),
+      .alert_hold  (alert_hold),
       .served      (served),
       .alert_stuck (alert_stuck),
       .abo_event   (abo_event)

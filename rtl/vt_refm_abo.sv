@@ -24,6 +24,7 @@ module vt_refm_abo
     input  logic          [    TCK_W-1:0] t_rfc,
     input  logic          [    TCK_W-1:0] t_rfcsb,
     input  logic                          refresh_due,
+    input  logic          [NUM_RANKS-1:0] critical,
     input  logic          [NUM_RANKS-1:0] ref_critical,
     input  logic                          rfm_issued,
     input  logic                          refab_issued,
@@ -36,6 +37,8 @@ module vt_refm_abo
     output logic          [NUM_RANKS-1:0] close,
     output logic                          col_allow,
     output logic          [NUM_RANKS-1:0] refresh_hold,
+    output logic          [NUM_RANKS-1:0] first_hold,
+    output logic          [NUM_RANKS-1:0] alert_hold,
     output logic          [NUM_RANKS-1:0] served,
     output logic                          alert_stuck,
     output logic                          abo_event
@@ -110,12 +113,8 @@ module vt_refm_abo
   // stuck repeat
   assign served_now = ~self_refresh;
   assign rfm_fresh  = rfm_owed(served_now, rfm_num, rfm_running);
-  assign rfm_again  = rfm_owed(served & served_now, rfm_num, rfm_running);
-  always_comb begin
-    for (int r = 0; r < NUM_RANKS; r++) begin
-      rfm_reload[r] = served[r] ? rfm_num : '0;
-    end
-  end
+  assign rfm_again  = rfm_owed(served, rfm_num, rfm_running);
+  assign rfm_reload = rfm_owed(served, rfm_num, '0);
 
   // RFM issue bookkeeping
   assign rfm_counted = rfm_issued && state == ABO_RFM;
@@ -186,14 +185,14 @@ module vt_refm_abo
   // other this closely would never let the rank refresh.
   assign new_alert_wait = state == ABO_WAIT && high_since_rfm && !alert_n;
 
-  // The hold leaves out an RFMab issued in the alert cycle. Its rank then has
-  // its first RFM, so the refresh may be requested a cycle early but cannot
-  // start before that tRFM, and the issue stays off the request path.
+  // ref_first_free leaves out an RFMab issued in the alert cycle and a timing
+  // commit. A refresh it releases cannot start before that tRFM or the end of
+  // the commit, and both stay off the request path.
   always_comb begin
     for (int r = 0; r < NUM_RANKS; r++) begin
-      ref_first_free[r] = served[r] && !self_refresh[r] && !refreshing[r] && !rfm_busy[r] &&
-          ref_critical[r];
-      ref_first_now[r] = ref_first_free[r] && !rfm_running[r];
+      ref_first_free[r] = served[r] && !self_refresh[r] && !power_down[r] && !refreshing[r] &&
+          !rfm_busy[r] && critical[r];
+      ref_first_now[r] = ref_first_free[r] && !rfm_running[r] && ref_critical[r];
     end
   end
 
@@ -229,8 +228,8 @@ module vt_refm_abo
             ref_first      <= '0;
             rfm_left       <= rfm_fresh;
             if (run_left > rfm_wait) rfm_wait <= run_left;
-            // Every served rank is inside an RFMab, so no row is open and
-            // there is nothing to drain
+            // Every served rank is inside an RFMab, or every rank is in
+            // self-refresh, so no row is open and there is nothing to drain
             if (rfm_fresh == '0) begin
               state <= ABO_WAIT;
             end else if (drain_len > CYC_W'(1)) begin
@@ -267,7 +266,7 @@ module vt_refm_abo
             high_since_rfm <= 1'b0;
             stuck_count    <= '0;
             rfm_left       <= rfm_again;
-            first_pending  <= served & served_now & ~rfm_running;
+            first_pending  <= served & ~self_refresh & ~rfm_running;
             ref_first      <= ref_first_now;
             if (run_left > rfm_wait) rfm_wait <= run_left;
             if (rfm_again != '0) state <= ABO_RFM;
@@ -317,11 +316,15 @@ module vt_refm_abo
   assign close = active ? served : '0;
   assign col_allow = (state == ABO_IDLE && !(alert_seen && drain_len == '0)) || state == ABO_DRAIN;
   // No refresh between an alert and the rank's first RFM, except a critical one
-  // taken first on a free rank
+  // taken first on a free rank. first_hold covers the cycles after the alert,
+  // and alert_hold names the ranks that a low alert_n holds in this cycle, so
+  // vt_refm can apply alert_n last.
   always_comb begin
     for (int r = 0; r < NUM_RANKS; r++) begin
-      refresh_hold[r] = (state == ABO_IDLE && alert_seen) || (new_alert_wait && !ref_first_free[r]) ||
-          (first_pending[r] && !ref_first[r]);
+      first_hold[r]   = first_pending[r] && !ref_first[r];
+      alert_hold[r]   = state == ABO_IDLE || (state == ABO_WAIT && high_since_rfm && !ref_first_free[r]);
+      refresh_hold[r] = (state == ABO_IDLE && alert_seen) || (new_alert_wait && !ref_first_now[r]) ||
+          first_hold[r];
     end
   end
 
