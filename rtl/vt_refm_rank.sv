@@ -105,8 +105,8 @@ module vt_refm_rank
     else debt_d = debt_next;
   end
 
-  // The level flags are compared a cycle ahead, against the levels the
-  // registers will hold then, to keep the compares off the request paths
+  // The level flags are compared a cycle ahead, from the next debt and the
+  // next levels, to keep the compares off the request paths
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       debt        <= '0;
