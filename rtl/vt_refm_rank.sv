@@ -44,14 +44,14 @@ module vt_refm_rank
   logic signed [DEBT_W-1:0] debt_next;
   logic signed [DEBT_W-1:0] debt_d;
 
-  // Interval timer, restarted by a mode switch
+  // Interval timer
   assign tick = enable && !self_refresh && ({1'b0, elapsed} + 1'b1 >= {1'b0, interval});
   assign srx  = self_refresh_q && !self_refresh;
 
   always_ff @(posedge clk) begin
     if (!rst_n || !enable) begin
       elapsed <= '0;
-    end else if (self_refresh || srx || tick || mode_switch) begin
+    end else if (self_refresh || srx || tick) begin
       elapsed <= '0;
     end else begin
       elapsed <= elapsed + 1'b1;

@@ -234,13 +234,12 @@ class RefmModel:
         commit = inp.get("commit_hold", 0)
         self.commit = commit
 
-        # A mode change restates the debt in refreshes of the new mode and
-        # restarts the timers, one cycle after the configuration changed
+        # A mode change restates the debt in refreshes of the new mode, one
+        # cycle after the configuration changed
         if self.refsb_mode_next != self.refsb_mode:
             self.refsb_mode = self.refsb_mode_next
             self.debt = [self.rescale(d) for d in self.debt]
             self.prev_debt = [self.rescale(d) for d in self.prev_debt]
-            self.count = [0] * n
             self.catch_up = [False] * n
         self.refsb_mode_next = cfg.refsb_mode
 
