@@ -262,32 +262,56 @@ module vt_sched
   );
 
   // Bus mode
+  localparam int unsigned COUNT_W = $clog2(MAX_WQ + 1);
+
   vt_bus_mode_e mode_q;
   logic drain_high_q;
-  logic [$clog2(MAX_WQ+1)-1:0] wq_count;
+  logic [COUNT_W-1:0] wq_count_q;
+  logic [COUNT_W-1:0] wq_total;
   logic read_ready;
   logic wq_aged_any;
   logic wq_promote_any;
+  logic slot_wr_q;
 
-  // Writes already past stage 2 still count in the queue, so they are taken off
-  // here. The pick under way can still take one more write.
-  logic [$clog2(MAX_WQ+1)-1:0] wq_flight;
-  logic [$clog2(MAX_WQ+1)-1:0] wq_left;
+  // The count over every WQ entry is too deep to follow the queue inputs in
+  // one cycle, so we register it and correct it for the writes that moved on
+  // since. The previous cycle's slot write has left the queue, and the writes
+  // in the stage 2 and slot registers are still in it although they are past
+  // stage 2. The pick under way can still take one more write. An insert or a
+  // chain change is seen a cycle late, as if it had come a cycle later.
+  logic [1:0] wq_flight;
+  logic [COUNT_W-1:0] wq_left;
 
-  always_comb begin
-    wq_flight = '0;
-    if (w2_col.valid && w2_col.cmd == COL_WR) wq_flight = wq_flight + 1'b1;
-    if (slot_col.valid && slot_col.cmd == COL_WR) wq_flight = wq_flight + 1'b1;
-    wq_left = (wq_count > wq_flight) ? wq_count - wq_flight : '0;
+  function automatic logic [COUNT_W-1:0] count_ones(logic [WQ_DEPTH-1:0] bits);
+    logic [WQ_DEPTH-1:0][COUNT_W-1:0] sum;
+    for (int unsigned j = 0; j < WQ_DEPTH; j++) sum[j] = COUNT_W'(bits[j]);
+    for (int unsigned step = 1; step < WQ_DEPTH; step = step * 2) begin
+      for (int unsigned j = 0; j + step < WQ_DEPTH; j = j + 2 * step) sum[j] = sum[j] + sum[j+step];
+    end
+    return sum[0];
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wq_count_q <= '0;
+      slot_wr_q  <= 1'b0;
+    end else begin
+      wq_count_q <= count_ones(q.wq_valid & ~q.wq_waits_on_read);
+      slot_wr_q  <= slot_col.valid && slot_col.cmd == COL_WR;
+    end
   end
 
   always_comb begin
-    wq_count = '0;
+    wq_flight = 2'(w2_col.valid && w2_col.cmd == COL_WR) + 2'(slot_col.valid && slot_col.cmd == COL_WR);
+    wq_total = (wq_count_q != '0) ? wq_count_q - COUNT_W'(slot_wr_q) : '0;
+    wq_left = (wq_total > COUNT_W'(wq_flight)) ? wq_total - COUNT_W'(wq_flight) : '0;
+  end
+
+  always_comb begin
     wq_aged_any = 1'b0;
     wq_promote_any = 1'b0;
     for (int unsigned j = 0; j < WQ_DEPTH; j++) begin
       if (q.wq_valid[j] && !q.wq_waits_on_read[j]) begin
-        wq_count = wq_count + 1'b1;
         if (q.wq_aged[j]) wq_aged_any = 1'b1;
         if (q.wq_promote[j]) wq_promote_any = 1'b1;
       end
@@ -300,13 +324,13 @@ module vt_sched
       mode_q <= MODE_READ;
       drain_high_q <= 1'b0;
     end else if (mode_q == MODE_READ) begin
-      if (wq_count != '0 && (wq_count >= cfg.wm_high || !read_ready || wq_aged_any || wq_promote_any)) begin
+      if (wq_total != '0 && (wq_total >= cfg.wm_high || !read_ready || wq_aged_any || wq_promote_any)) begin
         mode_q <= MODE_DRAIN;
-        drain_high_q <= wq_count >= cfg.wm_high;
+        drain_high_q <= wq_total >= cfg.wm_high;
       end
     end else begin
       if (wq_left <= cfg.wm_low) drain_high_q <= 1'b0;
-      if (wq_count == '0
+      if (wq_total == '0
           || !((drain_high_q && wq_left > cfg.wm_low) || !read_ready || wq_aged_any || wq_promote_any)) begin
         mode_q <= MODE_READ;
         drain_high_q <= 1'b0;

@@ -86,11 +86,12 @@ module vt_sched_pick
   logic [CREDIT_W-1:0] credits_q;
   logic [RANK_W-1:0] last_rank_q;
   logic [4:0] run_q;
+  logic [4:0] rank_switch_q;
   logic [RANK_W-1:0] pref_rank;
 
   assign row_pick  = row_q;
   assign col_pick  = col_q;
-  assign pref_rank = (NUM_RANKS > 1 && run_q >= cfg.rank_switch) ? ~last_rank_q : last_rank_q;
+  assign pref_rank = (NUM_RANKS > 1 && run_q >= rank_switch_q) ? ~last_rank_q : last_rank_q;
 
   // Correction against the previous pick
   // verilator lint_off UNUSEDSIGNAL
@@ -331,6 +332,9 @@ module vt_sched_pick
       row_d = idle_row;
     end
   end
+
+  // Loaded in reset too, so the first pick after reset sees the programmed count
+  always_ff @(posedge clk) rank_switch_q <= cfg.rank_switch;
 
   // Pick registers, RDQ credits and the rank run
 

@@ -42,25 +42,32 @@ module vt_tcheck
 
   // The refresh intervals belong to the refresh owner
   // verilator lint_off UNUSEDSIGNAL
+  vt_timing_t t_cfg;
   vt_timing_t t;
   vt_timing_t t_soon_q;
   // verilator lint_on UNUSEDSIGNAL
-  assign t = cfg.timing;
+  assign t_cfg = cfg.timing;
 
   // Rule pairs that one command sets at once, and the cut copy for the look-ahead
   tck_t rc_rrd_q;
   tck_t rc_rrd_soon_q;
 
+  // We work from a registered copy of the timing set, because the rules feed
+  // deep sums and the unit inputs arrive late. A new set takes effect a cycle
+  // after it is live in cfg, while the timing commit still holds every bank
+  // closed.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      t <= '0;
       rc_rrd_q <= '0;
       rc_rrd_soon_q <= '0;
       t_soon_q <= '0;
     end else begin
-      rc_rrd_q <= (t.t_rc > t.t_rrd_l) ? t.t_rc : t.t_rrd_l;
-      rc_rrd_soon_q <= (t.t_rc > t.t_rrd_l) ? ((t.t_rc > SOON_CAP) ? SOON_CAP : t.t_rc)
-          : ((t.t_rrd_l > SOON_CAP) ? SOON_CAP : t.t_rrd_l);
-      t_soon_q <= capped_rules(t, SOON_CAP);
+      t <= t_cfg;
+      rc_rrd_q <= (t_cfg.t_rc > t_cfg.t_rrd_l) ? t_cfg.t_rc : t_cfg.t_rrd_l;
+      rc_rrd_soon_q <= (t_cfg.t_rc > t_cfg.t_rrd_l) ? ((t_cfg.t_rc > SOON_CAP) ? SOON_CAP : t_cfg.t_rc)
+          : ((t_cfg.t_rrd_l > SOON_CAP) ? SOON_CAP : t_cfg.t_rrd_l);
+      t_soon_q <= capped_rules(t_cfg, SOON_CAP);
     end
   end
 
