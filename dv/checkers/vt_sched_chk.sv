@@ -16,7 +16,9 @@ module vt_sched_chk
     input logic         [NUM_RANKS*BANKS_PER_RANK-1:0] bank_open,
     input logic         [               NUM_RANKS-1:0] rank_closed,
     input logic         [     $clog2(RDQ_DEPTH+1)-1:0] credits,
-    input logic                                        pair_ok
+    input logic                                        pair_ok,
+    input logic         [        $clog2(MAX_WQ+1)-1:0] wq_total,
+    input logic         [                         1:0] wq_flight
 );
 
   localparam int unsigned BANKS = NUM_RANKS * BANKS_PER_RANK;
@@ -98,6 +100,11 @@ module vt_sched_chk
   a_pair :
   assert property (@(posedge clk) disable iff (!rst_n) pair_ok);
 
+  // The registered write count still holds every write past stage 2. The
+  // drain exit saturates at zero, so a wrong correction would go unseen there.
+  a_wq_flight_counted :
+  assert property (@(posedge clk) disable iff (!rst_n) wq_total >= $bits(wq_total)'(wq_flight));
+
 endmodule
 
 bind vt_sched vt_sched_chk #(
@@ -113,5 +120,7 @@ bind vt_sched vt_sched_chk #(
     .bank_open(bank_open),
     .rank_closed(rank_closed),
     .credits(u_pick.credits_q),
-    .pair_ok(tc.pair_ok)
+    .pair_ok(tc.pair_ok),
+    .wq_total(wq_total),
+    .wq_flight(wq_flight)
 );
