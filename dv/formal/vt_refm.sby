@@ -18,8 +18,8 @@ bmc: abc bmc3
 gates_read: read_slang -DFORMAL --unroll-limit=65536 -f rtl/vt_dmc_common.f dv/checkers/vt_refm_chk.sv dv/formal/vt_refm_formal.sv --top vt_refm_formal
 debt_short: read_slang -DFORMAL --unroll-limit=65536 -f rtl/vt_dmc_common.f dv/checkers/vt_refm_chk.sv dv/formal/vt_refm_formal.sv --top vt_refm_formal -G T_WRP=8 -G T_RP=8 -G T_RFC=16 -G T_RFCSB=16 -G T_RFM=16 -G T_REFI=96 -G T_REFISB=48 -G POSTPONE=1 -G ABO_STUCK=64
 prep -top vt_refm_formal
-gates_read: chformal -assert -remove vt_refm_formal/a:src=*vt_refm_chk.sv:87.*
-debt_short: chformal -assert -remove vt_refm_formal/a:src=*vt_refm_chk.sv:89.* vt_refm_formal/a:src=*vt_refm_chk.sv:91.*
+gates_read: chformal -assert -remove vt_refm_formal/a:src=*vt_refm_chk.sv:105.*
+debt_short: chformal -assert -remove vt_refm_formal/a:src=*vt_refm_chk.sv:107.* vt_refm_formal/a:src=*vt_refm_chk.sv:109.*
 
 [files]
 rtl/ rtl/

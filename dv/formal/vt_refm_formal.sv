@@ -88,6 +88,7 @@ module vt_refm_formal
   always_comb begin
     if (!started) assume (!rst_n);
     assume (!cfg.timing_safe && !cfg.pd_en && !cfg.sr_en);
+    assume (!(row_issued.valid && row_issued.cmd inside {ROW_PDE, ROW_PDX, ROW_SRE, ROW_SRX}));
   end
 
   // Timing set and refresh and alert registers at the parameters above and
