@@ -24,6 +24,7 @@ module vt_refm_abo
     input  logic          [    TCK_W-1:0] t_rfc,
     input  logic          [    TCK_W-1:0] t_rfcsb,
     input  logic                          refresh_due,
+    input  logic          [NUM_RANKS-1:0] critical,
     input  logic          [NUM_RANKS-1:0] ref_critical,
     input  logic                          rfm_issued,
     input  logic                          refab_issued,
@@ -36,6 +37,8 @@ module vt_refm_abo
     output logic          [NUM_RANKS-1:0] close,
     output logic                          col_allow,
     output logic          [NUM_RANKS-1:0] refresh_hold,
+    output logic          [NUM_RANKS-1:0] first_hold,
+    output logic          [NUM_RANKS-1:0] alert_hold,
     output logic          [NUM_RANKS-1:0] served,
     output logic                          alert_stuck,
     output logic                          abo_event
@@ -81,6 +84,8 @@ module vt_refm_abo
   logic          [ NUM_RANKS-1:0]                 first_pending;
   logic          [ NUM_RANKS-1:0]                 ref_first;
   logic          [ NUM_RANKS-1:0]                 ref_first_now;
+  logic          [ NUM_RANKS-1:0]                 ref_first_free;
+  logic          [ NUM_RANKS-1:0]                 rfm_busy;
   logic          [ NUM_RANKS-1:0]                 ref_issued_rank;
   logic                                           new_alert_wait;
 
@@ -96,16 +101,20 @@ module vt_refm_abo
   assign alert_seen = enable && !alert_n;
   assign high_now   = high_since_rfm || alert_n;
 
-  // RFMs owed by a new alert from idle, by a new alert after the last RFM, and
-  // by a stuck repeat. A running RFMab is already the first of a new alert.
-  assign served_now = ~self_refresh;
-  always_comb begin
+  // RFMs a new alert owes the given ranks. A running RFMab is already the first.
+  function automatic logic [NUM_RANKS-1:0][RFM_LEFT_W-1:0] rfm_owed(
+      logic [NUM_RANKS-1:0] ranks, logic [RFM_LEFT_W-1:0] count, logic [NUM_RANKS-1:0] running);
     for (int r = 0; r < NUM_RANKS; r++) begin
-      rfm_reload[r] = served[r] ? rfm_num : '0;
-      rfm_fresh[r]  = served_now[r] ? rfm_num - RFM_LEFT_W'(rfm_running[r]) : '0;
-      rfm_again[r]  = served[r] ? rfm_num - RFM_LEFT_W'(rfm_running[r]) : '0;
+      rfm_owed[r] = ranks[r] ? count - RFM_LEFT_W'(running[r]) : '0;
     end
-  end
+  endfunction
+
+  // RFMs of a new alert from idle, of a new alert after the last RFM, and of a
+  // stuck repeat
+  assign served_now = ~self_refresh;
+  assign rfm_fresh  = rfm_owed(served_now, rfm_num, rfm_running);
+  assign rfm_again  = rfm_owed(served, rfm_num, rfm_running);
+  assign rfm_reload = rfm_owed(served, rfm_num, '0);
 
   // RFM issue bookkeeping
   assign rfm_counted = rfm_issued && state == ABO_RFM;
@@ -153,8 +162,8 @@ module vt_refm_abo
     assign refreshing[r] = busy_left[r] != '0 && !busy_rfm[r];
 
     // An RFMab issued in this very cycle is running too
-    assign rfm_running[r] = (busy_left[r] != '0 && busy_rfm[r]) ||
-        (rfm_issued && issued_rank == RANK_W'(r));
+    assign rfm_busy[r]    = busy_left[r] != '0 && busy_rfm[r];
+    assign rfm_running[r] = rfm_busy[r] || (rfm_issued && issued_rank == RANK_W'(r));
   end
 
   // Longest tRFM still to run, which the new alert's ACT block must cover
@@ -176,10 +185,14 @@ module vt_refm_abo
   // other this closely would never let the rank refresh.
   assign new_alert_wait = state == ABO_WAIT && high_since_rfm && !alert_n;
 
+  // ref_first_free leaves out an RFMab issued in the alert cycle and a timing
+  // commit. A refresh it releases cannot start before that tRFM or the end of
+  // the commit, and both stay off the request path.
   always_comb begin
     for (int r = 0; r < NUM_RANKS; r++) begin
-      ref_first_now[r] = served[r] && !self_refresh[r] && !refreshing[r] && !rfm_running[r] &&
-          ref_critical[r];
+      ref_first_free[r] = served[r] && !self_refresh[r] && !power_down[r] && !refreshing[r] &&
+          !rfm_busy[r] && critical[r];
+      ref_first_now[r] = ref_first_free[r] && !rfm_running[r] && ref_critical[r];
     end
   end
 
@@ -215,8 +228,8 @@ module vt_refm_abo
             ref_first      <= '0;
             rfm_left       <= rfm_fresh;
             if (run_left > rfm_wait) rfm_wait <= run_left;
-            // Every served rank is inside an RFMab, so no row is open and
-            // there is nothing to drain
+            // Every served rank is inside an RFMab, or every rank is in
+            // self-refresh, so no row is open and there is nothing to drain
             if (rfm_fresh == '0) begin
               state <= ABO_WAIT;
             end else if (drain_len > CYC_W'(1)) begin
@@ -303,11 +316,15 @@ module vt_refm_abo
   assign close = active ? served : '0;
   assign col_allow = (state == ABO_IDLE && !(alert_seen && drain_len == '0)) || state == ABO_DRAIN;
   // No refresh between an alert and the rank's first RFM, except a critical one
-  // taken first on a free rank
+  // taken first on a free rank. first_hold covers the cycles after the alert,
+  // and alert_hold names the ranks that a low alert_n holds in this cycle, so
+  // vt_refm can apply alert_n last.
   always_comb begin
     for (int r = 0; r < NUM_RANKS; r++) begin
+      first_hold[r]   = first_pending[r] && !ref_first[r];
+      alert_hold[r]   = state == ABO_IDLE || (state == ABO_WAIT && high_since_rfm && !ref_first_free[r]);
       refresh_hold[r] = (state == ABO_IDLE && alert_seen) || (new_alert_wait && !ref_first_now[r]) ||
-          (first_pending[r] && !ref_first[r]);
+          first_hold[r];
     end
   end
 
