@@ -834,16 +834,24 @@ Refresh
    refresh of the old kind picked before the change pays what it covers, and
    a REFab restarts the REFsb bank walk at index 0.
 
-   A rank with no queued entry pulls refreshes in while the debt is above
-   ``-REF_CFG.PULLIN``. A rank in power-down leaves it for any refresh it
-   wants, a pulled-in one included. While traffic for the rank waits, a due
-   refresh is postponed: it closes no bank and goes only when the rank is
-   closed anyway. A refresh becomes urgent, blocking new ACTs to the
-   rank and closing its banks, when the debt reaches
+   A rank with no queued entry takes a refresh as soon as one is due, and
+   pulls refreshes in while the debt is above ``-REF_CFG.PULLIN``. A rank in
+   power-down leaves it for any refresh it wants, a pulled-in one included.
+   While an entry for the rank is queued, its refreshes are postponed and no
+   refresh is requested for it until the debt reaches the urgent level
    ``REF_CFG.POSTPONE - U``, where ``U`` is 2 in REFab mode and 4 in REFsb
-   mode, and never below one owed refresh. The urgent level sits below the
-   critical level defined next, so that an ABO recovery seldom has to fit a
-   refresh of its own.
+   mode, and never below one owed refresh. An urgent refresh blocks new ACTs
+   to the rank and closes its banks. Each refresh pays one, so under steady
+   traffic the rank takes one urgent refresh per interval and its debt moves
+   between the urgent level and one below it. The postponed refreshes are
+   paid once the rank has no queued entry. A rank that is closed while its
+   entries wait, for example right after an urgent REFab, does not take the
+   rest of its debt ahead of them. The one refresh owed at SRX is the
+   exception. It is requested at once, entries queued or not, because the
+   rank leaves self-refresh with its banks closed. The urgent level sits below the critical level defined
+   next, by one refresh in REFab mode and two in REFsb mode. Under steady
+   traffic a recovery during which the debt rises can therefore have to fit
+   a refresh of its own.
 
    In REFsb mode every rank that an alert served owes catch-up REFsb from the
    alert until its debt is back at zero, and ACTs resume after the RFMs

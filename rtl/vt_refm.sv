@@ -84,6 +84,7 @@ module vt_refm
   logic          [NUM_RANKS-1:0]             lat_first;
   logic          [NUM_RANKS-1:0]             critical;
   logic          [NUM_RANKS-1:0]             above_floor;
+  logic          [NUM_RANKS-1:0]             srx_owed;
   logic          [NUM_RANKS-1:0]             ref_critical;
   logic          [NUM_RANKS-1:0]             wanted;
   logic          [NUM_RANKS-1:0]             lat_passed_q;
@@ -199,6 +200,7 @@ module vt_refm
         .urgent        (urgent[r]),
         .critical      (critical[r]),
         .above_floor   (above_floor[r]),
+        .srx_owed      (srx_owed[r]),
         .sb_bank       (sb_bank[r])
     );
 
@@ -237,7 +239,14 @@ module vt_refm
     // During a recovery only a critical refresh goes, and pull-ins stop in
     // timing-safe mode. No refresh for a rank in power-down or self-refresh;
     // vt_pwr wakes one that owes it.
-    assign owed[r]     = abo_active ? critical[r] : due[r];
+    // A due refresh is not requested at all while the rank has queued entries.
+    // Once an urgent REFab has closed the rank, any request would be paid at
+    // once, and the whole debt would go back to back ahead of the waiting
+    // traffic. The refresh owed at SRX still goes, because the rank leaves
+    // self-refresh closed.
+    assign owed[r] = abo_active ? critical[r] :
+        (urgent[r] || catch_up[r] || (srx_owed[r] && due[r]) ||
+         (due[r] && !maint.rank_demand[r]));
     assign may_pull[r] = !abo_active && above_floor[r];
     assign wanted[r]   = owed[r] || (may_pull[r] && !maint.rank_demand[r] && safe_off);
 
@@ -334,14 +343,14 @@ module vt_refm
   end
 
   // Claim a rank when the refresh must close it: always when urgent, otherwise
-  // only for the picked rank while it is idle or already closed. A catch-up
-  // REFsb makes no claim, so the scheduler closes only its bank index. A claim
-  // stays up in the cycle its refresh issues, which costs nothing because the
-  // rank is closed and busy with the refresh, and keeps the issue off the claim path.
+  // only for the picked rank, which is idle or just out of self-refresh. A
+  // catch-up REFsb makes no claim, so the scheduler closes only its bank index.
+  // A claim stays up in the cycle its refresh issues, which costs nothing
+  // because the rank is closed and busy with the refresh, and keeps the issue
+  // off the claim path.
   for (genvar r = 0; r < NUM_RANKS; r++) begin : g_claim
     assign claim[r] = want[r] && (abo_active || !catch_up[r]) &&
-        (urgent[r] || abo_active ||
-         (pick == RANK_W'(r) && (!maint.rank_demand[r] || maint.rank_closed[r])));
+        (urgent[r] || abo_active || pick == RANK_W'(r));
   end
   assign maint.ref_block_act = window_active ? window_claim : claim;
   assign maint.ref_close     = window_active ? window_claim : claim;

@@ -21,6 +21,7 @@ module vt_refm_rank
     output logic                     urgent,
     output logic                     critical,
     output logic                     above_floor,
+    output logic                     srx_owed,
     output logic        [  BA_W-1:0] sb_bank
 );
 
@@ -120,6 +121,16 @@ module vt_refm_rank
       urgent      <= debt_d >= urgent_next;
       critical    <= debt_d >= critical_next;
       above_floor <= debt_d > floor_next;
+    end
+  end
+
+  // Refresh owed at SRX
+  // Set with the debt of one at SRX, so the two are seen in the same cycle
+  always_ff @(posedge clk) begin
+    if (!rst_n || !enable || refresh_issued) begin
+      srx_owed <= 1'b0;
+    end else if (srx) begin
+      srx_owed <= 1'b1;
     end
   end
 

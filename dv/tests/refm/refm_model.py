@@ -3,6 +3,9 @@
 Written from the specification's "Refresh, ABO and power rules". It follows the
 commands on the row slot and the inputs, keeps its own refresh debt per rank,
 and reports every cycle in which the unit's requests or claims break a rule.
+While a rank has queued entries, nothing is requested for it below the urgent
+level, so a postponed debt is never paid back to back ahead of its traffic. The
+one refresh owed at SRX is requested at once all the same.
 In REFsb mode the ranks an alert served owe catch-up REFsb from the alert until
 their debt is paid; those are urgent, claim no rank, and wait while a
 latency-class read holds a bank of the next index (below the critical level).
@@ -132,6 +135,7 @@ class RefmModel:
         self.pd = [False] * nranks
         self.sr = [False] * nranks
         self.srx_at = [None] * nranks
+        self.srx_owed = [False] * nranks
         self.idle = [0] * nranks
         self.alert_high = [0] * nranks
         self.abo = None
@@ -172,6 +176,14 @@ class RefmModel:
 
     def pull_ok(self, r, demand):
         return not demand[r] and self.debt[r] > -self.cfg.ref_pullin
+
+    def requestable(self, r, demand):
+        """A due refresh waits for the urgent level while the rank has traffic queued,
+        except the one owed at SRX. A catch-up REFsb is urgent."""
+        if self.pull_ok(r, demand):
+            return True
+        return self.due(r) and (not demand[r] or self.debt[r] >= self.urgent_level()
+                                or self.catching(r) or self.srx_owed[r])
 
     def avail(self, r):
         return not self.pd[r] and not self.sr[r]
@@ -250,6 +262,7 @@ class RefmModel:
             self.sb_index = [0] * n
             self.catch_up = [False] * n
             self.lat_passed = [False] * n
+            self.srx_owed = [False] * n
             return
         self.enabled = True
 
@@ -348,6 +361,9 @@ class RefmModel:
                     self.error(k, f"REFsb requested for rank {r} index {self.sb_index[r]} while a "
                                   "latency-class read waits there")
                 urgent = self.debt[r] >= self.urgent_level() or self.catching(r) or abo_on
+                if demand[r] and not urgent and not self.srx_owed[r]:
+                    self.error(k, f"refresh requested for rank {r} at debt {self.debt[r]} "
+                                  "below the urgent level while traffic waits")
                 if bool(out["ref_urgent"]) != urgent:
                     self.error(k, f"ref_urgent {out['ref_urgent']} at debt {self.debt[r]}, "
                                   f"catch-up {self.catching(r)}")
@@ -360,7 +376,7 @@ class RefmModel:
                 # The request drops in the cycle its refresh is issued
                 continue
             urgent = self.debt[r] >= self.urgent_level()
-            wants = self.due(r) or self.pull_ok(r, demand)
+            wants = self.requestable(r, demand)
             if self.avail(r) and not hold(r) and wants and not self.lat_first(r, lat_wait):
                 any_want = True
             claimed = out["ref_block_act"][r] or out["ref_close"][r]
@@ -381,8 +397,8 @@ class RefmModel:
                 self.error(k, f"rank {r} urgent at debt {self.debt[r]} but not claimed")
             if claimed and not wants:
                 self.error(k, f"rank {r} claimed with no refresh owed or pulled in")
-            if claimed and not urgent and demand[r] and not closed[r]:
-                self.error(k, f"rank {r} claimed for a postponable refresh while traffic waits")
+            if claimed and not urgent and demand[r] and not self.srx_owed[r]:
+                self.error(k, f"rank {r} claimed for a postponed refresh while traffic waits")
         # During an ABO the unit may hold pulled-in refreshes back
         if any_want and not out["ref_req_valid"] and a is None and not commit:
             self.error(k, "refresh wanted but not requested")
@@ -483,6 +499,7 @@ class RefmModel:
                 self.debt[r] = 1
                 self.count[r] = 0
                 self.srx_at[r] = None
+                self.srx_owed[r] = True
             elif not sr_before[r]:
                 self.count[r] += 1
                 if self.count[r] >= cfg.interval_in(self.refsb_mode):
@@ -508,6 +525,7 @@ class RefmModel:
                 self.error(k, f"refresh started on rank {r} before its first RFM")
             if a is not None and a.ref_first is not None:
                 a.ref_first[r] = False
+            self.srx_owed[r] = False
             self.busy_end[r] = k + cycles(cfg.t_rfc if cmd == ROW["REFAB"] else cfg.t_rfcsb, phase)
             if cmd == ROW["REFSB"]:
                 self.sb_index[r] = (self.sb_index[r] + 1) % 4

@@ -129,10 +129,46 @@ async def refsb_postpone_under_demand(dut):
         assert bench.model.stats.max_debt[r] == level, (bench.model.stats.max_debt, level)
 
 
+async def urgent_one_at_a_time(dut, mode, interval):
+    bench = await started(dut, refsb_mode=mode, t_refi_cyc=interval, t_refisb_cyc=interval,
+                          ref_postpone=8, ref_pullin=4)
+    command = ROW["REFSB"] if mode else ROW["REFAB"]
+    set_demand(bench, 1)
+    await bench.run(interval * 30)
+    level = bench.cfg.urgent_level
+    for r in range(bench.n):
+        debts = bench.model.stats.ref_debt_at_issue[r]
+        assert debts and all(d == level for d in debts), debts
+        issued = [c for c, cmd, x in bench.issued if cmd == command and x == r]
+        gaps = [b - a for a, b in zip(issued, issued[1:])]
+        assert min(gaps) >= interval // 2, gaps
+        assert len(issued) >= 30 - level, len(issued)
+
+    # The debt left is paid once the traffic stops, and pull-in follows
+    set_demand(bench, 0)
+    await bench.run(interval * 8)
+    bench.check()
+    for r in range(bench.n):
+        assert bench.model.stats.min_debt[r] == -4, bench.model.stats.min_debt
+        assert bench.model.debt[r] in (-4, -3), bench.model.debt
+
+
+@cocotb.test()
+async def refab_no_burst_under_demand(dut):
+    """Steady traffic: every REFab goes at the urgent level, one per interval, none back to back."""
+    await urgent_one_at_a_time(dut, 0, 300)
+
+
+@cocotb.test()
+async def refsb_no_burst_under_demand(dut):
+    """Steady traffic in REFsb mode: the same, at the REFsb urgent level."""
+    await urgent_one_at_a_time(dut, 1, 150)
+
+
 async def random_demand(dut, mode, interval, seed):
     bench = await started(dut, seed=seed, refsb_mode=mode, t_refi_cyc=interval,
                           t_refisb_cyc=interval, ref_postpone=6, ref_pullin=3)
-    for _ in range(80):
+    for _ in range(160):
         bench.demand = [bench.rng.random() < 0.6 for _ in range(bench.n)]
         await bench.run(bench.rng.randint(5, 150))
     bench.check()
@@ -532,7 +568,7 @@ async def refsb_random_alerts_and_lat_reads(dut):
     bench = await started(dut, seed=37, refsb_mode=1, rfm_count=1, t_refisb_cyc=200,
                           ref_postpone=8, ref_pullin=2)
     rng = bench.rng
-    for _ in range(30):
+    for _ in range(45):
         bench.demand = [rng.random() < 0.8 for _ in range(bench.n)]
         bench.lat_wait = [[int(rng.random() < 0.3) for _ in range(4)] for _ in range(bench.n)]
         catching = any(bench.model.catching(r) for r in range(bench.n))
