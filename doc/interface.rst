@@ -848,10 +848,10 @@ Refresh
    entries wait, for example right after an urgent REFab, does not take the
    rest of its debt ahead of them. The one refresh owed at SRX is the
    exception. It is requested at once, entries queued or not, because the
-   rank leaves self-refresh with its banks closed. The urgent level sits below the critical level defined
-   next, by one refresh in REFab mode and two in REFsb mode. Under steady
-   traffic a recovery during which the debt rises can therefore have to fit
-   a refresh of its own.
+   rank leaves self-refresh with its banks closed. The urgent level sits
+   below the critical level defined next, by one refresh in REFab mode and
+   two in REFsb mode. Under steady traffic a recovery during which the debt
+   rises can therefore have to fit a refresh of its own.
 
    In REFsb mode every rank that an alert served owes catch-up REFsb from the
    alert until its debt is back at zero, and ACTs resume after the RFMs
