@@ -1448,11 +1448,11 @@ Issue bound
 
 Maintenance claims
    An owner's ACT block raised in cycle ``c`` stops ACTs on the slots from
-   ``c + 1``. A refresh requested without a claim (a postponed one) is never
-   given a PREab and waits for its banks to be closed. The ABO claim closes
-   its ranks only after the drain window ends. An urgent REFsb request
-   without a claim is a catch-up REFsb and is handled as described under
-   refresh.
+   ``c + 1``. A refresh requested without a claim is never given a PREab
+   and waits for its banks to be closed. The only such request is a
+   catch-up REFsb, which is urgent and is handled as described under
+   refresh. The ABO claim closes its ranks only after the drain window
+   ends.
 
 Timing-safe mode
    While the mode is on, neither this arbiter nor the FR-FCFS pick is used.

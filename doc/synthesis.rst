@@ -1,0 +1,335 @@
+Synthesis and timing
+====================
+
+We synthesize with OpenROAD-flow-scripts at ASAP7 (config
+``syn/asap7/config.mk``, constraints ``syn/asap7/constraint.sdc``) up to the
+synthesized netlist, and time that netlist with OpenSTA at the slow corner
+for setup and the fast corner for hold. Nothing is placed, so the clocks are
+ideal and there are no wire loads. The clock is 2.5 ns (400 MHz). The
+netlist step stops on any driver conflict in the flow log.
+
+The RAM arrays of the plan are all behind ``vt_ram_1r1w``, which maps an
+array over 4,096 bits to ``fakeregfile_64x64`` tiles: the write data buffer,
+the reorder buffers and their descriptors, the read data queues and the ACT
+counters.
+
+Targets
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - target
+     - what it does
+   * - ``make synth-small``
+     - the whole small build, flat
+   * - ``make synth-small-units``
+     - the small build kept hierarchical, with its cells counted by unit
+       instance
+   * - ``make synth-large``
+     - every unit of the large build on its own, at the large build's
+       parameters (``make synth-large-<unit>`` for one)
+   * - ``make synth-large-top``
+     - the whole large build timed from the unit netlists of
+       ``synth-large`` and a synthesized netlist of the glue
+   * - ``make synth-large-subch-units``
+     - one large-build subchannel kept hierarchical, so its units are timed
+       against each other
+
+By default each design is elaborated flat with Yosys ``read_slang`` first and
+handed to the flow as one netlist. With ``SYNTH_SOURCES=direct`` the flow
+reads the build's file list itself, and its slang front end keeps the
+hierarchy until synthesis flattens it. That route needs every modport to list
+as outputs only what its module drives, because the front end gives a listed
+output that the module leaves undriven an X driver of its own, and the flow's
+``opt_clean`` then resolves the conflict in favour of the constant.
+``vt_sched_maint`` and ``vt_sched_slot`` take their own views of
+``vt_maint_if``, ``vt_tcheck_if`` and ``vt_safe_if`` for this reason. Both
+routes give the same unit results within the noise of technology mapping:
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit (large parameters)
+     - cells, flat / direct
+     - area (um^2), flat / direct
+     - setup WNS (ps), flat / direct
+   * - ``vt_port``
+     - 23,676 / 24,063
+     - 3,401.4 / 3,404.8
+     - +395.2 / +414.5
+   * - ``vt_init``
+     - 35,639 / 35,617
+     - 4,911.6 / 4,885.2
+     - +126.4 / +174.7
+   * - ``vt_ecc_log``
+     - 2,614 / 2,621
+     - 431.4 / 431.3
+     - +1,185.4 / +1,188.8
+
+Flat stays the default because the small build has not been compared on
+both routes. Its direct synthesis was stopped by the out-of-memory killer in
+technology mapping (``yosys-abc`` at 5.0 GB) while other jobs shared the
+machine.
+
+Large build by unit
+-------------------
+
+The large build does not fit next to the simulations on a 24 GB machine, so
+``make synth-large`` synthesizes one unit at a time from the same config and
+SDC. Every unit port gets the SDC's budget: an input arrives at 40% of the
+period and an output must be stable 40% before the edge. A path from an
+input straight to an output therefore gets only 0.5 ns. These budgets do not
+add up across a unit boundary, so the whole build is timed separately (next
+section). Results for one instance of each unit at the slow corner:
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - instances
+     - cells
+     - RAM macros
+     - area (um^2)
+     - setup WNS (ps)
+     - worst path
+   * - ``vt_sched``
+     - 2
+     - 325,257
+     - 0
+     - 34,541.8
+     - +196.2
+     - ``cfg.adapt_idle_cyc`` through ``vt_bank`` to ``idle_row_q``, 33 cells
+   * - ``vt_txq``
+     - 2
+     - 103,647
+     - 17
+     - 16,802.8
+     - +305.0
+     - ``merge.wq_idx`` to the entries' predecessor pointers, 24 cells
+   * - ``vt_refm``
+     - 2
+     - 3,913
+     - 0
+     - 441.4
+     - +47.6
+     - ``maint.row_issued`` to ``maint.ref_urgent``, 11 cells
+   * - ``vt_ecc``
+     - 2
+     - 7,300
+     - 0
+     - 1,388.8
+     - +376.1
+     - ``cfg`` to ``scrub_valid``
+   * - ``vt_pwr``
+     - 2
+     - 760
+     - 0
+     - 85.1
+     - +142.0
+     - ``cfg`` to ``maint.pwr_req``
+   * - ``vt_qos``
+     - 1
+     - 45,731
+     - 0
+     - 5,179.0
+     - +31.0
+     - port 2's ``rd_valid`` to port 1's ``wr_ready``, 12 cells
+   * - ``vt_rdret``
+     - 1
+     - 181,880
+     - 162
+     - 61,571.9
+     - +476.1
+     - read data queue ``out_tag`` to ``mrr.tag``, 3 cells
+   * - ``vt_port``
+     - 8
+     - 23,676
+     - 0
+     - 3,401.4
+     - +395.2
+     - ``cfg`` to ``s_axi_arready``
+   * - ``vt_init``
+     - 1
+     - 35,876
+     - 0
+     - 4,920.5
+     - +120.2
+     - ``maint.row_issued`` to ``maint.tbl_req``, 11 cells
+   * - ``vt_actgov``
+     - 1
+     - 108,920
+     - 8
+     - 15,736.5
+     - +475.7
+     - ``act.act_port`` to the ACT-cap counters, 25 cells
+   * - ``vt_ecc_log``
+     - 1
+     - 2,614
+     - 0
+     - 431.4
+     - +1,185.4
+     - ``clear`` to ``ue_addr``
+
+Hold at the fast corner is met in every unit. The tightest is ``vt_actgov``
+at +1.4 ps, from the ACT counter read stage into the counter RAM tiles.
+
+Four units needed changes to get here, all of them on paths that start at a
+unit input. ``vt_txq`` reports queue releases and partial-write commits from
+registers, one cycle after the entry is freed (it was at -1,595.8 ps, from
+``cfg.phy_wrlat`` through the write data buffer's read-out tap to the
+release port). ``vt_sched`` works from a registered copy of the timing set
+and registers its count of eligible WQ entries, corrected for the writes
+issued since (it was at -430.9 ps). ``vt_refm`` keeps its own copies of
+``CTRL.REFSB_MODE`` and of the rank power states and compares the debt with
+its levels a cycle ahead (it was at -249.6 ps). ``vt_qos`` keeps registered
+copies of the configuration it reads and its own copy of the queues' free
+counts (it was at -868.5 ps). Copies of the timing set are safe because the
+timing commit holds its claim for one cycle after the new set is live.
+
+Whole large build
+-----------------
+
+``make synth-large-top`` links the unit netlists under a synthesized netlist
+of the glue and runs OpenSTA over the whole of ``vt_dmc_large`` with the same
+SDC. The glue is everything in ``vt_dmc_large``, ``vt_dmc`` and ``vt_subch``
+that is not a unit instance: the reset synchronizers, ``vt_safe_ctrl`` and
+the queue-empty and status logic (about 620 cells). We get it in three steps.
+
+1. Yosys elaborates ``vt_dmc_large`` with ``read_slang --keep-hierarchy``
+   (``syn/top_glue.tcl``). slang refuses to black-box a module that has
+   interface ports, so the whole build is elaborated and the unit modules are
+   emptied afterwards. Every instance of a unit points at one black box
+   ``vt_large_<unit>``, and the glue is flattened.
+2. The flow synthesizes the glue with the black boxes passed in
+   ``SYNTH_BLACKBOXES`` and stops at its Yosys netlist, because its database
+   step wants a LEF view of every instance.
+3. OpenSTA reads the glue netlist and the eleven unit netlists, links
+   ``vt_dmc_large`` and times it (``syn/sta_top.tcl``).
+
+When read_slang keeps a module that has interface ports it names the ports
+as the unit netlists do (``admit.rq_release``, ``req[0].rd_valid``, ``cfg``
+as one vector), so no renaming is needed, and ``syn/top_ports.py`` checks the
+match. Port 0's netlist stands for all eight ports, which differ only in
+``PORT_INDEX``, and subchannel 0's ``vt_ecc`` for both subchannels, whose
+``SUBCH_INDEX`` only sets the subchannel bit of the scrub address.
+
+The target does not rebuild the unit netlists, because ``vt_sched`` alone
+takes over an hour. It fails when a unit netlist is missing, when a unit
+netlist's ports differ from the current RTL, when an instance port is left
+open or connected at the wrong width (except the two outputs of ``u_rdret``
+that the RTL leaves open), when OpenSTA warns while it links, or when the
+summary lacks a field. Its reports are in ``<build>/synth/vt_large_top``:
+``sta/summary.txt`` has the same fields as a unit run, ``sta/units.txt`` the
+cells by unit instance, and ``sta/across.txt`` the failing endpoints by unit,
+the worst slack of every pair of connected units and the worst paths through
+those crossings.
+
+A run on the unit netlists of the table above gave these figures:
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - value
+   * - cells
+     - 1,446,803 (the unit runs' counts and 620 glue cells)
+   * - area
+     - 221,651.0 um^2
+   * - RAM macros
+     - 204
+   * - setup WNS / TNS (slow corner)
+     - +221.1 ps / 0
+   * - hold WNS / TNS (fast corner)
+     - -2.3 ps / -4,634.4 ps, 2,036 endpoints
+   * - run time
+     - glue elaboration 85 s, glue synthesis 10 s, OpenSTA 281 s at 6.5 GB
+
+The worst setup path starts at ``phy0_alert_n``, a top-level input with the
+SDC's input budget, and runs through ``vt_refm`` into the scheduler's idle
+precharge register (38 cells). The tightest crossing between two units is
+``vt_refm`` to ``vt_sched`` at +221.1 ps, then ``vt_pwr`` to ``vt_sched``
+(+368.8 ps) and ``vt_rdret`` to ``vt_txq`` (+415.7 ps). Every other crossing
+has more than 700 ps.
+
+Hold fails only where a flop in one unit drives the data input of a RAM tile
+in another with no logic between: the admit data of ``vt_qos`` into the write
+data buffer of each ``vt_txq`` (512 endpoints each) and the read line of
+``vt_ecc`` into the read data queues of ``vt_rdret`` (1,012). The unit runs
+could not see this, because their inputs arrive 50 ps after the edge. With
+ideal clocks and no placement these paths are left for hold fixing after
+clock tree synthesis, which no target here runs.
+
+Before the unit changes above, the same target gave -80.6 ps on the path
+from ``PHY_CFG`` through ``vt_txq`` to the release port and into the free
+counts of ``vt_qos``, which ``vt_txq`` now registers.
+
+One subchannel kept hierarchical
+--------------------------------
+
+``make synth-large-subch-units`` synthesizes one ``vt_subch`` at the large
+build's parameters with the flow's hierarchical mode, so abc maps one module
+at a time (a flat ``vt_subch`` ran abc out of memory at 10 GB). It was run
+once, on the design before the unit changes above, and took 78 minutes. It
+gave 522,860 cells (``vt_sched`` 396,552, ``vt_txq`` 113,174) and a setup
+WNS of -1,642.7 ps, set by the same ``cfg`` input paths that failed the unit
+runs. Nothing is optimized across a kept module's ports, so its cell count is
+above the sum of the flat unit runs.
+
+Small build
+-----------
+
+``make synth-small`` gave +273.9 ps on the design before this release's
+features and has not been run since. ``make synth-small-units`` synthesizes
+the small build hierarchically through the direct route
+(``SYNTH_HIERARCHICAL=1``, ASAP7's minimum keep size of 1,000 NAND2
+equivalents) and adds up the kept modules by unit instance. The flow
+dissolves smaller modules into their parents, so the own logic of
+``vt_subch``, ``vt_pwr`` and ``vt_safe_ctrl`` counts as top glue. These
+counts were taken before the timing changes of the large build:
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit instance (small build)
+     - cells
+     - area (um^2)
+   * - ``vt_sched``
+     - 163,248
+     - 17,118.0
+   * - ``vt_txq``
+     - 40,134
+     - 8,889.5
+   * - ``vt_init``
+     - 35,770
+     - 4,639.9
+   * - ``vt_actgov``
+     - 25,311
+     - 3,398.1
+   * - ``vt_rdret``
+     - 21,328
+     - 9,124.0
+   * - ``vt_port`` (port 0)
+     - 18,893
+     - 2,609.2
+   * - ``vt_port`` (port 1)
+     - 18,718
+     - 2,598.3
+   * - ``vt_ecc``
+     - 8,255
+     - 1,476.8
+   * - ``vt_qos``
+     - 6,748
+     - 888.2
+   * - ``vt_refm``
+     - 3,176
+     - 357.0
+   * - ``vt_ecc_log``
+     - 1,272
+     - 212.3
+   * - top glue
+     - 2,074
+     - 292.0
+   * - total
+     - 344,927
+     - 51,603.3
