@@ -1,5 +1,7 @@
 # Static timing of the large build stitched from its unit netlists
 
+source [file join [file dirname [info script]] sta_common.tcl]
+
 set design $::env(VT_DESIGN)
 set reports $::env(VT_REPORTS)
 set path_count 20
@@ -9,13 +11,7 @@ proc step { name } {
   puts [format "%4d s  %s" [expr {[clock seconds] - $::started}] $name]
 }
 
-define_corners WC BC
-foreach lib $::env(VT_WC_LIBS) {
-  read_liberty -corner WC $lib
-}
-foreach lib $::env(VT_BC_LIBS) {
-  read_liberty -corner BC $lib
-}
+vt_read_libs
 
 # The make target fails on any warning between these two lines, because a
 # port name that does not match only gives a warning when the design links.
@@ -44,30 +40,20 @@ proc unit_of { name } {
 
 # Size, by unit instance
 step size
-set cell_count 0
-set macro_count 0
-set area 0.0
 array set unit_cells {}
 array set unit_area {}
-foreach cell [get_cells -hierarchical *] {
-  if { [get_property $cell is_hierarchical] } {
-    continue
-  }
-  set liberty [get_property $cell liberty_cell]
-  set cell_area [get_property $liberty area]
-  incr cell_count
-  set area [expr {$area + $cell_area}]
-  if { [string match fakeregfile_* [get_name $liberty]] } {
-    incr macro_count
-  }
+
+proc count_unit { cell cell_area } {
   set unit [unit_of [get_full_name $cell]]
-  if { ![info exists unit_cells($unit)] } {
-    set unit_cells($unit) 0
-    set unit_area($unit) 0.0
+  if { ![info exists ::unit_cells($unit)] } {
+    set ::unit_cells($unit) 0
+    set ::unit_area($unit) 0.0
   }
-  incr unit_cells($unit)
-  set unit_area($unit) [expr {$unit_area($unit) + $cell_area}]
+  incr ::unit_cells($unit)
+  set ::unit_area($unit) [expr {$::unit_area($unit) + $cell_area}]
 }
+
+set size [vt_size count_unit]
 
 # Slack
 step setup
@@ -76,28 +62,6 @@ set setup_tns [sta::total_negative_slack -max -corner WC]
 step hold
 set hold_wns [sta::worst_slack -min -corner BC]
 set hold_tns [sta::total_negative_slack -min -corner BC]
-
-# Cells between start and end point
-proc logic_depth { path_end } {
-  set instances {}
-  foreach point [get_property $path_end points] {
-    set pin [get_property $point pin]
-    if { [$pin is_top_level_port] } {
-      continue
-    }
-    set instance [get_full_name [get_cells -of_objects $pin]]
-    if { [lsearch -exact $instances $instance] < 0 } {
-      lappend instances $instance
-    }
-  }
-  set depth [llength $instances]
-  foreach pin [list [get_property $path_end startpoint] [get_property $path_end endpoint]] {
-    if { ![$pin is_top_level_port] } {
-      incr depth -1
-    }
-  }
-  return $depth
-}
 
 proc pin_unit { pin } {
   if { [$pin is_top_level_port] } {
@@ -116,15 +80,6 @@ proc path_units { path_end } {
     }
   }
   return $units
-}
-
-proc path_line { rank path_end } {
-  return [format "%4d %9.1f %9.1f %6d  %s -> %s" $rank \
-    [get_property $path_end slack] \
-    [get_property [lindex [get_property $path_end points] end] arrival] \
-    [logic_depth $path_end] \
-    [get_full_name [get_property $path_end startpoint]] \
-    [get_full_name [get_property $path_end endpoint]]]
 }
 
 # A search frees the path ends of the one before, so every set of paths is
@@ -292,23 +247,8 @@ report_checks -path_delay min -scenes BC -sort_by_slack -group_path_count $path_
   -endpoint_path_count 1 -fields {fanout capacitance slew} -digits 1 > $reports/hold_bc.txt
 
 step reports
-# Summary
-set summary [open $reports/summary.txt w]
-puts $summary [format "%-24s %s" "design" $design]
-puts $summary [format "%-24s %d" "cells" $cell_count]
-puts $summary [format "%-24s %.1f um^2" "area" $area]
-puts $summary [format "%-24s %d" "RAM macros" $macro_count]
-puts $summary [format "%-24s %.1f ps" "setup WNS (WC)" $setup_wns]
-puts $summary [format "%-24s %.1f ps" "setup TNS (WC)" $setup_tns]
-puts $summary [format "%-24s %.1f ps" "hold WNS (BC)" $hold_wns]
-puts $summary [format "%-24s %.1f ps" "hold TNS (BC)" $hold_tns]
-puts $summary ""
-puts $summary "worst setup paths (WC, slack and arrival in ps, depth in cells)"
-puts $summary [format "%4s %9s %9s %6s  %s" "rank" "slack" "arrival" "depth" "start -> end"]
-foreach line $worst_lines {
-  puts $summary $line
-}
-close $summary
+vt_write_summary $reports/summary.txt $design $size \
+  [list $setup_wns $setup_tns $hold_wns $hold_tns] $worst_lines
 
 # Crossings and hold, with the units each path runs through
 set across [open $reports/across.txt w]
@@ -331,13 +271,13 @@ foreach entry [lsort -real -index 0 $pairs] {
 }
 puts $across ""
 puts $across "worst setup paths through the $path_count worst crossing loads (WC, slack and arrival in ps, depth in cells)"
-puts $across [format "%4s %9s %9s %6s  %s" "rank" "slack" "arrival" "depth" "start -> end"]
+path_header $across
 foreach line $cross_lines {
   puts $across $line
 }
 puts $across ""
 puts $across "worst hold paths (BC, slack and arrival in ps, depth in cells)"
-puts $across [format "%4s %9s %9s %6s  %s" "rank" "slack" "arrival" "depth" "start -> end"]
+path_header $across
 foreach line $hold_lines {
   puts $across $line
 }
