@@ -109,11 +109,11 @@ section). Results for one instance of each unit at the slow corner:
      - ``merge.wq_idx`` to the entries' predecessor pointers, 24 cells
    * - ``vt_refm``
      - 2
-     - 3,913
+     - 3,658
      - 0
-     - 441.4
-     - +47.6
-     - ``maint.row_issued`` to ``maint.ref_urgent``, 11 cells
+     - 417.6
+     - +45.3
+     - ``enable`` to ``maint.ref_urgent``, 12 cells
    * - ``vt_ecc``
      - 2
      - 7,300
@@ -171,7 +171,9 @@ section). Results for one instance of each unit at the slow corner:
      - +1,185.4
      - ``clear`` to ``ue_addr``
 
-Hold at the fast corner is met in every unit. The tightest is ``vt_actgov``
+The ``vt_sched`` figures come from its RTL before the slot engine's write
+decode was given a name of its own, a change that leaves the logic as it
+was. Hold at the fast corner is met in every unit. The tightest is ``vt_actgov``
 at +1.4 ps, from the ACT counter read stage into the counter RAM tiles.
 
 Four units needed changes to get here, all of them on paths that start at a
@@ -233,23 +235,23 @@ A run on the unit netlists of the table above gave these figures:
    * - figure
      - value
    * - cells
-     - 1,446,803 (the unit runs' counts and 620 glue cells)
+     - 1,446,293 (the unit runs' counts and 620 glue cells)
    * - area
-     - 221,651.0 um^2
+     - 221,603.3 um^2
    * - RAM macros
      - 204
    * - setup WNS / TNS (slow corner)
-     - +221.1 ps / 0
+     - +190.6 ps / 0
    * - hold WNS / TNS (fast corner)
      - -2.3 ps / -4,634.4 ps, 2,036 endpoints
    * - run time
-     - glue elaboration 85 s, glue synthesis 10 s, OpenSTA 281 s at 6.5 GB
+     - glue elaboration 82 s, glue synthesis 10 s, OpenSTA 334 s at 6.5 GB
 
 The worst setup path starts at ``phy0_alert_n``, a top-level input with the
 SDC's input budget, and runs through ``vt_refm`` into the scheduler's idle
 precharge register (38 cells). The tightest crossing between two units is
-``vt_refm`` to ``vt_sched`` at +221.1 ps, then ``vt_pwr`` to ``vt_sched``
-(+368.8 ps) and ``vt_rdret`` to ``vt_txq`` (+415.7 ps). Every other crossing
+``vt_refm`` to ``vt_sched`` at +190.6 ps, then ``vt_pwr`` to ``vt_sched``
+(+372.1 ps) and ``vt_rdret`` to ``vt_txq`` (+415.7 ps). Every other crossing
 has more than 700 ps.
 
 Hold fails only where a flop in one unit drives the data input of a RAM tile

@@ -90,7 +90,6 @@ module vt_refm
   logic          [NUM_RANKS-1:0]             lat_passed_q;
   logic          [NUM_RANKS-1:0]             lat_gate;
   logic          [NUM_RANKS-1:0]             owed;
-  logic          [NUM_RANKS-1:0]             may_pull;
   logic                                      safe_off;
   logic          [NUM_RANKS-1:0]             power_down;
   logic          [NUM_RANKS-1:0]             self_refresh;
@@ -247,8 +246,7 @@ module vt_refm
     assign owed[r] = abo_active ? critical[r] :
         (urgent[r] || catch_up[r] || (srx_owed[r] && due[r]) ||
          (due[r] && !maint.rank_demand[r]));
-    assign may_pull[r] = !abo_active && above_floor[r];
-    assign wanted[r]   = owed[r] || (may_pull[r] && !maint.rank_demand[r] && safe_off);
+    assign wanted[r] = owed[r] || (!abo_active && pull[r] && safe_off);
 
     assign want[r] = enable && !power_down[r] && !self_refresh[r] && !first_hold[r] &&
         !lat_first[r] && wanted[r];
@@ -379,7 +377,7 @@ module vt_refm
       .critical    (critical),
       .ref_critical(ref_critical),
       .rfm_issued  (maint.row_issued.valid && maint.row_issued.cmd == ROW_RFMAB),
-      .refab_issued(maint.row_issued.valid && maint.row_issued.cmd == ROW_REFAB),
+      .refab_issued(refab_issued),
       .refsb_issued(maint.row_issued.valid && maint.row_issued.cmd == ROW_REFSB),
       .issued_rank (maint.row_issued.rank),
       .issued_phase(maint.row_issued.phase),

@@ -271,6 +271,7 @@ module vt_sched
   logic read_ready;
   logic wq_aged_any;
   logic wq_promote_any;
+  logic slot_wr;
   logic slot_wr_q;
 
   // The count over every WQ entry is too deep to follow the queue inputs in
@@ -291,18 +292,20 @@ module vt_sched
     return sum[0];
   endfunction
 
+  assign slot_wr = slot_col.valid && slot_col.cmd == COL_WR;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       wq_count_q <= '0;
       slot_wr_q  <= 1'b0;
     end else begin
       wq_count_q <= count_ones(q.wq_valid & ~q.wq_waits_on_read);
-      slot_wr_q  <= slot_col.valid && slot_col.cmd == COL_WR;
+      slot_wr_q  <= slot_wr;
     end
   end
 
   always_comb begin
-    wq_flight = 2'(w2_col.valid && w2_col.cmd == COL_WR) + 2'(slot_col.valid && slot_col.cmd == COL_WR);
+    wq_flight = 2'(w2_col.valid && w2_col.cmd == COL_WR) + 2'(slot_wr);
     wq_total = (wq_count_q != '0) ? wq_count_q - COUNT_W'(slot_wr_q) : '0;
     wq_left = (wq_total > COUNT_W'(wq_flight)) ? wq_total - COUNT_W'(wq_flight) : '0;
   end
