@@ -145,7 +145,7 @@ the small build's cells by unit are in `doc/synthesis.rst`.
 | controller clock, small build, setup slack at the ASAP7 slow corner after synthesis | 400 MHz (2.5 ns) | +273.9 ps, on the design before this release's features | `make synth-small` |
 | controller clock, large build by unit | 400 MHz (2.5 ns) | every unit met: worst `vt_qos` +31.0 ps, `vt_refm` +45.3 ps, `vt_init` +120.2 ps, `vt_sched` +196.2 ps, `vt_txq` +305.0 ps | `make synth-large` |
 | controller clock, whole large build from the unit netlists | 400 MHz (2.5 ns) | setup +190.6 ps (from `phy0_alert_n` through `vt_refm` into `vt_sched`); hold -2.3 ps before clock tree synthesis on flop-to-RAM paths between units | `make synth-large-top` |
-| `bash .ci/run` on 8 cores: lint, elab and test, and the whole run | about 10 minutes, at most 30 minutes and 150 CPU minutes | 17.6 minutes wall and 101.9 CPU minutes for the whole run (432 passed, 5 expected failures, 1 listed case passing, 29 of 30 planted faults killed and 1 waived) | `bash .ci/run` |
+| `bash .ci/run` on 8 cores: lint, elab and test, and the whole run | about 10 minutes, at most 30 minutes and 150 CPU minutes | 19.0 minutes wall and 109.8 CPU minutes for the whole run (433 passed, 5 expected failures, 29 of 30 planted faults killed and 1 waived) | `bash .ci/run` |
 | `bash .ci/run` on 2 cores (`taskset -c 6,7` on the shared 8-core machine, load 8 to 31) | within CI's 120 minutes | 82.4 minutes wall and 95.2 CPU minutes, before the timing checker bench got faster | `bash .ci/run` |
 | planted faults killed | 30, at most two waived | 29 killed, 1 waived as equivalent | `make mutants` |
 | Murphi line-protocol model | no error, under 5 minutes | 3,639,815 states, 49 s, no error | `make model` |
