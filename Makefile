@@ -8,7 +8,7 @@ VERILATOR ?= verilator
 YOSYS ?= yosys
 export TMPDIR ?= /tmp
 
-.PHONY: all lint elab test cover model venv clean synth $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+.PHONY: all lint elab test coverage model venv clean synth $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: lint elab test
 
@@ -56,9 +56,15 @@ test: venv
 	VT_BUILD=$(BUILD)/sim VT_JOBS=2 $(PYTHON) -m pytest -q -rfEX -n $(JOBS) --dist load --maxschedchunk 1 \
 	  --durations=20 $(TESTS)
 
-# Functional coverage of the last test run, merged over every run folder
-cover: venv
-	cd dv && $(PYTHON) -m tb.vt_cover $(BUILD)/sim --holes
+# Coverage of the last full make test, whose simulations are all built with
+# Verilator's --coverage-line and leave one .dat per run. Of rtl/ alone, a
+# line point is a block, a case item or an arm of an if-else-if chain, and
+# a branch point is the if or the else arm of an if (an absent else
+# included). Both must reach 90%, every bin of the test plan's cover points
+# must be hit, and every simulation must have left its data. Points that no
+# test can reach are listed in dv/coverage/exclusions.txt with a reason.
+coverage: venv $(filter test,$(MAKECMDGOALS))
+	$(PYTHON) dv/coverage/report.py $(BUILD)/sim
 
 # Timing-safe evidence: the victim's largest bin difference with the mode on and off
 .PHONY: safe-histogram

@@ -10,19 +10,15 @@ as it checks them. The points are defined in ``dv/tb/vt_cover.py``. A test
 never fails on a coverage hole. The holes are listed at the end of this
 document instead.
 
-Each simulation (one ``top_*.py`` module on one build, or one known-failure
-case) writes ``coverage.yml`` into its run folder, for example
-``<build>/sim/top_large/run_top_axi/coverage.yml``. The file is cocotb-coverage's
-YAML export and holds every point with its bin hit counts, so a point that a
-run never samples still appears with zero hits. The merge sums the hits of
-every file found under the given folders and prints one table:
+Each top-level run writes ``coverage.yml``, cocotb-coverage's YAML export,
+which holds every point with its bin hit counts, so a point that a run never
+samples still appears with zero hits. ``make coverage`` sums the hits of the
+files of every top-level case of the last ``make test`` and fails on a bin
+that no case hit. The runs that hit each point are listed by:
 
 .. code-block:: sh
 
-   cd dv && ../.venv/bin/python -m tb.vt_cover <build>/sim --holes --by-run
-
-``--holes`` lists every bin that no run hit and ``--by-run`` names the runs
-that hit each point.
+   cd dv && ../.venv/bin/python -m tb.vt_cover <build>/sim/coverage --holes --by-run
 
 Sampling
 --------
@@ -662,17 +658,34 @@ and 2.7 to 3.2 ms on the large one.
      - 3,159
      - 3,226
 
+Code coverage
+-------------
+
+Every simulation of ``make test``, unit benches and both top-level builds,
+is built with Verilator's ``--coverage-line`` and leaves one ``.dat`` file.
+``make coverage`` merges them with ``verilator_coverage`` and counts the
+points of ``rtl/`` alone, summed over instances and builds. Verilator gives
+two kinds of point. A line point is a process, a case item or an arm of an
+``if``-``else if`` chain. A branch point is the ``if`` or the ``else`` arm of
+an ``if``, and an ``if`` without ``else`` has both. Either kind must reach 90%.
+A point that no test can reach (a default that the decode rules out, a
+parameter branch that neither build takes) is listed in
+``dv/coverage/exclusions.txt`` with its reason and leaves the count. An
+excluded point that a test hits fails the target, as does a simulation that
+left no ``.dat`` file. ``make coverage`` writes every point still missed to
+``<build>/sim/coverage/holes.txt``.
+
 Results
 -------
 
 The figures below come from one ``make test`` run over every test on both
-builds, merged by ``make cover``. The merge reads one coverage file per
+builds, merged by ``make coverage``. The merge reads one coverage file per
 top-level case.
 
 .. code-block:: sh
 
    make test
-   make cover
+   make coverage
 
 .. list-table:: Bins hit per group
    :header-rows: 1

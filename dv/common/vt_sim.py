@@ -4,6 +4,7 @@ import fcntl
 import hashlib
 import inspect
 import os
+import re
 import resource
 import shutil
 import subprocess
@@ -20,6 +21,11 @@ RUNTIME_CACHE = Path(os.environ.get("VT_RUNTIME_CACHE", BUILD / "runtime"))
 # os.cpu_count() and cocotb's compile jobs count every core of the machine.
 CORES = len(os.sched_getaffinity(0))
 JOBS = os.environ.get("VT_JOBS", str(CORES))
+
+# Line and branch coverage of every simulation, one .dat per run under
+# COVERAGE/<pytest item>, merged by make coverage. VT_COVERAGE=0 turns it off.
+COVERAGE = os.environ.get("VT_COVERAGE", "1") != "0"
+COVERAGE_DIR = BUILD / "coverage"
 
 BUILD_ARGS = [
     "--assert",
@@ -94,6 +100,11 @@ def cpu_seconds():
     return usage.ru_utime + usage.ru_stime
 
 
+def coverage_folder(nodeid):
+    """Folder of the .dat files of one pytest item."""
+    return COVERAGE_DIR / re.sub(r"[^A-Za-z0-9_.-]+", "_", nodeid).strip("_")
+
+
 def read_filelist(path):
     """Expand a .f list (with nested -f) into source paths."""
     sources = []
@@ -133,7 +144,7 @@ def run(name, toplevel, sources, test_module, testcase=None, parameters=None,
             build_dir=build_dir,
             parameters=parameters or {},
             defines=defines or {},
-            build_args=BUILD_ARGS + list(build_args or []),
+            build_args=BUILD_ARGS + (["--coverage-line"] if COVERAGE else []) + list(build_args or []),
             timescale=("1ns", "1ps"),
         )
         # Wall and CPU seconds per build, for the CI time budget
@@ -145,6 +156,19 @@ def run(name, toplevel, sources, test_module, testcase=None, parameters=None,
     env = {"PYTHONPATH": os.pathsep.join(search)}
     env.update(extra_env or {})
     test_dir = build_dir / ("run_" + (testcase if isinstance(testcase, str) else test_module))
+
+    # The .expected file stays if the simulator dies before it writes its
+    # data, so make coverage reports the run instead of leaving it out.
+    item = os.environ.get("PYTEST_CURRENT_TEST")
+    data = None
+    if COVERAGE and item:
+        folder = coverage_folder(item.rsplit(" ", 1)[0])
+        folder.mkdir(parents=True, exist_ok=True)
+        data = folder / f"{name}.{test_dir.name}.dat"
+        data.with_suffix(".expected").touch()
+        for stale in ("coverage.dat", "coverage.yml"):
+            (test_dir / stale).unlink(missing_ok=True)
+
     results = runner.test(
         test_module=test_module,
         hdl_toplevel=toplevel,
@@ -156,6 +180,11 @@ def run(name, toplevel, sources, test_module, testcase=None, parameters=None,
         extra_env=env,
         timescale=("1ns", "1ps"),
     )
+    # Top-level runs write the functional coverage of tb.vt_cover as well
+    if data is not None:
+        os.replace(test_dir / "coverage.dat", data)
+        if (test_dir / "coverage.yml").exists():
+            os.replace(test_dir / "coverage.yml", data.with_suffix(".yml"))
     total, failed = get_results(results)
     assert total > 0, f"{test_module}: no test ran"
     assert failed == 0, f"{test_module}: {failed} of {total} tests failed"

@@ -20,8 +20,10 @@ MAX_WAIVED = 2
 COPY_SKIP = {"build", ".venv", ".git", ".pytest_cache", "__pycache__"}
 
 # Verilator and make failures while building the model
-BUILD_ERROR = re.compile(r"^%Error(?!.*Assertion failed)|make: \*\*\*|error: ", re.MULTILINE)
-CHECKER_FAIL = re.compile(r"Assertion failed|%Fatal|\$fatal", re.MULTILINE)
+BUILD_ERROR = re.compile(r"^%Error|make: \*\*\*|error: ", re.MULTILINE)
+# A failed assertion or $fatal of the running simulator, which prints its
+# time stamp first. Verilator's messages while building carry none.
+CHECKER_FAIL = re.compile(r"^\[\d+\] %(Error|Fatal)\b", re.MULTILINE)
 
 
 def read_table(path):
@@ -74,6 +76,7 @@ def run_pytest(work, test, timeout, log, first_failure_ends=False):
     env["VT_BUILD"] = str(work / "build" / "sim")
     env["PYTHONDONTWRITEBYTECODE"] = "1"
     env.setdefault("VT_JOBS", "2")
+    env["VT_COVERAGE"] = "0"
     # One failing cocotb test is a kill, so a mutant's run ends there. cocotb
     # scores the tests it then leaves out as failed after the real one.
     if first_failure_ends:
@@ -93,8 +96,12 @@ def run_pytest(work, test, timeout, log, first_failure_ends=False):
     return classify(code, work / "build" / "sim", Path(log).read_text(errors="replace"))
 
 
+def result_files(sim_build):
+    return sorted(sim_build.rglob("*results.xml")) + sorted(sim_build.rglob("*.result.xml"))
+
+
 def first_failure(sim_build):
-    for result in sorted(sim_build.rglob("*results.xml")) + sorted(sim_build.rglob("*.result.xml")):
+    for result in result_files(sim_build):
         try:
             root = ElementTree.parse(result).getroot()
         except ElementTree.ParseError:
@@ -110,25 +117,30 @@ def first_failure(sim_build):
 
 
 def classify(code, sim_build, text):
+    """Only a failing cocotb test (a check or the cycle watchdog) or a checker
+    that stopped the simulator is a kill. Anything that kept the simulation
+    from running, such as a build error, is not."""
     if code == 0:
         return "survived", ""
     if code != 1:
         return "error", f"pytest exit code {code}"
-    failure = first_failure(sim_build)
     checker = CHECKER_FAIL.search(text)
     if checker:
-        checker = text[text.rfind("\n", 0, checker.start()) + 1:text.find("\n", checker.end())]
-        checker = re.sub(r"\s+", " ", checker).strip()[:160]
-    # A checker stops the simulator, so cocotb only reports a premature end
-    if failure and checker and "SimFailure" in failure:
-        return "killed", checker
-    if failure or checker:
-        return "killed", failure or checker
+        checker = text[checker.start():text.find("\n", checker.end())]
+        return "killed", re.sub(r"\s+", " ", checker).strip()[:160]
+    failure = first_failure(sim_build)
+    if failure and "SimFailure" not in failure:
+        return "killed", failure
     match = BUILD_ERROR.search(text)
-    if match:
-        line = text[text.rfind("\n", 0, match.start()) + 1:text.find("\n", match.end())]
+    if match and not result_files(sim_build):
+        line = text[match.start():text.find("\n", match.end())]
         return "build error", line.strip()[:160]
-    return "error", "test failed without a result file"
+    return "error", failure or "test failed without a result file"
+
+
+def line_matches(root, row):
+    lines = (root / row["file"]).read_text().split("\n")
+    return 0 < row["line"] <= len(lines) and lines[row["line"] - 1] == row["old"]
 
 
 def prepare(snap, work, row=None):
@@ -138,10 +150,10 @@ def prepare(snap, work, row=None):
     (work / ".venv").symlink_to(Path(sys.prefix))
     if row is None:
         return True
+    if not line_matches(work, row):
+        return False
     path = work / row["file"]
     lines = path.read_text().split("\n")
-    if not 0 < row["line"] <= len(lines) or lines[row["line"] - 1] != row["old"]:
-        return False
     lines[row["line"] - 1] = row["new"]
     path.write_text("\n".join(lines))
     return True
@@ -198,6 +210,11 @@ def main():
     waived = [row["id"] for row in rows if row["waived"]]
     if len(waived) > MAX_WAIVED:
         sys.exit(f"run.py: {len(waived)} waived rows ({' '.join(waived)}), at most {MAX_WAIVED} allowed")
+    # Every row of the table must still apply, run in this selection or not
+    gone = [row["id"] for row in rows if not line_matches(REPO, row)]
+    for row in rows:
+        if row["id"] in gone:
+            print(f"{row['id']}: {row['file']}:{row['line']} differs from the old text", flush=True)
     selected = select(rows, args)
     if not selected:
         sys.exit("run.py: no rows selected, so nothing would be checked; add a unit to the units file")
@@ -222,24 +239,28 @@ def main():
             print(f"{row['id']} {row['unit']} {row['operator']}: {status} {detail}", flush=True)
             results.append((row, status, detail, seconds))
 
-    # Result table
-    failing = [row["id"] for row, status, _, _ in results if status != "killed" and not row["waived"]]
+    # A waiver excuses only a run that completed and survived. A row whose
+    # line is gone, or whose test could not run, fails even when waived.
+    failing = [row["id"] for row, status, _, _ in results
+               if status != "killed" and not (row["waived"] and status == "survived")]
     lines = [
         markdown_row(["id", "unit", "class", "operator", "test", "result", "detail", "seconds"]),
         markdown_row(["---"] * 8),
     ]
     for row, status, detail, seconds in results:
-        shown = f"{status} (waived: {row['waived']})" if row["waived"] and status != "killed" else status
+        shown = f"{status} (waived: {row['waived']})" if row["waived"] and status == "survived" else status
         lines.append(markdown_row([row["id"], row["unit"], row["class"], row["operator"], row["test"],
                                    shown, detail, f"{seconds:.0f}"]))
     killed = sum(status == "killed" for _, status, _, _ in results)
     summary = f"{killed} of {len(results)} mutants killed"
     if failing:
         summary += f", not killed: {' '.join(failing)}"
+    if gone:
+        summary += f", rows whose line is gone: {' '.join(gone)}"
     report = build / "results.md"
     report.write_text("# Mutants\n\n" + "\n".join(lines) + f"\n\n{summary}\n")
     print(f"{summary}\nresult table: {report}")
-    return 1 if failing else 0
+    return 1 if failing or gone else 0
 
 
 if __name__ == "__main__":

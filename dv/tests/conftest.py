@@ -1,38 +1,88 @@
 """Puts dv/ on the import path of every pytest file and orders the items for the workers."""
 
+import shutil
 import sys
 from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 
-# Top-level modules whose cases run longest, longest first
-LONG_TOP = ("top_safe::", "top_abo::", "top_random::", "top_latency::", "top_qos::", "top_review::",
-            "top_perf::", "top_power::", "top_commit::", "top_ecc::")
+from common.vt_sim import BUILD, COVERAGE, coverage_folder  # noqa: E402
 
-# Unit benches with the longest compile and run, longest first
-LONG_UNITS = ("tests/sched/", "tests/safe/", "tests/rdret/", "tests/qos/", "tests/actgov/", "tests/tcheck/")
-
-
-def rank(nodeid, parts):
-    for index, part in enumerate(parts):
-        if part in nodeid:
-            return index
-    return len(parts)
+# Call durations of the last full run, longest first, written by the hook
+# below to BUILD/durations.txt. Copy that file here after tests are added or
+# become slower.
+DURATIONS = Path(__file__).resolve().parent / "durations.txt"
 
 
-def pytest_collection_modifyitems(items):
-    large = sorted((item for item in items if "test_top[top/large/" in item.nodeid),
-                   key=lambda item: rank(item.nodeid, LONG_TOP))
-    small = sorted((item for item in items if "test_top[top/small/" in item.nodeid),
-                   key=lambda item: rank(item.nodeid, LONG_TOP))
-    top = set(large) | set(small)
-    units = sorted((item for item in items if item not in top and "/tests/models/" not in str(item.path)
-                    and item.name != "test_known_failures_exist"),
-                   key=lambda item: rank(item.nodeid, LONG_UNITS))
-    rest = [item for item in items if item not in top and item not in units]
+def read_durations():
+    seconds = {}
+    if DURATIONS.exists():
+        for line in DURATIONS.read_text().splitlines():
+            value, _, nodeid = line.partition(" ")
+            if nodeid:
+                seconds[nodeid] = float(value)
+    return seconds
+
+
+def simulates(item):
+    return "/tests/models/" not in str(item.path) and item.name != "test_known_failures_exist"
+
+
+def pytest_configure(config):
+    config.addinivalue_line("markers", "simulation: runs a Verilator simulation and writes coverage data")
+
+
+def pytest_collection_modifyitems(config, items):
+    seconds = read_durations()
+    # An item we have no figure for is taken as the longest, so a new long
+    # module never starts last and holds up the whole run.
+    longest = max(seconds.values(), default=0.0) + 1.0
+
+    def duration(item):
+        return seconds.get(item.nodeid, longest)
+
+    simulations = [item for item in items if simulates(item)]
+    for item in simulations:
+        item.add_marker("simulation")
+    rest = [item for item in items if not simulates(item)]
 
     # The first item of a build compiles it and the workers that get the
     # build's other items wait for that. Both top-level builds start at once,
-    # the unit benches fill the other workers meanwhile, and the long
-    # top-level cases follow as soon as their build is there.
-    items[:] = large[:2] + small[:2] + units + large[2:] + small[2:] + rest
+    # then every other item follows longest first, so the unit benches fill
+    # the workers while the top-level builds compile.
+    first = []
+    for build in ("large", "small"):
+        cases = sorted((item for item in simulations if f"test_top[top/{build}/" in item.nodeid),
+                       key=duration, reverse=True)
+        first += cases[:2]
+    others = sorted((item for item in simulations if item not in first), key=duration, reverse=True)
+    items[:] = first + others + rest
+
+
+def pytest_runtest_setup(item):
+    if COVERAGE and simulates(item):
+        shutil.rmtree(coverage_folder(item.nodeid), ignore_errors=True)
+
+
+measured = {}
+
+
+def pytest_runtest_logreport(report):
+    if report.when == "call":
+        measured[report.nodeid] = report.duration
+
+
+def pytest_sessionfinish(session):
+    # The controller sees every worker's reports; a worker writes nothing
+    if hasattr(session.config, "workerinput") or not measured:
+        return
+    path = BUILD / "durations.txt"
+    old = {}
+    if path.exists():
+        for line in path.read_text().splitlines():
+            value, _, nodeid = line.partition(" ")
+            old[nodeid] = float(value)
+    old.update(measured)
+    path.parent.mkdir(parents=True, exist_ok=True)
+    path.write_text("".join(f"{value:.1f} {nodeid}\n"
+                            for nodeid, value in sorted(old.items(), key=lambda entry: -entry[1])))
