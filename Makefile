@@ -60,7 +60,7 @@ test: venv
 # Verilator's --coverage-line and leave one .dat per run. Of rtl/ alone, a
 # line point is a block, a case item or an arm of an if-else-if chain, and
 # a branch point is the if or the else arm of an if (an absent else
-# included). Both must reach 90%, every bin of the test plan's cover points
+# included) or one arm of a ?: conditional. Both must reach 90%, every bin of the test plan's cover points
 # must be hit, and every simulation must have left its data. Points that no
 # test can reach are listed in dv/coverage/exclusions.txt with a reason.
 coverage: venv $(filter test,$(MAKECMDGOALS))

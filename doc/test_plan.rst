@@ -667,7 +667,8 @@ is built with Verilator's ``--coverage-line`` and leaves one ``.dat`` file.
 points of ``rtl/`` alone, summed over instances and builds. Verilator gives
 two kinds of point. A line point is a process, a case item or an arm of an
 ``if``-``else if`` chain. A branch point is the ``if`` or the ``else`` arm of
-an ``if``, and an ``if`` without ``else`` has both. Either kind must reach 90%.
+an ``if`` (an ``if`` without ``else`` has both) or one arm of a ``?:``
+conditional. Either kind must reach 90%.
 A point that no test can reach (a default that the decode rules out, a
 parameter branch that neither build takes) is listed in
 ``dv/coverage/exclusions.txt`` with its reason and leaves the count. An

@@ -1,5 +1,6 @@
 """Puts dv/ on the import path of every pytest file and orders the items for the workers."""
 
+import os
 import shutil
 import sys
 from pathlib import Path
@@ -8,9 +9,9 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 
 from common.vt_sim import BUILD, COVERAGE, coverage_folder  # noqa: E402
 
-# Call durations of the last full run, longest first, written by the hook
-# below to BUILD/durations.txt. Copy that file here after tests are added or
-# become slower.
+# Call durations of a full run, in seconds, written by the hook below to
+# BUILD/durations.txt. Refresh this copy (sort -rn, last figure of each item)
+# after tests are added or become slower.
 DURATIONS = Path(__file__).resolve().parent / "durations.txt"
 
 
@@ -19,8 +20,7 @@ def read_durations():
     if DURATIONS.exists():
         for line in DURATIONS.read_text().splitlines():
             value, _, nodeid = line.partition(" ")
-            if nodeid:
-                seconds[nodeid] = float(value)
+            seconds[nodeid] = float(value)
     return seconds
 
 
@@ -64,25 +64,10 @@ def pytest_runtest_setup(item):
         shutil.rmtree(coverage_folder(item.nodeid), ignore_errors=True)
 
 
-measured = {}
-
-
 def pytest_runtest_logreport(report):
-    if report.when == "call":
-        measured[report.nodeid] = report.duration
-
-
-def pytest_sessionfinish(session):
-    # The controller sees every worker's reports; a worker writes nothing
-    if hasattr(session.config, "workerinput") or not measured:
-        return
-    path = BUILD / "durations.txt"
-    old = {}
-    if path.exists():
-        for line in path.read_text().splitlines():
-            value, _, nodeid = line.partition(" ")
-            old[nodeid] = float(value)
-    old.update(measured)
-    path.parent.mkdir(parents=True, exist_ok=True)
-    path.write_text("".join(f"{value:.1f} {nodeid}\n"
-                            for nodeid, value in sorted(old.items(), key=lambda entry: -entry[1])))
+    # Only the controller writes, as each item ends, so a run that is stopped
+    # early still leaves the figures of the items it finished
+    if report.when == "call" and not os.environ.get("PYTEST_XDIST_WORKER"):
+        BUILD.mkdir(parents=True, exist_ok=True)
+        with open(BUILD / "durations.txt", "a") as log:
+            log.write(f"{report.duration:.1f} {report.nodeid}\n")
