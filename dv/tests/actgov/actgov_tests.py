@@ -645,3 +645,27 @@ async def max_saturation(dut):
     await bench.quiet(30)
     bench.check_max()
     assert bench.max_rank[0][0] == 255 and bench.max_bank[0][0] == 255
+
+
+@cocotb.test()
+async def cost_saturation(dut):
+    """A port's recovery cost stops at the top of its 32-bit register."""
+    bench = AboBench(dut, epoch=1 << 20, seed=12)
+    await bench.start()
+
+    # Counting up to the top takes 2^32 recovery cycles, so we load the
+    # attacker's cost just below it
+    near_top = (1 << 32) - 100
+    dut.u_actgov.abo_cost.value = near_top
+    bench.cost[0] = near_top
+    await bench.quiet(2)
+    bench.check_costs()
+
+    for _ in range(40):
+        await bench.abo_step({s: (0, 5) for s in range(SUBCH)})
+    await bench.quiet(8)
+    assert bench.attribution(0) == {0}
+    await bench.abo_step(alerts=[(0, 300)])
+    await bench.quiet(320)
+    bench.check_costs()
+    assert bench.cost[0] == (1 << 32) - 1
