@@ -850,3 +850,23 @@ async def first_cycle_after_reset(dut):
     assert await bench.read(HDR.VT_SR_IDLE) == 8192
     await bench.write(HDR.VT_SR_IDLE, 99)
     assert await bench.read(HDR.VT_SR_IDLE) == 99
+
+
+@cocotb.test()
+async def init_ctrl_byte_strobes(dut):
+    """INIT_CTRL.ZQ_EN changes only with the strobe of its byte; START stays idle throughout."""
+    bench = Bench(dut, seed=14)
+    await bench.start()
+    zq_en = HDR.VT_INIT_CTRL_ZQ_EN
+    byte = zq_en.bit_length() // 8
+    others = 0xF & ~(1 << byte)
+
+    await bench.write(HDR.VT_INIT_CTRL, zq_en, strb=others)
+    assert await bench.read(HDR.VT_INIT_CTRL) == 0
+    await bench.write(HDR.VT_INIT_CTRL, zq_en, strb=1 << byte)
+    assert await bench.read(HDR.VT_INIT_CTRL) == zq_en
+    await bench.write(HDR.VT_INIT_CTRL, 0, strb=others)
+    assert await bench.read(HDR.VT_INIT_CTRL) == zq_en
+    await bench.write(HDR.VT_INIT_CTRL, 0, strb=1 << byte)
+    assert await bench.read(HDR.VT_INIT_CTRL) == 0
+    assert not bench.issued
