@@ -34,12 +34,16 @@ def pytest_configure(config):
 
 def pytest_collection_modifyitems(config, items):
     seconds = read_durations()
-    # An item we have no figure for is taken as the longest, so a new long
-    # module never starts last and holds up the whole run.
+    # An item we have no figure for is taken as longer than any other, so a
+    # new long module never starts last and holds up the whole run. Such
+    # items go in the order of the same item on the other build, if known.
     longest = max(seconds.values(), default=0.0) + 1.0
 
     def duration(item):
-        return seconds.get(item.nodeid, longest)
+        if item.nodeid in seconds:
+            return seconds[item.nodeid]
+        twin = item.nodeid.replace("large", "\0").replace("small", "large").replace("\0", "small")
+        return longest + seconds.get(twin, 0.0)
 
     simulations = [item for item in items if simulates(item)]
     for item in simulations:
