@@ -833,7 +833,7 @@ def hit_by(paths):
     """For every point, the run folders whose file has at least one of its bins hit."""
     found = defaultdict(set)
     for path in paths:
-        run = path.parent.name.removeprefix("run_")
+        run = path.parent.name.removeprefix("run_") if path.name == COVERAGE_FILE else path.stem
         for name, bins in merge([path]).items():
             if any(hits > 0 for hits in bins.values()):
                 found[name].add(run)
@@ -864,9 +864,10 @@ def main(argv=None):
     parser.add_argument("--rst", action="store_true", help="print the tables as reStructuredText list tables")
     arguments = parser.parse_args(argv)
 
-    paths = sorted(path for folder in arguments.folders for path in folder.rglob(COVERAGE_FILE))
+    # make test moves each run's file into the coverage folder of its item
+    paths = sorted(path for folder in arguments.folders for path in folder.rglob("*.yml"))
     if not paths:
-        sys.exit(f"no {COVERAGE_FILE} under {' '.join(map(str, arguments.folders))}")
+        sys.exit(f"no coverage files under {' '.join(map(str, arguments.folders))}")
     points = merge(paths)
     rows, groups = table(points)
     if arguments.rst:
