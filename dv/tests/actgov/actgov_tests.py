@@ -669,3 +669,39 @@ async def cost_saturation(dut):
     await bench.quiet(320)
     bench.check_costs()
     assert bench.cost[0] == (1 << 32) - 1
+
+
+@cocotb.test()
+async def max_clear_near_the_first_rfm(dut):
+    """ABO_MAX_CLEAR at each cycle from a rank's first RFM up to the update bound leaves either that
+    window's figure or zero, and zero once the bound has passed."""
+    bench = AboBench(dut, epoch=1 << 20, seed=13)
+    await bench.start()
+    update_bound = 18
+    outcomes = set()
+    for offset in range(update_bound + 2):
+        await bench.quiet(20)
+        await bench.abo_step(alerts=[(0, 150)])
+        for _ in range(3 + offset % 5):
+            await bench.abo_step(rows={0: (ROW_ACT, 1 + offset % 3)})
+
+        # First RFM of rank 0 in cycle 0, of the other rank (no ACT in its window) in cycle 1
+        for cycle in range(update_bound + 4):
+            rows = None
+            if cycle == 0:
+                rows = {0: (ROW_RFMAB, 0)}
+            elif cycle == 1 and RANKS > 1:
+                rows = {0: (ROW_RFMAB, 32)}
+            dut.abo_max_clear.value = int(cycle == offset)
+            await bench.abo_step(rows=rows)
+            if cycle == 0:
+                window = bench.windows[0]
+                figure = (window["rank"][0], max(n for b, n in window["bank"].items() if b >> 5 == 0))
+        dut.abo_max_clear.value = 0
+        await bench.quiet(180)
+
+        got = (int(dut.abo_max_rank.value) & 0xFF, int(dut.abo_max_bank.value) & 0xFF)
+        allowed = {(0, 0)} if offset > update_bound else {(0, 0), figure}
+        assert got in allowed, (offset, got, figure)
+        outcomes.add(got == figure)
+    assert outcomes == {True, False}
