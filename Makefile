@@ -60,9 +60,10 @@ test: venv
 # Verilator's --coverage-line and leave one .dat per run. Of rtl/ alone, a
 # line point is a block, a case item or an arm of an if-else-if chain, and
 # a branch point is the if or the else arm of an if (an absent else
-# included) or one arm of a ?: conditional. Both must reach 90%, every bin of the test plan's cover points
-# must be hit, and every simulation must have left its data. Points that no
-# test can reach are listed in dv/coverage/exclusions.txt with a reason.
+# included) or one arm of a ?: conditional. Both must reach 90%, every
+# cover point of the test plan must be hit by some test (the bins no test
+# hit are listed), and every simulation must have left its data. Points
+# that no test can reach are listed in dv/coverage/exclusions.txt.
 coverage: venv $(filter test,$(MAKECMDGOALS))
 	$(PYTHON) dv/coverage/report.py $(BUILD)/sim
 

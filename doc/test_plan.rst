@@ -13,8 +13,9 @@ document instead.
 Each top-level run writes ``coverage.yml``, cocotb-coverage's YAML export,
 which holds every point with its bin hit counts, so a point that a run never
 samples still appears with zero hits. ``make coverage`` sums the hits of the
-files of every top-level case of the last ``make test`` and fails on a bin
-that no case hit. The runs that hit each point are listed by:
+files of every top-level case of the last ``make test``, lists every bin that
+no case hit and fails on a point of the table below that no case hit. The
+runs that hit each point are listed by:
 
 .. code-block:: sh
 

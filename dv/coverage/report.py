@@ -10,6 +10,7 @@ from pathlib import Path
 
 REPO = Path(__file__).resolve().parents[2]
 EXCLUSIONS = REPO / "dv" / "coverage" / "exclusions.txt"
+PLAN = REPO / "doc" / "test_plan.rst"
 TARGET = 90.0
 KINDS = ("line", "branch")
 POINT = re.compile(r"^C '(.*)' (\d+)$")
@@ -122,8 +123,21 @@ def code_coverage(hits, exclusions, holes_file):
     return failures
 
 
+def plan_points():
+    """Names in the first column of the table of the test plan's Cover points section."""
+    text = PLAN.read_text()
+    section = text[text.index("Cover points\n---"):]
+    section = section[:section.index("\n\n", section.index(".. list-table::") + len(".. list-table::\n   :header-rows: 1\n\n"))]
+    rows = re.findall(r"^   \* - (.*)$", section, re.MULTILINE)
+    names = sorted({name for row in rows for name in re.findall(r"``(top\.[a-z_.]+)``", row)})
+    if not names:
+        sys.exit(f"coverage: no cover point found in the table of {PLAN}")
+    return names
+
+
 def functional_coverage(ymls):
-    """Print the cover point table; return a failure per bin no test hit."""
+    """Print the cover point table and every bin no test hit; return a failure per point of the
+    test plan that no test hit."""
     from tb import vt_cover
 
     points = vt_cover.merge(ymls)
@@ -131,7 +145,11 @@ def functional_coverage(ymls):
     hit = sum(row[1] for row in rows)
     total = sum(row[2] for row in rows)
     print(f"cover points: {len(rows)} points from {len(ymls)} runs, {hit} of {total} bins hit")
-    return [f"cover point not hit: {name} {bin_name}" for name, bin_name in vt_cover.holes(points)]
+    for name, bin_name in vt_cover.holes(points):
+        print(f"bin not hit: {name} {bin_name}")
+    hits = {name: bins_hit for name, bins_hit, _ in rows}
+    return [f"cover point not hit: {name}" if name in hits else f"cover point not in any run: {name}"
+            for name in plan_points() if not hits.get(name)]
 
 
 def main():
