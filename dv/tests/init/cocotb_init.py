@@ -870,3 +870,27 @@ async def init_ctrl_byte_strobes(dut):
     await bench.write(HDR.VT_INIT_CTRL, 0, strb=1 << byte)
     assert await bench.read(HDR.VT_INIT_CTRL) == 0
     assert not bench.issued
+
+
+@cocotb.test()
+async def init_table_without_end(dut):
+    """A table with no end entry runs through its last entry, waits included, and then finishes."""
+    bench = Bench(dut, seed=15)
+    await bench.start()
+    entries = HDR.VT_INIT_TABLE_ENTRIES
+    table = []
+    for n in range(entries):
+        if n % 4 == 1 and n != entries - 1:
+            table.append((table_word0(TBL_WAIT), 2 + n % 3))
+        else:
+            table.append((table_word0(TBL_MRW, 0b01 + n % 3, 0x20 + n, n), 4 + n % 5))
+    await load_table(bench, HDR.value("VT_INIT_TABLE(0)"), table)
+    dut.phy_ready.value = 1
+    await bench.write(HDR.VT_INIT_CTRL, HDR.VT_INIT_CTRL_START)
+    for _ in range(300):
+        status = await bench.read(HDR.VT_STATUS)
+        if status & HDR.VT_STATUS_INIT_DONE:
+            break
+    assert status & HDR.VT_STATUS_INIT_DONE and not status & HDR.VT_STATUS_INIT_BUSY
+    assert not bench.claim_errors
+    check_sequence(bench, expected_commands(table), bench.issued, slack=30)

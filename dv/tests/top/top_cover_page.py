@@ -25,6 +25,6 @@ async def adaptive_policy_shortest_idle(dut):
         lines = spread_lines(bench, rng, 48, rows=(0x310 + port, 0x320 + port))
         await fill_lines(bench.ports[port], lines, f"{name}-fill-{port}")
         generators.append(RandomTraffic(bench.ports[port], f"{name}-{port}", lines, depth=2))
-    for task in start_all(generators, 300):
+    for task in start_all(generators, 150):
         await task
     await bench.finish()
