@@ -69,7 +69,7 @@ class Bench:
                      "ecc_ce_count", "ecc_ue_count", "ecc_ce_valid", "ecc_ce_addr", "ecc_ce_syndrome",
                      "ecc_ue_valid", "ecc_ue_addr", "ecc_ue_syndrome", "ecc_ce_irq", "ecc_ue_irq",
                      "qos_act_count", "qos_abo_cost", "actgov_count", "abo_max_rank", "abo_max_bank",
-                     "abo_count", "abo_event", "alert_stuck_event"):
+                     "abo_count", "abo_event", "alert_stuck_event", "scrub_addr", "scrub_passes"):
             getattr(dut, name).value = 0
         # The ACT governor's rates leave reset at 0xFFFF
         dut.throttle_rate.value = (1 << (16 * CFG["ports"])) - 1
@@ -344,7 +344,8 @@ async def status_inputs(dut):
                         ("ecc_ue_syndrome", 64 * subch), ("qos_act_count", 32 * ports),
                         ("qos_abo_cost", 32 * ports), ("abo_max_rank", 8 * subch * ranks),
                         ("abo_max_bank", 8 * subch * ranks), ("abo_count", 16 * subch),
-                        ("throttle_rate", 16 * ports)):
+                        ("throttle_rate", 16 * ports), ("scrub_addr", 32 * subch),
+                        ("scrub_passes", 32 * subch)):
         values[name] = rng.getrandbits(width)
         getattr(dut, name).value = values[name]
     dut.phy_ready.value = 1
@@ -372,6 +373,8 @@ async def status_inputs(dut):
             syndrome = part(name, k, 64)
             assert await bench.read(HDR.value(f"VT_ECC_{reg}_SYND_LO({k})")) == syndrome & 0xFFFFFFFF
             assert await bench.read(HDR.value(f"VT_ECC_{reg}_SYND_HI({k})")) == syndrome >> 32
+        assert await bench.read(HDR.value(f"VT_SCRUB_ADDR({k})")) == part("scrub_addr", k, 32)
+        assert await bench.read(HDR.value(f"VT_SCRUB_PASS({k})")) == part("scrub_passes", k, 32)
     for n in range(ports):
         assert await bench.read(HDR.value(f"VT_QOS_ACT_COUNT({n})")) == part("qos_act_count", n, 32)
         assert await bench.read(HDR.value(f"VT_QOS_ABO_COST({n})")) == part("qos_abo_cost", n, 32)

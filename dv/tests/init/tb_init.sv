@@ -77,6 +77,8 @@ module tb_init
     input logic [NUM_PORTS-1:0][31:0] qos_act_count,
     input logic [NUM_PORTS-1:0][31:0] qos_abo_cost,
     input logic [NUM_PORTS-1:0][15:0] throttle_rate,
+    input logic [NUM_SUBCH-1:0][31:0] scrub_addr,
+    input logic [NUM_SUBCH-1:0][31:0] scrub_passes,
 
     output logic [          9:0]                     actgov_sel,
     input  logic [         31:0]                     actgov_count,
@@ -183,6 +185,8 @@ module tb_init
       .qos_act_count,
       .qos_abo_cost,
       .throttle_rate,
+      .scrub_addr,
+      .scrub_passes,
       .actgov_sel,
       .actgov_count,
       .abo_max_rank,
