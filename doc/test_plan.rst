@@ -677,6 +677,13 @@ excluded point that a test hits fails the target, as does a simulation that
 left no ``.dat`` file. ``make coverage`` writes every point still missed to
 ``<build>/sim/coverage/holes.txt``.
 
+Note that Verilator 5.052 increments the counter of an arm after its last
+statement, so an arm that ends in ``return`` (common in the functions of
+``vt_tcheck_pkg`` and the scheduler) is never counted and shows as missed
+even when it runs. We leave those points in the count rather than exclude
+what we cannot measure. An arm written as an assignment to the function's
+result is counted.
+
 Results
 -------
 
