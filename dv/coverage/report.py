@@ -169,7 +169,7 @@ def main():
 
     merged = COVERAGE_DIR / "merged.dat"
     subprocess.run(["verilator_coverage", "--write", str(merged)] + [str(path) for path in dats], check=True)
-    print(f"{len(dats)} runs of {len(items)} simulating tests merged into {merged}")
+    print(f"{len(dats)} runs of {len(items)} simulating tests merged into {merged}, {len(missing)} missing")
     failures += code_coverage(read_points(merged), read_exclusions(), COVERAGE_DIR / "holes.txt")
     failures += functional_coverage(ymls) if ymls else ["no coverage.yml of a top-level run"]
 
