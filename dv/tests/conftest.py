@@ -52,15 +52,15 @@ def pytest_collection_modifyitems(config, items):
 
     # The first item of a build compiles it and the workers that get the
     # build's other items wait for that. Both top-level builds start at once,
-    # then every other item follows longest first, so the unit benches fill
-    # the workers while the top-level builds compile.
+    # the unit benches fill the other workers meanwhile, longest first, and
+    # the top-level cases of both builds follow, longest first.
+    top = [item for item in simulations if "test_top[" in item.nodeid]
     first = []
     for build in ("large", "small"):
-        cases = sorted((item for item in simulations if f"test_top[top/{build}/" in item.nodeid),
-                       key=duration, reverse=True)
-        first += cases[:2]
-    others = sorted((item for item in simulations if item not in first), key=duration, reverse=True)
-    items[:] = first + others + rest
+        first += sorted((item for item in top if f"top/{build}/" in item.nodeid), key=duration, reverse=True)[:2]
+    units = sorted((item for item in simulations if item not in top), key=duration, reverse=True)
+    cases = sorted((item for item in top if item not in first), key=duration, reverse=True)
+    items[:] = first + units + cases + rest
 
 
 def pytest_runtest_setup(item):
