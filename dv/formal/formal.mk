@@ -1,21 +1,29 @@
-# SymbiYosys proofs of the one-expression checker properties, one folder per unit and task
+# SymbiYosys proofs: every task of every dv/formal/*.sby, one folder per task
 SBY ?= sby
 FORMAL_DIR = $(BUILD)/formal
-FORMAL_JOBS ?= 2
-FORMAL_TASKS = vt_refm.gates vt_refm.debt_short vt_qos.starvation vt_qos.starvation_lat vt_refm.gates_bmc \
-  vt_qos.starvation_bmc vt_qos.starvation_lat_bmc vt_qos.wait_bmc vt_qos.admission
+FORMAL_JOBS ?= $(shell nproc)
+FORMAL_TIMEOUT ?= 300
 
-.PHONY: formal $(addprefix formal-,$(FORMAL_TASKS))
+.PHONY: formal
 
-# Every task runs even after a failure, then the report fails the target
-# unless every property passed.
+# Tasks are read from the [tasks] sections at run time, so a new task needs no
+# edit here. A file without tasks runs as one task under its own name. Every
+# task runs even after a failure, then the report fails the target unless
+# every property passed.
 formal:
 	@mkdir -p $(FORMAL_DIR)
-	@-$(MAKE) --no-print-directory -k -j$(FORMAL_JOBS) $(addprefix formal-,$(FORMAL_TASKS))
-	@python3 dv/formal/report.py $(addprefix $(FORMAL_DIR)/,$(FORMAL_TASKS))
+	@set -o pipefail; for f in dv/formal/*.sby; do \
+	  name=$$(basename $$f .sby); \
+	  tasks=$$($(SBY) --dumptasks $$f) || exit 1; \
+	  if [ -z "$$tasks" ]; then echo $$name; else printf "$$name.%s\n" $$tasks; fi; \
+	done > $(FORMAL_DIR)/tasks
+	@-$(MAKE) --no-print-directory -k -j$(FORMAL_JOBS) $$(sed 's/^/formal-/' $(FORMAL_DIR)/tasks)
+	@python3 dv/formal/report.py $$(sed 's|^|$(FORMAL_DIR)/|' $(FORMAL_DIR)/tasks)
 
-$(addprefix formal-,$(FORMAL_TASKS)): formal-%:
-	@mkdir -p $(FORMAL_DIR)
+# A task past FORMAL_TIMEOUT seconds is killed and reported as TIMEOUT.
+formal-%:
 	@echo "sby $*"
-	@$(SBY) -f -d $(FORMAL_DIR)/$* dv/formal/$(basename $*).sby $(subst .,,$(suffix $*)) \
-	  > $(FORMAL_DIR)/$*.log 2>&1 || { tail -n 5 $(FORMAL_DIR)/$*.log; exit 1; }
+	@status=0; timeout $(FORMAL_TIMEOUT) $(SBY) -f -d $(FORMAL_DIR)/$* dv/formal/$(basename $*).sby \
+	  $(subst .,,$(suffix $*)) > $(FORMAL_DIR)/$*.log 2>&1 || status=$$?; \
+	if [ $$status = 124 ]; then echo TIMEOUT > $(FORMAL_DIR)/$*/status; fi; \
+	if [ $$status != 0 ]; then tail -n 5 $(FORMAL_DIR)/$*.log; exit 1; fi

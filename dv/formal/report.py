@@ -23,14 +23,20 @@ def options(folder):
 
 
 def elapsed(folder):
+    if not (folder / "logfile.txt").exists():
+        return None
     match = re.findall(r"Elapsed clock time \[H:MM:SS \(secs\)\]: \S+ \((\d+)\)",
                        (folder / "logfile.txt").read_text())
     return int(match[-1]) if match else None
 
 
 def results(folder):
-    """Last status of every property, and the task status."""
-    db = sqlite3.connect(folder / "status.sqlite")
+    """Last status of every property"""
+    path = folder / "status.path"
+    path = folder / path.read_text().strip() if path.exists() else folder / "status.sqlite"
+    if not path.exists():
+        return {}
+    db = sqlite3.connect(path)
     names = {}
     for prop, hdlname, source in db.execute("select id, hdlname, src from task_property"):
         name = hdlname.split(".", 1)[-1].replace("\\", "")
@@ -42,22 +48,24 @@ def results(folder):
     last = {}
     for prop, status in db.execute("select task_property, status from task_property_status order by id"):
         last[prop] = status
-    status_file = folder / "status"
-    task = status_file.read_text().split()[0] if status_file.exists() else "ERROR"
-    return {names[p]: last.get(p, "UNKNOWN") for p in names}, task
+    return {names[p]: last.get(p, "UNKNOWN") for p in names}
 
 
 def main(folders):
-    ok = True
+    ok = bool(folders)
     rows = []
     for folder in map(Path, folders):
-        if not (folder / "status.sqlite").exists():
-            rows.append((folder.name, "(no result)", "", "", "ERROR", ""))
+        status_file = folder / "status"
+        task = status_file.read_text().split()[0] if status_file.exists() else "ERROR"
+        if task == "TIMEOUT" or not (folder / "config.sby").exists():
+            rows.append((folder.name, "(no result)", "", "", task, ""))
             ok = False
             continue
         opts = options(folder)
         mode = "unbounded" if opts.get("mode") == "prove" else f"bounded, depth {opts.get('depth', '?')}"
-        props, task = results(folder)
+        props = results(folder)
+        if not props:
+            props = {"(no property)": task if task != "PASS" else "ERROR"}
         seconds = elapsed(folder)
         for name, status in sorted(props.items()):
             if status == "UNKNOWN":
@@ -65,6 +73,9 @@ def main(folders):
             ok &= status == "PASS"
             rows.append((folder.name, name, opts["engine"], mode, status,
                          "" if seconds is None else f"{seconds} s"))
+    if not rows:
+        print("no formal task found")
+        return 1
     widths = [max(len(row[i]) for row in rows) for i in range(6)]
     for row in rows:
         print("  ".join(cell.ljust(width) for cell, width in zip(row, widths)).rstrip())
