@@ -51,6 +51,7 @@ module vt_rdret_chk
     payload_stalled <= payload;
   end
 
+  payload_held :
   assert property (@(posedge clk) !rst_n || !stalled || rvalid && payload == payload_stalled);
 
 `ifndef FORMAL
@@ -91,11 +92,12 @@ module vt_rdret_chk
   assert property (@(posedge clk) !rst_n || !free_any ||
                    free_onehot == lowest_free && free_onehot[alloc_slot]);
 
-  // One tail per ID, one pick, and at most one successor woken by it
-  assert property (@(posedge clk) !rst_n || $onehot0(id_match));
-  assert property (@(posedge clk) !rst_n || !pick_fire || $onehot(pick_onehot) &&
-                   pick_onehot[pick_slot]);
-  assert property (@(posedge clk) !rst_n || !pick_fire || $onehot0(wake));
+  // One tail per ID, one pick, and at most one successor woken by it. Yosys
+  // reads no $onehot, so we clear the lowest set bit instead.
+  assert property (@(posedge clk) !rst_n || (id_match & (id_match - 1'b1)) == '0);
+  assert property (@(posedge clk) !rst_n || !pick_fire || pick_onehot[pick_slot] &&
+                   (pick_onehot & (pick_onehot - 1'b1)) == '0);
+  assert property (@(posedge clk) !rst_n || !pick_fire || (wake & (wake - 1'b1)) == '0);
   assert property (@(posedge clk) !rst_n || !pick_fire || busy[pick_slot] && ready[pick_slot]);
 
   // Round-robin: the pick is the first sendable slot after the previous pick
@@ -167,6 +169,57 @@ module vt_rdret_chk
       else if (handshake) sent <= sent + 1'b1;
     end
   end
+
+  // Per-ID order. A slot waits from its allocation to its pick, and ahead[s]
+  // holds the slots of its ID that were waiting when s was allocated. A
+  // slot may be picked once per allocation, and only after every slot ahead.
+  logic [ROB_DEPTH-1:0] waiting;
+  logic [ROB_DEPTH-1:0][ROB_DEPTH-1:0] ahead;
+  logic [ROB_DEPTH-1:0] same_id;
+  logic [ROB_DEPTH-1:0] picked;
+
+  always_comb begin
+    for (int s = 0; s < ROB_DEPTH; s++) begin
+      same_id[s] = waiting[s] && shadow_id[s] == alloc_id;
+      picked[s]  = pick_fire && pick_slot == SLOT_W'(s);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      waiting <= '0;
+      for (int s = 0; s < ROB_DEPTH; s++) ahead[s] <= '0;
+    end else begin
+      for (int s = 0; s < ROB_DEPTH; s++) begin
+        if (alloc_fire && alloc_slot == SLOT_W'(s)) begin
+          waiting[s] <= 1'b1;
+          ahead[s]   <= same_id & ~picked;
+        end else begin
+          if (picked[s]) waiting[s] <= 1'b0;
+          ahead[s] <= ahead[s] & ~picked;
+        end
+      end
+    end
+  end
+
+`ifdef FORMAL
+  f_alloc_free :
+  assert property (@(posedge clk) !rst_n || !alloc_fire || !waiting[alloc_slot]);
+  f_pick_once :
+  assert property (@(posedge clk) !rst_n || !pick_fire || waiting[pick_slot]);
+  f_pick_in_order :
+  assert property (@(posedge clk) !rst_n || !pick_fire || ahead[pick_slot] == '0);
+`else
+  a_alloc_free :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_fire |-> !waiting[alloc_slot])
+  else $error("slot %0d allocated while its line is unsent", alloc_slot);
+  a_pick_once :
+  assert property (@(posedge clk) disable iff (!rst_n) pick_fire |-> waiting[pick_slot])
+  else $error("slot %0d sent without an allocation", pick_slot);
+  a_pick_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n) pick_fire |-> ahead[pick_slot] == '0)
+  else $error("slot %0d sent before an older line of its ID", pick_slot);
+`endif
 
   // Beats follow the descriptor of the oldest line in flight
   assert property (@(posedge clk) !rst_n || !handshake || flight_count != '0);

@@ -2,7 +2,8 @@
 SBY ?= sby
 FORMAL_DIR = $(BUILD)/formal
 FORMAL_JOBS ?= $(shell nproc)
-FORMAL_TIMEOUT ?= 300
+FORMAL_CPU ?= 300
+FORMAL_TIMEOUT ?= 900
 
 .PHONY: formal
 
@@ -20,10 +21,13 @@ formal:
 	@-$(MAKE) --no-print-directory -k -j$(FORMAL_JOBS) $$(sed 's/^/formal-/' $(FORMAL_DIR)/tasks)
 	@python3 dv/formal/report.py $$(sed 's|^|$(FORMAL_DIR)/|' $(FORMAL_DIR)/tasks)
 
-# A task past FORMAL_TIMEOUT seconds is killed and reported as TIMEOUT.
+# Each process of a task may take FORMAL_CPU seconds of CPU, so a task gets
+# five minutes of one core however loaded the machine is; the engine is then
+# killed and the task ends in ERROR. A task still running after FORMAL_TIMEOUT
+# seconds of wall-clock time is killed and reported as TIMEOUT.
 formal-%:
 	@echo "sby $*"
-	@status=0; timeout $(FORMAL_TIMEOUT) $(SBY) -f -d $(FORMAL_DIR)/$* dv/formal/$(basename $*).sby \
+	@status=0; ulimit -t $(FORMAL_CPU); timeout $(FORMAL_TIMEOUT) $(SBY) -f -d $(FORMAL_DIR)/$* dv/formal/$(basename $*).sby \
 	  $(subst .,,$(suffix $*)) > $(FORMAL_DIR)/$*.log 2>&1 || status=$$?; \
 	if [ $$status = 124 ]; then echo TIMEOUT > $(FORMAL_DIR)/$*/status; fi; \
 	if [ $$status != 0 ]; then tail -n 5 $(FORMAL_DIR)/$*.log; exit 1; fi

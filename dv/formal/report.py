@@ -22,12 +22,13 @@ def options(folder):
     return found
 
 
-def elapsed(folder):
+def elapsed(folder, kind):
+    """Wall-clock ("clock") or CPU ("process") seconds of the task"""
     if not (folder / "logfile.txt").exists():
-        return None
-    match = re.findall(r"Elapsed clock time \[H:MM:SS \(secs\)\]: \S+ \((\d+)\)",
+        return ""
+    match = re.findall(rf"Elapsed {kind} time \[H:MM:SS \(secs\)\]: \S+ \((\d+)\)",
                        (folder / "logfile.txt").read_text())
-    return int(match[-1]) if match else None
+    return f"{match[-1]} s" if match else ""
 
 
 def results(folder):
@@ -58,7 +59,7 @@ def main(folders):
         status_file = folder / "status"
         task = status_file.read_text().split()[0] if status_file.exists() else "ERROR"
         if task == "TIMEOUT" or not (folder / "config.sby").exists():
-            rows.append((folder.name, "(no result)", "", "", task, ""))
+            rows.append((folder.name, "(no result)", "", "", task, "", ""))
             ok = False
             continue
         opts = options(folder)
@@ -66,17 +67,19 @@ def main(folders):
         props = results(folder)
         if not props:
             props = {"(no property)": task if task != "PASS" else "ERROR"}
-        seconds = elapsed(folder)
+        if task == "ERROR" and "(returncode=-9)" in (folder / "logfile.txt").read_text():
+            task = "KILLED"
         for name, status in sorted(props.items()):
             if status == "UNKNOWN":
                 status = "UNDECIDED" if task in ("PASS", "FAIL", "UNKNOWN") else task
             ok &= status == "PASS"
             rows.append((folder.name, name, opts["engine"], mode, status,
-                         "" if seconds is None else f"{seconds} s"))
+                         elapsed(folder, "clock"), elapsed(folder, "process")))
     if not rows:
         print("no formal task found")
         return 1
-    widths = [max(len(row[i]) for row in rows) for i in range(6)]
+    rows.insert(0, ("task", "property", "engine", "depth", "result", "wall", "cpu"))
+    widths = [max(len(row[i]) for row in rows) for i in range(7)]
     for row in rows:
         print("  ".join(cell.ljust(width) for cell, width in zip(row, widths)).rstrip())
     return 0 if ok else 1
