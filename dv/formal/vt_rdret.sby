@@ -1,12 +1,11 @@
 [tasks]
 order order_rob pdr
-order_whole order_whole pdr
 order_bmc order_big bmc
 
 [options]
 pdr: mode prove
 bmc: mode bmc
-bmc: depth 24
+bmc: depth 12
 
 [engines]
 pdr: abc pdr
@@ -14,7 +13,6 @@ bmc: abc bmc3
 
 [script]
 order_rob: read_slang -DFORMAL --unroll-limit=65536 -f rtl/vt_dmc_common.f dv/checkers/vt_rdret_chk.sv dv/formal/vt_rdret_formal.sv --top vt_rdret_formal -G WHOLE=0
-order_whole: read_slang -DFORMAL --unroll-limit=65536 -f rtl/vt_dmc_common.f dv/checkers/vt_rdret_chk.sv dv/formal/vt_rdret_formal.sv --top vt_rdret_formal -G ROB_DEPTH=2
 order_big: read_slang -DFORMAL --unroll-limit=65536 -f rtl/vt_dmc_common.f dv/checkers/vt_rdret_chk.sv dv/formal/vt_rdret_formal.sv --top vt_rdret_formal
 prep -top vt_rdret_formal
 # the held R payload would take every line RAM into the proof

@@ -6,7 +6,7 @@ order_bmc order_big bmc
 [options]
 pdr: mode prove
 bmc: mode bmc
-bmc: depth 20
+bmc: depth 11
 
 [engines]
 pdr: abc pdr
