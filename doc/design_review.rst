@@ -64,11 +64,14 @@ Architecture review
      - A predecessor that issues, retires or is dropped in the insert cycle is
        not taken. A checker asserts that every predecessor pointer names a live
        entry.
-     - Murphi pipeline model (``make model``); vt_txq unit test
-       ``txq_retire_insert_same_cycle`` (a read, full write, partial write or
-       scrub at the tail issues, retires or is dropped as a read or write of
-       its line is inserted, and an RMW read or merge that does not release
-       it); ``top_ecc::scrub_under_same_line_traffic``
+     - Murphi pipeline model (``make model``); ``vt_txq_chk`` proved by
+       ``make formal`` at two read and two write entries on two and on three
+       lines (every predecessor names a live entry of the same line, older
+       than its successor, and is the youngest such entry at insert); vt_txq
+       unit test ``txq_retire_insert_same_cycle`` (a read, full write, partial
+       write or scrub at the tail issues, retires or is dropped as a read or
+       write of its line is inserted, and an RMW read or merge that does not
+       release it); ``top_ecc::scrub_under_same_line_traffic``
    * - DR5
      - A latency-class read waits behind aged row misses of other ports to
        other rows of its bank, about 23 cycles each, and its worst latency goes

@@ -662,6 +662,48 @@ and 2.7 to 3.2 ms on the large one.
      - 3,159
      - 3,226
 
+Proofs and models
+-----------------
+
+Some rules are checked outside simulation, at sizes small enough for every
+state to be covered. The checker properties are also compiled into every
+simulation, so the same rules run in the unit and top-level tests at full
+size.
+
+.. list-table::
+   :header-rows: 1
+
+   * - rule
+     - check
+     - size
+     - target
+   * - same-line order in ``vt_txq``: no request lost or duplicated, every
+       predecessor live, older and of the same line, and the youngest such
+       entry at insert
+     - ``vt_txq_chk``, ``abc pdr`` (and ``abc bmc3`` at the larger size)
+     - RQ 2, WQ 2, two and three lines; RQ 4, WQ 2, three lines
+     - ``make formal``
+   * - per-ID order of ``vt_rdret``: each line picked once per allocation,
+       after every older line of its ID, and every R beat from the oldest
+       picked line with its ID, beat count and ``RLAST``
+     - ``vt_rdret_chk``, ``abc pdr`` (and ``abc bmc3`` at the larger size)
+     - one port, one subchannel, two IDs, 2 and 4 slots
+     - ``make formal``
+   * - same-line order, data and progress of the queue pipeline and the
+       drain rule, with the scheduler's write count a cycle late
+     - Murphi, ``vt_txq_pipeline.m``
+     - RQ 2, WQ 2, four accesses per run
+     - ``make model``
+   * - same-line memory order across ports, scrubber and DRAM
+     - Murphi, ``vt_line_protocol.m``
+     - two ports and the scrubber on one line, four accesses per run
+     - ``make model``
+   * - no latch, combinational loop, multiply driven net, or undriven net
+       that is read
+     - Yosys
+     - both builds
+     - ``make elab``
+
 Results
 -------
 

@@ -15,37 +15,37 @@ module vt_txq_chk
     input logic rst_n,
 
     // entries
-    input logic [RQ_DEPTH-1:0]              rq_valid,
-    input logic [RQ_DEPTH-1:0]              rq_pred_valid,
-    input logic [RQ_DEPTH-1:0]              rq_pred_wq,
-    input logic [RQ_DEPTH-1:0][  PTR_W-1:0] rq_pred_idx,
-    input logic [RQ_DEPTH-1:0]              rq_tail,
-    input logic [WQ_DEPTH-1:0][STATE_W-1:0] wq_state,
-    input logic [WQ_DEPTH-1:0]              wq_pending,
-    input logic [WQ_DEPTH-1:0]              wq_pred_valid,
-    input logic [WQ_DEPTH-1:0]              wq_pred_wq,
-    input logic [WQ_DEPTH-1:0][  PTR_W-1:0] wq_pred_idx,
-    input logic [WQ_DEPTH-1:0]              wq_tail,
-    input logic [WQ_DEPTH-1:0]              wq_partial,
-    input logic [WQ_DEPTH-1:0]              wq_scrub,
-    input vt_line_addr_t [RQ_DEPTH-1:0]     rq_addr,
-    input vt_line_addr_t [WQ_DEPTH-1:0]     wq_addr,
+    input logic          [RQ_DEPTH-1:0]              rq_valid,
+    input logic          [RQ_DEPTH-1:0]              rq_pred_valid,
+    input logic          [RQ_DEPTH-1:0]              rq_pred_wq,
+    input logic          [RQ_DEPTH-1:0][  PTR_W-1:0] rq_pred_idx,
+    input logic          [RQ_DEPTH-1:0]              rq_tail,
+    input logic          [WQ_DEPTH-1:0][STATE_W-1:0] wq_state,
+    input logic          [WQ_DEPTH-1:0]              wq_pending,
+    input logic          [WQ_DEPTH-1:0]              wq_pred_valid,
+    input logic          [WQ_DEPTH-1:0]              wq_pred_wq,
+    input logic          [WQ_DEPTH-1:0][  PTR_W-1:0] wq_pred_idx,
+    input logic          [WQ_DEPTH-1:0]              wq_tail,
+    input logic          [WQ_DEPTH-1:0]              wq_partial,
+    input logic          [WQ_DEPTH-1:0]              wq_scrub,
+    input vt_line_addr_t [RQ_DEPTH-1:0]              rq_addr,
+    input vt_line_addr_t [WQ_DEPTH-1:0]              wq_addr,
 
     // insert
-    input logic                ins_rq,
-    input logic                ins_wq,
-    input logic [RQ_DEPTH-1:0] rq_match,
-    input logic [WQ_DEPTH-1:0] wq_match,
-    input logic [  RQ_IDX_W:0] rq_free_count,
-    input logic [  WQ_IDX_W:0] wq_free_count,
-    input logic                rq_release_report,
-    input logic                wq_release_report,
-    input logic [    RQ_W-1:0] rq_alloc,
-    input logic [    WQ_W-1:0] wq_alloc,
-    input vt_line_addr_t       ins_addr,
-    input logic                ins_pred_valid,
-    input logic                ins_pred_wq,
-    input logic [   PTR_W-1:0] ins_pred_idx,
+    input logic                         ins_rq,
+    input logic                         ins_wq,
+    input logic          [RQ_DEPTH-1:0] rq_match,
+    input logic          [WQ_DEPTH-1:0] wq_match,
+    input logic          [  RQ_IDX_W:0] rq_free_count,
+    input logic          [  WQ_IDX_W:0] wq_free_count,
+    input logic                         rq_release_report,
+    input logic                         wq_release_report,
+    input logic          [    RQ_W-1:0] rq_alloc,
+    input logic          [    WQ_W-1:0] wq_alloc,
+    input vt_line_addr_t                ins_addr,
+    input logic                         ins_pred_valid,
+    input logic                         ins_pred_wq,
+    input logic          [   PTR_W-1:0] ins_pred_idx,
 
     // events
     input logic [RQ_DEPTH-1:0] rq_issue,
@@ -120,18 +120,20 @@ module vt_txq_chk
 
   // The free counts match the entries once the release being reported is added
   assert property (@(posedge clk) !rst_n || rq_free_count + (RQ_IDX_W + 1)'(rq_release_report)
-      == (RQ_IDX_W + 1)'($countones(~rq_valid)));
+      == (RQ_IDX_W + 1)'($countones(
+      ~rq_valid
+  )));
   assert property (@(posedge clk) !rst_n || wq_free_count + (WQ_IDX_W + 1)'(wq_release_report)
-      == (WQ_IDX_W + 1)'($countones(wq_state_is_free())));
+      == (WQ_IDX_W + 1)'($countones(
+      wq_state_is_free()
+  )));
 
 `ifndef FORMAL
   // A release is reported in the cycle after its entry left
   assert property (@(posedge clk) disable iff (!rst_n) |rq_issue |=> rq_release_report);
   assert property (@(posedge clk) disable iff (!rst_n) |wq_release |=> wq_release_report);
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rq_release_report |-> $past(|rq_issue));
-  assert property (@(posedge clk) disable iff (!rst_n)
-      wq_release_report |-> $past(|wq_release));
+  assert property (@(posedge clk) disable iff (!rst_n) rq_release_report |-> $past(|rq_issue));
+  assert property (@(posedge clk) disable iff (!rst_n) wq_release_report |-> $past(|wq_release));
 `endif
 
   // One column command, one release per queue
@@ -295,46 +297,46 @@ bind vt_txq vt_txq_chk #(
     .RQ_DEPTH(RQ_DEPTH),
     .WQ_DEPTH(WQ_DEPTH)
 ) u_vt_txq_chk (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .rq_valid     (rq_valid_q),
-    .rq_pred_valid(rq_pred_valid_q),
-    .rq_pred_wq   (rq_pred_wq_q),
-    .rq_pred_idx  (rq_pred_idx_q),
-    .rq_tail      (rq_tail_q),
-    .wq_state     (wq_state_q),
-    .wq_pending   (wq_pending),
-    .wq_pred_valid(wq_pred_valid_q),
-    .wq_pred_wq   (wq_pred_wq_q),
-    .wq_pred_idx  (wq_pred_idx_q),
-    .wq_tail      (wq_tail_q),
-    .wq_partial   (wq_partial_q),
-    .wq_scrub     (wq_scrub_q),
-    .rq_addr      (rq_addr_q),
-    .wq_addr      (wq_addr_q),
-    .ins_rq       (ins_rq),
-    .ins_wq       (ins_wq),
-    .rq_match     (rq_match),
-    .wq_match     (wq_match),
-    .rq_free_count(rq_free_q),
-    .wq_free_count(wq_free_q),
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .rq_valid         (rq_valid_q),
+    .rq_pred_valid    (rq_pred_valid_q),
+    .rq_pred_wq       (rq_pred_wq_q),
+    .rq_pred_idx      (rq_pred_idx_q),
+    .rq_tail          (rq_tail_q),
+    .wq_state         (wq_state_q),
+    .wq_pending       (wq_pending),
+    .wq_pred_valid    (wq_pred_valid_q),
+    .wq_pred_wq       (wq_pred_wq_q),
+    .wq_pred_idx      (wq_pred_idx_q),
+    .wq_tail          (wq_tail_q),
+    .wq_partial       (wq_partial_q),
+    .wq_scrub         (wq_scrub_q),
+    .rq_addr          (rq_addr_q),
+    .wq_addr          (wq_addr_q),
+    .ins_rq           (ins_rq),
+    .ins_wq           (ins_wq),
+    .rq_match         (rq_match),
+    .wq_match         (wq_match),
+    .rq_free_count    (rq_free_q),
+    .wq_free_count    (wq_free_q),
     .rq_release_report(rq_release_q),
     .wq_release_report(wq_release_q),
-    .rq_alloc     (rq_alloc),
-    .wq_alloc     (wq_alloc),
-    .ins_addr     (ins_addr),
-    .ins_pred_valid(ins_pred_valid),
-    .ins_pred_wq  (ins_pred_wq),
-    .ins_pred_idx (ins_pred_idx),
-    .rq_issue     (rq_issue),
-    .wq_rmw_issue (wq_rmw_issue),
-    .wq_wr_issue  (wq_wr_issue),
-    .wq_leave     (wq_leave),
-    .merge_hit    (merge_hit),
-    .wq_readout   (wq_readout),
-    .wq_release   (wq_release),
-    .col_valid    (sched.col_issued.valid),
-    .col_rd       (col_rd),
-    .col_rmw_rd   (col_rmw_rd),
-    .col_wr       (col_wr)
+    .rq_alloc         (rq_alloc),
+    .wq_alloc         (wq_alloc),
+    .ins_addr         (ins_addr),
+    .ins_pred_valid   (ins_pred_valid),
+    .ins_pred_wq      (ins_pred_wq),
+    .ins_pred_idx     (ins_pred_idx),
+    .rq_issue         (rq_issue),
+    .wq_rmw_issue     (wq_rmw_issue),
+    .wq_wr_issue      (wq_wr_issue),
+    .wq_leave         (wq_leave),
+    .merge_hit        (merge_hit),
+    .wq_readout       (wq_readout),
+    .wq_release       (wq_release),
+    .col_valid        (sched.col_issued.valid),
+    .col_rd           (col_rd),
+    .col_rmw_rd       (col_rmw_rd),
+    .col_wr           (col_wr)
 );

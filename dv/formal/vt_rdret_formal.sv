@@ -19,10 +19,10 @@ module vt_rdret_formal
     input logic                   alloc_last,
 
     // RD issue of an allocated slot, and the decoded line in RD order
-    input logic                        push,
-    input logic [$clog2(ROB_DEPTH)-1:0] push_slot,
-    input logic                        line_valid,
-    input vt_ecc_status_e              line_status,
+    input logic                                   push,
+    input logic           [$clog2(ROB_DEPTH)-1:0] push_slot,
+    input logic                                   line_valid,
+    input vt_ecc_status_e                         line_status,
 
     input logic rready
 );
@@ -51,13 +51,13 @@ module vt_rdret_formal
   assign cfg = '0;
 
   // Full-width beats, two from the start of the line or one from its upper half
-  assign rob[0].alloc_valid  = alloc_valid;
-  assign rob[0].alloc_id     = AXI_ID_W'(alloc_id);
+  assign rob[0].alloc_valid = alloc_valid;
+  assign rob[0].alloc_id = AXI_ID_W'(alloc_id);
   assign rob[0].alloc_decerr = alloc_decerr;
   assign rob[0].alloc_offset = alloc_upper ? LINE_OFFSET_W'(AXI_DATA_W / 8) : '0;
-  assign rob[0].alloc_size   = FULL_BEAT;
+  assign rob[0].alloc_size = FULL_BEAT;
   assign rob[0].alloc_beats  = (alloc_two && !alloc_upper) ? (LINE_OFFSET_W + 1)'(2) : (LINE_OFFSET_W + 1)'(1);
-  assign rob[0].alloc_last   = alloc_last;
+  assign rob[0].alloc_last = alloc_last;
 
   always_comb begin
     rdtag[0].push = push;

@@ -10,11 +10,11 @@ module vt_txq_formal
     input logic rst_n,
 
     // admission
-    input logic                          admit_valid,
-    input logic                          admit_write,
-    input logic                          admit_partial,
-    input logic                          admit_scrub,
-    input logic                          admit_lat,
+    input logic                         admit_valid,
+    input logic                         admit_write,
+    input logic                         admit_partial,
+    input logic                         admit_scrub,
+    input logic                         admit_lat,
     input logic [$clog2(LINES + 1)-1:0] admit_line,
 
     // column command
@@ -26,9 +26,9 @@ module vt_txq_formal
     input logic [WQ_IDX_W-1:0] col_wq_idx,
 
     // RMW read return
-    input logic                merge_valid,
-    input logic [WQ_IDX_W-1:0] merge_idx,
-    input vt_ecc_status_e      merge_status
+    input logic                          merge_valid,
+    input logic           [WQ_IDX_W-1:0] merge_idx,
+    input vt_ecc_status_e                merge_status
 );
 
   localparam int unsigned LINE_SEL_W = $clog2(LINES + 1);
@@ -90,9 +90,9 @@ module vt_txq_formal
   end
 
   always_comb begin
-    merge.valid = merge_valid;
+    merge.valid  = merge_valid;
     merge.wq_idx = merge_idx;
-    merge.data = '0;
+    merge.data   = '0;
     merge.status = merge_status;
   end
 
