@@ -31,6 +31,10 @@ $(addprefix lint-,$(BUILDS)): lint-%:
 # third of the large build's time, so we read with --no-proc and list the
 # passes of proc without proc_prune. It only drops assignments that a later
 # one overwrites. Latches are found by proc_dlatch either way.
+# read_slang drives every undriven bit from an x constant through a buffer,
+# which check takes for a driver. We give those buffers an anyseq source
+# instead (the RTL assigns no x) and fail if opt_clean keeps one, because
+# then the undriven net is read.
 ELAB_PROC = proc_clean; proc_rmdead; proc_init; proc_arst; proc_rom; proc_mux; \
   proc_dlatch; proc_dff; proc_memwr; proc_clean; opt_expr -keepdc
 
@@ -42,9 +46,11 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 	@$(YOSYS) -q -l $(BUILD)/elab/vt_dmc_$*.log -p " \
 	  read_slang --no-proc --unroll-limit=65536 -f rtl/vt_dmc_$*.f --top vt_dmc_$*; \
 	  hierarchy -check -top vt_dmc_$*; \
+	  setundef -anyseq t:\$$buf; \
 	  $(ELAB_PROC); \
 	  opt_clean; \
 	  check -assert; \
+	  select -assert-none t:\$$anyseq %co3 w:* %i; \
 	  select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr"
 
 # Tests spread over one worker per core; each simulation is compiled once.

@@ -168,7 +168,10 @@ the insert cycle, the predecessor pointer, row-hit bits against a bank that
 the queue's own ACTs and other traffic's PREs open and close, RD freeing and
 WDB read-out freeing, and the scheduler's read / write-drain mode with the
 watermarks, the write age cap, the no-eligible-read cause and the chain cause.
-The column pick is any eligible entry (so it covers every priority order the
+The mode works from the scheduler's write count, which is registered a cycle
+before it is used and corrected only for a WR issued in that cycle. A new
+write or a chain change therefore reaches the count a cycle late, and a write
+retired after its RMW read is counted for one cycle too long. The column pick is any eligible entry (so it covers every priority order the
 scheduler may use) and issues whenever one is eligible. It checks data,
 admission order, nothing lost or finished twice, that every predecessor
 pointer names a live entry still in its chain, one tail per line, that the

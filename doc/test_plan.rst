@@ -686,8 +686,9 @@ size.
    * - per-ID order of ``vt_rdret``: each line picked once per allocation,
        after every older line of its ID, and every R beat from the oldest
        picked line with its ID, beat count and ``RLAST``
-     - ``vt_rdret_chk``, ``abc pdr`` (and ``abc bmc3`` at the larger size)
-     - one port, one subchannel, two IDs, 2 and 4 slots
+     - ``vt_rdret_chk``, ``abc pdr`` on the reorder buffer and ``abc bmc3``
+       on the whole unit
+     - one port, one subchannel, two IDs, 4 slots
      - ``make formal``
    * - same-line order, data and progress of the queue pipeline and the
        drain rule, with the scheduler's write count a cycle late

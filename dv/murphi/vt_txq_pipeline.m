@@ -68,6 +68,8 @@ var
   precharges: 0..PRECHARGES;
   drain: boolean;
   drain_high: boolean;
+  wq_count: 0..WQ_ENTRIES;   -- scheduler's registered write count
+  wr_issued: boolean;        -- a WR issued in the previous cycle
   stall: 0..STALL_LIMIT;
 
 -- functions
@@ -123,6 +125,20 @@ begin
   return n;
 end;
 
+-- The scheduler sees the count of the previous cycle, less a WR issued in
+-- that cycle, so a new write or a chain change is counted a cycle late and a
+-- retirement is still counted for a cycle.
+function write_total(): 0..WQ_ENTRIES;
+begin
+  if wq_count = 0 then
+    return 0;
+  elsif wr_issued then
+    return wq_count - 1;
+  else
+    return wq_count;
+  endif;
+end;
+
 function reads_eligible(): boolean;
 begin
   return exists i: index_t do
@@ -135,7 +151,7 @@ function next_drain(): boolean;
 var n: 0..WQ_ENTRIES;
     cause: boolean;
 begin
-  n := counted_total();
+  n := write_total();
   cause := !reads_eligible()
          | (exists i: index_t do counted(i) & (entry[i].read_behind | entry[i].aged) endexists);
   if n = 0 then
@@ -152,7 +168,7 @@ end;
 function next_drain_high(): boolean;
 var n: 0..WQ_ENTRIES;
 begin
-  n := counted_total();
+  n := write_total();
   return n >= HIGH_MARK | (drain & drain_high & n > LOW_MARK);
 end;
 
@@ -280,6 +296,8 @@ begin
   precharges := 0;
   drain := false;
   drain_high := false;
+  wq_count := 0;
+  wr_issued := false;
   stall := 0;
 end;
 
@@ -314,6 +332,7 @@ ruleset insert: insert_t; pick: pick_t; outcome: outcome_t; precharge: boolean; 
     activate: boolean;
     leaving: array [index_t] of boolean;   -- last column command, retirement or drop this cycle
     progress: boolean;
+    count: 0..WQ_ENTRIES;
     r: pick_t;
     k: index_t;
     slot: pick_t;
@@ -322,6 +341,7 @@ ruleset insert: insert_t; pick: pick_t; outcome: outcome_t; precharge: boolean; 
     s: op_t;
   begin
     prev := entry;
+    count := counted_total();
     r := returning();
     aging := oldest_unaged();
     if insert = INS_NONE then
@@ -542,6 +562,9 @@ ruleset insert: insert_t; pick: pick_t; outcome: outcome_t; precharge: boolean; 
     endif;
     drain := in_drain;
     drain_high := in_drain_high;
+    wq_count := count;
+    wr_issued := pick != RQ_ENTRIES + WQ_ENTRIES
+               & (prev[pick].state = MERGED | (prev[pick].state = QUEUED & prev[pick].kind = K_FULL));
 
     -- bounded progress
     if progress | !(exists i: index_t do live(i) endexists) then
