@@ -190,17 +190,25 @@ and the empty queue is reachable from every state.
    * - ``vt_line_protocol``
      - 4 accesses per run, 2-byte line, command and return FIFOs of 2, one ECC fault per run
      - 3,639,815
-     - 49 s
+     - 381 s
      - no error
    * - ``vt_txq_pipeline``
      - RQ 2, WQ 2, 4 accesses per run, RMW latency 2, write latency 2, one foreign PRE per run, watermarks 2 / 1
-     - 296,454
-     - 84 s
+     - 418,262
+     - 536 s
      - no error
 
-Neither run needed a cut to finish. The sizes themselves leave out the
-following. Both models hold one line, so other lines appear only as a PRE of
-the bank and a line never shares a bank with a conflicting row in the queue.
+The scheduler's late write count raised the pipeline model's states from
+296,454 and brought no error, so no new test came of it. Both runs of the table shared the machine with other work at a load
+average near 40 on its eight cores, and needed ``MODEL_TIMEOUT`` raised
+above its default of 300 s. On a quieter machine the line-protocol model had
+taken 49 s and the pipeline model, before the late count, 84 s. The pipeline
+model with the late count used 154 s of CPU time in an earlier run, so
+neither model was cut.
+
+The sizes themselves leave out the following. Both models hold one line, so
+other lines appear only as a PRE of the bank and a line never shares a bank
+with a conflicting row in the queue.
 Timing rules are abstracted to "the row is open". The latency-class bank
 reservation and ACT-token holds are not modeled, and neither is read promotion
 (it changes priority only, and the model's pick already takes any order). In
