@@ -58,7 +58,7 @@ def main(folders):
     for folder in map(Path, folders):
         status_file = folder / "status"
         task = status_file.read_text().split()[0] if status_file.exists() else "ERROR"
-        if task == "TIMEOUT" or not (folder / "config.sby").exists():
+        if not (folder / "config.sby").exists():
             rows.append((folder.name, "(no result)", "", "", task, "", ""))
             ok = False
             continue
