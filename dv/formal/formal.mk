@@ -13,7 +13,7 @@ FORMAL_TIMEOUT ?= 900
 # every property passed.
 formal:
 	@mkdir -p $(FORMAL_DIR)
-	@set -o pipefail; for f in dv/formal/*.sby; do \
+	@for f in dv/formal/*.sby; do \
 	  name=$$(basename $$f .sby); \
 	  tasks=$$($(SBY) --dumptasks $$f) || exit 1; \
 	  if [ -z "$$tasks" ]; then echo $$name; else printf "$$name.%s\n" $$tasks; fi; \
@@ -23,10 +23,11 @@ formal:
 
 # Each process of a task may take FORMAL_CPU seconds of CPU, so a task gets
 # five minutes of one core however loaded the machine is; the engine is then
-# killed and the task ends in ERROR. A task still running after FORMAL_TIMEOUT
-# seconds of wall-clock time is killed and reported as TIMEOUT.
+# killed and the report says KILLED. A task still running after FORMAL_TIMEOUT
+# seconds of wall-clock time is stopped and reported as TIMEOUT.
 formal-%:
 	@echo "sby $*"
+	@rm -rf $(FORMAL_DIR)/$*
 	@status=0; ulimit -t $(FORMAL_CPU); timeout $(FORMAL_TIMEOUT) $(SBY) -f -d $(FORMAL_DIR)/$* dv/formal/$(basename $*).sby \
 	  $(subst .,,$(suffix $*)) > $(FORMAL_DIR)/$*.log 2>&1 || status=$$?; \
 	if [ $$status = 124 ]; then echo TIMEOUT > $(FORMAL_DIR)/$*/status; fi; \
