@@ -171,8 +171,9 @@ watermarks, the write age cap, the no-eligible-read cause and the chain cause.
 The mode works from the scheduler's write count, which is registered a cycle
 before it is used and corrected only for a WR issued in that cycle. A new
 write or a chain change therefore reaches the count a cycle late, and a write
-retired after its RMW read is counted for one cycle too long. The column pick is any eligible entry (so it covers every priority order the
-scheduler may use) and issues whenever one is eligible. It checks data,
+retired after its RMW read is counted for one cycle too long. The column pick
+is any eligible entry (so it covers every priority order the scheduler may
+use) and issues whenever one is eligible. It checks data,
 admission order, nothing lost or finished twice, that every predecessor
 pointer names a live entry still in its chain, one tail per line, that the
 row-hit bits match the bank, and progress: queued work never goes more than
@@ -199,19 +200,19 @@ and the empty queue is reachable from every state.
      - no error
 
 The scheduler's late write count raised the pipeline model's states from
-296,454 and brought no error, so no new test came of it. Both runs of the table shared the machine with other work at a load
-average near 40 on its eight cores, and needed ``MODEL_TIMEOUT`` raised
-above its default of 300 s. On a quieter machine the line-protocol model had
+296,454 and brought no error, so no new test came of it. Both runs of the
+table shared the machine with other work at a load average near 40 on its
+eight cores, and needed ``MODEL_TIMEOUT`` raised above its default of 300 s. On a quieter machine the line-protocol model had
 taken 49 s and the pipeline model, before the late count, 84 s. The pipeline
 model with the late count used 154 s of CPU time in an earlier run, so
 neither model was cut.
 
 The sizes themselves leave out the following. Both models hold one line, so
 other lines appear only as a PRE of the bank and a line never shares a bank
-with a conflicting row in the queue.
-Timing rules are abstracted to "the row is open". The latency-class bank
-reservation and ACT-token holds are not modeled, and neither is read promotion
-(it changes priority only, and the model's pick already takes any order). In
+with a conflicting row in the queue. Timing rules are abstracted to "the row
+is open". The latency-class bank reservation and ACT-token holds are not
+modeled, and neither is read promotion (it changes priority only, and the
+model's pick already takes any order). In
 the pipeline model a write admission in a merge cycle is refused, and the
 deferred release of a retired entry is not modeled. Same-cycle merges and
 admissions and the release deferral are covered by the unit testbench
