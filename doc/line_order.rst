@@ -212,11 +212,10 @@ other lines appear only as a PRE of the bank and a line never shares a bank
 with a conflicting row in the queue. Timing rules are abstracted to "the row
 is open". The latency-class bank reservation and ACT-token holds are not
 modeled, and neither is read promotion (it changes priority only, and the
-model's pick already takes any order). In
-the pipeline model a write admission in a merge cycle is refused, and the
-deferred release of a retired entry is not modeled. Same-cycle merges and
-admissions and the release deferral are covered by the unit testbench
-instead.
+model's pick already takes any order). In the pipeline model a write
+admission in a merge cycle is refused, and the deferred release of a retired
+entry is not modeled. Same-cycle merges and admissions and the release
+deferral are covered by the unit testbench instead.
 
 Counterexamples
 ^^^^^^^^^^^^^^^
