@@ -2,6 +2,7 @@
 
 import math
 import random
+from pathlib import Path
 
 import cocotb
 from cocotb.triggers import ClockCycles
@@ -209,10 +210,7 @@ async def measure_bandwidth(bench, cycles):
             stats[0].reads - before[0][1])
 
 
-@cocotb.test()
-@only_on("large")
-async def hammering_tenant(dut):
-    name = "abo-hammer"
+async def hammering(dut, name, depth=2):
     bench = await Bench(dut, name).start(ctrl={"RFM_COUNT": RFM_FIELD[2]})
     env = bench.env
     env.watchdog(400000)
@@ -232,11 +230,12 @@ async def hammering_tenant(dut):
                               narrow_fraction=0.0, depth=WEIGHTS[port] // BYTES_PER_READ_IN_FLIGHT, ids=8)
                 for port in range(1, ports)]
 
-    # Hammering run. Port 0 keeps one read of each row in flight, so every read
-    # is a row miss. A deeper queue would let the scheduler serve the reads of
-    # one row as hits and lower the ACT rate.
+    # Hammering run. With two reads in flight port 0 keeps one read of each
+    # row queued, so every read is a row miss. A deeper queue lets the
+    # scheduler serve the reads of one row as hits and lowers the ACT rate,
+    # but keeps more of the queue.
     load = victim_load()
-    attacker = HammerTraffic(bench.ports[0], f"{name}-attacker", *hammer, depth=2, ids=8)
+    attacker = HammerTraffic(bench.ports[0], f"{name}-attacker", *hammer, depth=depth, ids=8)
     tasks = start_all(load + [attacker])
     await ClockCycles(dut.clk, WARMUP_CYCLES)
     acts_before = await env.reg_read("QOS_ACT_COUNT(0)")
@@ -274,10 +273,13 @@ async def hammering_tenant(dut):
         share = hammered[port] / baseline[port] if baseline[port] else float("nan")
         rows.append(f"{port:>4} {WEIGHTS[port]:>7} {baseline[port]:>17.2f} {hammered[port]:>15.2f} "
                     f"{share:>6.1%}")
+    lowest, low_port = min((hammered[port] / baseline[port] if baseline[port] else 0.0, port)
+                           for port in range(1, ports))
     throttle = "unread" if floor is None else f"0x{settled:04x} at the start, floor 0x{floor:04x}"
     dut._log.info("%s: %d alerts in %d measured cycles, port 0 at %.4f requests per cycle and "
-                  "%.2f ACTs per read, THROTTLE_RATE(0) %s\n%s", name, alerts, MEASURE_CYCLES, rate,
-                  port0_acts / max(port0_reads, 1), throttle, "\n".join(rows))
+                  "%.2f ACTs per read, THROTTLE_RATE(0) %s, lowest share %.1f%% (port %d)\n%s", name, alerts,
+                  MEASURE_CYCLES, rate, port0_acts / max(port0_reads, 1), throttle, 100 * lowest, low_port,
+                  "\n".join(rows))
 
     cost = [await env.reg_read(f"QOS_ABO_COST({port})") for port in range(ports)]
     low, high = cost_range(env.dev[0], env.dev[0].alerts)
@@ -285,12 +287,56 @@ async def hammering_tenant(dut):
     assert alerts > 0, "the hammer raised no alert in the measured window"
     assert baseline_alerts == 0, f"the baseline raised {baseline_alerts} alerts"
     short = [port for port in range(1, ports) if hammered[port] < SHARE_TARGET * baseline[port]]
-    assert not short, f"ports {short} got less than {SHARE_TARGET:.0%} of their baseline bandwidth"
+    assert not short, (f"ports {short} got less than {SHARE_TARGET:.0%} of their baseline bandwidth, "
+                       f"lowest {lowest:.1%} (port {low_port})")
     await finish_abo(bench, name, rfms=2)
     assert floor is not None, "the register header has no THROTTLE"
     assert settled == floor, f"THROTTLE_RATE(0) 0x{settled:04x} after the warm-up, floor 0x{floor:04x}"
     assert not any(cost[1:]), f"ABO cost charged {cost}, expected port 0 only"
     assert low <= cost[0] <= high, f"QOS_ABO_COST(0) {cost[0]}, the recoveries add up to {low} to {high}"
+
+
+@cocotb.test()
+@only_on("large")
+async def hammering_tenant(dut):
+    await hammering(dut, "abo-hammer")
+
+
+@cocotb.test()
+@only_on("large")
+async def hammering_tenant_deep_attacker(dut):
+    await hammering(dut, "abo-hammer-deep", depth=32)
+
+
+# Further seeds, one case each, listed in dv/tests/cases/hammer_seeds.txt
+
+SEED_FILE = Path(__file__).resolve().parents[1] / "cases" / "hammer_seeds.txt"
+
+
+async def seeded_hammering(dut, seed):
+    lines = (line.partition("#")[0].strip() for line in SEED_FILE.read_text().splitlines())
+    listed = sorted(int(line) for line in lines if line)
+    cases = sorted(int(case.rpartition("_")[2]) for case in globals() if case.startswith("hammering_tenant_seed_"))
+    assert listed == cases, f"{SEED_FILE.name} lists seeds {listed}, the cases have {cases}"
+    await hammering(dut, f"abo-hammer-seed{seed}")
+
+
+@cocotb.test()
+@only_on("large")
+async def hammering_tenant_seed_1(dut):
+    await seeded_hammering(dut, 1)
+
+
+@cocotb.test()
+@only_on("large")
+async def hammering_tenant_seed_2(dut):
+    await seeded_hammering(dut, 2)
+
+
+@cocotb.test()
+@only_on("large")
+async def hammering_tenant_seed_3(dut):
+    await seeded_hammering(dut, 3)
 
 
 # Max: ACTs per rank and per bank between the alert at the device and the

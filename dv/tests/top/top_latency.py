@@ -1,6 +1,7 @@
 """Latency-class worst read under full mixed load, alerts and refresh."""
 
 import random
+from pathlib import Path
 
 import cocotb
 from cocotb.triggers import ClockCycles
@@ -9,7 +10,8 @@ from tb.vt_cover import sample_latency_across_recovery
 from tb.vt_env import RFM_COUNTS
 from tb.vt_model import LINE_BYTES
 from tb.vt_probe import ColumnWatch, PortProbe, clock_cycle, line_key
-from tb.vt_traffic import Bench, HammerTraffic, RandomTraffic, fill_lines, latency_report, named_seed
+from tb.vt_traffic import (Bench, HammerTraffic, LoopTraffic, RandomTraffic, fill_lines, latency_report,
+                           named_seed)
 
 TARGET_CYCLES = 120
 ALERT_THRESHOLD = 32
@@ -220,3 +222,226 @@ async def worst_read_under_mixed_load_refab(dut):
 @cocotb.test()
 async def worst_read_under_mixed_load_refsb(dut):
     await worst_read_under_mixed_load(dut, "lat-worst-refsb", refsb=True)
+
+
+# Further seeds, one case each, listed in dv/tests/cases/latency_seeds.txt
+
+SEED_FILE = Path(__file__).resolve().parents[1] / "cases" / "latency_seeds.txt"
+
+
+def listed_seeds(path):
+    lines = (line.partition("#")[0].strip() for line in path.read_text().splitlines())
+    return [int(line) for line in lines if line]
+
+
+async def seeded_worst_read(dut, seed, refsb):
+    mode = "refsb" if refsb else "refab"
+    listed = listed_seeds(SEED_FILE)
+    cases = sorted(int(case.rpartition("_")[2]) for case in globals()
+                   if case.startswith(f"worst_read_under_mixed_load_{mode}_seed_"))
+    assert sorted(listed) == cases, f"{SEED_FILE.name} lists seeds {listed}, the {mode} cases have {cases}"
+    await worst_read_under_mixed_load(dut, f"lat-worst-{mode}-seed{seed}", refsb=refsb)
+
+
+@cocotb.test()
+async def worst_read_under_mixed_load_refab_seed_1(dut):
+    await seeded_worst_read(dut, 1, refsb=False)
+
+
+@cocotb.test()
+async def worst_read_under_mixed_load_refab_seed_2(dut):
+    await seeded_worst_read(dut, 2, refsb=False)
+
+
+@cocotb.test()
+async def worst_read_under_mixed_load_refab_seed_3(dut):
+    await seeded_worst_read(dut, 3, refsb=False)
+
+
+@cocotb.test()
+async def worst_read_under_mixed_load_refab_seed_4(dut):
+    await seeded_worst_read(dut, 4, refsb=False)
+
+
+@cocotb.test()
+async def worst_read_under_mixed_load_refsb_seed_1(dut):
+    await seeded_worst_read(dut, 1, refsb=True)
+
+
+@cocotb.test()
+async def worst_read_under_mixed_load_refsb_seed_2(dut):
+    await seeded_worst_read(dut, 2, refsb=True)
+
+
+@cocotb.test()
+async def worst_read_under_mixed_load_refsb_seed_3(dut):
+    await seeded_worst_read(dut, 3, refsb=True)
+
+
+@cocotb.test()
+async def worst_read_under_mixed_load_refsb_seed_4(dut):
+    await seeded_worst_read(dut, 4, refsb=True)
+
+
+# Same-line predecessor. An ordinary port reads line X on row R of bank B and
+# the latency-class port reads X one cycle later, so its read chains behind
+# the ordinary one, while a miss to another row of B waits to close R. A
+# stream of hits to R holds the miss back until it passes AGE_CAP, and the
+# pair goes at a sweep of offsets around that cycle. No PRE or ACT to B may
+# come between the two RDs of X.
+
+SAME_LINE_AGE_CAP = 64
+SAME_LINE_OFFSETS = range(SAME_LINE_AGE_CAP - 16, SAME_LINE_AGE_CAP + 16)
+SAME_LINE_SETTLE = 48
+SAME_LINE_MIN_TRIALS = 4
+
+# AR handshake to insert of a latency-class read that is granted at once:
+# the port front end, the grant cycle and the insert. The two cycles added
+# where it is used cover the sampling edges of the probes.
+INSERT_CYCLES = 6 + 1 + 1
+
+
+class RowHits(LoopTraffic):
+    """Reads of one row on IDs 4 to 7, clear of the IDs of the pair and the miss."""
+
+    def ident(self):
+        return 4 + self.issued % 4
+
+
+class SameLineTrial:
+    """The port and command-slot events of one offset of the sweep."""
+
+    def __init__(self, offset, start, end):
+        self.offset = offset
+        self.start = start
+        self.end = end
+
+    def _ar(self, probe, address):
+        (start, end), = [(start, end) for start, end, logged in probe.read_log
+                         if logged == address and self.start <= start <= self.end]
+        return start, end
+
+    def _rds(self, events, key):
+        return [cycle for kind, cycle, seen in events if kind == "RD" and seen == key and self.start <= cycle <= self.end]
+
+    def classify(self, events, probes, places, return_cycles):
+        """Which RD of X is whose, and what came to the bank between them."""
+        self.first_ar, _ = self._ar(probes["ordinary"], places["line"])
+        self.lat_ar, lat_end = self._ar(probes["lat"], places["line"])
+        self.miss_ar, _ = self._ar(probes["miss"], places["miss"])
+        self.latency = lat_end - self.lat_ar
+        self.rds = self._rds(events, places["line key"])
+        miss_rds = self._rds(events, places["miss key"])
+        self.miss_rd = miss_rds[0] if miss_rds else None
+        self.lat_rd = lat_end - return_cycles
+        self.paired = len(self.rds) == 2 and self.lat_rd in self.rds
+        self.after_first = self.paired and self.lat_rd == self.rds[1]
+        self.queued = self.after_first and self.rds[0] >= self.lat_ar + INSERT_CYCLES + 2
+        self.refresh = []
+        self.closes = []
+        self.aged = False
+        if not self.after_first:
+            return
+        first_rd = self.rds[0]
+        bank = places["line key"][:4]
+        self.aged = (self.miss_rd is not None and self.miss_rd > first_rd
+                     and first_rd >= self.miss_ar + INSERT_CYCLES + SAME_LINE_AGE_CAP)
+        self.refresh = [cycle for kind, cycle, key in events
+                        if kind == "PREab" and key[:2] == bank[:2] and first_rd < cycle <= self.lat_rd]
+        self.closes = [(kind, cycle, key[4]) for kind, cycle, key in events
+                       if kind in ("PRE", "ACT") and key[:4] == bank and first_rd < cycle <= self.lat_rd]
+
+    @property
+    def covered(self):
+        return self.queued and self.aged and not self.refresh
+
+    @property
+    def closed(self):
+        return self.queued and bool(self.closes) and not self.refresh
+
+    def describe(self):
+        rds = ", ".join(f"{rd - self.lat_ar:+d}" for rd in self.rds)
+        line = (f"offset {self.offset}: ARs {self.first_ar - self.miss_ar:+d} (ordinary) and "
+                f"{self.lat_ar - self.miss_ar:+d} (latency class) from the miss's, RDs of X at {rds} from "
+                f"the latency-class AR, latency {self.latency}")
+        if not self.after_first:
+            return line + ", latency-class RD first"
+        first_rd = self.rds[0]
+        miss = "none" if self.miss_rd is None else f"{self.miss_rd - first_rd:+d}"
+        closes = ", ".join(f"{kind} {cycle - first_rd:+d}" + (f" 0x{row:x}" if kind == "ACT" else "")
+                           for kind, cycle, row in self.closes) or "none"
+        refresh = f", PREab {self.refresh}" if self.refresh else ""
+        return f"{line}; from the first RD: bank PRE/ACT {closes}, miss RD {miss}{refresh}"
+
+
+@cocotb.test()
+async def same_line_predecessor_keeps_row(dut):
+    name = "lat-same-line"
+    bench = await Bench(dut, name).start(ctrl={"RFM_COUNT": RFM_COUNT_FIELD, "LAT_EN": 1, "LAT_PORT": LAT_PORT})
+    env = bench.env
+    env.watchdog(1000 * len(SAME_LINE_OFFSETS) + 40000)
+    await env.reg_write("AGE_CAP", SAME_LINE_AGE_CAP)
+    others = [port for port in range(bench.build.ports) if port != LAT_PORT]
+    ordinary, miss_port, hit_port = others[0], others[1 % len(others)], others[2 % len(others)]
+
+    # Rows 0x640 and 0x660 share the bits that the bank hash takes
+    amap = bench.model.map
+    bank = dict(subchannel=0, rank=0, bank_group=2, bank=3)
+    line = amap.address(row=0x640, column=17, **bank)
+    miss = amap.address(row=0x660, column=5, **bank)
+    hits = [amap.address(row=0x640, column=column, **bank) for column in range(64) if column != 17]
+    lone = amap.address(bank_group=5, bank=0, row=0x123)
+    places = {"line": line, "miss": miss, "line key": line_key(env, line), "miss key": line_key(env, miss)}
+    assert places["miss key"][:4] == places["line key"][:4] and places["miss key"][4] != places["line key"][4], (
+        "the miss is not on another row of the line's bank")
+    await fill_lines(bench.ports[0], [line, miss, lone] + hits, f"{name}-fill")
+
+    events = []
+    watch = ColumnWatch(env, lambda kind, cycle, key: events.append((kind, cycle, key)), rows=True)
+    probes = {"ordinary": PortProbe(dut, ordinary), "lat": PortProbe(dut, LAT_PORT)}
+    probes["miss"] = probes["ordinary"] if miss_port == ordinary else PortProbe(dut, miss_port)
+
+    # RD to last R beat of a latency-class read with the port to itself
+    await bench.ports[LAT_PORT].read(lone)
+    lone_rd = [cycle for kind, cycle, key in events if kind == "RD" and key == line_key(env, lone)]
+    return_cycles = probes["lat"].read_log[-1][1] - lone_rd[-1]
+
+    stream = RowHits(bench.ports[hit_port], f"{name}-hits", hits, depth=16)
+    stream_task = cocotb.start_soon(stream.run(count=10 ** 6))
+    await ClockCycles(dut.clk, SAME_LINE_SETTLE)
+    trials = []
+    for offset in SAME_LINE_OFFSETS:
+        start = clock_cycle()
+        requests = [bench.ports[miss_port].issue_read(miss, ident=1)]
+        await ClockCycles(dut.clk, offset)
+        requests.append(bench.ports[ordinary].issue_read(line, ident=0))
+        await ClockCycles(dut.clk, 1)
+        requests.append(bench.ports[LAT_PORT].issue_read(line, ident=0))
+        for request in requests:
+            await request.wait()
+        trials.append(SameLineTrial(offset, start, clock_cycle()))
+        await ClockCycles(dut.clk, SAME_LINE_SETTLE)
+    stream.stop()
+    await stream_task
+    watch.stop()
+    for probe in probes.values():
+        probe.stop()
+
+    for trial in trials:
+        trial.classify(events, probes, places, return_cycles)
+    covered = [trial for trial in trials if trial.covered]
+    closed = [trial for trial in trials if trial.closed]
+    worst = max(trials, key=lambda trial: trial.latency)
+    bound = TARGET_CYCLES + abo_recovery_cycles(env)
+    dut._log.info("%s: %d offsets, %d with the latency-class read queued behind the ordinary RD and the "
+                  "miss aged and queued, %d with the row closed in between, worst latency %d against %d, "
+                  "RD to last beat %d\n%s", name, len(trials), len(covered), len(closed), worst.latency,
+                  bound, return_cycles, "\n".join(trial.describe() for trial in trials))
+    await bench.finish()
+    unpaired = [trial.describe() for trial in trials if not trial.paired]
+    assert not unpaired, "offsets without two RDs of X, one of them the latency-class read's:\n" + "\n".join(unpaired)
+    assert not closed, "bank closed between a latency-class read's predecessor RD and its own RD:\n" + \
+        "\n".join(trial.describe() for trial in closed)
+    assert worst.latency <= bound, f"latency-class read took {worst.latency} cycles, bound {bound}"
+    assert len(covered) >= SAME_LINE_MIN_TRIALS, (
+        f"only {len(covered)} offsets put an aged miss against a queued latency-class read's row")
