@@ -79,10 +79,12 @@ Architecture review
        does not start on that bank. The recounted worst case is about 115
        cycles.
      - ``top_latency::worst_read_under_mixed_load_refab``,
-       ``top_latency::worst_read_under_mixed_load_refsb`` (AR handshake to
-       last R beat of every latency-class read against 120 cycles plus one
-       recovery, with alerts and refresh; REFab fails in both builds and
-       REFsb in the large build, see the README)
+       ``top_latency::worst_read_under_mixed_load_refsb`` and their seeded
+       cases ``_seed_1`` to ``_seed_4`` (AR handshake to last R beat of every
+       latency-class read against 120 cycles plus one recovery, with alerts
+       and refresh), ``top_latency::same_line_predecessor_keeps_row`` (no PRE
+       or ACT to the bank between the RD of a same-line predecessor and the
+       latency-class RD, fails in both builds, see the README)
    * - DR6
      - An urgent refresh allowed between an alert and the first RFM, after a
        write-recovery close, puts the first RFM at about 229 ns (REFab) or
@@ -151,10 +153,10 @@ Architecture review
        bank against the README bounds.
      - Unit test ``actgov_tests::max_with_acts_inside_the_input_latency``.
        ``top_abo::max_with_one_rfm``, ``top_abo::max_with_two_rfms``,
-       ``top_abo::max_with_four_rfms`` and ``top_abo::hammering_tenant``
-       compare ``ABO_MAX_RANK`` and ``ABO_MAX_BANK`` with the device model's
-       count and the README bound. Every other ``top_abo`` case that raises
-       an alert does the same.
+       ``top_abo::max_with_four_rfms``, ``top_abo::hammering_tenant`` and
+       its seeded and deep-attacker cases compare ``ABO_MAX_RANK`` and
+       ``ABO_MAX_BANK`` with the device model's count and the README bound.
+       Every other ``top_abo`` case that raises an alert does the same.
    * - DR12
      - The second pick stage (correction, class priority, 64-wide age matrix,
        wide one-hot mux, phase fix) is about 23 gate levels, more than 2.5 ns

@@ -264,6 +264,17 @@ raised. A case marked large runs on the large build only (``only_on`` in
      - each of ports 1 to 7 gets at least 85% of its baseline bytes per
        cycle, ``THROTTLE_RATE(0)`` is at the floor after the warm-up, only
        port 0 has ABO cost, no alert in the baseline
+   * - ``hammering_tenant_seed_<n>`` (large)
+     - as above under the seed name ``abo-hammer-seed<n>``, with ``n`` from
+       ``dv/tests/cases/hammer_seeds.txt`` (1 to 3), one pytest item per seed
+     - as above
+   * - ``hammering_tenant_deep_attacker`` (large)
+     - as ``hammering_tenant`` with port 0 keeping 32 reads in flight, so
+       most of its reads are row hits
+     - the bandwidth share, ``QOS_ABO_COST(0)`` and the baseline as above.
+       The floor and the cost on port 0 alone are not checked, because with
+       few ACTs per read port 0 charges fewer ABOs and the victims' hot-bank
+       counts come within half of its own.
    * - ``max_with_one_rfm``, ``max_with_two_rfms``, ``max_with_four_rfms``
      - a row hammer on port 0, random reads and writes on the other ports
        and extra alerts at random times, at each ``RFM_COUNT``
@@ -397,6 +408,45 @@ lines they damaged, so no case waits for a whole pass.
        in self-refresh and no port traffic
      - an SRX on every rank the scrubber reads, and the next SRE no sooner
        than ``SR_IDLE`` after the rank's last scrub access
+
+``dv/tests/top/top_latency.py`` holds the latency-class cases. Port 1 is the
+latency-class port (``LAT_EN``) with ``RFM_COUNT`` at two RFMs, so the bound
+of 120 cycles plus one recovery is 475 cycles in the large build and 474 in
+the small build. Latency is counted from the AR handshake to the last R
+beat. A seeded case repeats its base case under the seed name
+``lat-worst-<mode>-seed<n>``, with ``n`` from
+``dv/tests/cases/latency_seeds.txt`` (1 to 4), one pytest item per seed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus
+     - checks
+   * - ``worst_read_under_mixed_load_refab``,
+       ``worst_read_under_mixed_load_refsb``
+     - random reads and writes on every other port over 192 lines of four
+       rows, a row hammer on port 0 with the alert threshold at 32 and the
+       throttle off, then 24,000 cycles in which port 1 keeps up to two
+       one-line reads outstanding, in REFab and REFsb mode
+     - every latency-class read within the bound, more than 100 reads, at
+       least one alert from the hammer and one refresh of the mode in the
+       measured time
+   * - ``worst_read_under_mixed_load_refab_seed_<n>``,
+       ``worst_read_under_mixed_load_refsb_seed_<n>``
+     - as above, under each seed of the file
+     - as above
+   * - ``same_line_predecessor_keeps_row``
+     - ``AGE_CAP`` 64 and 16 row hits to row R of one bank in flight from
+       port 3. In each of 32 trials port 2 reads another row of the bank,
+       and 48 to 79 cycles later (one offset per trial) port 0 reads line X
+       of row R, followed one cycle later by the latency-class read of X.
+       In the small build port 0 takes the roles of ports 2 and 3.
+     - no PRE or ACT to the bank between port 0's RD of X and the
+       latency-class RD of X whenever the latency-class read was queued
+       before the first RD (8 cycles after its AR, plus two), the bound, and
+       at least four trials in which the miss was older than ``AGE_CAP``
+       and still queued at the first RD
 
 Queues and write drains
 -----------------------

@@ -291,9 +291,14 @@ async def hammering(dut, name, depth=2):
                        f"lowest {lowest:.1%} (port {low_port})")
     await finish_abo(bench, name, rfms=2)
     assert floor is not None, "the register header has no THROTTLE"
-    assert settled == floor, f"THROTTLE_RATE(0) 0x{settled:04x} after the warm-up, floor 0x{floor:04x}"
-    assert not any(cost[1:]), f"ABO cost charged {cost}, expected port 0 only"
     assert low <= cost[0] <= high, f"QOS_ABO_COST(0) {cost[0]}, the recoveries add up to {low} to {high}"
+
+    # Only an attacker whose every read is an ACT charges three ABOs in the
+    # warm-up and keeps its hot-bank count above twice every victim's. A
+    # deeper one serves most reads as hits, so the victims share its ABOs.
+    if depth == 2:
+        assert settled == floor, f"THROTTLE_RATE(0) 0x{settled:04x} after the warm-up, floor 0x{floor:04x}"
+        assert not any(cost[1:]), f"ABO cost charged {cost}, expected port 0 only"
 
 
 @cocotb.test()

@@ -322,7 +322,8 @@ class SameLineTrial:
         return start, end
 
     def _rds(self, events, key):
-        return [cycle for kind, cycle, seen in events if kind == "RD" and seen == key and self.start <= cycle <= self.end]
+        return [cycle for kind, cycle, seen in events
+                if kind == "RD" and seen == key and self.start <= cycle <= self.end]
 
     def classify(self, events, probes, places, return_cycles):
         """Which RD of X is whose, and what came to the bank between them."""
@@ -438,10 +439,10 @@ async def same_line_predecessor_keeps_row(dut):
                   "RD to last beat %d\n%s", name, len(trials), len(covered), len(closed), worst.latency,
                   bound, return_cycles, "\n".join(trial.describe() for trial in trials))
     await bench.finish()
-    unpaired = [trial.describe() for trial in trials if not trial.paired]
-    assert not unpaired, "offsets without two RDs of X, one of them the latency-class read's:\n" + "\n".join(unpaired)
-    assert not closed, "bank closed between a latency-class read's predecessor RD and its own RD:\n" + \
-        "\n".join(trial.describe() for trial in closed)
+    unpaired = "\n".join(trial.describe() for trial in trials if not trial.paired)
+    assert not unpaired, f"offsets without two RDs of X, one of them the latency-class read's:\n{unpaired}"
+    closes = "\n".join(trial.describe() for trial in closed)
+    assert not closed, f"bank closed between a latency-class read's predecessor RD and its own RD:\n{closes}"
     assert worst.latency <= bound, f"latency-class read took {worst.latency} cycles, bound {bound}"
     assert len(covered) >= SAME_LINE_MIN_TRIALS, (
         f"only {len(covered)} offsets put an aged miss against a queued latency-class read's row")
