@@ -231,6 +231,12 @@ def sample_refresh(kind, timing):
     pass
 
 
+@Point("top.refresh.mode_change", bins=("to_refsb_owed", "to_refsb_not_owed", "to_refab_owed",
+                                         "to_refab_not_owed", "in_self_refresh"))
+def sample_refresh_mode_change(kind):
+    pass
+
+
 @Point("top.refresh.cadence_rfm", bins=(True,))
 def sample_cadence_rfm(seen):
     pass
@@ -505,6 +511,14 @@ class Coverage:
         else:
             timing = "due"
         sample_refresh(command.name, timing)
+
+    def refresh_mode_change(self, change):
+        """A rank sees CTRL.REFSB_MODE change, with or without refreshes owed."""
+        if change.in_self_refresh:
+            kind = "in_self_refresh"
+        else:
+            kind = ("to_refsb_" if change.to_refsb else "to_refab_") + ("owed" if change.debt > 0 else "not_owed")
+        sample_refresh_mode_change(kind)
 
     def alert_raised(self, device, alert):
         time = 8 * alert.cycle

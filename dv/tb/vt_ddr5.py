@@ -32,6 +32,23 @@ SRE_AFTER_ALERT = 2
 # Cycles the refresh timer may restart after the SRX reaches the slots
 SRX_TIMER_SLACK = 2
 
+# A refresh of the old kind picked before a change of CTRL.REFSB_MODE reached
+# the refresh manager may still reach the slots this many cycles after the
+# rank switched modes
+MODE_CHANGE_SLACK = 24
+
+# The controller's refresh timers may run a few cycles ahead of the model's,
+# and a register write reaches the controller a few cycles after the model
+# sees it. A change this close to a debt increment may therefore meet one
+# more owed refresh in the controller than in the model, and that refresh of
+# the old kind may follow the switch within the urgent latency.
+TIMER_SKEW = 32
+URGENT_LATENCY = 48
+
+# A REFab in REFsb mode belongs to an ABO recovery until the first ACT after
+# the release, or at most this many cycles past T_RFC after it
+RECOVERY_REFRESH_SLACK = 16
+
 TIMING_NAMES = (
     "T_RCD", "T_RP", "T_RAS", "T_RC", "T_RTP", "T_WRP", "T_RRD_S", "T_RRD_L",
     "T_FAW", "T_CCD_S_RD", "T_CCD_L_RD", "T_CCD_S_WR", "T_CCD_L_WR",
@@ -233,6 +250,25 @@ class Line:
         self.ecc = ecc
 
 
+class ModeChange:
+    """A change of CTRL.REFSB_MODE as one rank sees it: the debt it owed then and when it switched."""
+
+    __slots__ = ("cycle", "to_refsb", "debt", "in_self_refresh", "switched", "old_kind_paid")
+
+    def __init__(self, cycle, to_refsb, debt, in_self_refresh):
+        self.cycle = cycle
+        self.to_refsb = to_refsb
+        self.debt = debt
+        self.in_self_refresh = in_self_refresh
+        self.switched = None
+        self.old_kind_paid = 0
+
+    def __repr__(self):
+        kinds = "REFab to REFsb" if self.to_refsb else "REFsb to REFab"
+        return (f"{kinds} at cycle {self.cycle}, debt {self.debt}, switched at {self.switched}, "
+                f"{self.old_kind_paid} refreshes of the old kind")
+
+
 class Rank:
     """State of one rank: banks, last commands, PRAC counters, refresh debt."""
 
@@ -252,6 +288,12 @@ class Rank:
         self.mrw_log = []
 
         self.refresh_started = False
+        self.refsb = False
+        self.switch_pending = False
+        self.switched_from = None
+        self.near_increment = False
+        self.extra_old_kind = None
+        self.mode_changes = []
         self.debt = 0
         self.next_due = 0
         self.debt_max = 0
@@ -312,6 +354,7 @@ class Ddr5Subchannel:
         self.postpone = REGS["REF_CFG_RESET"] & 0xF
         self.pullin = (REGS["REF_CFG_RESET"] >> 4) & 0xF
         self.refsb_mode = False
+        self.check_kind = False
         self.alert_threshold = ALERT_THRESHOLD_DEFAULT
         self.rfm_per_alert = 2
         self.alert_latency = (REGS["PHY_CFG_RESET"] >> 16) & 0xF
@@ -353,32 +396,76 @@ class Ddr5Subchannel:
             value = min(value, self.previous_timing[name])
         return value
 
-    def refresh_unit(self):
-        """Debt units per refresh interval: one bank index is one unit."""
-        return 1 if self.refsb_mode else BANKS_PER_GROUP
+    def refresh_unit(self, rank=None):
+        """Debt units per refresh of the mode in force: one bank index is one unit."""
+        refsb = self.refsb_mode if rank is None or not rank.refresh_started else rank.refsb
+        return 1 if refsb else BANKS_PER_GROUP
 
-    def refresh_interval(self):
-        return self.timing["T_REFISB"] if self.refsb_mode else self.timing["T_REFI"]
+    def refresh_interval(self, rank=None):
+        refsb = self.refsb_mode if rank is None or not rank.refresh_started else rank.refsb
+        return self.timing["T_REFISB"] if refsb else self.timing["T_REFI"]
 
     def set_refsb_mode(self, refsb_mode, cycle):
-        """Switch refresh mode: a started timer restarts with the new interval."""
+        """A change of CTRL.REFSB_MODE: each rank first pays what it owes in the old mode.
+
+        A rank with debt keeps its timer and takes refreshes of the old kind
+        until the debt is paid, and then switches. A rank without debt
+        switches at once. A rank in self-refresh switches after the refresh it
+        owes at SRX.
+        """
         if refsb_mode == self.refsb_mode:
             return
         self.refsb_mode = refsb_mode
         for rank in self.ranks:
-            if rank.refresh_started:
-                rank.next_due = cycle + self.refresh_interval()
+            if not rank.refresh_started:
+                continue
+            if rank.refsb == refsb_mode:
+                rank.switch_pending = False
+                continue
+            change = ModeChange(cycle, refsb_mode, rank.debt / self.refresh_unit(rank), rank.mode == "sr")
+            rank.mode_changes.append(change)
+            if self.cover is not None:
+                self.cover.refresh_mode_change(change)
+            rank.near_increment = rank.mode != "sr" and rank.next_due - cycle <= TIMER_SKEW
+            if rank.mode == "sr" or rank.debt > 0:
+                rank.switch_pending = True
+            else:
+                self._switch_mode(rank, cycle)
+
+    def _switch_mode(self, rank, cycle):
+        """Timer restart with the new interval and the credit restated in the new mode."""
+        if rank.refsb and rank.debt < 0:
+            rank.debt = -BANKS_PER_GROUP * (-rank.debt // BANKS_PER_GROUP)
+        old_kind = "REFsb" if rank.refsb else "REFab"
+        rank.switched_from = (old_kind, cycle)
+        rank.extra_old_kind = None
+        if rank.near_increment:
+            latest = max(cycle, rank.next_due) + self.t("T_RFC") // 8 + URGENT_LATENCY
+            rank.extra_old_kind = (old_kind, latest)
+        rank.refsb = self.refsb_mode
+        rank.switch_pending = False
+        rank.next_due = cycle + self.refresh_interval(rank)
+        rank.mode_changes[-1].switched = cycle
 
     def start_refresh(self, cycle):
-        """Start the debt timers no later than the controller's own timers start."""
+        """Start the debt timers no later than the controller's own timers start.
+
+        The kind of each refresh is checked from then on.
+        """
+        self.check_kind = True
         for rank in self.ranks:
             if not rank.refresh_started:
-                rank.refresh_started = True
-                rank.next_due = cycle + self.refresh_interval()
+                self._start_timer(rank, cycle)
+
+    def _start_timer(self, rank, cycle):
+        rank.refresh_started = True
+        rank.refsb = self.refsb_mode
+        rank.next_due = cycle + self.refresh_interval(rank)
 
     def debt(self, rank):
-        """Debt of a rank in refreshes of the current mode."""
-        return self.ranks[rank].debt / self.refresh_unit()
+        """Debt of a rank in refreshes of the mode in force for it."""
+        rank = self.ranks[rank]
+        return rank.debt / self.refresh_unit(rank)
 
     # Stored data
 
@@ -653,11 +740,14 @@ class Ddr5Subchannel:
         return event
 
     def _leave_self_refresh(self, rank, command):
-        """One refresh is owed at SRX and the timer restarts, so time in self-refresh owes nothing."""
-        rank.debt = self.refresh_unit()
+        """One refresh is owed at SRX and the timer restarts, so time in self-refresh owes nothing.
+
+        A rank that was in self-refresh at a mode change owes it in the old mode.
+        """
+        rank.debt = self.refresh_unit(rank)
         rank.debt_max = max(rank.debt_max, 1)
-        rank.next_due = command.cycle + SRX_TIMER_SLACK + self.refresh_interval()
-        if rank.debt <= self.postpone * self.refresh_unit():
+        rank.next_due = command.cycle + SRX_TIMER_SLACK + self.refresh_interval(rank)
+        if rank.debt <= self.postpone * self.refresh_unit(rank):
             rank.over_limit = False
 
     def _close(self, rank, bank_id, command):
@@ -680,27 +770,66 @@ class Ddr5Subchannel:
 
     def _refresh(self, rank, command, units):
         if not rank.refresh_started:
-            rank.refresh_started = True
-            rank.next_due = command.cycle + self.refresh_interval()
+            self._start_timer(rank, command.cycle)
+        self._check_refresh_kind(rank, command)
+        unit = self.refresh_unit(rank)
         if self.cover is not None:
-            self.cover.refresh(self, command, rank.debt / self.refresh_unit())
+            self.cover.refresh(self, command, rank.debt / unit)
         rank.debt -= units
-        rank.debt_min = min(rank.debt_min, rank.debt / self.refresh_unit())
+        rank.debt_min = min(rank.debt_min, rank.debt / unit)
         rank.refresh_log.append(command)
-        if rank.debt <= self.postpone * self.refresh_unit():
+        if rank.debt <= self.postpone * unit:
             rank.over_limit = False
+        if rank.switch_pending:
+            rank.mode_changes[-1].old_kind_paid += 1
+            if rank.debt <= 0:
+                self._switch_mode(rank, command.cycle)
+
+    def _check_refresh_kind(self, rank, command):
+        """REFab in REFab mode and REFsb in REFsb mode, with two exceptions.
+
+        A refresh of the kind a rank has just left was picked before the change
+        reached the controller. A REFab in REFsb mode inside an ABO recovery is
+        the recovery's own refresh.
+        """
+        expected = "REFsb" if rank.refsb else "REFab"
+        if command.name == expected or not self.check_kind:
+            return
+        if rank.switched_from is not None:
+            kind, cycle = rank.switched_from
+            if kind == command.name and command.cycle - cycle <= MODE_CHANGE_SLACK:
+                return
+        if rank.extra_old_kind is not None:
+            kind, latest = rank.extra_old_kind
+            if kind == command.name and command.cycle <= latest:
+                rank.extra_old_kind = None
+                return
+        if command.name == "REFab" and self._in_recovery(command):
+            return
+        pending = " with the change of mode pending" if rank.switch_pending else ""
+        self._violate("refresh_kind", None, command, f"{expected} mode in force{pending}")
+
+    def _in_recovery(self, command):
+        alert = self.alert
+        if alert is None or command.cycle < alert.cycle:
+            return False
+        if alert.release is None:
+            return True
+        if alert.first_act is not None and command.time > alert.first_act:
+            return False
+        return command.time < alert.release + self.t("T_RFC") + 8 * RECOVERY_REFRESH_SLACK
 
     # Refresh debt and ABO deadlines
 
     def _tick(self, cycle):
-        unit = self.refresh_unit()
-        limit = self.postpone * unit
         for index, rank in enumerate(self.ranks):
             if not rank.refresh_started or rank.mode == "sr":
                 continue
+            unit = self.refresh_unit(rank)
+            limit = self.postpone * unit
             while cycle >= rank.next_due:
                 rank.debt += unit
-                rank.next_due += self.refresh_interval()
+                rank.next_due += self.refresh_interval(rank)
                 rank.debt_max = max(rank.debt_max, rank.debt / unit)
                 if rank.debt > limit and not rank.over_limit:
                     rank.over_limit = True

@@ -612,6 +612,125 @@ def test_sre_after_the_alert_was_seen_is_flagged():
     assert "abo_self_refresh" in rules(dev)
 
 
+# Change of refresh mode
+
+def mode_device(postpone=4):
+    dev = device(ranks=1, T_REFI=40, T_REFISB=10)
+    dev.postpone = postpone
+    dev.start_refresh(0)
+    return dev
+
+
+def step_to(dev, cycle):
+    for number in range(dev.cycle + 1, cycle + 1):
+        dev.step(number)
+
+
+def test_owed_refab_paid_before_refsb_mode():
+    dev = mode_device()
+    step_to(dev, 85)
+    assert dev.debt(0) == 2
+    dev.set_refsb_mode(True, 85)
+    rank = dev.ranks[0]
+    assert rank.switch_pending and not rank.refsb
+
+    # The timer keeps running in REFab mode until the debt is paid
+    step_to(dev, 120)
+    assert dev.debt(0) == 3
+    run(dev, [cmd(8 * 121, "REFab"), cmd(8 * 130, "REFab"), cmd(8 * 140, "REFab")])
+    change = rank.mode_changes[0]
+    assert change.debt == 2 and change.switched == 140 and change.old_kind_paid == 3
+    assert rank.refsb and dev.debt(0) == 0 and rank.next_due == 150
+    run(dev, [cmd(8 * 150, "REFsb", bank=0)])
+    assert dev.violations == []
+
+
+def test_refsb_while_refab_is_owed_is_flagged():
+    dev = mode_device()
+    step_to(dev, 45)
+    dev.set_refsb_mode(True, 45)
+    run(dev, [cmd(8 * 50, "REFsb", bank=0)])
+    assert rules(dev) == ["refresh_kind"]
+    assert dev.ranks[0].switch_pending
+
+
+def test_debt_counted_in_the_old_mode_until_paid():
+    dev = mode_device(postpone=1)
+    step_to(dev, 45)
+    dev.set_refsb_mode(True, 45)
+    step_to(dev, 79)
+    assert dev.violations == []
+    step_to(dev, 80)
+    assert rules(dev) == ["refresh_debt"]
+    assert dev.debt(0) == 2
+
+
+def test_credit_restated_at_once_without_debt():
+    dev = mode_device()
+    run(dev, [cmd(8 * 5, "REFab"), cmd(8 * 10, "REFab")])
+    dev.set_refsb_mode(True, 12)
+    rank = dev.ranks[0]
+    assert rank.refsb and rank.mode_changes[0].switched == 12
+    assert dev.debt(0) == -8 and rank.next_due == 22
+
+    # m REFsb of credit become floor(m / 4) REFab
+    run(dev, [cmd(8 * 14, "REFsb", bank=0), cmd(8 * 16, "REFsb", bank=1)])
+    step_to(dev, 30)
+    assert dev.debt(0) == -9
+    dev.set_refsb_mode(False, 30)
+    assert not rank.refsb and dev.debt(0) == -2 and rank.next_due == 70
+    assert dev.violations == []
+
+
+def test_old_kind_picked_before_the_change():
+    dev = mode_device()
+    dev.set_refsb_mode(True, 2)
+    run(dev, [cmd(8 * 7, "REFab")])
+    assert dev.violations == []
+    assert dev.debt(0) == -4
+    run(dev, [cmd(8 * 60, "REFab")])
+    assert rules(dev) == ["refresh_kind"]
+
+
+def test_one_more_old_refresh_near_an_increment():
+    dev = mode_device()
+    dev.set_refsb_mode(True, 35)
+    run(dev, [cmd(8 * 70, "REFab")])
+    assert dev.violations == []
+    run(dev, [cmd(8 * 80, "REFab")])
+    assert rules(dev) == ["refresh_kind"]
+
+
+def test_change_in_self_refresh_switches_after_the_srx_refresh():
+    dev = device(ranks=1, T_REFI=40, T_REFISB=10, T_XS=16)
+    dev.start_refresh(0)
+    run(dev, [cmd(8 * 5, "REFab"), cmd(8 * 6, "SRE")])
+    dev.set_refsb_mode(True, 50)
+    rank = dev.ranks[0]
+    assert rank.switch_pending and rank.mode_changes[0].in_self_refresh
+    run(dev, [cmd(8 * 100, "SRX"), cmd(8 * 103, "REFab")])
+    assert rank.refsb and rank.mode_changes[0].switched == 103
+    run(dev, [cmd(8 * 113, "REFsb", bank=0)])
+    assert dev.violations == []
+
+
+def test_refab_in_refsb_mode_only_inside_a_recovery():
+    dev = alert_device(rfms=2)
+    dev.ranks = dev.ranks[:1]
+    dev.rank_count = 1
+    dev.refsb_mode = True
+    dev.start_refresh(0)
+    run(dev, hammer(dev, 40, 7))
+    alert = dev.alerts[0]
+    start = 8 * alert.cycle
+    run(dev, [cmd(start + 80, "RFMab"), cmd(start + 280, "REFab"), cmd(start + 290, "RFMab")])
+    run(dev, [cmd(alert.release, "REFab")])
+    assert dev.violations == []
+    run(dev, [act(alert.release + 16, bg=2), cmd(alert.release + 400, "PREab"),
+              cmd(alert.release + 600, "REFab")])
+    assert rules(dev) == ["refresh_kind"]
+
+
 def test_first_refresh_starts_the_timer():
     dev = device(T_REFI=10)
     run(dev, [cmd(8 * 50, "REFab")])
