@@ -98,7 +98,11 @@ Architecture review
        ``top_abo::max_with_four_rfms`` (the device model checks the window
        and that no refresh starts before the first RFMs); formal
        refresh-debt bound of vt_refm (``make formal``), not yet decided in
-       ten minutes of ``abc pdr`` with shortened refresh timing
+       ten minutes of ``abc pdr`` with shortened refresh timing; the debt
+       bound across a change of ``CTRL.REFSB_MODE`` by the
+       ``top_refmode`` cases (both directions at ``POSTPONE`` 1, at reset
+       and with an alert, the device model counting the debt per rank in the
+       mode in force), which fail on the current design
    * - DR7
      - Rank 1 is in self-refresh when rank 0 raises the shared ALERT_n. RFMab to
        every rank either hits a rank in self-refresh or waits for an SRX that

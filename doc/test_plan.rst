@@ -101,6 +101,11 @@ totals, so the figures are given per build and merged.
    * - ``top.refresh.kind_timing``
      - REFab, REFsb x pulled in, due, postponed, urgent (8)
      - each refresh, by the debt owed just before it
+   * - ``top.refresh.mode_change``
+     - to REFsb owed, to REFsb not owed, to REFab owed, to REFab not owed,
+       in self-refresh
+     - each rank at a change of ``CTRL.REFSB_MODE``, by whether it owes
+       refreshes of the old mode (sampled by the device model)
    * - ``top.refresh.cadence_rfm``
      - one bin
      - an RFMab issued while no alert recovery runs, which only a cadence
@@ -662,6 +667,82 @@ and 2.7 to 3.2 ms on the large one.
      - 3,159
      - 3,226
 
+Refresh mode change
+-------------------
+
+``dv/tests/top/top_refmode.py`` changes ``CTRL.REFSB_MODE`` while every rank
+owes refreshes and checks the rule for a change (Refresh, under Refresh, ABO
+and power rules): a rank that owes refreshes pays them in the old mode as
+urgent refreshes, with its timer still running in the old mode, and switches
+once its debt is at or below zero. Its timer then restarts with the new
+interval and any credit is restated in the new mode.
+
+The device model follows each rank through the change. While the rank owes,
+it keeps the old mode's interval and expects refreshes of the old kind, and
+it switches at the refresh that pays the debt. It flags a refresh of the
+wrong kind for the mode in force and any debt above ``REF_CFG.POSTPONE``,
+counted in the mode in force. Two refreshes of the other kind are accepted.
+A REFab in REFsb mode belongs to an ABO recovery from the alert to the first
+ACT after its release. A refresh of the old kind may reach the slots up to
+24 cycles after the model has switched, because the controller sees the
+write about 8 cycles after the model does and may have picked that refresh
+before. When the change falls within 32 cycles of a debt increment, the
+controller's timer may already have counted one more refresh, so one more
+refresh of the old kind is accepted within the urgent latency after the
+switch.
+
+Every case commits ``T_REFI`` 320 cycles (above the 251-cycle ABO wait, so
+the window condition still holds) and keeps ``T_REFISB`` at 195. The init
+sequence runs with ``REF_CFG.PULLIN`` 1, so the one refresh pulled in at
+``INIT_DONE`` starts the model's timers with the controller's. ``PULLIN``
+is then set back to 8. Every port sends full-line random reads and writes
+to every rank (12 in flight per port in the large build, 32 in the small),
+so every rank holds queued entries and its refreshes are postponed. The
+write of ``CTRL`` is timed so that the model sees it 4 cycles after a debt
+increment, which the controller has then counted as well. Each rank must
+switch within the time of paying its debt at once, ``d`` owed refreshes
+taking ``d (ceil(T_WRP / 8) + ceil(T_RP / 8) + ceil(T / 8)) + 12`` cycles,
+where ``T`` is ``T_RFC`` or ``T_RFCSB`` of the old mode and 12 is the pick
+and output latency. One ABO recovery is added for each alert that overlaps
+the payment. The run then goes on for four intervals of the new mode under
+traffic and two idle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus
+     - checks
+   * - ``refab_to_refsb_at_postpone_1``, ``refsb_to_refab_at_postpone_1``
+     - ``POSTPONE`` 1, the change just after an increment. At ``POSTPONE``
+       1 an urgent refresh can beat the write, so a change that meets no
+       debt is changed back and tried again, up to three times.
+     - device-model kind and debt checks, a rank owing at the change, every
+       rank switched within the bound
+   * - ``refab_to_refsb_at_reset_postpone``,
+       ``refsb_to_refab_at_reset_postpone``
+     - ``REF_CFG`` at reset (``POSTPONE`` 8), the change once every rank
+       owes one refresh less than the urgent level (5 REFab or 3 REFsb)
+     - as above
+   * - ``refab_to_refsb_with_alert``, ``refsb_to_refab_with_alert``
+     - as at reset, with the device's alert threshold at 32, a two-row
+       hammer on port 0 and an alert forced as the write starts
+     - as above, and at least one alert raised
+
+Every case fails on both builds, and each is listed in
+``dv/tests/known_failures.txt``. A change from REFab mode restates the
+debt at once as four REFsb per REFab, so ``vt_refm_chk`` stops the run on
+its debt bound (5 REFab owed at reset values, 1 at ``POSTPONE`` 1 in the
+large build) or the device model sees a REFsb while the REFab is owed (small
+build at ``POSTPONE`` 1). A change from REFsb mode with 3 REFsb owed
+restates them as one REFab, which waits for the REFab urgent level. No
+refresh follows for about 1,530 cycles, the debt reaches 9 REFsb against 8,
+and the ranks switch about 2,490 cycles after the change against a bound of
+249. At ``POSTPONE`` 1 no change from REFsb mode meets a debt, because
+``vt_refm`` keeps its timer running across a change and its refreshes run
+out of phase with the model's restarted timer. The small-build cases
+simulate 3,300 to 10,400 cycles and took at most 25 s each.
+
 Results
 -------
 
@@ -882,6 +963,10 @@ Every hole of the merged run is listed here with its reason.
 
    * - point and bins
      - reason
+   * - ``top.refresh.mode_change``, all 5
+     - the run above predates the point. The ``top_refmode`` cases hit the
+       four bins outside self-refresh in their own runs. No case changes
+       the mode with a rank in self-refresh.
    * - ``top.ecc.scrub_read``, all 3
      - the run above predates the patrol scrubber. No merged run has been
        made since. In their own runs on both builds,

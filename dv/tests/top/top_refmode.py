@@ -2,12 +2,14 @@
 
 import math
 import random
+from pathlib import Path
 
 import cocotb
 from cocotb.triggers import ClockCycles, RisingEdge
 
 from tb.vt_traffic import Bench, HammerTraffic, PortSet, RandomTraffic, latency_report, named_seed
 
+FIGURES = "refmode.txt"
 PULLIN_RESET = 8
 RFM_COUNT_FIELD = 1
 RFMS = 2
@@ -185,9 +187,11 @@ async def mode_change(dut, name, from_refsb, postpone, alert=False):
             late.append(f"subchannel {device.index} rank {index} switched {took} cycles after the change, "
                         f"owing {change.debt}, bound {bound}")
     alerts = sum(len(device.alerts) for device in env.dev)
-    dut._log.info("%s: CTRL written at cycle %d, seen by the model at %d, %d cycles after the increment at %d, "
-                  "POSTPONE %d, %d alerts\n%s\n%s", name, written, changed, changed - due, due, postpone, alerts,
-                  "\n".join(rows), latency_report(bench.model))
+    report = [f"{name}: CTRL written at cycle {written}, seen by the model at {changed}, {changed - due} cycles "
+              f"after the increment at {due}, POSTPONE {postpone}, {alerts} alerts", *rows,
+              latency_report(bench.model)]
+    Path(FIGURES).write_text("".join(f"{line}\n" for line in report))
+    dut._log.info("%s", "\n".join(report))
     await bench.finish()
     assert owing, "no rank owed a refresh at the change, so the traffic postponed none"
     if alert:
