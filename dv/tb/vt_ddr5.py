@@ -33,7 +33,7 @@ SRE_AFTER_ALERT = 2
 SRX_TIMER_SLACK = 2
 
 # A refresh of the old kind picked before a change of CTRL.REFSB_MODE reached
-# the refresh manager may still reach the slots this many cycles after the
+# the controller may still reach the slots this many cycles after the
 # rank switched modes
 MODE_CHANGE_SLACK = 24
 
@@ -696,7 +696,9 @@ class Ddr5Subchannel:
             if len(rank.refsb_done) == BANKS_PER_GROUP:
                 rank.refsb_done.clear()
             rank.last_refsb[command.bank] = command
-            self._refresh(rank, command, 1)
+            # A REFsb picked before a switch to REFab mode pays nothing in that mode
+            paid = 1 if rank.refsb or not rank.refresh_started or not self.check_kind else 0
+            self._refresh(rank, command, paid)
         elif name == "RFMab":
             self._mitigate(rank)
         elif name == "MRW":
