@@ -174,6 +174,7 @@ async def mode_change(dut, name, from_refsb, postpone, alert=False):
             f"subchannel {device.index} rank {index} saw no change of mode at cycle {changed}")
         owing += change.debt > 0
         if change.switched is None:
+            rows.append(f"{device.index:>10} {index:>4} {change.debt:>5} {change.old_kind_paid:>14} {'never':>13}")
             late.append(f"subchannel {device.index} rank {index} never switched")
             continue
         alerts = sum(1 for seen in device.alerts if seen.cycle <= change.switched
