@@ -686,10 +686,12 @@ A REFab in REFsb mode belongs to an ABO recovery from the alert to the first
 ACT after its release. A refresh of the old kind may reach the slots up to
 24 cycles after the model has switched, because the controller sees the
 write about 8 cycles after the model does and may have picked that refresh
-before. When the change falls within 32 cycles of a debt increment, the
-controller's timer may already have counted one more refresh, so one more
-refresh of the old kind is accepted within the urgent latency after the
-switch.
+before. The model's timers start at the first pulled-in refresh, a few
+cycles off the controller's, so when the change falls within 32 cycles of a
+debt increment the controller may owe one refresh more or less. One more
+refresh of the old kind is then accepted within the urgent latency after the
+switch, or a rank that the model counts one refresh in debt may switch
+without paying it.
 
 Every case commits ``T_REFI`` 320 cycles (above the 251-cycle ABO wait, so
 the window condition still holds) and keeps ``T_REFISB`` at 195. The init
@@ -698,8 +700,9 @@ sequence runs with ``REF_CFG.PULLIN`` 1, so the one refresh pulled in at
 is then set back to 8. Every port sends full-line random reads and writes
 to every rank (12 in flight per port in the large build, 32 in the small),
 so every rank holds queued entries and its refreshes are postponed. The
-write of ``CTRL`` is timed so that the model sees it 4 cycles after a debt
-increment, which the controller has then counted as well. Each rank must
+write of ``CTRL`` is timed so that the model sees it 10 cycles after a debt
+increment, which the controller has then counted as well, and before an
+urgent REFab at ``POSTPONE`` 1 reaches the slots. Each rank must
 switch within the time of paying its debt at once, ``d`` owed refreshes
 taking ``d (ceil(T_WRP / 8) + ceil(T_RP / 8) + ceil(T / 8)) + 12`` cycles,
 where ``T`` is ``T_RFC`` or ``T_RFCSB`` of the old mode and 12 is the pick
@@ -742,6 +745,64 @@ and the ranks switch about 2,490 cycles after the change against a bound of
 ``vt_refm`` keeps its timer running across a change and its refreshes run
 out of phase with the model's restarted timer. The small-build cases
 simulate 3,300 to 10,400 cycles and took at most 25 s each.
+
+Patrol scrub under load
+-----------------------
+
+``dv/tests/top/top_scrub.py`` measures the scrubber's progress while every
+port keeps admission busy, against the scrub bound of the specification
+(Patrol scrub): a line is admitted at most ``SCRUB_INTERVAL + WR_AGE_CAP +
+320 + PHY_CFG.WRLAT`` cycles after it is first offered, and a pass over ``N``
+lines within
+``N`` times the offer delay and that bound, plus the stops at the limit of
+outstanding scrub reads, each at most ``WR_AGE_CAP + 320`` cycles, and the
+return of the last reads. We count one stop after every line, which is the
+most there can be. ``CAPACITY`` is 1 MiB, so a pass covers 16,384 lines in
+the small build and 8,192 per subchannel in the large one, and
+``SCRUB_INTERVAL`` is 2. A line is then offered 2 cycles after the previous
+admission and its wait is bounded by 1,350 cycles.
+
+The quanta are 384 and 128 in the small build and 256, 128, 256, 384, 512,
+128, 256 and 512 in the large one, and no port is limited by its byte rate.
+After a warm-up of 1,000 cycles each port's bandwidth (bytes of completed
+reads and writes) is measured for 4,000 cycles with the scrubber off. The
+scrubber is then enabled and runs one whole pass, and the bandwidth is
+measured again over the pass.
+
+``SCRUB_ADDR`` of each subchannel is read back to back, one read every 26
+cycles or so (alternating between the subchannels in the large build). The
+register holds a line from the admission of its predecessor to its own, so
+the time between the polls that first see two values, less the offer delay,
+is the wait of the line, within one poll interval. The case fails as soon as
+a value is held longer than the offer delay and the bound, and when the pass
+(from the write of ``CTRL.SCRUB_EN`` to the first poll that sees
+``SCRUB_ADDR`` wrap) takes longer than its bound. ``SCRUB_PASS`` must then
+read at least 1.
+
+With both queues full, a port whose request finds the queue short of its
+reserve waits, so the reserve rule rather than the quantum decides which
+port gets a freed entry. The shares then differ from the weights with the
+scrubber off already (57.6% and 42.4% against 75% and 25% in the small
+build). We therefore require that no port's share of the port bandwidth
+moves more than 2 points further from its weight's share when the scrubber
+runs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - load
+   * - ``scrub_progress_under_full_queues``
+     - every port reads and writes full lines at random below the capacity
+       (one write in three), 48 requests in flight, so both queues stay full
+   * - ``scrub_progress_under_row_hit_streams``
+     - every port walks its own part of the capacity line by line (one
+       write in four), 48 requests in flight. The reads are row hits and
+       leave the read queue about as fast as they come, so some port has a
+       read eligible in almost every cycle while the writes fill the write
+       queue.
+
+RESULTS_SCRUB
 
 Results
 -------

@@ -37,11 +37,12 @@ SRX_TIMER_SLACK = 2
 # rank switched modes
 MODE_CHANGE_SLACK = 24
 
-# The controller's refresh timers may run a few cycles ahead of the model's,
-# and a register write reaches the controller a few cycles after the model
-# sees it. A change this close to a debt increment may therefore meet one
-# more owed refresh in the controller than in the model, and that refresh of
-# the old kind may follow the switch within the urgent latency.
+# The controller's refresh timers may run a few cycles ahead of or behind the
+# model's, and a register write reaches the controller a few cycles after the
+# model sees it. A change this close to a debt increment may therefore meet one
+# owed refresh more or less in the controller than in the model. One more
+# refresh of the old kind may follow the switch within the urgent latency, or
+# the rank may switch without paying the refresh of that increment.
 TIMER_SKEW = 32
 URGENT_LATENCY = 48
 
@@ -253,7 +254,7 @@ class Line:
 class ModeChange:
     """A change of CTRL.REFSB_MODE as one rank sees it: the debt it owed then and when it switched."""
 
-    __slots__ = ("cycle", "to_refsb", "debt", "in_self_refresh", "switched", "old_kind_paid")
+    __slots__ = ("cycle", "to_refsb", "debt", "in_self_refresh", "switched", "old_kind_paid", "increment_dropped")
 
     def __init__(self, cycle, to_refsb, debt, in_self_refresh):
         self.cycle = cycle
@@ -262,6 +263,7 @@ class ModeChange:
         self.in_self_refresh = in_self_refresh
         self.switched = None
         self.old_kind_paid = 0
+        self.increment_dropped = False
 
     def __repr__(self):
         kinds = "REFab to REFsb" if self.to_refsb else "REFsb to REFab"
@@ -292,6 +294,7 @@ class Rank:
         self.switch_pending = False
         self.switched_from = None
         self.near_increment = False
+        self.after_increment = False
         self.extra_old_kind = None
         self.mode_changes = []
         self.debt = 0
@@ -426,7 +429,10 @@ class Ddr5Subchannel:
             rank.mode_changes.append(change)
             if self.cover is not None:
                 self.cover.refresh_mode_change(change)
+            unit = self.refresh_unit(rank)
+            since = cycle - (rank.next_due - self.refresh_interval(rank))
             rank.near_increment = rank.mode != "sr" and rank.next_due - cycle <= TIMER_SKEW
+            rank.after_increment = rank.mode != "sr" and 0 < rank.debt <= unit and since <= TIMER_SKEW
             if rank.mode == "sr" or rank.debt > 0:
                 rank.switch_pending = True
             else:
@@ -696,9 +702,7 @@ class Ddr5Subchannel:
             if len(rank.refsb_done) == BANKS_PER_GROUP:
                 rank.refsb_done.clear()
             rank.last_refsb[command.bank] = command
-            # A REFsb picked before a switch to REFab mode pays nothing in that mode
-            paid = 1 if rank.refsb or not rank.refresh_started or not self.check_kind else 0
-            self._refresh(rank, command, paid)
+            self._refresh(rank, command, 1)
         elif name == "RFMab":
             self._mitigate(rank)
         elif name == "MRW":
@@ -774,6 +778,9 @@ class Ddr5Subchannel:
         if not rank.refresh_started:
             self._start_timer(rank, command.cycle)
         self._check_refresh_kind(rank, command)
+        # A REFsb picked before a switch to REFab mode pays nothing in that mode
+        if command.name == "REFsb" and not rank.refsb and self.check_kind:
+            units = 0
         unit = self.refresh_unit(rank)
         if self.cover is not None:
             self.cover.refresh(self, command, rank.debt / unit)
@@ -806,6 +813,15 @@ class Ddr5Subchannel:
             if kind == command.name and command.cycle <= latest:
                 rank.extra_old_kind = None
                 return
+        change = rank.mode_changes[-1] if rank.mode_changes else None
+        if rank.switch_pending and rank.after_increment and not change.old_kind_paid:
+            # The controller switched before it counted the increment that the
+            # model counted just before the change
+            rank.debt -= self.refresh_unit(rank)
+            rank.after_increment = False
+            self._switch_mode(rank, change.cycle)
+            change.increment_dropped = True
+            return
         if command.name == "REFab" and self._in_recovery(command):
             return
         pending = " with the change of mode pending" if rank.switch_pending else ""

@@ -647,11 +647,21 @@ def test_owed_refab_paid_before_refsb_mode():
 
 def test_refsb_while_refab_is_owed_is_flagged():
     dev = mode_device()
-    step_to(dev, 45)
-    dev.set_refsb_mode(True, 45)
-    run(dev, [cmd(8 * 50, "REFsb", bank=0)])
+    step_to(dev, 75)
+    dev.set_refsb_mode(True, 75)
+    run(dev, [cmd(8 * 78, "REFsb", bank=0)])
     assert rules(dev) == ["refresh_kind"]
     assert dev.ranks[0].switch_pending
+
+
+def test_switch_before_the_controller_counted_the_increment():
+    dev = mode_device()
+    step_to(dev, 45)
+    dev.set_refsb_mode(True, 45)
+    run(dev, [cmd(8 * 56, "REFsb", bank=0)])
+    change = dev.ranks[0].mode_changes[0]
+    assert change.increment_dropped and change.switched == 45
+    assert dev.violations == [] and dev.debt(0) == 0
 
 
 def test_debt_counted_in_the_old_mode_until_paid():

@@ -25,9 +25,9 @@ PICK_AND_OUTPUT = 12
 
 # Cycles from a debt increment to the write as the model sees it. The write
 # reaches the controller about eight cycles later, after the controller's own
-# increment, and an urgent refresh at POSTPONE 1 takes about as long to reach
+# increment, and an urgent REFab at POSTPONE 1 takes longer than that to reach
 # the slots.
-CHANGE_AFTER_INCREMENT = 4
+CHANGE_AFTER_INCREMENT = 10
 
 CHANGE_ATTEMPTS = 3
 NEW_MODE_INTERVALS = 4
@@ -172,7 +172,7 @@ async def mode_change(dut, name, from_refsb, postpone, alert=False):
         change = rank.mode_changes[-1] if rank.mode_changes else None
         assert change is not None and change.cycle == changed, (
             f"subchannel {device.index} rank {index} saw no change of mode at cycle {changed}")
-        owing += change.debt > 0
+        owing += change.debt > 0 and not change.increment_dropped
         if change.switched is None:
             rows.append(f"{device.index:>10} {index:>4} {change.debt:>5} {change.old_kind_paid:>14} {'never':>13}")
             late.append(f"subchannel {device.index} rank {index} never switched")

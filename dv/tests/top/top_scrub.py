@@ -6,6 +6,7 @@ from pathlib import Path
 import cocotb
 from cocotb.triggers import ClockCycles
 
+from tb.vt_env import only_on
 from tb.vt_model import LINE_BYTES
 from tb.vt_traffic import Bench, RandomTraffic, SequentialTraffic, latency_report, named_seed
 
@@ -15,10 +16,6 @@ WEIGHTS = {"large": (256, 128, 256, 384, 512, 128, 256, 512), "small": (384, 128
 FIGURES = "scrub.txt"
 WARMUP_CYCLES = 1000
 BASELINE_CYCLES = 4000
-
-# The release of a write-queue entry reaches the arbiter's free count two
-# cycles after the entry is freed
-RELEASE_LAG = 2
 
 # A port's share of the port bandwidth may move this much further from its
 # weight's share when the scrubber runs
@@ -30,16 +27,16 @@ def offer_delay():
     return max(SCRUB_INTERVAL, 2)
 
 
-def wait_bound(wr_age_cap):
+def wait_bound(wr_age_cap, write_latency):
     """Scrub bound: overdue after SCRUB_INTERVAL, then every older write-queue entry leaves."""
-    return SCRUB_INTERVAL + wr_age_cap + 320 + RELEASE_LAG
+    return SCRUB_INTERVAL + wr_age_cap + 320 + write_latency
 
 
-def pass_bound(wr_age_cap, lines):
+def pass_bound(wait, wr_age_cap, lines):
     """A whole pass: every line offered and admitted in turn, a stop at the limit of
     outstanding scrub reads after each at worst, then the last reads returned."""
     leave = wr_age_cap + 320
-    return lines * (offer_delay() + wait_bound(wr_age_cap) + leave) + leave
+    return lines * (offer_delay() + wait + leave) + leave
 
 
 class ScrubWatch:
@@ -108,11 +105,13 @@ def row_hit_streams(bench, name, rng):
 
 
 @cocotb.test()
+@only_on("large")
 async def scrub_progress_under_full_queues(dut):
     await scrub_progress(dut, "scrub-full-queues", random_misses)
 
 
 @cocotb.test()
+@only_on("small")
 async def scrub_progress_under_row_hit_streams(dut):
     await scrub_progress(dut, "scrub-row-hits", row_hit_streams)
 
@@ -125,9 +124,10 @@ async def scrub_progress(dut, name, load):
     regs = env.regs
     weights = WEIGHTS[bench.build_name]
     wr_age_cap = (await env.reg_read("WR_AGE_CAP")) & 0xFFFF
+    write_latency = (await env.reg_read("PHY_CFG")) & 0xF
     lines_per_subchannel = (CAPACITY_MB << 20) // LINE_BYTES // build.subchannels
-    bound = wait_bound(wr_age_cap)
-    whole_pass = pass_bound(wr_age_cap, lines_per_subchannel)
+    bound = wait_bound(wr_age_cap, write_latency)
+    whole_pass = pass_bound(bound, wr_age_cap, lines_per_subchannel)
     env.watchdog(WARMUP_CYCLES + BASELINE_CYCLES + whole_pass + 20000)
 
     await env.reg_write("CAPACITY", CAPACITY_MB)
