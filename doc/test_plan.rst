@@ -743,24 +743,25 @@ refresh follows for about 1,530 cycles, the debt reaches 9 REFsb against 8,
 and the ranks switch about 2,490 cycles after the change against a bound of
 249. At ``POSTPONE`` 1 no change from REFsb mode meets a debt, because
 ``vt_refm`` keeps its timer running across a change and its refreshes run
-out of phase with the model's restarted timer. The small-build cases
-simulate 3,300 to 10,400 cycles and took at most 25 s each.
+out of phase with the model's restarted timer. A case that passes simulates
+3,500 to 5,200 cycles, and one that must try the change again up to 13,600.
+They took about 20 s each in the small build and 105 s in the large one on
+the shared machine.
 
 Patrol scrub under load
 -----------------------
 
 ``dv/tests/top/top_scrub.py`` measures the scrubber's progress while every
 port keeps admission busy, against the scrub bound of the specification
-(Patrol scrub): a line is admitted at most ``SCRUB_INTERVAL + WR_AGE_CAP +
-320 + PHY_CFG.WRLAT`` cycles after it is first offered, and a pass over ``N``
-lines within
-``N`` times the offer delay and that bound, plus the stops at the limit of
-outstanding scrub reads, each at most ``WR_AGE_CAP + 320`` cycles, and the
-return of the last reads. We count one stop after every line, which is the
-most there can be. ``CAPACITY`` is 1 MiB, so a pass covers 16,384 lines in
-the small build and 8,192 per subchannel in the large one, and
-``SCRUB_INTERVAL`` is 2. A line is then offered 2 cycles after the previous
-admission and its wait is bounded by 1,350 cycles.
+(Patrol scrub). A line is admitted at most ``SCRUB_INTERVAL + WR_AGE_CAP +
+320 + PHY_CFG.WRLAT`` cycles after it is first offered. A pass over ``N``
+lines takes at most ``N`` times the offer delay and that bound, plus the
+stops at the limit of outstanding scrub reads, each at most ``WR_AGE_CAP +
+320`` cycles, and the return of the last reads. We count one stop after every
+line, which is the most there can be. ``CAPACITY`` is 1 MiB, so a pass covers
+16,384 lines in the small build and 8,192 per subchannel in the large one,
+and ``SCRUB_INTERVAL`` is 2. A line is then offered 2 cycles after the
+previous admission and waits at most 1,350 cycles.
 
 The quanta are 384 and 128 in the small build and 256, 128, 256, 384, 512,
 128, 256 and 512 in the large one, and no port is limited by its byte rate.
@@ -782,7 +783,7 @@ read at least 1.
 With both queues full, a port whose request finds the queue short of its
 reserve waits, so the reserve rule rather than the quantum decides which
 port gets a freed entry. The shares then differ from the weights with the
-scrubber off already (57.6% and 42.4% against 75% and 25% in the small
+scrubber off already (57.7% and 42.3% against 75% and 25% in the small
 build). We therefore require that no port's share of the port bandwidth
 moves more than 2 points further from its weight's share when the scrubber
 runs.
@@ -792,17 +793,41 @@ runs.
 
    * - test
      - load
-   * - ``scrub_progress_under_full_queues``
+   * - ``scrub_progress_under_full_queues`` (large)
      - every port reads and writes full lines at random below the capacity
        (one write in three), 48 requests in flight, so both queues stay full
-   * - ``scrub_progress_under_row_hit_streams``
+   * - ``scrub_progress_under_row_hit_streams`` (small)
      - every port walks its own part of the capacity line by line (one
        write in four), 48 requests in flight. The reads are row hits and
        leave the read queue about as fast as they come, so some port has a
        read eligible in almost every cycle while the writes fill the write
        queue.
 
-RESULTS_SCRUB
+Each load runs on one build, because a whole pass takes 40,000 to 320,000
+cycles. On the current design both cases pass, so the scrubber does not
+starve under these loads: with both queues full, some cycles find every
+port waiting for its reserve, and the scrubber takes them.
+
+.. list-table:: Results on the current design
+   :header-rows: 1
+
+   * - test
+     - pass
+     - worst wait (bound 1,350)
+     - shares, scrubber off and on
+   * - ``scrub_progress_under_full_queues`` (large)
+     - 42,842 and 42,258 cycles, 5.2 cycles per line
+     - 449 and 530 cycles, mean 12.4 and 10.3
+     - port 4 (weight 21.1%) 13.4% and 19.2%. Every port but port 2 is
+       closer to its weight with the scrubber on, port 2 is 1.2 points
+       further. The ports' bandwidth falls from 41 to 19 bytes per cycle.
+   * - ``scrub_progress_under_row_hit_streams`` (small)
+     - 323,641 cycles, 19.8 cycles per line
+     - 979 cycles (line 3, right after ``SCRUB_EN``), mean 36.5
+     - 57.7% and 42.3%, then 59.8% and 40.2% (weights 75% and 25%)
+
+The large-build case took about 8 minutes and the small-build case about
+13 minutes on the shared machine.
 
 Results
 -------
