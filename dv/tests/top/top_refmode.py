@@ -94,7 +94,7 @@ async def mode_change(dut, name, from_refsb, postpone, alert=False):
     rng = random.Random(named_seed(name))
     await env.start(seed=named_seed(name))
 
-    # One pull-in at INIT_DONE starts the device model's timers with the
+    # One pull-in at INIT_DONE starts the device model's timers close to the
     # controller's, and leaves little credit for the traffic to use up
     await env.reg_write("REF_CFG", postpone | 1 << 4)
     await bench.init(ctrl={"REFSB_MODE": int(from_refsb), "RFM_COUNT": RFM_COUNT_FIELD},
