@@ -783,7 +783,7 @@ read at least 1.
 With both queues full, a port whose request finds the queue short of its
 reserve waits, so the reserve rule rather than the quantum decides which
 port gets a freed entry. The shares then differ from the weights with the
-scrubber off already (57.7% and 42.3% against 75% and 25% in the small
+scrubber off already (59.1% and 40.9% against 75% and 25% in the small
 build). We therefore require that no port's share of the port bandwidth
 moves more than 2 points further from its weight's share when the scrubber
 runs.
@@ -816,18 +816,18 @@ port waiting for its reserve, and the scrubber takes them.
      - worst wait (bound 1,350)
      - shares, scrubber off and on
    * - ``scrub_progress_under_full_queues`` (large)
-     - 42,842 and 42,258 cycles, 5.2 cycles per line
-     - 449 and 530 cycles, mean 12.4 and 10.3
-     - port 4 (weight 21.1%) 13.4% and 19.2%. Every port but port 2 is
-       closer to its weight with the scrubber on, port 2 is 1.2 points
-       further. The ports' bandwidth falls from 41 to 19 bytes per cycle.
+     - 49,401 and 34,614 cycles, 6.0 and 4.2 cycles per line
+     - 661 and 422 cycles, mean 13.7 and 8.7
+     - port 4 (weight 21.1%) 15.0% and 18.7%, every port closer to its
+       weight with the scrubber on. The ports' bandwidth falls from 26.2 to
+       21.0 bytes per cycle.
    * - ``scrub_progress_under_row_hit_streams`` (small)
-     - 323,641 cycles, 19.8 cycles per line
-     - 979 cycles (line 3, right after ``SCRUB_EN``), mean 36.5
-     - 57.7% and 42.3%, then 59.8% and 40.2% (weights 75% and 25%)
+     - 287,512 cycles, 17.5 cycles per line
+     - 1,006 cycles (line 6, right after ``SCRUB_EN``), mean 33.1
+     - 59.1% and 40.9%, then 60.3% and 39.7% (weights 75% and 25%)
 
-The large-build case took about 8 minutes and the small-build case about
-13 minutes on the shared machine.
+The large-build case took 325 s and the small-build case 380 s on the
+shared machine.
 
 Results
 -------
