@@ -735,15 +735,14 @@ traffic and two idle.
 Every case fails on both builds, and each is listed in
 ``dv/tests/known_failures.txt``. A change from REFab mode restates the
 debt at once as four REFsb per REFab, so ``vt_refm_chk`` stops the run on
-its debt bound (5 REFab owed at reset values, 1 at ``POSTPONE`` 1 in the
-large build) or the device model sees a REFsb while the REFab is owed (small
-build at ``POSTPONE`` 1). A change from REFsb mode with 3 REFsb owed
-restates them as one REFab, which waits for the REFab urgent level. No
-refresh follows for about 1,530 cycles, the debt reaches 9 REFsb against 8,
-and the ranks switch about 2,490 cycles after the change against a bound of
-249. At ``POSTPONE`` 1 no change from REFsb mode meets a debt, because
-``vt_refm`` keeps its timer running across a change and its refreshes run
-out of phase with the model's restarted timer. A case that passes simulates
+its debt bound (5 REFab owed at reset values, 1 at ``POSTPONE`` 1). A
+change from REFsb mode with 3 REFsb owed restates them as one REFab, which
+waits for the REFab urgent level. No refresh follows for about 1,530
+cycles, the debt reaches 9 REFsb against 8 (11 with alerts), and the ranks
+switch 2,390 to 2,510 cycles after the change against a bound of 249 (604
+with alerts). At ``POSTPONE`` 1 no change from REFsb mode meets a debt,
+because ``vt_refm`` keeps its timer running across a change and its
+refreshes run out of phase with the model's restarted timer. A case that passes simulates
 3,500 to 5,200 cycles, and one that must try the change again up to 13,600.
 They took about 20 s each in the small build and 105 s in the large one on
 the shared machine.
