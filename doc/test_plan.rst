@@ -742,10 +742,11 @@ cycles, the debt reaches 9 REFsb against 8 (11 with alerts), and the ranks
 switch 2,390 to 2,510 cycles after the change against a bound of 249 (604
 with alerts). At ``POSTPONE`` 1 no change from REFsb mode meets a debt,
 because ``vt_refm`` keeps its timer running across a change and its
-refreshes run out of phase with the model's restarted timer. A case that passes simulates
-3,500 to 5,200 cycles, and one that must try the change again up to 13,600.
-They took about 20 s each in the small build and 105 s in the large one on
-the shared machine.
+refreshes run out of phase with the model's restarted timer.
+
+Run to its end, a case simulates 3,500 to 5,200 cycles, or up to 13,600 when
+the change must be tried again, and took about 20 s in the small build and
+105 s in the large one on the shared machine.
 
 Patrol scrub under load
 -----------------------
