@@ -1050,9 +1050,12 @@ Every hole of the merged run is listed here with its reason.
    * - point and bins
      - reason
    * - ``top.refresh.mode_change``, all 5
-     - the run above predates the point. The ``top_refmode`` cases hit the
-       four bins outside self-refresh in their own runs. No case changes
-       the mode with a rank in self-refresh.
+     - the run above predates the point. In their own runs the
+       ``top_refmode`` cases hit to REFab owed and both bins not owed. The
+       cases that change to REFsb mode with a debt stop on ``vt_refm_chk``
+       before the coverage is written, so to REFsb owed is not hit on the
+       current design, and no case changes the mode with a rank in
+       self-refresh.
    * - ``top.ecc.scrub_read``, all 3
      - the run above predates the patrol scrubber. No merged run has been
        made since. In their own runs on both builds,
