@@ -98,6 +98,11 @@ totals, so the figures are given per build and merged.
    * - ``top.refresh.kind_timing``
      - REFab, REFsb x pulled in, due, postponed, urgent (8)
      - each refresh, by the debt owed just before it
+   * - ``top.refresh.mode_change``
+     - to REFsb owed, to REFsb not owed, to REFab owed, to REFab not owed,
+       in self-refresh
+     - each rank at a change of ``CTRL.REFSB_MODE``, by whether it owes
+       refreshes of the old mode (sampled by the device model)
    * - ``top.refresh.cadence_rfm``
      - one bin
      - an RFMab issued while no alert recovery runs, which only a cadence
@@ -777,6 +782,168 @@ size.
      - both builds
      - ``make elab``
 
+Refresh mode change
+-------------------
+
+``dv/tests/top/top_refmode.py`` changes ``CTRL.REFSB_MODE`` while every rank
+owes refreshes and checks the rule for a change (Refresh, under Refresh, ABO
+and power rules): a rank that owes refreshes pays them in the old mode as
+urgent refreshes, with its timer still running in the old mode, and switches
+once its debt is at or below zero. Its timer then restarts with the new
+interval and any credit is restated in the new mode.
+
+The device model follows each rank through the change. While the rank owes,
+it keeps the old mode's interval and expects refreshes of the old kind, and
+it switches at the refresh that pays the debt. It flags a refresh of the
+wrong kind for the mode in force and any debt above ``REF_CFG.POSTPONE``,
+counted in the mode in force. Two refreshes of the other kind are accepted.
+A REFab in REFsb mode belongs to an ABO recovery from the alert to the first
+ACT after its release. A refresh of the old kind may reach the slots up to
+24 cycles after the model has switched, because the controller sees the
+write about 8 cycles after the model does and may have picked that refresh
+before. The model's timers start at the first pulled-in refresh, a few
+cycles off the controller's, so when the change falls within 32 cycles of a
+debt increment the controller may owe one refresh more or less. One more
+refresh of the old kind is then accepted within the urgent latency after the
+switch, or a rank that the model counts one refresh in debt may switch
+without paying it.
+
+Every case commits ``T_REFI`` 320 cycles (above the 251-cycle ABO wait, so
+the window condition still holds) and keeps ``T_REFISB`` at 195. The init
+sequence runs with ``REF_CFG.PULLIN`` 1, so the one refresh pulled in at
+``INIT_DONE`` starts the model's timers with the controller's. ``PULLIN``
+is then set back to 8. Every port sends full-line random reads and writes
+to every rank (12 in flight per port in the large build, 32 in the small),
+so every rank holds queued entries and its refreshes are postponed. The
+write of ``CTRL`` is timed so that the model sees it 10 cycles after a debt
+increment, which the controller has then counted as well, and before an
+urgent REFab at ``POSTPONE`` 1 reaches the slots. Each rank must
+switch within the time of paying its debt at once, ``d`` owed refreshes
+taking ``d (ceil(T_WRP / 8) + ceil(T_RP / 8) + ceil(T / 8)) + 12`` cycles,
+where ``T`` is ``T_RFC`` or ``T_RFCSB`` of the old mode and 12 is the pick
+and output latency. One ABO recovery is added for each alert that overlaps
+the payment. The run then goes on for four intervals of the new mode under
+traffic and two idle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus
+     - checks
+   * - ``refab_to_refsb_at_postpone_1``, ``refsb_to_refab_at_postpone_1``
+     - ``POSTPONE`` 1, the change just after an increment. At ``POSTPONE``
+       1 an urgent refresh can beat the write, so a change that meets no
+       debt is changed back and tried again, up to three times.
+     - device-model kind and debt checks, a rank owing at the change, every
+       rank switched within the bound
+   * - ``refab_to_refsb_at_reset_postpone``,
+       ``refsb_to_refab_at_reset_postpone``
+     - ``REF_CFG`` at reset (``POSTPONE`` 8), the change once every rank
+       owes one refresh less than the urgent level (5 REFab or 3 REFsb)
+     - as above
+   * - ``refab_to_refsb_with_alert``, ``refsb_to_refab_with_alert``
+     - as at reset, with the device's alert threshold at 32, a two-row
+       hammer on port 0 and an alert forced as the write starts
+     - as above, and at least one alert raised
+
+Every case fails on both builds, and each is listed in
+``dv/tests/known_failures.txt``. A change from REFab mode restates the
+debt at once as four REFsb per REFab, so ``vt_refm_chk`` stops the run on
+its debt bound (5 REFab owed at reset values, 1 at ``POSTPONE`` 1). A
+change from REFsb mode with 3 REFsb owed restates them as one REFab, which
+waits for the REFab urgent level. No refresh follows for about 1,530
+cycles, the debt reaches 9 REFsb against 8 (11 with alerts), and the ranks
+switch 2,390 to 2,510 cycles after the change against a bound of 249 (604
+with alerts). At ``POSTPONE`` 1 no change from REFsb mode meets a debt,
+because ``vt_refm`` keeps its timer running across a change and its
+refreshes run out of phase with the model's restarted timer.
+
+Run to its end, a case simulates 3,500 to 5,200 cycles, or up to 13,600 when
+the change must be tried again, and took about 20 s in the small build and
+105 s in the large one on the shared machine.
+
+Patrol scrub under load
+-----------------------
+
+``dv/tests/top/top_scrub.py`` measures the scrubber's progress while every
+port keeps admission busy, against the scrub bound of the specification
+(Patrol scrub). A line is admitted at most ``SCRUB_INTERVAL + WR_AGE_CAP +
+320 + PHY_CFG.WRLAT`` cycles after it is first offered. A pass over ``N``
+lines takes at most ``N`` times the offer delay and that bound, plus the
+stops at the limit of outstanding scrub reads, each at most ``WR_AGE_CAP +
+320`` cycles, and the return of the last reads. We count one stop after every
+line, which is the most there can be. ``CAPACITY`` is 1 MiB, so a pass covers
+16,384 lines in the small build and 8,192 per subchannel in the large one,
+and ``SCRUB_INTERVAL`` is 2. A line is then offered 2 cycles after the
+previous admission and waits at most 1,350 cycles.
+
+The quanta are 384 and 128 in the small build and 256, 128, 256, 384, 512,
+128, 256 and 512 in the large one, and no port is limited by its byte rate.
+After a warm-up of 1,000 cycles each port's bandwidth (bytes of completed
+reads and writes) is measured for 4,000 cycles with the scrubber off. The
+scrubber is then enabled and runs one whole pass, and the bandwidth is
+measured again over the pass.
+
+``SCRUB_ADDR`` of each subchannel is read back to back, one read every 26
+cycles or so (alternating between the subchannels in the large build). The
+register holds a line from the admission of its predecessor to its own, so
+the time between the polls that first see two values, less the offer delay,
+is the wait of the line, within one poll interval. The case fails as soon as
+a value is held longer than the offer delay and the bound, and when the pass
+(from the write of ``CTRL.SCRUB_EN`` to the first poll that sees
+``SCRUB_ADDR`` wrap) takes longer than its bound. ``SCRUB_PASS`` must then
+read at least 1.
+
+With both queues full, a port whose request finds the queue short of its
+reserve waits, so the reserve rule rather than the quantum decides which
+port gets a freed entry. The shares then differ from the weights with the
+scrubber off already (59.1% and 40.9% against 75% and 25% in the small
+build). We therefore require that no port's share of the port bandwidth
+moves more than 2 points further from its weight's share when the scrubber
+runs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - load
+   * - ``scrub_progress_under_full_queues`` (large)
+     - every port reads and writes full lines at random below the capacity
+       (one write in three), 48 requests in flight, so both queues stay full
+   * - ``scrub_progress_under_row_hit_streams`` (small)
+     - every port walks its own part of the capacity line by line (one
+       write in four), 48 requests in flight. The reads are row hits and
+       leave the read queue about as fast as they come, so some port has a
+       read eligible in almost every cycle while the writes fill the write
+       queue.
+
+Each load runs on one build, because a whole pass takes 40,000 to 320,000
+cycles. On the current design both cases pass, so the scrubber does not
+starve under these loads: with both queues full, some cycles find every
+port waiting for its reserve, and the scrubber takes them.
+
+.. list-table:: Results on the current design
+   :header-rows: 1
+
+   * - test
+     - pass
+     - worst wait (bound 1,350)
+     - shares, scrubber off and on
+   * - ``scrub_progress_under_full_queues`` (large)
+     - 49,401 and 34,614 cycles, 6.0 and 4.2 cycles per line
+     - 661 and 422 cycles, mean 13.7 and 8.7
+     - port 4 (weight 21.1%) 15.0% and 18.7%, every port closer to its
+       weight with the scrubber on. The ports' bandwidth falls from 26.2 to
+       21.0 bytes per cycle.
+   * - ``scrub_progress_under_row_hit_streams`` (small)
+     - 287,512 cycles, 17.5 cycles per line
+     - 1,006 cycles (line 6, right after ``SCRUB_EN``), mean 33.1
+     - 59.1% and 40.9%, then 60.3% and 39.7% (weights 75% and 25%)
+
+The large-build case took 325 s and the small-build case 380 s on the
+shared machine.
+
 Results
 -------
 
@@ -997,6 +1164,13 @@ Every hole of the merged run is listed here with its reason.
 
    * - point and bins
      - reason
+   * - ``top.refresh.mode_change``, all 5
+     - the run above predates the point. In their own runs the
+       ``top_refmode`` cases hit to REFab owed and both bins not owed. The
+       cases that change to REFsb mode with a debt stop on ``vt_refm_chk``
+       before the coverage is written, so to REFsb owed is not hit on the
+       current design, and no case changes the mode with a rank in
+       self-refresh.
    * - ``top.ecc.scrub_read``, all 3
      - the run above predates the patrol scrubber. No merged run has been
        made since. In their own runs on both builds,
