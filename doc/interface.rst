@@ -828,11 +828,9 @@ Refresh
    mode the debt rises by one every ``T_REFI`` cycles and each REFab pays one.
    In REFsb mode (``CTRL.REFSB_MODE``) the debt rises by one every
    ``T_REFISB`` cycles and each REFsb pays one, the bank index walking 0, 1,
-   2, 3. When ``CTRL.REFSB_MODE`` changes, every rank's timer restarts with
-   the new interval and its debt is restated in the new mode in the same
-   cycle, as four REFsb per REFab or one REFab per four REFsb rounded up. A
-   refresh of the old kind picked before the change pays what it covers, and
-   a REFab restarts the REFsb bank walk at index 0.
+   2, 3. A REFab restarts the REFsb bank walk at index 0. The debt is always
+   counted in refreshes of the rank's own mode, which follows
+   ``CTRL.REFSB_MODE`` as described under refresh mode change below.
 
    A rank with no queued entry takes a refresh as soon as one is due, and
    pulls refreshes in while the debt is above ``-REF_CFG.PULLIN``. A rank in
@@ -846,9 +844,10 @@ Refresh
    between the urgent level and one below it. The postponed refreshes are
    paid once the rank has no queued entry. A rank that is closed while its
    entries wait, for example right after an urgent REFab, does not take the
-   rest of its debt ahead of them. The one refresh owed at SRX is the
+   rest of its debt ahead of them. The one refresh owed at SRX is one
    exception. It is requested at once, entries queued or not, because the
-   rank leaves self-refresh with its banks closed. The urgent level sits
+   rank leaves self-refresh with its banks closed. The debt owed at a change
+   of refresh mode is the other (see refresh mode change). The urgent level sits
    below the critical level defined next, by one refresh in REFab mode and
    two in REFsb mode. Under steady traffic a recovery during which the debt
    rises can therefore have to fit a refresh of its own.
@@ -876,9 +875,42 @@ Refresh
    ``T_RFM``. The bound therefore needs ``T_WRP + T_RP + T_RFM`` in cycles,
    plus 72 cycles for the window and 12 for pick and output latency, to be
    shorter than one interval in REFab mode and two intervals in REFsb mode.
-   With the reset values the wait is 251 cycles, against 780 and 390. A
-   timing commit holds refreshes for its own bound, so a commit that meets
-   an alert is not covered by this condition.
+   With ``REF_CFG.POSTPONE`` below 3 the REFsb critical level is the limit
+   itself, so one REFsb interval must cover the wait. With the reset values
+   the wait is 251 cycles, against 780 and 390. A timing commit holds
+   refreshes for its own bound, so a commit that meets an alert is not
+   covered by this condition.
+
+Refresh mode change
+   Every rank follows a change of ``CTRL.REFSB_MODE`` on its own, starting
+   one cycle after the write. A rank that owes refreshes first pays them in
+   its old mode. Each refresh it owes is requested at once as an urgent
+   refresh of the old kind, whether entries for the rank are queued or not,
+   and its timer keeps running with the old interval meanwhile. The rank
+   switches in the first cycle that begins with its debt at or below zero,
+   which is the first cycle of the change if it owes nothing. At the switch
+   its timer restarts with the new interval (``T_REFI`` or ``T_REFISB``) and
+   its credit is restated in the new mode: n REFab of credit become 4n
+   REFsb, and m REFsb of credit become floor(m / 4) REFab. A tick of the old
+   timer in the switch cycle is dropped. The debt therefore never exceeds
+   ``REF_CFG.POSTPONE`` across a change, whatever was owed.
+
+   For example, a rank under traffic in REFab mode at the reset values owes
+   6 REFab when ``REFSB_MODE`` is set. It takes six urgent REFab back to back
+   and then starts REFsb mode with no debt, so its first REFsb is due
+   ``T_REFISB`` later and urgent after four intervals. Restating the debt at
+   once would have made it 24 REFsb against a limit of 8. An idle rank at
+   -3 REFab switches at once to -12 REFsb, and a rank at -3 REFsb switches
+   to REFab with no credit.
+
+   A refresh of the old kind that the scheduler picked before the switch and
+   issued after it pays what it covers: four REFsb for a REFab, and nothing
+   in REFab mode for a REFsb. Alerts around a change are served as usual,
+   the RFMs first. Inside a recovery only a critical refresh goes, and the
+   debt left is paid after ACTs resume, still in the old mode and with a
+   claim on the rank (an owed REFsb ahead of a change is never a catch-up
+   REFsb). A rank in self-refresh at the change keeps its old mode until
+   SRX, takes the one refresh owed at SRX in that mode and then switches.
 
 ALERT_n and ABO
    When ``alert_n`` is seen low, every ACT and every refresh start of the

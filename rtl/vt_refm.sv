@@ -6,7 +6,9 @@
 // In REFsb mode the refreshes owed after an alert's RFMs are paid as catch-up
 // REFsb, which claim only their bank index and let latency-class reads go first.
 // A critical debt is paid inside a recovery with REFab in both modes, because
-// back-to-back alerts can leave room for only one refresh per RFM.
+// back-to-back alerts can leave room for only one refresh per RFM. Each rank
+// follows a change of REFSB_MODE on its own, once it has paid its debt in the
+// old mode (see vt_refm_rank).
 module vt_refm
   import vt_pkg::*;
 #(
@@ -58,12 +60,11 @@ module vt_refm
     CLASS_URGENT = 2'd2
   } vt_ref_class_e;
 
-  logic signed   [   DEBT_W-1:0]             urgent_next;
-  logic          [   DEBT_W-1:0]             urgent_margin;
-  logic signed   [   DEBT_W-1:0]             critical_next;
-  logic          [   DEBT_W-1:0]             critical_margin;
-  logic signed   [   DEBT_W-1:0]             floor_next;
-  logic          [    CYC_W-1:0]             interval;
+  logic signed   [   DEBT_W-1:0]             urgent_ab;
+  logic signed   [   DEBT_W-1:0]             urgent_sb;
+  logic signed   [   DEBT_W-1:0]             critical_ab;
+  logic signed   [   DEBT_W-1:0]             critical_sb;
+  logic signed   [   DEBT_W-1:0]             floor_level;
   logic          [  CLOSE_W-1:0]             window_spent;
   logic          [    CYC_W-1:0]             drain_budget;
   logic          [    CYC_W-1:0]             drain_len;
@@ -73,7 +74,8 @@ module vt_refm
   logic          [NUM_RANKS-1:0]             refresh_issued;
   logic                                      refab_issued;
   logic                                      refsb_mode;
-  logic                                      mode_switch;
+  logic          [NUM_RANKS-1:0]             rank_refsb;
+  logic          [NUM_RANKS-1:0]             changing;
   logic          [NUM_RANKS-1:0]             due;
   logic          [NUM_RANKS-1:0]             urgent;
   logic          [NUM_RANKS-1:0]             pull;
@@ -111,26 +113,22 @@ module vt_refm
 
   // Refresh mode and debt levels
   // Every output to the scheduler must stay clear of cfg, so we keep our own
-  // copy of REFSB_MODE and a switch takes effect one cycle after the write.
-  // The ranks compare their next debt with the next levels, so the debt and
-  // its levels change units in the same cycle.
-  assign mode_switch     = cfg.refsb_mode != refsb_mode;
-  assign urgent_margin   = DEBT_W'(cfg.refsb_mode ? URGENT_MARGIN_SB : URGENT_MARGIN_AB);
-  assign critical_margin = DEBT_W'(cfg.refsb_mode ? CRITICAL_MARGIN_SB : CRITICAL_MARGIN_AB);
-  assign urgent_next     = postpone_less(DEBT_W'(cfg.ref_postpone), urgent_margin);
-  assign critical_next   = postpone_less(DEBT_W'(cfg.ref_postpone), critical_margin);
-  assign floor_next      = -DEBT_W'(cfg.ref_pullin);
+  // copy of REFSB_MODE as the ranks' target mode, one cycle after the write.
+  // The ranks compare their next debt with the levels of their next mode.
+  assign urgent_ab   = postpone_less(DEBT_W'(cfg.ref_postpone), DEBT_W'(URGENT_MARGIN_AB));
+  assign urgent_sb   = postpone_less(DEBT_W'(cfg.ref_postpone), DEBT_W'(URGENT_MARGIN_SB));
+  assign critical_ab = postpone_less(DEBT_W'(cfg.ref_postpone), DEBT_W'(CRITICAL_MARGIN_AB));
+  assign critical_sb = postpone_less(DEBT_W'(cfg.ref_postpone), DEBT_W'(CRITICAL_MARGIN_SB));
+  assign floor_level = -DEBT_W'(cfg.ref_pullin);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       refsb_mode   <= 1'b0;
-      interval     <= '0;
       window_spent <= '0;
       drain_budget <= '0;
       drain_len    <= '0;
     end else begin
       refsb_mode <= cfg.refsb_mode;
-      interval   <= cfg.refsb_mode ? cfg.timing.t_refisb_cyc : cfg.timing.t_refi_cyc;
 
       // Drain window cut so that alert latency, the last WR recovery and tRP fit the window
       window_spent <= CLOSE_W'((cfg.timing.t_wrp + TCK_W'(PHASES - 1)) >> PHASE_W) +
@@ -185,15 +183,20 @@ module vt_refm
         .clk           (clk),
         .rst_n         (rst_n),
         .enable        (enable),
-        .interval      (interval),
-        .refsb_mode    (refsb_mode),
-        .mode_switch   (mode_switch),
+        .t_refi        (cfg.timing.t_refi_cyc),
+        .t_refisb      (cfg.timing.t_refisb_cyc),
+        .target_mode   (refsb_mode),
+        .target_next   (cfg.refsb_mode),
         .self_refresh  (self_refresh[r]),
         .refresh_issued(refresh_issued[r]),
         .refab_issued  (refab_issued),
-        .urgent_next   (urgent_next),
-        .critical_next (critical_next),
-        .floor_next    (floor_next),
+        .urgent_ab     (urgent_ab),
+        .urgent_sb     (urgent_sb),
+        .critical_ab   (critical_ab),
+        .critical_sb   (critical_sb),
+        .floor_level   (floor_level),
+        .refsb_mode    (rank_refsb[r]),
+        .changing      (changing[r]),
         .debt          (debt[r]),
         .due           (due[r]),
         .urgent        (urgent[r]),
@@ -207,11 +210,12 @@ module vt_refm
         !maint.commit_hold;
     assign pull[r] = !maint.rank_demand[r] && above_floor[r];
 
-    // Catch-up from the alert until the debt is paid
+    // Catch-up from the alert until the debt is paid. A rank that owes refreshes
+    // ahead of a mode change pays them as claimed urgent refreshes instead.
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         catch_up_q[r] <= 1'b0;
-      end else if (!enable || !refsb_mode || mode_switch || !due[r]) begin
+      end else if (!enable || !rank_refsb[r] || changing[r] || !due[r]) begin
         catch_up_q[r] <= 1'b0;
       end else if (abo_active) begin
         catch_up_q[r] <= served[r];
@@ -242,7 +246,8 @@ module vt_refm
     // Once an urgent REFab has closed the rank, any request would be paid at
     // once, and the whole debt would go back to back ahead of the waiting
     // traffic. The refresh owed at SRX still goes, because the rank leaves
-    // self-refresh closed.
+    // self-refresh closed, and so does the debt ahead of a mode change, which
+    // the rank flags as urgent.
     assign owed[r] = abo_active ? critical[r] :
         (urgent[r] || catch_up[r] || (srx_owed[r] && due[r]) ||
          (due[r] && !maint.rank_demand[r]));
@@ -330,7 +335,7 @@ module vt_refm
     maint.ref_req         = '0;
     maint.ref_req.valid   = req_valid && !alert_stop && !maint.commit_hold;
     maint.ref_req.slot    = MAINT_ROW;
-    maint.ref_req.row_cmd = (refsb_mode && !abo_active) ? ROW_REFSB : ROW_REFAB;
+    maint.ref_req.row_cmd = (rank_refsb[req_rank] && !abo_active) ? ROW_REFSB : ROW_REFAB;
     maint.ref_req.rank    = req_rank;
     maint.ref_req.bank    = sb_bank[req_rank];
     maint.ref_urgent      = req_urgent && !alert_stop && !maint.commit_hold;

@@ -1,4 +1,8 @@
-// Refresh interval timer, debt, debt levels and REFsb bank index of one rank
+// Refresh interval timer, debt, debt levels, refresh mode and REFsb bank index of one rank.
+// The rank keeps its own refresh mode. When REFSB_MODE changes, the rank pays what
+// it owes in its old mode first, as urgent refreshes, and switches in the first
+// cycle its debt is at or below zero. The switch restarts the timer with the new
+// interval and restates the credit in refreshes of the new mode.
 module vt_refm_rank
   import vt_pkg::*;
 #(
@@ -7,15 +11,20 @@ module vt_refm_rank
     input  logic                     clk,
     input  logic                     rst_n,
     input  logic                     enable,
-    input  logic        [ CYC_W-1:0] interval,
-    input  logic                     refsb_mode,
-    input  logic                     mode_switch,
+    input  logic        [ CYC_W-1:0] t_refi,
+    input  logic        [ CYC_W-1:0] t_refisb,
+    input  logic                     target_mode,
+    input  logic                     target_next,
     input  logic                     self_refresh,
     input  logic                     refresh_issued,
     input  logic                     refab_issued,
-    input  logic signed [DEBT_W-1:0] urgent_next,
-    input  logic signed [DEBT_W-1:0] critical_next,
-    input  logic signed [DEBT_W-1:0] floor_next,
+    input  logic signed [DEBT_W-1:0] urgent_ab,
+    input  logic signed [DEBT_W-1:0] urgent_sb,
+    input  logic signed [DEBT_W-1:0] critical_ab,
+    input  logic signed [DEBT_W-1:0] critical_sb,
+    input  logic signed [DEBT_W-1:0] floor_level,
+    output logic                     refsb_mode,
+    output logic                     changing,
     output logic signed [DEBT_W-1:0] debt,
     output logic                     due,
     output logic                     urgent,
@@ -34,42 +43,61 @@ module vt_refm_rank
   localparam logic signed [SUM_W-1:0] SB_ROUND = SUM_W'(3);
   localparam logic signed [SUM_W-1:0] SUM_ONE = SUM_W'(1);
 
+  logic        [ CYC_W-1:0] interval;
   logic        [ CYC_W-1:0] elapsed;
   logic                     tick;
   logic                     self_refresh_q;
   logic                     srx;
+  logic                     switch_now;
+  logic                     mode_d;
+  logic                     changing_d;
   logic signed [ SUM_W-1:0] payment;
   logic signed [ SUM_W-1:0] credit;
   logic signed [ SUM_W-1:0] debt_sum;
   logic signed [ SUM_W-1:0] scaled;
   logic signed [DEBT_W-1:0] debt_next;
   logic signed [DEBT_W-1:0] debt_d;
+  logic signed [DEBT_W-1:0] urgent_level;
+  logic signed [DEBT_W-1:0] critical_level;
 
-  // Interval timer
-  assign tick = enable && !self_refresh && ({1'b0, elapsed} + 1'b1 >= {1'b0, interval});
-  assign srx  = self_refresh_q && !self_refresh;
+  // Mode switch
+  // Every term is a register, so the switch stays off the debt's long path. A
+  // rank in self-refresh, or in its SRX cycle, keeps its mode until the refresh
+  // owed at SRX is paid.
+  assign changing   = refsb_mode != target_mode;
+  assign srx        = self_refresh_q && !self_refresh;
+  assign switch_now = changing && !due && !self_refresh && !self_refresh_q;
+  assign mode_d     = switch_now ? target_mode : refsb_mode;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      refsb_mode     <= 1'b0;
+      interval       <= '0;
+      self_refresh_q <= 1'b0;
+    end else begin
+      refsb_mode     <= mode_d;
+      interval       <= mode_d ? t_refisb : t_refi;
+      self_refresh_q <= self_refresh;
+    end
+  end
+
+  // Interval timer, restarted by the switch
+  assign tick = enable && !self_refresh && !switch_now &&
+      ({1'b0, elapsed} + 1'b1 >= {1'b0, interval});
 
   always_ff @(posedge clk) begin
     if (!rst_n || !enable) begin
       elapsed <= '0;
-    end else if (self_refresh || srx || tick) begin
+    end else if (self_refresh || srx || tick || switch_now) begin
       elapsed <= '0;
     end else begin
       elapsed <= elapsed + 1'b1;
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      self_refresh_q <= 1'b0;
-    end else begin
-      self_refresh_q <= self_refresh;
-    end
-  end
-
-  // Debt in refreshes of the current mode
-  // A refresh of the other kind, picked before a mode change, pays what it
-  // covers: four REFsb for a REFab, and nothing in REFab mode for a REFsb
+  // Debt in refreshes of the rank's mode
+  // A refresh of the other kind, picked before a switch, pays what it covers:
+  // four REFsb for a REFab, and nothing in REFab mode for a REFsb
   always_comb begin
     payment = '0;
     if (refresh_issued) begin
@@ -81,14 +109,14 @@ module vt_refm_rank
   assign credit   = tick ? SUM_ONE : '0;
   assign debt_sum = SUM_W'(debt) + credit - payment;
 
-  // A mode switch restates the next debt in the new mode, so the debt and the
-  // levels change units in the same cycle. Going to REFab we round up, so owed
-  // REFsb are never dropped and only pulled-in credit is lost.
+  // The switch comes with the debt at or below zero, so it restates credit only.
+  // n REFab become 4n REFsb, and m REFsb become floor(m / 4) REFab, which is
+  // the negative sum rounded up.
   always_comb begin
     scaled = debt_sum;
-    if (mode_switch && !refsb_mode) begin
+    if (switch_now && !refsb_mode) begin
       scaled = debt_sum <<< 2;
-    end else if (mode_switch) begin
+    end else if (switch_now) begin
       scaled = (debt_sum + SB_ROUND) >>> 2;
     end
   end
@@ -106,6 +134,12 @@ module vt_refm_rank
     else debt_d = debt_next;
   end
 
+  // Levels of the next cycle's mode. While a change waits for the debt, every
+  // owed refresh is urgent.
+  assign changing_d     = mode_d != target_next;
+  assign urgent_level   = changing_d ? DEBT_ONE : (mode_d ? urgent_sb : urgent_ab);
+  assign critical_level = mode_d ? critical_sb : critical_ab;
+
   // The level flags are compared a cycle ahead, from the next debt and the
   // next levels, to keep the compares off the request paths
   always_ff @(posedge clk) begin
@@ -118,9 +152,9 @@ module vt_refm_rank
     end else begin
       debt        <= debt_d;
       due         <= debt_d >= DEBT_ONE;
-      urgent      <= debt_d >= urgent_next;
-      critical    <= debt_d >= critical_next;
-      above_floor <= debt_d > floor_next;
+      urgent      <= debt_d >= urgent_level;
+      critical    <= debt_d >= critical_level;
+      above_floor <= debt_d > floor_level;
     end
   end
 

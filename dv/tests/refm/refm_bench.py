@@ -66,7 +66,10 @@ class Bench:
         for _ in range(4):
             await RisingEdge(dut.clk)
         dut.rst_n.value = 1
-        await RisingEdge(dut.clk)
+        # The init sequence takes a while after reset, and every rank has taken
+        # the reset value of REFSB_MODE on to the configured one by its end
+        for _ in range(4):
+            await RisingEdge(dut.clk)
         self.enable = 1
 
     def set_cfg(self, **changes):

@@ -12,6 +12,11 @@ latency-class read holds a bank of the next index (below the critical level).
 Inside a recovery only a critical refresh goes (a REFab in both modes), ahead of
 the rank's next RFM or before ACTs resume. An RFMab still in its tRFM when an
 alert is seen is the rank's first RFM for that alert.
+Each rank has its own refresh mode. When REFSB_MODE changes, a rank that owes
+refreshes pays them in its old mode, all urgent, and switches in the first cycle
+its debt is at or below zero: its timer restarts and its credit is restated
+(n REFab become 4n REFsb, m REFsb become floor(m / 4) REFab). A rank in
+self-refresh switches after the refresh owed at SRX.
 """
 
 from dataclasses import dataclass, field
@@ -146,9 +151,12 @@ class RefmModel:
         self.catch_up = [False] * nranks
         self.lat_passed = [False] * nranks
         self.enabled = False
-        # The unit takes CTRL.REFSB_MODE one cycle after it changes
+        # The unit takes CTRL.REFSB_MODE one cycle after it changes, and each
+        # rank follows it once its debt is paid
         self.refsb_mode = cfg.refsb_mode
         self.refsb_mode_next = cfg.refsb_mode
+        self.mode = [cfg.refsb_mode] * nranks
+        self.switches = [[] for _ in range(nranks)]
         self.stats = Stats(refs=[0] * nranks, ref_debt_at_issue=[[] for _ in range(nranks)],
                            min_debt=[0] * nranks, max_debt=[0] * nranks,
                            rfms=[0] * nranks)
@@ -158,17 +166,25 @@ class RefmModel:
             self.log.error("cycle %d: %s", cyc, msg)
         self.errors.append((cyc, msg))
 
-    def rescale(self, debt):
-        """Debt after a mode change: one REFab is four REFsb, owed REFsb round up."""
-        if self.refsb_mode:
+    @staticmethod
+    def restate(debt, to_refsb):
+        """Credit (debt at or below zero) in the new mode: n REFab are 4n REFsb,
+        m REFsb are floor(m / 4) REFab."""
+        if to_refsb:
             return 4 * debt
         return -((-debt) // 4)
 
-    def urgent_level(self):
-        return self.cfg.urgent_level_in(self.refsb_mode)
+    def changing(self, r):
+        return self.mode[r] != self.refsb_mode
 
-    def critical_level(self):
-        return self.cfg.critical_level_in(self.refsb_mode)
+    def urgent_level(self, r):
+        """Ahead of a mode change every owed refresh is urgent."""
+        if self.changing(r):
+            return 1
+        return self.cfg.urgent_level_in(self.mode[r])
+
+    def critical_level(self, r):
+        return self.cfg.critical_level_in(self.mode[r])
 
     # Refresh wants, from the specification
     def due(self, r):
@@ -182,7 +198,7 @@ class RefmModel:
         except the one owed at SRX. A catch-up REFsb is urgent."""
         if self.pull_ok(r, demand):
             return True
-        return self.due(r) and (not demand[r] or self.debt[r] >= self.urgent_level()
+        return self.due(r) and (not demand[r] or self.debt[r] >= self.urgent_level(r)
                                 or self.catching(r) or self.srx_owed[r])
 
     def avail(self, r):
@@ -197,7 +213,7 @@ class RefmModel:
         return a.served[r] and not a.first_rfm[r] and not a.ref_first[r]
 
     def critical(self, r):
-        return self.debt[r] >= self.critical_level()
+        return self.debt[r] >= self.critical_level(r)
 
     def ref_critical(self, r):
         return self.critical(r) and self.avail(r) and not self.commit
@@ -217,7 +233,7 @@ class RefmModel:
         a = self.abo
         # With every rank in self-refresh there is no RFM to wait for
         none_served = not any(a.served[r] and not self.sr[r] for r in range(self.n))
-        owed = any(self.ref_critical(r) and self.prev_debt[r] >= self.critical_level()
+        owed = any(self.ref_critical(r) and self.prev_debt[r] >= self.critical_level(r)
                    and a.served[r] for r in range(self.n))
         return (self.rfms_done() and a.high_since and alert_n
                 and (a.last_issue >= 0 or none_served) and k >= a.rfm_end and not owed)
@@ -246,13 +262,7 @@ class RefmModel:
         commit = inp.get("commit_hold", 0)
         self.commit = commit
 
-        # A mode change restates the debt in refreshes of the new mode, one
-        # cycle after the configuration changed
-        if self.refsb_mode_next != self.refsb_mode:
-            self.refsb_mode = self.refsb_mode_next
-            self.debt = [self.rescale(d) for d in self.debt]
-            self.prev_debt = [self.rescale(d) for d in self.prev_debt]
-            self.catch_up = [False] * n
+        self.refsb_mode = self.refsb_mode_next
         self.refsb_mode_next = cfg.refsb_mode
 
         if not enable:
@@ -263,6 +273,7 @@ class RefmModel:
             self.catch_up = [False] * n
             self.lat_passed = [False] * n
             self.srx_owed = [False] * n
+            self.mode = [self.refsb_mode] * n
             return
         self.enabled = True
 
@@ -352,7 +363,7 @@ class RefmModel:
                 if not (self.due(r) or self.pull_ok(r, demand)):
                     self.error(k, f"refresh requested for rank {r} at debt {self.debt[r]} "
                                   f"with demand {demand[r]}")
-                want_cmd = ROW["REFSB"] if self.refsb_mode and not abo_on else ROW["REFAB"]
+                want_cmd = ROW["REFSB"] if self.mode[r] and not abo_on else ROW["REFAB"]
                 if out["ref_req_cmd"] != want_cmd:
                     self.error(k, f"refresh request type {out['ref_req_cmd']}")
                 if want_cmd == ROW["REFSB"] and out["ref_req_bank"] != self.sb_index[r]:
@@ -360,7 +371,7 @@ class RefmModel:
                 if self.lat_first(r, lat_wait):
                     self.error(k, f"REFsb requested for rank {r} index {self.sb_index[r]} while a "
                                   "latency-class read waits there")
-                urgent = self.debt[r] >= self.urgent_level() or self.catching(r) or abo_on
+                urgent = self.debt[r] >= self.urgent_level(r) or self.catching(r) or abo_on
                 if demand[r] and not urgent and not self.srx_owed[r]:
                     self.error(k, f"refresh requested for rank {r} at debt {self.debt[r]} "
                                   "below the urgent level while traffic waits")
@@ -375,7 +386,7 @@ class RefmModel:
             if cmd in (ROW["REFAB"], ROW["REFSB"]) and rank == r:
                 # The request drops in the cycle its refresh is issued
                 continue
-            urgent = self.debt[r] >= self.urgent_level()
+            urgent = self.debt[r] >= self.urgent_level(r)
             wants = self.requestable(r, demand)
             if self.avail(r) and not hold(r) and wants and not self.lat_first(r, lat_wait):
                 any_want = True
@@ -460,6 +471,7 @@ class RefmModel:
 
         # Commands issued in this cycle
         sr_before = list(self.sr)
+        debt_before = list(self.debt)
         due_before = [self.due(r) for r in range(n)]
         catching_before = [self.catching(r) for r in range(n)]
         index_before = list(self.sb_index)
@@ -487,22 +499,30 @@ class RefmModel:
             elif no_abo and not lat_wait[r][index_before[r]]:
                 self.lat_passed[r] = True
         for r in range(n):
-            if not self.refsb_mode or not due_before[r]:
+            if not self.mode[r] or self.changing(r) or not due_before[r]:
                 self.catch_up[r] = False
             elif a is not None and k > a.seen:
                 self.catch_up[r] = a.served[r]
 
-        # Timers and idle counters for the next cycle
+        # Timers and idle counters for the next cycle. A rank switches mode in a
+        # cycle that starts with its debt at or below zero, and the switch
+        # restarts its timer.
         self.prev_debt = list(self.debt)
         for r in range(n):
-            if self.srx_at[r] == k:
+            if (self.changing(r) and debt_before[r] <= 0 and not sr_before[r]
+                    and self.srx_at[r] != k):
+                self.mode[r] = self.refsb_mode
+                self.debt[r] = self.restate(self.debt[r], self.mode[r])
+                self.count[r] = 0
+                self.switches[r].append(k)
+            elif self.srx_at[r] == k:
                 self.debt[r] = 1
                 self.count[r] = 0
                 self.srx_at[r] = None
                 self.srx_owed[r] = True
             elif not sr_before[r]:
                 self.count[r] += 1
-                if self.count[r] >= cfg.interval_in(self.refsb_mode):
+                if self.count[r] >= cfg.interval_in(self.mode[r]):
                     self.count[r] = 0
                     self.debt[r] += 1
             else:
@@ -534,10 +554,10 @@ class RefmModel:
             self.stats.ref_debt_at_issue[r].append(self.debt[r])
             # A refresh of the other kind, picked before a mode change, pays
             # what it covers: four REFsb for a REFab, nothing in REFab mode for a REFsb
-            own = (cmd == ROW["REFSB"]) == bool(self.refsb_mode)
+            own = (cmd == ROW["REFSB"]) == bool(self.mode[r])
             if own:
                 self.debt[r] -= 1
-            elif self.refsb_mode:
+            elif self.mode[r]:
                 self.debt[r] -= 4
             self.stats.refs[r] += 1
             if own and self.debt[r] < -cfg.ref_pullin:

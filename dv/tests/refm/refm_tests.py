@@ -71,36 +71,265 @@ async def refsb_idle_pullin(dut):
 
 
 @cocotb.test()
-async def refresh_mode_change(dut):
-    """REFSB_MODE set after REFab pull-ins: the debt is restated as four REFsb per REFab."""
+async def mode_change_restates_credit(dut):
+    """Idle ranks with pulled-in credit switch at once: three REFab of credit become
+    twelve REFsb, and the timer restarts with T_REFISB."""
     bench = await started(dut, t_refi_cyc=400, t_refisb_cyc=100, ref_pullin=3)
     await bench.run(600)
     assert bench.model.debt == [-3] * bench.n, bench.model.debt
     assert all(bench.count(ROW["REFAB"], r) == 4 for r in range(bench.n))
 
-    # Twelve REFsb are already paid, so the next one waits until the debt is back above -3
-    # The unit takes the new mode one cycle after the write
+    # The unit takes the new mode one cycle after the write and switches in the next
     bench.set_cfg(refsb_mode=1)
-    await bench.run(2)
-    assert all(d in (-12, -11) for d in bench.model.debt), bench.model.debt
-    switch = bench.cycle
-    await bench.run(750)
+    await bench.run(3)
+    assert bench.model.debt == [-12] * bench.n, bench.model.debt
+    switch = [s[-1] for s in bench.model.switches]
+    # Nine intervals bring the debt back to -3, and the tenth REFsb is the first pull-in
+    await bench.run(100 * 9 - 5)
     assert bench.count(ROW["REFSB"]) == 0, "REFsb pulled in past -PULLIN after the mode change"
-    await bench.run(100 * 14)
-    # About 21 intervals since the switch, less the nine that bring the debt from -12 to -3
+    await bench.run(100 * 12)
     for r in range(bench.n):
-        assert 11 <= bench.count(ROW["REFSB"], r, since=switch) <= 14, bench.issued[-8:]
+        refs = [c for c, x, rr in bench.issued if x == ROW["REFSB"] and rr == r]
+        assert refs[0] >= switch[r] + 9 * 100, (switch, refs[:3])
+        assert 11 <= len(refs) <= 13, refs
         assert bench.model.debt[r] in (-3, -2), bench.model.debt
 
-    # Back to REFab: -3 REFsb round up to no debt, so three REFab are pulled in again
+    # Back to REFab: three REFsb of credit are no whole REFab, so three are pulled in
     bench.set_cfg(refsb_mode=0)
-    await bench.run(2)
-    assert all(d in (0, 1) for d in bench.model.debt), bench.model.debt
+    await bench.run(3)
+    assert all(d == 0 for d in bench.model.debt) or bench.count(ROW["REFAB"]) > 4, bench.model.debt
     back = bench.cycle
     await bench.run(400)
     for r in range(bench.n):
         assert bench.count(ROW["REFAB"], r, since=back) in (3, 4)
     bench.check()
+
+
+async def change_with_debt(bench, mode, owed, alert_at=None):
+    """Change REFSB_MODE to `mode` once every rank owes `owed` refreshes under traffic.
+    With `alert_at`, an alert is seen that many cycles after the write (negative:
+    before it). Returns the write cycle and the debts at the write."""
+    model = bench.model
+    set_demand(bench, 1)
+    await wait_for(bench, lambda: min(model.debt) >= owed, 20 * bench.cfg.interval * owed, "owed refreshes")
+    if alert_at is not None and alert_at < 0:
+        bench.alert_n = 0
+        await bench.run(-alert_at)
+    at = bench.cycle
+    debts = list(model.debt)
+    bench.set_cfg(refsb_mode=mode)
+    if alert_at is not None and alert_at >= 0:
+        await bench.run(alert_at)
+        bench.alert_n = 0
+    return at, debts
+
+
+def refreshes(bench, r, since=0):
+    return [(c, x) for c, x, rr in bench.issued if rr == r and c >= since
+            and x in (ROW["REFAB"], ROW["REFSB"])]
+
+
+def check_paid_then_switched(bench, at, debts, old, new, interval, level, ticks=1):
+    """Every rank paid its debt with refreshes of the old kind, then switched with no
+    debt, and took its first refresh of the new kind when the restarted timer brought
+    the debt to the urgent level. The old timer runs on until the switch, and may
+    add up to `ticks` refreshes to those owed at the change."""
+    model = bench.model
+    for r in range(bench.n):
+        assert model.switches[r], f"rank {r} never switched"
+        switch = model.switches[r][-1]
+        before = [x for c, x in refreshes(bench, r, at) if c < switch]
+        after = [(c, x) for c, x in refreshes(bench, r, at) if c >= switch]
+        assert before == [old] * len(before), before
+        assert debts[r] <= len(before) <= debts[r] + ticks, (debts, before)
+        assert after and all(x == new for _, x in after), after
+        assert switch + level * interval <= after[0][0] <= switch + level * interval + 40, \
+            (switch, after[:2])
+        assert model.stats.max_debt[r] <= bench.cfg.ref_postpone, model.stats.max_debt
+
+
+@cocotb.test()
+async def mode_change_pays_refab_debt(dut):
+    """Reset values under traffic: six REFab owed at the change to REFsb are paid at
+    once, as urgent REFab, before the rank switches. Restated, they would be 24 REFsb
+    against POSTPONE 8."""
+    bench = await started(dut, seed=61)
+    at, debts = await change_with_debt(bench, 1, 6)
+    cfg = bench.cfg
+    await bench.run(4 * cfg.t_refisb_cyc + 600)
+    check_paid_then_switched(bench, at, debts, ROW["REFAB"], ROW["REFSB"], cfg.t_refisb_cyc,
+                             cfg.urgent_level_in(1))
+    bench.check()
+
+
+@cocotb.test()
+async def mode_change_pays_refsb_debt(dut):
+    """Reset values under traffic: four REFsb owed at the change to REFab are paid
+    first, the bank walk going on, and the REFab timer starts at the switch."""
+    bench = await started(dut, seed=62, refsb_mode=1)
+    at, debts = await change_with_debt(bench, 0, 4)
+    cfg = bench.cfg
+    await bench.run(6 * cfg.t_refi_cyc + 400)
+    check_paid_then_switched(bench, at, debts, ROW["REFSB"], ROW["REFAB"], cfg.t_refi_cyc,
+                             cfg.urgent_level_in(0))
+    bench.check()
+
+
+async def change_at_postpone_one(bench, mode):
+    """Wait for a tick to make a refresh owed, hold the scheduler for a few cycles
+    so that it is still owed at the change, then change the mode."""
+    model = bench.model
+    scheduler = bench.decide
+    set_demand(bench, 1)
+    await wait_for(bench, lambda: max(model.debt) >= 1, 2 * bench.cfg.interval, "a refresh owed")
+    bench.decide = lambda: None
+    at = bench.cycle
+    debts = list(model.debt)
+    bench.set_cfg(refsb_mode=mode)
+    await bench.run(3)
+    bench.decide = scheduler
+    return at, debts
+
+
+@cocotb.test()
+async def mode_change_postpone_one(dut):
+    """POSTPONE 1, traffic, both directions: the one REFab owed at the change is paid
+    before the switch (restated it would be four REFsb), then the one REFsb owed at
+    the change back, and the debt stays at or below one throughout."""
+    bench = await started(dut, seed=63, ref_postpone=1)
+    cfg = bench.cfg
+    at, debts = await change_at_postpone_one(bench, 1)
+    assert max(debts) == 1, debts
+    await bench.run(cfg.t_refisb_cyc + 200)
+    check_paid_then_switched(bench, at, debts, ROW["REFAB"], ROW["REFSB"], cfg.t_refisb_cyc, 1)
+
+    await bench.run(cfg.t_refisb_cyc // 2)
+    at, debts = await change_at_postpone_one(bench, 0)
+    assert max(debts) == 1, debts
+    await bench.run(cfg.t_refi_cyc + 200)
+    check_paid_then_switched(bench, at, debts, ROW["REFSB"], ROW["REFAB"], cfg.t_refi_cyc, 1)
+    assert max(bench.model.stats.max_debt) == 1
+    bench.check()
+
+
+@cocotb.test()
+async def mode_change_postpone_one_idle(dut):
+    """POSTPONE 1 with no traffic and no pull-in: each tick is paid at once, and
+    changes in both directions leave the debt at or below one."""
+    bench = await started(dut, seed=64, ref_postpone=1, ref_pullin=0, t_refi_cyc=120,
+                          t_refisb_cyc=60)
+    for mode in (1, 0, 1, 0):
+        await bench.run(bench.rng.randint(50, 300))
+        bench.set_cfg(refsb_mode=mode)
+    await bench.run(400)
+    for r in range(bench.n):
+        assert len(bench.model.switches[r]) == 4, bench.model.switches
+    assert max(bench.model.stats.max_debt) == 1
+    bench.check()
+
+
+@cocotb.test()
+async def mode_change_alert_after(dut):
+    """An alert seen just after a change with six REFab owed: the RFMs go first, only a
+    critical refresh goes inside the recovery, and the rest of the debt is paid as
+    urgent REFab after it, before the switch."""
+    bench = await started(dut, seed=65)
+    at, debts = await change_with_debt(bench, 1, 6, alert_at=2)
+    await bench.step()
+    await wait_for(bench, lambda: bench.model.abo is not None and bench.model.rfms_done(), 3000, "RFMs")
+    bench.alert_n = 1
+    await wait_for(bench, lambda: bench.model.abo is None, 3000, "release")
+    cfg = bench.cfg
+    await bench.run(4 * cfg.t_refisb_cyc + 600)
+    first_rfm = min(c for c, x, _ in bench.issued if x == ROW["RFMAB"] and c >= at)
+    for r in range(bench.n):
+        early = [c for c, _ in refreshes(bench, r, at) if c < first_rfm]
+        assert len(early) <= 1, early
+    check_paid_then_switched(bench, at, debts, ROW["REFAB"], ROW["REFSB"], cfg.t_refisb_cyc,
+                             cfg.urgent_level_in(1))
+    bench.check()
+
+
+@cocotb.test()
+async def mode_change_alert_before(dut):
+    """A change to REFab during an alert's recovery with four REFsb owed: the recovery
+    completes, then the REFsb are paid and the ranks switch."""
+    bench = await started(dut, seed=66, refsb_mode=1)
+    at, debts = await change_with_debt(bench, 0, 4, alert_at=-20)
+    await wait_for(bench, lambda: bench.model.abo is not None and bench.model.rfms_done(), 3000, "RFMs")
+    bench.alert_n = 1
+    await wait_for(bench, lambda: bench.model.abo is None, 3000, "release")
+    release = bench.cycle
+    for r in range(bench.n):
+        assert not bench.model.switches[r] or bench.model.switches[r][-1] >= release or debts[r] <= 0
+    cfg = bench.cfg
+    await bench.run(6 * cfg.t_refi_cyc + 400)
+    # The recovery (about 360 cycles) holds the owed REFsb, and T_REFISB ticks on
+    check_paid_then_switched(bench, at, debts, ROW["REFSB"], ROW["REFAB"], cfg.t_refi_cyc,
+                             cfg.urgent_level_in(0), ticks=3)
+    bench.check()
+
+
+@cocotb.test()
+async def mode_change_in_self_refresh(dut):
+    """A rank in self-refresh at the change keeps its mode until SRX, takes its owed
+    refresh of the old kind, then switches."""
+    bench = await started(dut, seed=67, sr_en=1, pd_en=1, pd_idle_cyc=20, sr_idle_cyc=400,
+                          t_refi_cyc=300, t_refisb_cyc=100, ref_pullin=2)
+    await wait_for(bench, lambda: all(bench.sr), 4000, "self-refresh")
+    bench.set_cfg(refsb_mode=1)
+    await bench.run(800)
+    assert all(bench.sr) and bench.model.mode == [0] * bench.n, bench.model.mode
+    assert not any(bench.model.switches)
+    set_demand(bench, 1)
+    await wait_for(bench, lambda: not any(bench.sr), 200, "SRX")
+    srx = max(c for c, x, _ in bench.issued if x == ROW["SRX"])
+    await bench.run(cycles(bench.cfg.t_xs) + 5 * 100 + 200)
+    for r in range(bench.n):
+        after = refreshes(bench, r, srx)
+        assert after and after[0][1] == ROW["REFAB"], after
+        switch = bench.model.switches[r]
+        assert len(switch) == 1 and switch[0] > after[0][0], (switch, after)
+        assert all(x == ROW["REFSB"] for _, x in after[1:]) and len(after) > 1, after
+    bench.check()
+
+
+async def mode_change_random(dut, seed, postpone, t_refi, t_refisb):
+    """Mode changes at random times with random traffic, alerts and latency-class
+    reads; the model checks every rule each cycle."""
+    bench = await started(dut, seed=seed, ref_postpone=postpone, ref_pullin=4,
+                          t_refi_cyc=t_refi, t_refisb_cyc=t_refisb)
+    rng = bench.rng
+    for _ in range(60):
+        bench.demand = [rng.random() < 0.7 for _ in range(bench.n)]
+        bench.lat_wait = [[int(rng.random() < 0.3) for _ in range(4)] for _ in range(bench.n)]
+        if rng.random() < 0.4:
+            bench.set_cfg(refsb_mode=1 - bench.cfg.refsb_mode)
+        if bench.model.abo is None and rng.random() < 0.2:
+            bench.alert_n = 0
+        elif rng.random() < 0.5:
+            bench.alert_n = 1
+        await bench.run(rng.choice((1, 3, 20, 80, 250)))
+    bench.alert_n = 1
+    await bench.run(2000)
+    bench.check()
+    assert sum(len(s) for s in bench.model.switches) >= 10, bench.model.switches
+    assert max(bench.model.stats.max_debt) <= postpone
+
+
+# The intervals leave room for the longest alert wait of the debt bound (251 cycles)
+
+
+@cocotb.test()
+async def mode_change_random_postpone_one(dut):
+    """Random mode changes, traffic and alerts at POSTPONE 1."""
+    await mode_change_random(dut, 68, 1, 1200, 300)
+
+
+@cocotb.test()
+async def mode_change_random_postpone_eight(dut):
+    """Random mode changes, traffic and alerts at POSTPONE 8."""
+    await mode_change_random(dut, 69, 8, 600, 150)
 
 
 @cocotb.test()
