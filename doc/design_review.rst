@@ -96,9 +96,11 @@ Architecture review
      - ``top_abo::alert_during_refab`` (alerts at eight offsets into a
        REFab), ``top_abo::max_with_one_rfm``, ``top_abo::max_with_two_rfms``,
        ``top_abo::max_with_four_rfms`` (the device model checks the window
-       and that no refresh starts before the first RFMs); formal
-       refresh-debt bound of vt_refm (``make formal``), not yet decided in
-       ten minutes of ``abc pdr`` with shortened refresh timing
+       and that no refresh starts before the first RFMs); the refresh-debt
+       bound of vt_refm, changes of ``REFSB_MODE`` included, proved with
+       ``abc pdr`` at ``POSTPONE`` 1 with shortened refresh timing, and the
+       ABO gate proved by k-induction (``make formal``, tasks
+       ``vt_refm.debt`` and ``vt_refm.gates``, see ``dv/formal/README.rst``)
    * - DR7
      - Rank 1 is in self-refresh when rank 0 raises the shared ALERT_n. RFMab to
        every rank either hits a rank in self-refresh or waits for an SRX that

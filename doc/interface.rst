@@ -956,7 +956,8 @@ ALERT_n and ABO
    Alerts that follow each other closely need one more rule. When a new
    alert is seen after the RFMs of the previous one, a critical rank that is
    running neither a refresh nor an RFMab takes one REFab before its first
-   RFM. If the rank is idle, its banks are already closed and the RFM starts
+   RFM. A refresh issued in the cycle the alert is seen counts as running.
+   If the rank is idle, its banks are already closed and the RFM starts
    inside the window as long as ``ALERT_LAT + 6 + ceil(T_RFC / 8)`` is at
    most 72 cycles (72 with the reset values). Without this rule, alerts
    raised as each ``T_RFM`` ends would keep the rank in RFMs and its debt

@@ -662,6 +662,60 @@ and 2.7 to 3.2 ms on the large one.
      - 3,159
      - 3,226
 
+Refresh mode change
+-------------------
+
+The refresh manager's unit bench (``dv/tests/refm``) runs ``vt_refm`` and
+``vt_pwr`` against a scheduler stand-in that issues what they request after
+a random delay, and a model of the specification's refresh, ABO and power
+rules that checks every request and claim each cycle. The model keeps each
+rank's own mode, so it checks the kind of every refresh requested during a
+change, the urgent flag and claim of the debt paid ahead of it, and the
+cycle of the switch. The bound checker (``vt_refm_chk``) asserts the debt
+bound in every cycle. Every case runs with two ranks and with one.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - stimulus
+     - checks
+   * - ``mode_change_restates_credit``
+     - idle ranks at -3 REFab (``PULLIN`` 3), then ``REFSB_MODE`` set, later
+       cleared
+     - switch at once to -12 REFsb, first REFsb nine intervals after the
+       switch, -3 REFsb restated as no REFab credit
+   * - ``mode_change_pays_refab_debt``, ``mode_change_pays_refsb_debt``
+     - reset values, traffic on every rank, the change made once 6 REFab
+       (4 REFsb) are owed
+     - the owed refreshes go as urgent refreshes of the old kind with
+       entries queued, then the switch, then the first refresh of the new
+       kind at the urgent level of the restarted timer
+   * - ``mode_change_postpone_one``
+     - ``POSTPONE`` 1 under traffic, the scheduler held for three cycles
+       so that one refresh is still owed at the change, both directions
+     - the owed refresh of the old kind before the switch, debt never above 1
+   * - ``mode_change_postpone_one_idle``
+     - ``POSTPONE`` 1, ``PULLIN`` 0, four changes at random times
+     - four switches per rank, debt never above 1
+   * - ``mode_change_alert_after``, ``mode_change_alert_before``
+     - an alert seen two cycles after the change with 6 REFab owed, and one
+       seen 20 cycles before a change with 4 REFsb owed
+     - RFMs first, at most one (critical) refresh before them, the rest paid
+       in the old mode after the release, then the switch
+   * - ``mode_change_in_self_refresh``
+     - the change while every rank is in self-refresh, SRX on traffic
+     - no switch in self-refresh, the refresh owed at SRX of the old kind,
+       then the switch and refreshes of the new kind
+   * - ``mode_change_random_postpone_one``,
+       ``mode_change_random_postpone_eight``
+     - random traffic, latency-class reads, alerts and changes at
+       ``POSTPONE`` 1 and 8, intervals that leave room for the alert wait
+     - every rule of the model, debt never above ``POSTPONE``
+
+The refresh-debt bound across a change and the ABO gate are also proved
+unbounded with SymbiYosys (``dv/formal/README.rst``).
+
 Results
 -------
 

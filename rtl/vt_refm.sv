@@ -79,6 +79,7 @@ module vt_refm
   logic          [NUM_RANKS-1:0]             due;
   logic          [NUM_RANKS-1:0]             urgent;
   logic          [NUM_RANKS-1:0]             pull;
+  logic          [NUM_RANKS-1:0]             ready;
   logic          [NUM_RANKS-1:0]             want;
   logic          [NUM_RANKS-1:0]             claim;
   logic          [NUM_RANKS-1:0]             catch_up_q;
@@ -253,8 +254,11 @@ module vt_refm
          (due[r] && !maint.rank_demand[r]));
     assign wanted[r] = owed[r] || (!abo_active && pull[r] && safe_off);
 
-    assign want[r] = enable && !power_down[r] && !self_refresh[r] && !first_hold[r] &&
-        !lat_first[r] && wanted[r];
+    // The pick goes by ready, and enable gates only the request and claims, so
+    // enable stays off the path through the pick to the rank's command type
+    assign ready[r] = !power_down[r] && !self_refresh[r] && !first_hold[r] && !lat_first[r] &&
+        wanted[r];
+    assign want[r] = enable && ready[r];
 
     always_comb begin
       if (urgent[r] || catch_up[r] || abo_active) rank_class[r] = CLASS_URGENT;
@@ -278,7 +282,9 @@ module vt_refm
   // One request: urgent before due before pull-in, alternating ranks on a tie.
   // The class order depends on registers only, so the wants come in last.
   // A refresh issued in this cycle drops its rank's request, and the other
-  // rank's request takes its place at once.
+  // rank's request takes its place at once. While the ranks are in different
+  // modes, during a mode change, the other rank waits a cycle instead. The
+  // command type then follows the pick alone, which keeps row_issued off its path.
   if (NUM_RANKS == 1) begin : g_pick_one
     assign pick      = '0;
     assign req_rank  = '0;
@@ -298,9 +304,10 @@ module vt_refm
 
     assign other        = prefer ^ 1'b1;
     assign prefer_first = rank_class[prefer] >= rank_class[other];
-    assign pick         = (want[other] && !(want[prefer] && prefer_first)) ? other : prefer;
+    assign pick         = (ready[other] && !(ready[prefer] && prefer_first)) ? other : prefer;
     assign req_rank     = refresh_now ? maint.row_issued.rank ^ 1'b1 : pick;
-    assign req_valid    = refresh_now ? want[maint.row_issued.rank ^ 1'b1] : |want;
+    assign req_valid    = refresh_now ?
+        want[maint.row_issued.rank ^ 1'b1] && (rank_refsb == '0 || rank_refsb == '1) : |want;
   end
   assign req_urgent = req_valid && rank_class[req_rank] == CLASS_URGENT;
 
@@ -335,7 +342,7 @@ module vt_refm
     maint.ref_req         = '0;
     maint.ref_req.valid   = req_valid && !alert_stop && !maint.commit_hold;
     maint.ref_req.slot    = MAINT_ROW;
-    maint.ref_req.row_cmd = (rank_refsb[req_rank] && !abo_active) ? ROW_REFSB : ROW_REFAB;
+    maint.ref_req.row_cmd = (rank_refsb[pick] && !abo_active) ? ROW_REFSB : ROW_REFAB;
     maint.ref_req.rank    = req_rank;
     maint.ref_req.bank    = sb_bank[req_rank];
     maint.ref_urgent      = req_urgent && !alert_stop && !maint.commit_hold;

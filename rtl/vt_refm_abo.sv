@@ -72,7 +72,6 @@ module vt_refm_abo
   logic          [ NUM_RANKS-1:0][RFM_LEFT_W-1:0] rfm_left_next;
   logic          [ NUM_RANKS-1:0][RFM_LEFT_W-1:0] rfm_reload;
   logic          [ NUM_RANKS-1:0][RFM_LEFT_W-1:0] rfm_fresh;
-  logic          [ NUM_RANKS-1:0][RFM_LEFT_W-1:0] rfm_again;
   logic          [ NUM_RANKS-1:0]                 served_now;
   logic          [RFM_WAIT_W-1:0]                 rfm_wait_load;
   logic          [RFM_WAIT_W-1:0]                 busy_load;
@@ -109,11 +108,11 @@ module vt_refm_abo
     end
   endfunction
 
-  // RFMs of a new alert from idle, of a new alert after the last RFM, and of a
-  // stuck repeat
+  // RFMs of a new alert and of a stuck repeat. A new alert after the last RFM
+  // serves every rank not in self-refresh, like one from idle, so a rank whose
+  // SRX was already picked when the first alert came is served too.
   assign served_now = ~self_refresh;
   assign rfm_fresh  = rfm_owed(served_now, rfm_num, rfm_running);
-  assign rfm_again  = rfm_owed(served, rfm_num, rfm_running);
   assign rfm_reload = rfm_owed(served, rfm_num, '0);
 
   // RFM issue bookkeeping
@@ -187,10 +186,12 @@ module vt_refm_abo
 
   // ref_first_free leaves out an RFMab issued in the alert cycle and a timing
   // commit. A refresh it releases cannot start before that tRFM or the end of
-  // the commit, and both stay off the request path.
+  // the commit, and both stay off the request path. A refresh issued in the
+  // alert cycle is the one taken first, so it sets no ref_first, which would
+  // otherwise wait for a refresh that no longer comes and hold the RFMs for ever.
   always_comb begin
     for (int r = 0; r < NUM_RANKS; r++) begin
-      ref_first_free[r] = served[r] && !self_refresh[r] && !power_down[r] && !refreshing[r] &&
+      ref_first_free[r] = !self_refresh[r] && !power_down[r] && !refreshing[r] &&
           !rfm_busy[r] && critical[r];
       ref_first_now[r] = ref_first_free[r] && !rfm_running[r] && ref_critical[r];
     end
@@ -265,11 +266,12 @@ module vt_refm_abo
             abo_event      <= 1'b1;
             high_since_rfm <= 1'b0;
             stuck_count    <= '0;
-            rfm_left       <= rfm_again;
-            first_pending  <= served & ~self_refresh & ~rfm_running;
-            ref_first      <= ref_first_now;
+            served         <= served_now;
+            rfm_left       <= rfm_fresh;
+            first_pending  <= served_now & ~rfm_running;
+            ref_first      <= ref_first_now & ~ref_issued_rank;
             if (run_left > rfm_wait) rfm_wait <= run_left;
-            if (rfm_again != '0) state <= ABO_RFM;
+            if (rfm_fresh != '0) state <= ABO_RFM;
           end else if (!high_now) begin
             stuck_count <= stuck_count + 1'b1;
             if (stuck_count + 1'b1 >= stuck_cyc) begin

@@ -1,25 +1,22 @@
 [tasks]
-gates gates_read pdr
-gates_bmc gates_read bmc
-debt_short pdr
+gates gates_props kind
+debt debt_props pdr
 
 [options]
+kind: mode prove
+kind: depth 8
 pdr: mode prove
-pdr: timeout 600
-bmc: mode bmc
-bmc: depth 100
-bmc: timeout 900
+pdr: timeout 900
 
 [engines]
+kind: smtbmc yices
 pdr: abc pdr
-bmc: abc bmc3
 
 [script]
-gates_read: read_slang -DFORMAL --unroll-limit=65536 -f rtl/vt_dmc_common.f dv/checkers/vt_refm_chk.sv dv/formal/vt_refm_formal.sv --top vt_refm_formal
-debt_short: read_slang -DFORMAL --unroll-limit=65536 -f rtl/vt_dmc_common.f dv/checkers/vt_refm_chk.sv dv/formal/vt_refm_formal.sv --top vt_refm_formal -G T_WRP=8 -G T_RP=8 -G T_RFC=16 -G T_RFCSB=16 -G T_RFM=16 -G T_REFI=96 -G T_REFISB=48 -G POSTPONE=1 -G ABO_STUCK=64
+read_slang -DFORMAL --unroll-limit=65536 -f dv/formal/vt_refm.f --top vt_refm_formal -G T_WRP=8 -G T_RP=8 -G T_RFC=8 -G T_RFCSB=8 -G T_RFM=8 -G T_REFI=64 -G T_REFISB=64 -G POSTPONE=1 -G PULLIN=2 -G ABO_DRAIN=2 -G ABO_STUCK=8
 prep -top vt_refm_formal
-gates_read: chformal -assert -remove vt_refm_formal/a:src=*vt_refm_chk.sv:105.*
-debt_short: chformal -assert -remove vt_refm_formal/a:src=*vt_refm_chk.sv:107.* vt_refm_formal/a:src=*vt_refm_chk.sv:109.*
+gates_props: chformal -assert -remove vt_refm_formal/*.f_debt_bound
+debt_props: chformal -assert -remove vt_refm_formal/*.f_abo_gate vt_refm_formal/*.f_alert_low_gate vt_refm_formal/*.f_power_copy vt_refm_formal/*.f_rfm_window vt_refm_formal/*.f_pending_active vt_refm_formal/*.f_rfm_owed vt_refm_formal/*.f_rfm_running vt_refm_formal/*.f_wait_armed vt_refm_formal/*.f_idle_armed vt_refm_formal/*.f_sequencer_pending vt_refm_formal/*.f_rfm_time vt_refm_formal/*.f_first_pending vt_refm_formal/f_safe_off vt_refm_formal/f_window_*
 
 [files]
 rtl/ rtl/

@@ -6,7 +6,7 @@ module vt_refm_formal
     // Cycles the scheduler may take to issue a request or to close a claimed rank
     parameter int unsigned SERVE     = 12,
 
-    // Refresh and alert settings, reset values by default
+    // Refresh and alert settings, fixed in the netlist so that their compares fold
     parameter int unsigned T_WRP     = 90,
     parameter int unsigned T_RP      = 116,
     parameter int unsigned T_RFC     = 512,
@@ -15,20 +15,24 @@ module vt_refm_formal
     parameter int unsigned T_REFI    = 780,
     parameter int unsigned T_REFISB  = 195,
     parameter int unsigned POSTPONE  = 8,
+    parameter int unsigned PULLIN    = 8,
+    parameter int unsigned ALERT_LAT = 2,
+    parameter int unsigned ABO_DRAIN = 8,
     parameter int unsigned ABO_STUCK = 4096
 ) (
-    input logic    clk,
-    input logic    rst_n,
-    input vt_cfg_t cfg,
-    input logic    enable,
-    input logic    alert_n,
+    input logic       clk,
+    input logic       rst_n,
+    input logic       enable,
+    input logic       alert_n,
+    input logic       refsb_mode,
+    input logic [1:0] rfm_count,
 
-    input vt_row_slot_t         row_issued,
-    input vt_col_slot_t         col_issued,
-    input logic [NUM_RANKS-1:0] rank_closed,
-    input logic [NUM_RANKS-1:0] rank_demand,
-    input logic [NUM_RANKS-1:0] rank_busy,
-    input logic [NUM_RANKS-1:0][(1 << BA_W)-1:0] lat_wait
+    input vt_row_slot_t                          row_issued,
+    input vt_col_slot_t                          col_issued,
+    input logic         [NUM_RANKS-1:0]          rank_closed,
+    input logic         [NUM_RANKS-1:0]          rank_demand,
+    input logic         [NUM_RANKS-1:0]          rank_busy,
+    input logic         [NUM_RANKS-1:0][(1 << BA_W)-1:0] lat_wait
 );
 
   localparam int unsigned WAIT_W = 8;
@@ -36,6 +40,7 @@ module vt_refm_formal
   vt_maint_if #(.NUM_RANKS(NUM_RANKS)) maint ();
   vt_safe_if #(.NUM_PORTS(2), .NUM_RANKS(NUM_RANKS)) safe ();
 
+  vt_cfg_t cfg;
   logic [NUM_RANKS-1:0] pd_state;
   logic [NUM_RANKS-1:0] sr_state;
   logic [NUM_RANKS-1:0] ref_due;
@@ -45,20 +50,39 @@ module vt_refm_formal
   logic                 abo_event;
   logic [NUM_RANKS-1:0][3:0] ref_debt;
 
-  // No power-down, self-refresh, commit or timing-safe mode
-  assign pd_state           = '0;
-  assign sr_state           = '0;
-  assign maint.commit_hold  = 1'b0;
-  assign safe.state         = SAFE_OFF;
-  assign safe.start         = 1'b0;
-  assign safe.zq_busy       = 1'b0;
+  // Fields the unit reads. REFSB_MODE may change in any cycle.
+  always_comb begin
+    cfg                     = '0;
+    cfg.refsb_mode          = refsb_mode;
+    cfg.rfm_count           = rfm_count;
+    cfg.timing.t_wrp        = TCK_W'(T_WRP);
+    cfg.timing.t_rp         = TCK_W'(T_RP);
+    cfg.timing.t_rfc        = TCK_W'(T_RFC);
+    cfg.timing.t_rfcsb      = TCK_W'(T_RFCSB);
+    cfg.timing.t_rfm        = TCK_W'(T_RFM);
+    cfg.timing.t_refi_cyc   = CYC_W'(T_REFI);
+    cfg.timing.t_refisb_cyc = CYC_W'(T_REFISB);
+    cfg.ref_postpone        = 4'(POSTPONE);
+    cfg.ref_pullin          = 4'(PULLIN);
+    cfg.alert_lat           = 4'(ALERT_LAT);
+    cfg.abo_drain_cyc       = CYC_W'(ABO_DRAIN);
+    cfg.abo_stuck_cyc       = CYC_W'(ABO_STUCK);
+  end
 
-  assign maint.row_issued   = row_issued;
-  assign maint.col_issued   = col_issued;
-  assign maint.rank_closed  = rank_closed;
-  assign maint.rank_demand  = rank_demand;
-  assign maint.rank_busy    = rank_busy;
-  assign maint.lat_wait     = lat_wait;
+  // No power-down, self-refresh, commit or timing-safe mode
+  assign pd_state          = '0;
+  assign sr_state          = '0;
+  assign maint.commit_hold = 1'b0;
+  assign safe.state        = SAFE_OFF;
+  assign safe.start        = 1'b0;
+  assign safe.zq_busy      = 1'b0;
+
+  assign maint.row_issued  = row_issued;
+  assign maint.col_issued  = col_issued;
+  assign maint.rank_closed = rank_closed;
+  assign maint.rank_demand = rank_demand;
+  assign maint.rank_busy   = rank_busy;
+  assign maint.lat_wait    = lat_wait;
 
   vt_refm #(
       .NUM_RANKS(NUM_RANKS)
@@ -80,41 +104,27 @@ module vt_refm_formal
       .ref_debt   (ref_debt)
   );
 
-  // Reset in the first cycle, then configuration held and the init done once
+  // Reset in the first cycle, and only there. Once set, enable stays set, and
+  // RFM_COUNT holds. started is the harness's one initial value, because
+  // read_slang takes no initial assumption, and marks the first cycle of a trace.
   logic started = 1'b0;
+  logic rst_q;
+  logic enable_q;
+  logic [1:0] rfm_count_q;
 
-  always_ff @(posedge clk) started <= 1'b1;
+  always_ff @(posedge clk) begin
+    started     <= 1'b1;
+    rst_q       <= rst_n;
+    enable_q    <= enable && rst_n;
+    rfm_count_q <= rfm_count;
+  end
 
   always_comb begin
     if (!started) assume (!rst_n);
-    assume (!cfg.timing_safe && !cfg.pd_en && !cfg.sr_en);
+    if (started && rst_q) assume (rst_n);
+    if (started && rst_q && enable_q) assume (enable);
+    if (started && rst_q) assume (rfm_count == rfm_count_q);
     assume (!(row_issued.valid && row_issued.cmd inside {ROW_PDE, ROW_PDX, ROW_SRE, ROW_SRX}));
-  end
-
-  // Timing set and refresh and alert registers at the parameters above and
-  // otherwise at reset. REFSB_MODE and RFM_COUNT are left free.
-  always_comb begin
-    assume (cfg.timing.t_rcd == 12'd52 && cfg.timing.t_rp == 12'(T_RP) && cfg.timing.t_ras == 12'd52);
-    assume (cfg.timing.t_rc == 12'd167 && cfg.timing.t_rtp == 12'd16 && cfg.timing.t_wrp == 12'(T_WRP));
-    assume (cfg.timing.t_rrd_s == 12'd8 && cfg.timing.t_rrd_l == 12'd16 && cfg.timing.t_faw == 12'd32);
-    assume (cfg.timing.t_ccd_s_rd == 12'd8 && cfg.timing.t_ccd_l_rd == 12'd16);
-    assume (cfg.timing.t_ccd_s_wr == 12'd8 && cfg.timing.t_ccd_l_wr == 12'd32);
-    assume (cfg.timing.t_wtr_s == 12'd66 && cfg.timing.t_wtr_l == 12'd90 && cfg.timing.t_rtw == 12'd16);
-    assume (cfg.timing.t_rank == 12'd12 && cfg.timing.t_rfc == 12'(T_RFC));
-    assume (cfg.timing.t_rfcsb == 12'(T_RFCSB) && cfg.timing.t_rfm == 12'(T_RFM));
-    assume (cfg.timing.t_xp == 12'd24 && cfg.timing.t_xs == 12'd544);
-    assume (cfg.timing.t_mrw == 12'd16 && cfg.timing.t_mrd == 12'd45 && cfg.timing.t_pd == 12'd24);
-    assume (cfg.timing.t_csr == 12'd48 && cfg.timing.t_refi_cyc == 16'(T_REFI));
-    assume (cfg.timing.t_refisb_cyc == 16'(T_REFISB));
-    assume (cfg.ref_postpone == 4'(POSTPONE) && cfg.ref_pullin == 4'd8 && cfg.alert_lat == 4'd2);
-    assume (cfg.abo_drain_cyc == 16'd8 && cfg.abo_stuck_cyc == 16'(ABO_STUCK));
-  end
-
-  always_ff @(posedge clk) begin
-    if (started) begin
-      assume (cfg == $past(cfg));
-      if ($past(enable)) assume (enable);
-    end
   end
 
   // Row commands of the maintenance owners go only on request. An owner drops
@@ -127,19 +137,18 @@ module vt_refm_formal
   vt_maint_req_t abo_req_q;
   vt_maint_req_t ref_req_q;
   logic maint_cmd;
-  logic [NUM_RANKS-1:0] act_blocked;
 
   always_ff @(posedge clk) begin
-    abo_req_q <= maint.abo_req;
-    ref_req_q <= maint.ref_req;
     if (!rst_n) begin
-      abo_req_q.valid <= 1'b0;
-      ref_req_q.valid <= 1'b0;
+      abo_req_q <= '0;
+      ref_req_q <= '0;
+    end else begin
+      abo_req_q <= maint.abo_req;
+      ref_req_q <= maint.ref_req;
     end
   end
 
   assign maint_cmd = row_issued.cmd inside {ROW_REFAB, ROW_REFSB, ROW_RFMAB};
-  assign act_blocked = maint.abo_block_act | maint.ref_block_act;
 
   always_comb begin
     if (row_issued.valid && maint_cmd) begin
@@ -148,12 +157,43 @@ module vt_refm_formal
     if (row_issued.valid) assume (int'(row_issued.rank) < NUM_RANKS);
   end
 
-  // An ACT block raised in cycle c stops ACTs from c + 1
+  // Device timing that the scheduler keeps: no refresh or RFM starts on a rank
+  // until its last RFMab's tRFM and its last refresh's tRFC or tRFCsb are over
+  localparam int unsigned BUSY_W = TCK_W - PHASE_W + 1;
+
+  logic [NUM_RANKS-1:0][BUSY_W-1:0] busy_left;
+  logic [BUSY_W-1:0] busy_load;
+
+  always_comb begin
+    unique case (row_issued.cmd)
+      ROW_REFAB: busy_load = BUSY_W'((T_RFC + 32'(row_issued.phase) + PHASES - 1) / PHASES);
+      ROW_REFSB: busy_load = BUSY_W'((T_RFCSB + 32'(row_issued.phase) + PHASES - 1) / PHASES);
+      default:   busy_load = BUSY_W'((T_RFM + 32'(row_issued.phase) + PHASES - 1) / PHASES);
+    endcase
+  end
+
   always_ff @(posedge clk) begin
-    if (started && rst_n && $past(rst_n) && row_issued.valid && row_issued.cmd == ROW_ACT) begin
-      assume (!$past(act_blocked[row_issued.rank]));
+    if (!rst_n) begin
+      busy_left <= '0;
+    end else begin
+      for (int r = 0; r < NUM_RANKS; r++) begin
+        if (row_issued.valid && maint_cmd && row_issued.rank == RANK_W'(r)) begin
+          busy_left[r] <= busy_load - 1'b1;
+        end else if (busy_left[r] != '0) begin
+          busy_left[r] <= busy_left[r] - 1'b1;
+        end
+      end
     end
   end
+
+  always_comb begin
+    if (row_issued.valid && maint_cmd) assume (busy_left[row_issued.rank] == '0);
+  end
+
+  // Timing-safe mode stays off, so its windows never start. Stated for the
+  // induction, which may otherwise start from a running window.
+  f_safe_off :
+  assert property (@(posedge clk) !rst_n || !u_refm.window_active);
 
   // Every request is issued, and every close claim met, within SERVE cycles
   logic [WAIT_W-1:0] abo_wait;
@@ -180,5 +220,35 @@ module vt_refm_formal
     assume (ref_wait < WAIT_W'(SERVE));
     for (int r = 0; r < NUM_RANKS; r++) assume (close_wait[r] < WAIT_W'(SERVE));
   end
+
+  // Lemmas of the first-RFM window, which depend on SERVE and so hold in this
+  // harness only. Until a rank's first RFM, the drain counts down with the
+  // time since the alert, the RFM request is up from the end of the drain
+  // (from the alert after a recovery), and a refresh taken first is requested
+  // from the alert. The request of the RFM can therefore start at most one
+  // refresh service after the drain.
+  logic [WAIT_W-1:0] first_since;
+  logic              first_open;
+  logic              drain_ok;
+  logic              rfm_ok;
+  logic              ref_ok;
+
+  assign first_since = WAIT_W'(u_refm.u_vt_refm_chk.since_q);
+  assign first_open  = u_refm.u_vt_refm_chk.first_left[0];
+  assign drain_ok = !(first_open && u_refm.u_abo.state == 2'd1) ||
+      (CYC_W + 1)'(first_since) + (CYC_W + 1)'(u_refm.u_abo.drain_left) ==
+      (CYC_W + 1)'(u_refm.drain_len);
+  assign rfm_ok = !(first_open && u_refm.u_abo.state == 2'd2 && !u_refm.u_abo.ref_first[0]) ||
+      (CYC_W + 1)'(first_since) <=
+      (CYC_W + 1)'(u_refm.drain_len) + (CYC_W + 1)'(SERVE + 1) + (CYC_W + 1)'(abo_wait);
+  assign ref_ok = !(first_open && u_refm.u_abo.ref_first[0]) ||
+      (u_refm.u_abo.state == 2'd2 && (CYC_W + 1)'(first_since) <= (CYC_W + 1)'(ref_wait) + 1'b1);
+
+  f_window_drain :
+  assert property (@(posedge clk) !rst_n || drain_ok);
+  f_window_rfm :
+  assert property (@(posedge clk) !rst_n || rfm_ok);
+  f_window_ref :
+  assert property (@(posedge clk) !rst_n || ref_ok);
 
 endmodule

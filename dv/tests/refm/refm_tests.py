@@ -686,6 +686,41 @@ async def abo_refresh_owed_at_alert(dut):
 
 
 @cocotb.test()
+async def abo_new_alert_as_critical_refab_issues(dut):
+    """A new alert seen in the very cycle the critical REFab of the last recovery
+    issues: that REFab is the one taken first, and the rank's RFM follows."""
+    bench = await started(dut, seed=57, rfm_count=0, t_refi_cyc=150, ref_postpone=2, ref_pullin=0)
+    model = bench.model
+    set_demand(bench, 1)
+    await bench.run(100)
+    hit = False
+    for _ in range(40):
+        bench.alert_n = 0
+        await wait_for(bench, lambda: model.abo is not None and model.rfms_done()
+                       and model.abo.last_issue >= 0, 3000, "RFMs")
+        bench.alert_n = 1
+        while model.abo is not None:
+            p = bench.prev
+            if p["abo_active"] and p["ref_req_valid"] and p["ref_req_cmd"] == ROW["REFAB"] \
+                    and model.abo.high_since:
+                bench.force_row(ROW["REFAB"], p["ref_req_rank"])
+                bench.alert_n = 0
+                hit = True
+                break
+            await bench.step()
+        if hit:
+            break
+        await bench.run(bench.rng.randint(1, 40))
+    assert hit, "no critical REFab requested during a recovery"
+    await bench.step()
+    await wait_for(bench, lambda: model.abo is not None and model.rfms_done(), 400, "RFM of the new alert")
+    bench.alert_n = 1
+    await wait_for(bench, lambda: model.abo is None, 3000, "release")
+    await bench.run(200)
+    bench.check()
+
+
+@cocotb.test()
 async def abo_drain_window(dut):
     """ABO_DRAIN sets the column window, cut short when the close would miss 180 ns."""
     bench = await started(dut, seed=27, abo_drain_cyc=5)
