@@ -893,7 +893,10 @@ Refresh mode change
    its credit is restated in the new mode: n REFab of credit become 4n
    REFsb, and m REFsb of credit become floor(m / 4) REFab. A tick of the old
    timer in the switch cycle is dropped. The debt therefore never exceeds
-   ``REF_CFG.POSTPONE`` across a change, whatever was owed.
+   ``REF_CFG.POSTPONE`` across a change, whatever was owed. If
+   ``REFSB_MODE`` returns to the rank's mode before its switch, the rank
+   keeps that mode and its timer, and its debt follows the usual levels
+   again.
 
    For example, a rank under traffic in REFab mode at the reset values owes
    6 REFab when ``REFSB_MODE`` is set. It takes six urgent REFab back to back

@@ -713,8 +713,13 @@ bound in every cycle. Every case runs with two ranks and with one.
        ``POSTPONE`` 1 and 8, intervals that leave room for the alert wait
      - every rule of the model, debt never above ``POSTPONE``
 
-The refresh-debt bound across a change and the ABO gate are also proved
-unbounded with SymbiYosys (``dv/formal/README.rst``).
+The refresh-debt bound across a change, the ABO gate and the first-RFM
+window are also proved unbounded with SymbiYosys (``dv/formal/README.rst``).
+The window proof found a hang: a new alert seen in the very cycle the
+critical REFab of the last recovery issued made the rank wait for a second
+REFab before its RFMs, which never came, so ACTs stayed blocked.
+``abo_new_alert_as_critical_refab_issues`` issues that REFab in the alert
+cycle and checks that the RFM follows and the gate lifts.
 
 Results
 -------

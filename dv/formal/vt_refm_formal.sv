@@ -18,7 +18,9 @@ module vt_refm_formal
     parameter int unsigned PULLIN    = 8,
     parameter int unsigned ALERT_LAT = 2,
     parameter int unsigned ABO_DRAIN = 8,
-    parameter int unsigned ABO_STUCK = 4096
+    parameter int unsigned ABO_STUCK = 4096,
+    // Keep the device's refresh and RFM times between maintenance commands
+    parameter bit          DEVICE_TIMING = 1'b1
 ) (
     input logic       clk,
     input logic       rst_n,
@@ -187,7 +189,7 @@ module vt_refm_formal
   end
 
   always_comb begin
-    if (row_issued.valid && maint_cmd) assume (busy_left[row_issued.rank] == '0);
+    if (DEVICE_TIMING && row_issued.valid && maint_cmd) assume (busy_left[row_issued.rank] == '0);
   end
 
   // Timing-safe mode stays off, so its windows never start. Stated for the

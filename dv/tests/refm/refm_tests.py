@@ -702,7 +702,7 @@ async def abo_new_alert_as_critical_refab_issues(dut):
         while model.abo is not None:
             p = bench.prev
             if p["abo_active"] and p["ref_req_valid"] and p["ref_req_cmd"] == ROW["REFAB"] \
-                    and model.abo.high_since:
+                    and model.abo.high_since and bench.legal(ROW["REFAB"], p["ref_req_rank"]):
                 bench.force_row(ROW["REFAB"], p["ref_req_rank"])
                 bench.alert_n = 0
                 hit = True
