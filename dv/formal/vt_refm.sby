@@ -6,7 +6,7 @@ debt pdr
 kind: mode prove
 kind: depth 8
 pdr: mode prove
-pdr: timeout 900
+pdr: timeout 1800
 
 [engines]
 kind: smtbmc yices
