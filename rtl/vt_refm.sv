@@ -293,6 +293,8 @@ module vt_refm
     logic [RANK_W-1:0] prefer;
     logic [RANK_W-1:0] other;
     logic              prefer_first;
+    logic              modes_same;
+    logic [RANK_W-1:0] issued_other;
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
@@ -305,9 +307,10 @@ module vt_refm
     assign other        = prefer ^ 1'b1;
     assign prefer_first = rank_class[prefer] >= rank_class[other];
     assign pick         = (ready[other] && !(ready[prefer] && prefer_first)) ? other : prefer;
-    assign req_rank     = refresh_now ? maint.row_issued.rank ^ 1'b1 : pick;
-    assign req_valid    = refresh_now ?
-        want[maint.row_issued.rank ^ 1'b1] && (rank_refsb == '0 || rank_refsb == '1) : |want;
+    assign issued_other = maint.row_issued.rank ^ 1'b1;
+    assign req_rank     = refresh_now ? issued_other : pick;
+    assign modes_same   = rank_refsb == '0 || rank_refsb == '1;
+    assign req_valid    = refresh_now ? want[issued_other] && modes_same : |want;
   end
   assign req_urgent = req_valid && rank_class[req_rank] == CLASS_URGENT;
 

@@ -111,9 +111,9 @@ module vt_refm_abo
   // RFMs of a new alert and of a stuck repeat. A new alert after the last RFM
   // serves every rank not in self-refresh, like one from idle, so a rank whose
   // SRX was already picked when the first alert came is served too.
-  assign served_now = ~self_refresh;
-  assign rfm_fresh  = rfm_owed(served_now, rfm_num, rfm_running);
-  assign rfm_reload = rfm_owed(served, rfm_num, '0);
+  assign served_now  = ~self_refresh;
+  assign rfm_fresh   = rfm_owed(served_now, rfm_num, rfm_running);
+  assign rfm_reload  = rfm_owed(served, rfm_num, '0);
 
   // RFM issue bookkeeping
   assign rfm_counted = rfm_issued && state == ABO_RFM;
