@@ -281,20 +281,18 @@ module vt_refm
 
   // One request: urgent before due before pull-in, alternating ranks on a tie.
   // The class order depends on registers only, so the wants come in last.
-  // A refresh issued in this cycle drops its rank's request, and the other
-  // rank's request takes its place at once. While the ranks are in different
-  // modes, during a mode change, the other rank waits a cycle instead. The
-  // command type then follows the pick alone, which keeps row_issued off its path.
+  // A refresh issued in this cycle drops the request, and the other rank's
+  // request follows a cycle later. row_issued then only gates the request
+  // and stays off the pick, the rank and the command type.
+  assign req_rank = pick;
+
   if (NUM_RANKS == 1) begin : g_pick_one
     assign pick      = '0;
-    assign req_rank  = '0;
     assign req_valid = want[0] && !refresh_now;
   end else begin : g_pick_two
     logic [RANK_W-1:0] prefer;
     logic [RANK_W-1:0] other;
     logic              prefer_first;
-    logic              modes_same;
-    logic [RANK_W-1:0] issued_other;
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
@@ -307,10 +305,7 @@ module vt_refm
     assign other        = prefer ^ 1'b1;
     assign prefer_first = rank_class[prefer] >= rank_class[other];
     assign pick         = (ready[other] && !(ready[prefer] && prefer_first)) ? other : prefer;
-    assign issued_other = maint.row_issued.rank ^ 1'b1;
-    assign req_rank     = refresh_now ? issued_other : pick;
-    assign modes_same   = rank_refsb == '0 || rank_refsb == '1;
-    assign req_valid    = refresh_now ? want[issued_other] && modes_same : |want;
+    assign req_valid    = |want && !refresh_now;
   end
   assign req_urgent = req_valid && rank_class[req_rank] == CLASS_URGENT;
 
@@ -345,7 +340,7 @@ module vt_refm
     maint.ref_req         = '0;
     maint.ref_req.valid   = req_valid && !alert_stop && !maint.commit_hold;
     maint.ref_req.slot    = MAINT_ROW;
-    maint.ref_req.row_cmd = (rank_refsb[pick] && !abo_active) ? ROW_REFSB : ROW_REFAB;
+    maint.ref_req.row_cmd = (rank_refsb[req_rank] && !abo_active) ? ROW_REFSB : ROW_REFAB;
     maint.ref_req.rank    = req_rank;
     maint.ref_req.bank    = sb_bank[req_rank];
     maint.ref_urgent      = req_urgent && !alert_stop && !maint.commit_hold;

@@ -410,11 +410,10 @@ class RefmModel:
                 self.error(k, f"rank {r} claimed with no refresh owed or pulled in")
             if claimed and not urgent and demand[r] and not self.srx_owed[r]:
                 self.error(k, f"rank {r} claimed for a postponed refresh while traffic waits")
-        # During an ABO the unit may hold pulled-in refreshes back. While the ranks
-        # are in different modes, the other rank may take over the request only a
-        # cycle after a refresh issues.
-        mixed = len(set(self.mode)) > 1 and cmd in (ROW["REFAB"], ROW["REFSB"])
-        if any_want and not out["ref_req_valid"] and a is None and not commit and not mixed:
+        # During an ABO the unit may hold pulled-in refreshes back, and the other
+        # rank's request may follow a refresh only a cycle after it issues
+        issuing = cmd in (ROW["REFAB"], ROW["REFSB"])
+        if any_want and not out["ref_req_valid"] and a is None and not commit and not issuing:
             self.error(k, "refresh wanted but not requested")
 
         # Power-state requests
