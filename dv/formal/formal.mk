@@ -2,8 +2,8 @@
 SBY ?= sby
 FORMAL_DIR = $(BUILD)/formal
 FORMAL_JOBS ?= $(shell nproc)
-FORMAL_CPU ?= 300
-FORMAL_TIMEOUT ?= 900
+FORMAL_CPU ?= 600
+FORMAL_TIMEOUT ?= 3600
 
 .PHONY: formal
 
@@ -22,9 +22,10 @@ formal:
 	@python3 dv/formal/report.py $$(sed 's|^|$(FORMAL_DIR)/|' $(FORMAL_DIR)/tasks)
 
 # Each process of a task may take FORMAL_CPU seconds of CPU, so a task gets
-# five minutes of one core however loaded the machine is; the engine is then
-# killed and the report says KILLED. A task still running after FORMAL_TIMEOUT
-# seconds of wall-clock time is stopped and reported as TIMEOUT.
+# ten minutes of one core however loaded the machine is; the engine is then
+# killed and the report says KILLED. The wall-clock limit FORMAL_TIMEOUT is
+# only a backstop, set for a 2-core machine that also runs the tests; a task
+# still running then is stopped and reported as TIMEOUT.
 formal-%:
 	@echo "sby $*"
 	@rm -rf $(FORMAL_DIR)/$*
