@@ -92,6 +92,7 @@ module vt_qos
   for (genvar k = 0; k < NUM_SUBCH; k++) begin : g_arb
     vt_qos_arb #(
         .NUM_PORTS(NUM_PORTS),
+        .NUM_SUBCH(NUM_SUBCH),
         .RQ_DEPTH (RQ_DEPTH),
         .WQ_DEPTH (WQ_DEPTH)
     ) u_arb (

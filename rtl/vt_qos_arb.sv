@@ -1,13 +1,19 @@
 // Admission into one subchannel: one grant per cycle, registered into the queue's admit bus.
 // The latency-class port wins whenever it is eligible, the other ports share by deficit
 // round-robin in 64-byte lines with a port's read and write alternating, and the scrubber
-// takes only cycles in which no port is eligible. Every queue keeps one entry per other port
-// free for ports that hold none of it. The grant is the ports' ready in the same cycle, so
-// apart from the valid bits and the timing-safe turn it is formed from registered terms only.
+// takes the cycles in which no port is eligible. A scrub left waiting for SCRUB_INTERVAL
+// cycles becomes overdue and then goes ahead of every port as soon as the write queue has
+// room for it. Every queue keeps one entry per other port free for ports that hold none of
+// it. The grant is the ports' ready in the same cycle, so apart from the valid bits and the
+// timing-safe turn it is formed from registered terms only.
 module vt_qos_arb
   import vt_pkg::*;
 #(
     parameter  int unsigned NUM_PORTS  = 8,
+    // verilator lint_off UNUSEDPARAM
+    // Read by the bound checker only
+    parameter  int unsigned NUM_SUBCH  = 2,
+    // verilator lint_on UNUSEDPARAM
     parameter  int unsigned RQ_DEPTH   = 64,
     parameter  int unsigned WQ_DEPTH   = 32,
     localparam int unsigned PORT_IDX_W = NUM_PORTS > 1 ? $clog2(NUM_PORTS) : 1
@@ -15,7 +21,7 @@ module vt_qos_arb
     input logic    clk,
     input logic    rst_n,
     // verilator lint_off UNUSEDSIGNAL
-    // Only the latency and per-port QoS fields are read.
+    // Only the latency, scrub interval and per-port QoS fields are read.
     input vt_cfg_t cfg,
     // verilator lint_on UNUSEDSIGNAL
 
@@ -57,22 +63,26 @@ module vt_qos_arb
   localparam logic [DEFICIT_W-1:0] LINE_COST = DEFICIT_W'(LINE_BYTES);
 
   // Configuration copies
-  logic                                lat_en;
-  logic [NUM_PORTS-1:0]                is_lat;
-  logic [RESERVE_W-1:0]                lat_reserve;
-  logic [NUM_PORTS-1:0][QUANTUM_W-1:0] quantum;
-  logic [NUM_PORTS-1:0][ RQ_CAP_W-1:0] rq_cap;
-  logic [NUM_PORTS-1:0][ WQ_CAP_W-1:0] wq_cap;
+  logic                                 lat_en;
+  logic [ NUM_PORTS-1:0]                is_lat;
+  logic [ RESERVE_W-1:0]                lat_reserve;
+  logic [ NUM_PORTS-1:0][QUANTUM_W-1:0] quantum;
+  logic [ NUM_PORTS-1:0][ RQ_CAP_W-1:0] rq_cap;
+  logic [ NUM_PORTS-1:0][ WQ_CAP_W-1:0] wq_cap;
+  logic [LONG_CYC_W-1:0]                scrub_limit;
 
-  // Register reset values (CTRL.LAT_EN clear, SCHED_CFG 0x410, QOS_QUANTUM 256, whole queues)
+  // Register reset values (CTRL.LAT_EN clear, SCHED_CFG 0x410, QOS_QUANTUM 256, whole queues,
+  // SCRUB_INTERVAL 4096)
   localparam logic [RESERVE_W-1:0] RESERVE_RESET = RESERVE_W'(4);
   localparam logic [QUANTUM_W-1:0] QUANTUM_RESET = QUANTUM_W'(256);
+  localparam logic [LONG_CYC_W-1:0] SCRUB_LIMIT_RESET = LONG_CYC_W'(4096 - 1);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       lat_en      <= 1'b0;
       lat_reserve <= RESERVE_RESET;
       is_lat      <= '0;
+      scrub_limit <= SCRUB_LIMIT_RESET;
       for (int n = 0; n < NUM_PORTS; n++) begin
         quantum[n] <= QUANTUM_RESET;
         rq_cap[n]  <= RQ_CAP_W'(RQ_DEPTH);
@@ -81,6 +91,7 @@ module vt_qos_arb
     end else begin
       lat_en      <= cfg.lat_en;
       lat_reserve <= cfg.lat_reserve;
+      scrub_limit <= cfg.scrub_interval_cyc == '0 ? '0 : cfg.scrub_interval_cyc - 1'b1;
       for (int n = 0; n < NUM_PORTS; n++) begin
         is_lat[n]  <= cfg.lat_en && cfg.lat_port == PORT_W'(n);
         quantum[n] <= cfg.port[n].quantum;
@@ -89,6 +100,10 @@ module vt_qos_arb
       end
     end
   end
+
+  logic safe_mode;
+
+  assign safe_mode = safe_state != SAFE_OFF;
 
   // Queue free counts of this cycle, rebuilt from the previous cycle's count, insert and
   // release. We keep our own copy because the queue's count arrives too late to reach
@@ -113,11 +128,33 @@ module vt_qos_arb
     end
   end
 
+  // Overdue scrub, flagged at the end of its SCRUB_INTERVAL-th cycle of waiting
+  logic [LONG_CYC_W-1:0] scrub_age;
+  logic scrub_waits;
+  logic scrub_overdue;
+  logic scrub_due;
+
+  assign scrub_waits = scrub_valid && !scrub_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !scrub_waits) begin
+      scrub_age     <= '0;
+      scrub_overdue <= 1'b0;
+    end else if (!scrub_overdue) begin
+      scrub_age     <= scrub_age + 1'b1;
+      scrub_overdue <= scrub_age >= scrub_limit;
+    end
+  end
+
+  assign scrub_due = scrub_overdue && scrub_valid && !safe_mode;
+
   // Queue space, less the insert of this cycle. The write queue may report
   // zero free entries while an insert is under way, so compare, never subtract.
   // A port that already holds entries of a queue leaves NUM_PORTS - 1 entries
   // free for the ports that hold none. The scrubber leaves NUM_PORTS, because
-  // every port may hold none of the write queue while scrubs fill it.
+  // every port may hold none of the write queue while scrubs fill it. While a
+  // scrub is overdue, a port that holds write-queue entries also leaves the
+  // scrub's entry, so the scrub goes once the queue has drained that far.
   localparam int unsigned PORT_RESERVE = NUM_PORTS - 1;
 
   logic [RQ_CNT_W:0] rq_need_lat;
@@ -126,12 +163,14 @@ module vt_qos_arb
   logic [WQ_CNT_W:0] wq_need;
   logic [WQ_CNT_W:0] wq_need_more;
   logic [WQ_CNT_W:0] wq_need_scrub;
+  logic [WQ_CNT_W:0] wq_need_due;
   logic rq_space_lat;
   logic rq_space_other;
   logic rq_space_more;
   logic wq_space;
   logic wq_space_more;
   logic wq_space_scrub;
+  logic wq_space_due;
 
   assign rq_need_lat = (RQ_CNT_W + 1)'(rq_insert);
   assign rq_need_other = rq_need_lat + (lat_en ? (RQ_CNT_W + 1)'(lat_reserve) : '0);
@@ -145,6 +184,8 @@ module vt_qos_arb
   assign wq_space_more = wq_free > wq_need_more;
   assign wq_need_scrub = wq_need_more + 1'b1;
   assign wq_space_scrub = wq_free > wq_need_scrub;
+  assign wq_need_due = wq_need_scrub + 1'b1;
+  assign wq_space_due = wq_free > wq_need_due;
 
   // Per-port occupancy of this subchannel's queues
   logic [NUM_PORTS-1:0][RQ_CNT_W-1:0] rq_count;
@@ -179,15 +220,12 @@ module vt_qos_arb
   localparam int unsigned RQ_SHARE = RQ_DEPTH / NUM_PORTS;
   localparam int unsigned WQ_SHARE = WQ_DEPTH / NUM_PORTS;
 
-  logic safe_mode;
   logic [NUM_PORTS-1:0] last_was_read;
   logic [NUM_PORTS-1:0] safe_rd;
   logic [NUM_PORTS-1:0] safe_wr;
   logic [NUM_PORTS-1:0] safe_pick_read;
   logic [NUM_PORTS-1:0] safe_rq_grant;
   logic [NUM_PORTS-1:0] safe_wq_grant;
-
-  assign safe_mode = safe_state != SAFE_OFF;
 
   for (genvar n = 0; n < NUM_PORTS; n++) begin : g_safe
     logic turn;
@@ -216,18 +254,23 @@ module vt_qos_arb
     assign rd_open[n] = rq_room[n] && byte_ok[n] &&
         (is_lat[n] ? rq_space_lat : (rq_holds[n] ? rq_space_more : rq_space_other));
     assign wr_open[n] = wq_room[n] && byte_ok[n] &&
-        ((wq_holds[n] && !is_lat[n]) ? wq_space_more : wq_space);
+        (!wq_holds[n] ? wq_space : scrub_due ? wq_space_due : is_lat[n] ? wq_space : wq_space_more);
     assign rd_ok[n] = rd_valid[n] && rd_open[n];
     assign wr_ok[n] = wr_valid[n] && wr_open[n];
     assign drr_eligible[n] = (rd_ok[n] || wr_ok[n]) && !is_lat[n];
   end
+
+  // An overdue scrub with room takes the cycle from every port
+  logic scrub_first;
+
+  assign scrub_first = scrub_due && wq_space_scrub;
 
   // Latency-class port
   logic [NUM_PORTS-1:0] lat_pick;
   logic lat_grant;
 
   assign lat_pick  = (rd_ok | wr_ok) & is_lat;
-  assign lat_grant = |lat_pick;
+  assign lat_grant = |lat_pick && !scrub_first;
 
   // Deficit round-robin over the other ports. The turn order starts at the
   // current port while its deficit covers another line, else at the port after
@@ -252,8 +295,7 @@ module vt_qos_arb
   end
 
   assign current_ok = deficit[current] >= LINE_COST;
-  assign first = current_ok ? current :
-      (32'(current) + 1 >= NUM_PORTS) ? '0 : current + 1'b1;
+  assign first = current_ok ? current : (32'(current) + 1 >= NUM_PORTS) ? '0 : current + 1'b1;
 
   // Port m is ahead of port n when it comes earlier in the turn order
   always_comb begin
@@ -287,7 +329,7 @@ module vt_qos_arb
     if (!rst_n) begin
       current <= '0;
       deficit <= '0;
-    end else if (!lat_grant && !safe_mode) begin
+    end else if (!lat_grant && !safe_mode && !scrub_first) begin
       if (current_continues) begin
         deficit[current] <= deficit[current] - LINE_COST;
       end else if (next_found) begin
@@ -313,7 +355,7 @@ module vt_qos_arb
 
   always_comb begin
     for (int n = 0; n < NUM_PORTS; n++) begin
-      port_ok[n] = is_lat[n] || refilled_ok[n];
+      port_ok[n] = (is_lat[n] || refilled_ok[n]) && !scrub_first;
       for (int m = 0; m < NUM_PORTS; m++) begin
         rd_ahead[n][m] = !is_lat[n] && (is_lat[m] || ahead[n][m]) && rd_open[m];
         wr_ahead[n][m] = !is_lat[n] && (is_lat[m] || ahead[n][m]) && wr_open[m];
@@ -333,10 +375,11 @@ module vt_qos_arb
   assign wq_grant = safe_mode ? safe_wq_grant : normal_wq_grant;
   assign grant = rq_grant | wq_grant;
 
-  // The scrubber goes only when no port is eligible. Waiting for the round-robin
-  // outcome as well, to also use the cycles in which the first eligible port lacks
-  // the deficit for a line, makes scrub_ready miss timing.
-  assign scrub_pick = !(|(rd_ok | wr_ok)) && scrub_valid && wq_space_scrub && !safe_mode;
+  // Otherwise the scrubber goes only when no port is eligible. Waiting for the
+  // round-robin outcome as well, to also use the cycles in which the first eligible
+  // port lacks the deficit for a line, makes scrub_ready miss timing.
+  assign scrub_pick = scrub_first ||
+      (!(|(rd_ok | wr_ok)) && scrub_valid && wq_space_scrub && !safe_mode);
   assign scrub_ready = scrub_pick;
   assign rd_ready = rq_grant;
   assign wr_ready = wq_grant;
@@ -382,7 +425,7 @@ module vt_qos_arb
   assign grant_write = |wq_grant;
 
   always_comb begin
-    chosen_req  = grant_write ? wr_req[grant_index] : rd_req[grant_index];
+    chosen_req = grant_write ? wr_req[grant_index] : rd_req[grant_index];
     chosen_data = grant_write ? wr_data[grant_index] : '0;
     chosen_strb = grant_write ? wr_strb[grant_index] : '0;
     chosen_req.write = grant_write;

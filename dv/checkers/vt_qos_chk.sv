@@ -5,45 +5,50 @@ module vt_qos_chk
     parameter int unsigned NUM_PORTS = 8,
     parameter int unsigned NUM_SUBCH = 2
 ) (
-    input logic                    clk,
-    input logic                    rst_n,
+    input logic                     clk,
+    input logic                     rst_n,
     // verilator lint_off UNUSEDSIGNAL
-    // Only the latency and per-port QoS fields are read.
-    input vt_cfg_t                 cfg,
+    // Only the latency, scrub and per-port QoS fields are read.
+    input vt_cfg_t                  cfg,
     // verilator lint_on UNUSEDSIGNAL
-    input logic    [NUM_PORTS-1:0] eligible,
-    input logic    [NUM_PORTS-1:0] rd_valid,
-    input logic    [NUM_PORTS-1:0] wr_valid,
-    input logic    [NUM_PORTS-1:0] rd_eligible,
-    input logic    [NUM_PORTS-1:0] wr_eligible,
-    input logic    [NUM_PORTS-1:0] rq_room,
-    input logic    [NUM_PORTS-1:0] wq_room,
-    input logic    [NUM_PORTS-1:0] rq_holds,
-    input logic    [NUM_PORTS-1:0] wq_holds,
-    input logic    [NUM_PORTS-1:0] byte_ok,
-    input logic                    lat_en,
-    input logic    [NUM_PORTS-1:0] is_lat,
-    input logic    [NUM_PORTS-1:0] grant,
-    input logic    [NUM_PORTS-1:0] rq_grant,
-    input logic    [NUM_PORTS-1:0] wq_grant,
-    input logic                    lat_grant,
-    input logic                    scrub_pick,
-    input logic                    scrub_valid,
-    input logic                    scrub_room,
-    input logic    [   RQ_IDX_W:0] rq_free,
-    input logic    [   WQ_IDX_W:0] wq_free,
-    input logic    [ RQ_IDX_W+1:0] rq_free_copy,
-    input logic    [ WQ_IDX_W+1:0] wq_free_copy,
-    input logic                    insert_valid,
-    input logic                    insert_write,
-    input logic                    safe_mode
+    input logic    [ NUM_PORTS-1:0] eligible,
+    input logic    [ NUM_PORTS-1:0] rd_valid,
+    input logic    [ NUM_PORTS-1:0] wr_valid,
+    input logic    [ NUM_PORTS-1:0] rd_eligible,
+    input logic    [ NUM_PORTS-1:0] wr_eligible,
+    input logic    [ NUM_PORTS-1:0] rq_room,
+    input logic    [ NUM_PORTS-1:0] wq_room,
+    input logic    [ NUM_PORTS-1:0] rq_holds,
+    input logic    [ NUM_PORTS-1:0] wq_holds,
+    input logic    [ NUM_PORTS-1:0] byte_ok,
+    input logic                     lat_en,
+    input logic    [ NUM_PORTS-1:0] is_lat,
+    input logic    [ NUM_PORTS-1:0] grant,
+    input logic    [ NUM_PORTS-1:0] rq_grant,
+    input logic    [ NUM_PORTS-1:0] wq_grant,
+    input logic                     lat_grant,
+    input logic                     scrub_pick,
+    input logic                     scrub_valid,
+    input logic                     scrub_room,
+    input logic                     scrub_overdue,
+    input logic                     scrub_first,
+    input logic    [LONG_CYC_W-1:0] scrub_limit,
+    input logic    [    RQ_IDX_W:0] rq_free,
+    input logic    [    WQ_IDX_W:0] wq_free,
+    input logic    [  RQ_IDX_W+1:0] rq_free_copy,
+    input logic    [  WQ_IDX_W+1:0] wq_free_copy,
+    input logic                     insert_valid,
+    input logic                     insert_write,
+    input logic                     safe_mode
 );
 
-  localparam int unsigned COUNT_W = 16;
-  localparam int unsigned PRODUCT_W = 48;
-  localparam int unsigned BOUND_W = 32;
-  localparam int unsigned RATE_ONE_LINE = LINE_BYTES << 8;
-  localparam int unsigned OVERDRAFT = (NUM_SUBCH - 1) * RATE_ONE_LINE;
+  // Wait counters saturate, and a saturated counter fails f_*_count. Products are wide
+  // enough for a 32-bit count times the widest constant of the bound.
+  localparam int unsigned COUNT_W = 32;
+  localparam int unsigned TURN_W = 16;
+  localparam int unsigned PRODUCT_W = 96;
+  localparam int unsigned LINE_FP = LINE_BYTES << 8;
+  localparam int unsigned OVERDRAFT = (NUM_SUBCH - 1) * LINE_FP;
 
   // The arbiter's own free counts follow the queue's
   f_rq_free_copy :
@@ -66,59 +71,102 @@ module vt_qos_chk
   assert property (@(posedge clk) !rst_n || safe_mode || !scrub_valid || !scrub_room ||
                    eligible != '0 || scrub_pick);
 
-  // Turn length of each port in grants: floor((quantum + 63) / 64)
-  logic [NUM_PORTS-1:0][COUNT_W-1:0] turn;
+  // Overdue scrub: set after SCRUB_INTERVAL cycles of waiting, and then admitted in the
+  // first cycle with room, whatever the ports ask
+  logic [LONG_CYC_W:0] scrub_waited;
+  logic [LONG_CYC_W:0] scrub_interval;
 
-  for (genvar n = 0; n < NUM_PORTS; n++) begin : g_turn
-    assign turn[n] = COUNT_W'(({1'b0, cfg.port[n].quantum} + 17'(LINE_BYTES - 1)) >> 6);
+  assign scrub_interval = cfg.scrub_interval_cyc == '0 ? (LONG_CYC_W + 1)'(1) :
+      (LONG_CYC_W + 1)'(cfg.scrub_interval_cyc);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !scrub_valid || scrub_pick) begin
+      scrub_waited <= '0;
+    end else if (scrub_waited != '1) begin
+      scrub_waited <= scrub_waited + 1'b1;
+    end
   end
 
+  f_scrub_overdue :
+  assert property (@(posedge clk) !rst_n || !scrub_valid ||
+                   scrub_overdue == (scrub_waited > (LONG_CYC_W + 1)'(scrub_limit)));
+  f_scrub_first :
+  assert property (@(posedge clk) !rst_n || safe_mode || !scrub_valid || !scrub_overdue ||
+                   !scrub_room || scrub_pick && scrub_first);
+
+`ifndef FORMAL
+  a_scrub_overdue :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      scrub_valid && !scrub_pick && !safe_mode && scrub_waited + 1'b1 >= scrub_interval
+      |=> !scrub_valid || scrub_overdue)
+  else $error("scrub waited %0d cycles and is not overdue", scrub_waited + 1'b1);
+  a_scrub_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !safe_mode && scrub_valid && scrub_overdue && scrub_room |-> scrub_pick && grant == '0);
+`endif
+
+  // Turn length of each port in grants: floor((quantum + 63) / 64)
+  logic [NUM_PORTS-1:0][TURN_W-1:0] turn;
+
+  for (genvar n = 0; n < NUM_PORTS; n++) begin : g_turn
+    assign turn[n] = TURN_W'(({1'b0, cfg.port[n].quantum} + 17'(LINE_BYTES - 1)) >> 6);
+  end
+
+  // Latency-class bucket: rate and burst with the overdraft of the other subchannels, 8.8
+  logic [PRODUCT_W-1:0] lat_rate;
+  logic [PRODUCT_W-1:0] lat_budget;
+
+  always_comb begin
+    lat_rate   = '0;
+    lat_budget = '0;
+    for (int m = 0; m < NUM_PORTS; m++) begin
+      if (is_lat[m]) begin
+        lat_rate   = PRODUCT_W'(cfg.port[m].byte_rate);
+        lat_budget = (PRODUCT_W'(cfg.port[m].byte_burst) << 8) + PRODUCT_W'(OVERDRAFT);
+      end
+    end
+  end
+
+  // Scrub interval and the denominator of the closed form, which is positive only when
+  // the latency port and overdue scrubs together leave the other ports some cycles
+  logic [PRODUCT_W-1:0] interval;
+  logic [PRODUCT_W-1:0] line_interval;
+  logic [PRODUCT_W-1:0] lat_interval;
+  logic bounded;
+
+  assign interval = PRODUCT_W'(scrub_interval);
+  assign line_interval = PRODUCT_W'(LINE_FP) * interval;
+  assign lat_interval = lat_rate * (interval + 1'b1);
+  assign bounded = line_interval > lat_interval;
+
   for (genvar n = 0; n < NUM_PORTS; n++) begin : g_wait
-    logic [COUNT_W-1:0] drr_bound;
-    logic [BOUND_W-1:0] lat_bound;
-    logic [BOUND_W-1:0] bound;
-    logic bounded;
+    logic [TURN_W-1:0] drr_bound;
+    logic [TURN_W-1:0] cycle_bound;
+    logic [PRODUCT_W-1:0] wait_num;
+    logic [PRODUCT_W-1:0] wait_den;
     logic waiting;
     logic [COUNT_W-1:0] other_count;
-    logic [COUNT_W-1:0] lat_count;
-    logic [COUNT_W-1:0] cycle_count;
-    logic [PRODUCT_W-1:0] lat_spent;
-    logic [PRODUCT_W-1:0] lat_budget;
-    logic [PRODUCT_W-1:0] lat_rate;
 
-    // Grants to the other ports' turns, and the latency port's bucket over the wait
+    // Grants to the other ports' turns, D_n
     always_comb begin
       drr_bound = '0;
-      lat_rate  = '0;
       for (int m = 0; m < NUM_PORTS; m++) begin
         if (m != n && !is_lat[m]) drr_bound += turn[m];
-        if (is_lat[m]) lat_rate = PRODUCT_W'(cfg.port[m].byte_rate);
       end
     end
 
-    always_comb begin
-      lat_budget = '0;
-      for (int m = 0; m < NUM_PORTS; m++) begin
-        if (is_lat[m]) begin
-          lat_budget = (PRODUCT_W'(cfg.port[m].byte_burst) << 8) + PRODUCT_W'(OVERDRAFT);
-        end
-      end
-    end
+    // Cycles without a latency-class or overdue scrub grant, E_n. The other
+    // direction of the same port may go once in the port's turn. Both fit in
+    // one turn only from a quantum of 128 bytes, below that a whole round of
+    // the other ports can come twice.
+    assign cycle_bound = (cfg.port[n].quantum >= 16'd128) ? drr_bound + 1'b1 : 2 * drr_bound + 1'b1;
 
-    // Closed form of the latency term, for the simulation check only
-    always_comb begin
-      bounded   = 1'b1;
-      lat_bound = '0;
-      if (|is_lat) begin
-        if (lat_rate >= PRODUCT_W'(RATE_ONE_LINE)) bounded = 1'b0;
-        else
-          lat_bound = BOUND_W'((lat_budget + lat_rate * PRODUCT_W'(drr_bound + 1)) /
-                               (PRODUCT_W'(RATE_ONE_LINE) - lat_rate));
-      end
-      bound = BOUND_W'(drr_bound) + lat_bound;
-    end
+    // Closed form W_n <= wait_num / wait_den, kept as a product so that no divider is needed
+    assign wait_num = (interval + 1'b1) *
+        (PRODUCT_W'(LINE_FP) * PRODUCT_W'(cycle_bound) + lat_budget + lat_rate) + line_interval;
+    assign wait_den = line_interval - lat_interval;
 
-    // Grants to other requesters since this port's request became eligible. The
+    // Grants to other ports since this port's request became eligible. The
     // bounds hold for the round-robin only, not for the fixed admission cycles
     // of timing-safe mode.
     assign waiting = eligible[n] && !is_lat[n] && cfg.port[n].quantum >= 16'(LINE_BYTES) &&
@@ -127,58 +175,23 @@ module vt_qos_chk
     always_ff @(posedge clk) begin
       if (!rst_n || !waiting || grant[n]) begin
         other_count <= '0;
-        lat_count   <= '0;
-        cycle_count <= '0;
-      end else begin
-        other_count <= other_count + COUNT_W'((|grant && !lat_grant) || scrub_pick);
-        lat_count   <= lat_count + COUNT_W'(lat_grant);
-        cycle_count <= cycle_count + 1'b1;
+      end else if (other_count != '1) begin
+        other_count <= other_count + COUNT_W'(|grant && !lat_grant);
       end
     end
 
-    assign lat_spent = PRODUCT_W'(lat_count) * PRODUCT_W'(RATE_ONE_LINE);
-
-    // One-expression forms for the formal flow
+    f_other_count :
+    assert property (@(posedge clk) !rst_n || other_count != '1);
     f_other_grants :
-    assert property (@(posedge clk) !rst_n || !waiting || other_count <= drr_bound);
-    f_lat_spent :
-    assert property (@(posedge clk) !rst_n || !waiting ||
-                     lat_spent <= lat_budget + lat_rate * PRODUCT_W'(cycle_count + 1));
-    f_wait_bound :
-    assert property (@(posedge clk) !rst_n || !waiting || !bounded ||
-                     other_count + lat_count <= bound);
+    assert property (@(posedge clk) !rst_n || !waiting || other_count <= COUNT_W'(drr_bound));
 
-`ifndef FORMAL
-    // The same bound as a concurrent property
-    assert property (@(posedge clk) disable iff (!rst_n)
-        waiting && !grant[n] && bounded |=> !waiting || other_count + lat_count <= bound);
-`endif
-
-    // Admission wait in cycles, per direction. The other direction of the same
-    // port may go once in the port's turn. Both fit in one turn only from a
-    // quantum of 128 bytes, below that a whole round of the other ports can
-    // come twice.
-    logic [COUNT_W-1:0] cycle_bound;
-    logic [BOUND_W-1:0] cycle_lat;
-    logic [BOUND_W-1:0] cycle_total;
-    logic [PRODUCT_W-1:0] cycle_lat_budget;
-
-    assign cycle_bound = (cfg.port[n].quantum >= 16'd128) ? drr_bound + 1'b1 : 2 * drr_bound + 1'b1;
-    assign cycle_lat_budget = lat_budget + lat_rate * PRODUCT_W'(cycle_bound + 1'b1);
-
-    always_comb begin
-      cycle_lat = '0;
-      if (|is_lat && bounded) begin
-        cycle_lat = BOUND_W'(cycle_lat_budget / (PRODUCT_W'(RATE_ONE_LINE) - lat_rate));
-      end
-      cycle_total = BOUND_W'(cycle_bound) + cycle_lat;
-    end
-
+    // Admission wait in cycles, per direction
     for (genvar d = 0; d < 2; d++) begin : g_dir
       logic dir_waiting;
       logic dir_granted;
       logic [COUNT_W-1:0] wait_cycles;
       logic [COUNT_W-1:0] wait_lat;
+      logic [COUNT_W-1:0] wait_scrub;
 
       assign dir_waiting = (d == 0 ? rd_eligible[n] : wr_eligible[n]) && !is_lat[n] &&
           cfg.port[n].quantum >= 16'(LINE_BYTES) && !safe_mode;
@@ -188,21 +201,45 @@ module vt_qos_chk
         if (!rst_n || !dir_waiting || dir_granted) begin
           wait_cycles <= '0;
           wait_lat    <= '0;
-        end else begin
+          wait_scrub  <= '0;
+        end else if (wait_cycles != '1) begin
           wait_cycles <= wait_cycles + 1'b1;
           wait_lat    <= wait_lat + COUNT_W'(lat_grant);
+          wait_scrub  <= wait_scrub + COUNT_W'(scrub_pick);
         end
       end
 
-      // One-expression form for the formal flow: cycles not taken by the latency port
+      // One-expression forms for the formal flow. The first three bound the cycles
+      // taken by the round-robin, by the latency-class bucket and by overdue scrubs,
+      // which are at least SCRUB_INTERVAL + 1 cycles apart. Their sum is the last.
+      f_wait_count :
+      assert property (@(posedge clk) !rst_n || wait_cycles != '1);
       f_admit_cycles :
-      assert property (@(posedge clk) !rst_n || !dir_waiting || wait_cycles - wait_lat <= cycle_bound);
+      assert property (@(posedge clk) !rst_n || !dir_waiting ||
+                       wait_cycles - wait_lat - wait_scrub <= COUNT_W'(cycle_bound));
+      f_admit_lat :
+      assert property (@(posedge clk) !rst_n || !dir_waiting ||
+                       PRODUCT_W'(wait_lat) * PRODUCT_W'(LINE_FP) <=
+                       lat_budget + lat_rate * (PRODUCT_W'(wait_cycles) + 1'b1));
+      f_admit_scrub :
+      assert property (@(posedge clk) !rst_n || !dir_waiting ||
+                       PRODUCT_W'(wait_scrub) * (interval + 1'b1) <= PRODUCT_W'(wait_cycles) + interval);
+      f_admit_wait :
+      assert property (@(posedge clk) !rst_n || !dir_waiting || !bounded ||
+                       PRODUCT_W'(wait_cycles) * wait_den <= wait_num);
 
 `ifndef FORMAL
-      a_admit_cycles :
+      a_admit_wait :
       assert property (@(posedge clk) disable iff (!rst_n)
-          dir_waiting && !dir_granted && bounded |=> !dir_waiting || wait_cycles <= cycle_total)
-      else $error("port %0d waited %0d cycles for admission, bound %0d", n, wait_cycles, cycle_total);
+          dir_waiting && !dir_granted && bounded |=> !dir_waiting ||
+          PRODUCT_W'(wait_cycles) * wait_den <= wait_num)
+      else
+        $error(
+            "port %0d waited %0d cycles for admission, bound %0d",
+            n,
+            wait_cycles,
+            wait_num / wait_den
+        );
 `endif
     end
 
@@ -219,35 +256,39 @@ module vt_qos_chk
 endmodule
 
 bind vt_qos_arb vt_qos_chk #(
-    .NUM_PORTS(NUM_PORTS)
+    .NUM_PORTS(NUM_PORTS),
+    .NUM_SUBCH(NUM_SUBCH)
 ) u_qos_chk (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .cfg        (cfg),
-    .eligible   (eligible),
-    .rd_valid   (rd_valid),
-    .wr_valid   (wr_valid),
-    .rd_eligible(rd_eligible),
-    .wr_eligible(wr_eligible),
-    .rq_room    (rq_room),
-    .wq_room    (wq_room),
-    .rq_holds   (rq_holds),
-    .wq_holds   (wq_holds),
-    .byte_ok    (byte_ok),
-    .lat_en     (lat_en),
-    .is_lat     (is_lat),
-    .grant      (grant),
-    .rq_grant   (rq_grant),
-    .wq_grant   (wq_grant),
-    .lat_grant  (lat_grant),
-    .scrub_pick (scrub_pick),
-    .scrub_valid(scrub_valid),
-    .scrub_room (wq_space_scrub),
-    .rq_free     (admit.rq_free),
-    .wq_free     (admit.wq_free),
-    .rq_free_copy(rq_free),
-    .wq_free_copy(wq_free),
-    .insert_valid(admit.valid),
-    .insert_write(admit.req.write || admit.req.scrub),
-    .safe_mode   (safe_mode)
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .cfg          (cfg),
+    .eligible     (eligible),
+    .rd_valid     (rd_valid),
+    .wr_valid     (wr_valid),
+    .rd_eligible  (rd_eligible),
+    .wr_eligible  (wr_eligible),
+    .rq_room      (rq_room),
+    .wq_room      (wq_room),
+    .rq_holds     (rq_holds),
+    .wq_holds     (wq_holds),
+    .byte_ok      (byte_ok),
+    .lat_en       (lat_en),
+    .is_lat       (is_lat),
+    .grant        (grant),
+    .rq_grant     (rq_grant),
+    .wq_grant     (wq_grant),
+    .lat_grant    (lat_grant),
+    .scrub_pick   (scrub_pick),
+    .scrub_valid  (scrub_valid),
+    .scrub_room   (wq_space_scrub),
+    .scrub_overdue(scrub_overdue),
+    .scrub_first  (scrub_first),
+    .scrub_limit  (scrub_limit),
+    .rq_free      (admit.rq_free),
+    .wq_free      (admit.wq_free),
+    .rq_free_copy (rq_free),
+    .wq_free_copy (wq_free),
+    .insert_valid (admit.valid),
+    .insert_write (admit.req.write || admit.req.scrub),
+    .safe_mode    (safe_mode)
 );

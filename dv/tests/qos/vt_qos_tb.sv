@@ -20,6 +20,7 @@ module vt_qos_tb
     input logic [NUM_PORTS-1:0][ 7:0] act_burst,
     input logic [NUM_PORTS-1:0][ 6:0] rq_cap,
     input logic [NUM_PORTS-1:0][ 5:0] wq_cap,
+    input logic [LONG_CYC_W-1:0]      scrub_interval,
 
     input  logic    [NUM_PORTS-1:0][NUM_SUBCH-1:0]                 rd_valid,
     input  vt_req_t [NUM_PORTS-1:0][NUM_SUBCH-1:0]                 rd_req,
@@ -61,6 +62,7 @@ module vt_qos_tb
     cfg.lat_en = lat_en;
     cfg.lat_port = lat_port;
     cfg.lat_reserve = lat_reserve;
+    cfg.scrub_interval_cyc = scrub_interval;
     for (int n = 0; n < NUM_PORTS; n++) begin
       cfg.port[n].quantum = quantum[n];
       cfg.port[n].byte_rate = byte_rate[n];

@@ -64,6 +64,9 @@ class QosBench:
         self.pick_prob = 0.0
         self.scrub_pending = [0] * self.subch
         self.scrub_admits = 0
+        # Cycles the scrub at the head has been offered, and the waits of admitted scrubs
+        self.scrub_age = [0] * self.subch
+        self.scrub_waits = [[] for _ in range(self.subch)]
         self.lat_checks = 0
         self.release_prob = 0.5
         self.act_prob = 0.0
@@ -247,7 +250,11 @@ class QosBench:
                 self.scrub_pending[k] -= 1
                 self.admit_expect[k].append((0, 0, 0, True))
                 self.scrub_admits += 1
+                self.scrub_waits[k].append(self.scrub_age[k])
+                self.scrub_age[k] = 0
                 count += 1
+            elif self.scrub_pending[k]:
+                self.scrub_age[k] += 1
             assert count <= 1, f"subch {k}: {count} grants in one cycle"
 
             # Latency-class port: granted whenever it asks with room, tokens ample
@@ -282,6 +289,7 @@ def base_cfg(ports, subch):
         "quantum": [256] * ports, "byte_rate": [0x2000] * ports, "byte_burst": [4096] * ports,
         "act_rate": [0xFFFF] * ports, "act_burst": [32] * ports,
         "rq_cap": [32 if ports > 2 else 16] * ports, "wq_cap": [16 if ports > 2 else 8] * ports,
+        "scrub_interval": 4096,
     }
 
 
@@ -294,6 +302,7 @@ async def start(dut, cfg):
     dut.lat_en.value = cfg["lat_en"]
     dut.lat_port.value = cfg["lat_port"]
     dut.lat_reserve.value = cfg["lat_reserve"]
+    dut.scrub_interval.value = cfg["scrub_interval"]
     for name, width in (("quantum", 16), ("byte_rate", 16), ("byte_burst", 16),
                         ("act_rate", 16), ("act_burst", 8), ("rq_cap", 7), ("wq_cap", 6)):
         v = 0
@@ -582,4 +591,100 @@ async def latency_burst_near_line_rate(dut):
         for k in range(subch):
             bench.heads[n][k][0].clear()
             bench.heads[n][k][1].clear()
+    await drain(bench)
+
+
+@cocotb.test()
+async def scrub_overdue_timer(dut):
+    """A scrub behind steady port traffic goes exactly SCRUB_INTERVAL cycles after it is offered."""
+    ports = int(dut.NUM_PORTS.value)
+    subch = int(dut.NUM_SUBCH.value)
+    cfg = ample_cfg(ports, subch, [256] * ports)
+    await start(dut, cfg)
+    bench = QosBench(dut, random.Random(10), cfg)
+    bench.release_prob = 1.0
+    for interval in (0, 1, 2, 7, 40):
+        await Timer(1, unit="ps")
+        dut.scrub_interval.value = interval
+        bench.scrub_waits = [[] for _ in range(subch)]
+        for _ in range(20):
+            for n in range(ports):
+                bench.keep_backlogged(n)
+            await bench.cycle()
+        for _ in range(4):
+            for k in range(subch):
+                bench.scrub_pending[k] = 1
+            while any(bench.scrub_pending):
+                for n in range(ports):
+                    bench.keep_backlogged(n)
+                await bench.cycle()
+            for _ in range(5):
+                for n in range(ports):
+                    bench.keep_backlogged(n)
+                await bench.cycle()
+        # The write queue frees an entry every cycle here, so room is never short
+        for k in range(subch):
+            assert bench.scrub_waits[k] == [max(interval, 1)] * 4, \
+                f"subch {k}, SCRUB_INTERVAL {interval}: scrub waits {bench.scrub_waits[k]}"
+        # The bound holds for a fixed configuration, so no wait may span the change
+        for n in range(ports):
+            for k in range(subch):
+                bench.heads[n][k][0].clear()
+                bench.heads[n][k][1].clear()
+        await drain(bench)
+
+
+@cocotb.test()
+async def scrub_progress_under_load(dut):
+    """Scrubs offered back to back against saturated ports and a slow write queue: every scrub
+    goes within SCRUB_INTERVAL cycles plus the time the queue takes to free its entry, and
+    the ports keep their shares of the remaining grants."""
+    ports = int(dut.NUM_PORTS.value)
+    subch = int(dut.NUM_SUBCH.value)
+    interval = 24
+    quantum = [64 * (1 + (n % 4)) for n in range(ports)]
+    cfg = ample_cfg(ports, subch, quantum)
+    cfg["scrub_interval"] = interval
+    cfg["rq_cap"] = [64] * ports
+    cfg["wq_cap"] = [32] * ports
+    await start(dut, cfg)
+    rng = random.Random(11)
+    bench = QosBench(dut, rng, cfg)
+    bench.release_prob = 0.3
+    # Write queue occupancy in the model, per cycle, to find when room for a scrub came
+    free_log = [[] for _ in range(subch)]
+    for _ in range(6000):
+        for n in range(ports):
+            bench.keep_backlogged(n)
+        for k in range(subch):
+            bench.scrub_pending[k] = 1
+            free_log[k].append(bench.wq_depth - len(bench.wq[k]))
+        await bench.cycle()
+    dut._log.info("grants per port %s, scrubs %d, longest scrub waits %s", bench.grants,
+                  bench.scrub_admits, [max(w) for w in bench.scrub_waits])
+
+    for k in range(subch):
+        waits = bench.scrub_waits[k]
+        assert len(waits) > 6000 // (4 * interval), f"subch {k}: only {len(waits)} scrubs"
+        # An overdue scrub needs more than P free entries, and ports that hold entries leave
+        # it one more. The model releases an entry in three cycles of ten on average, so the
+        # wait past the interval stays short, and it never exceeds the interval by more than
+        # the queue time the model allows here.
+        assert max(waits) >= interval, f"subch {k}: a scrub went before it was overdue"
+        assert max(waits) <= interval + 60, f"subch {k}: scrub waits {sorted(waits)[-8:]}"
+
+    # Shares of the port grants follow the quanta
+    total = sum(bench.grants)
+    weights = [1 + (n % 4) for n in range(ports)]
+    for n in range(ports):
+        share = bench.grants[n] / total
+        want = weights[n] / sum(weights)
+        assert abs(share - want) < 0.1 * want + 0.005, f"port {n}: share {share:.3f}, expected {want:.3f}"
+
+    for n in range(ports):
+        for k in range(subch):
+            bench.heads[n][k][0].clear()
+            bench.heads[n][k][1].clear()
+    bench.scrub_pending = [0] * subch
+    bench.release_prob = 1.0
     await drain(bench)
