@@ -37,6 +37,8 @@ module vt_txq_wdb
 
   localparam int unsigned MIN_WRLAT = 3;
   localparam int unsigned MAX_WRLAT = 15;
+  // PHY_CFG.WRLAT reset value
+  localparam int unsigned WRLAT_RESET = 4;
   localparam int unsigned DELAYS = MAX_WRLAT - MIN_WRLAT + 1;
   localparam int unsigned TAP_W = $clog2(DELAYS);
   localparam int unsigned ADM_W = LINE_W + LINE_BYTES;
@@ -67,7 +69,11 @@ module vt_txq_wdb
   // reaches neither the RAM address nor the releases, and a new WRLAT applies
   // one cycle after its register write.
   always_ff @(posedge clk) begin
-    tap_q <= wrlat < WRLAT_W'(MIN_WRLAT) ? '0 : TAP_W'(wrlat - WRLAT_W'(MIN_WRLAT));
+    if (!rst_n) begin
+      tap_q <= TAP_W'(WRLAT_RESET - MIN_WRLAT);
+    end else begin
+      tap_q <= wrlat < WRLAT_W'(MIN_WRLAT) ? '0 : TAP_W'(wrlat - WRLAT_W'(MIN_WRLAT));
+    end
   end
 
   always_ff @(posedge clk) begin
