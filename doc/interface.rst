@@ -629,9 +629,32 @@ the write queue as a read-modify-write entry. A line is offered
 scrubber started to run), and never in the cycle right after an admission, so
 ``SCRUB_INTERVAL`` values 0, 1 and 2 all give at most one line every two
 cycles. A new ``SCRUB_INTERVAL`` takes effect at the next admission. The
-line is admitted only in a cycle in which no port is eligible for admission
-and the write queue has a free entry, so a scrub can wait behind port traffic
-for any time.
+line is admitted in a cycle in which no port is eligible for admission and
+the write queue has room for it. A line that has been offered for
+``SCRUB_INTERVAL`` cycles (at least 1) without being admitted is overdue, and
+is then admitted ahead of every port as soon as the write queue has room for
+it, while ports that hold write-queue entries leave it that room (Admission).
+
+Scrub bound
+   A line is admitted at most ``SCRUB_INTERVAL + WR_AGE_CAP + 322`` cycles
+   after it is first offered, 5,442 cycles at the reset values. The terms are
+   ``SCRUB_INTERVAL`` until the line is overdue, then ``WR_AGE_CAP + 320`` for
+   every entry already in the write queue to leave it (Issue bound under
+   Admission and scheduling), and two cycles for the last release to reach
+   the arbiter's free count (it is reported one cycle after the entry is
+   freed and counted from the next). Once the line is overdue, no port that
+   holds write-queue entries is admitted into the write queue, and every
+   other port can add only one entry before it holds some, so when the older
+   entries have left, the queue holds at most ``P`` entries (the number of
+   ports) and has the room. Like the issue bound, this bound assumes
+   ``LAT_EN`` clear and no alert, and is derived, not proved.
+
+The next line is offered ``SCRUB_INTERVAL`` cycles after an admission, and at
+least two, so a pass over ``N`` lines is admitted within
+``N (max(SCRUB_INTERVAL, 2) + SCRUB_INTERVAL + WR_AGE_CAP + 322)`` cycles,
+plus the stops at the limit of outstanding reads below, each at most
+``WR_AGE_CAP + 320`` cycles (the time the oldest scrub entry takes to leave
+the write queue), and the return of the last reads.
 At most a quarter of the write queue (8 entries in the large build, 4 in the
 small) holds scrubs whose read has not yet returned, and the scrubber stops
 while that many are out. Scrub entries
@@ -1436,12 +1459,12 @@ Issue bound
    to that subchannel already issued (its previous RD, or its previous WR,
    on the command slot), the starvation bounds add up as follows. The port
    front end (split, decode and FIFO) takes 6 cycles, admission takes the
-   cycles of the admission bound (Starvation bound above, 58 in the large
-   build and 10 in the small build for a port at quantum 64 with the others
+   cycles of the admission bound (Starvation bound above, 59 in the large
+   build and 11 in the small build for a port at quantum 64 with the others
    at reset), and the insert one more. So an AR handshake is followed by its
-   RD within 6 + 58 + 1 + 832 = 897 cycles in the large build and 849 in the
+   RD within 6 + 59 + 1 + 832 = 898 cycles in the large build and 850 in the
    small build. A full write is answered with B at admission, within
-   6 + 58 + 1 = 65 and 17 cycles of its last W beat (the last cycle for the
+   6 + 59 + 1 = 66 and 18 cycles of its last W beat (the last cycle for the
    B response), and its WR follows within 1344 cycles of B. A port whose
    earlier requests are still queued is admitted as soon as the queue has
    room beyond the reserve, which the bound does not cover.

@@ -17,7 +17,10 @@ A request is eligible when all of the following hold:
   cycle, and for a read from any port other than the latency-class port,
   more than ``LAT_RESERVE`` free RQ entries (only while ``LAT_EN`` is set),
 * if the port already holds an entry of this queue, ``P - 1`` more free
-  entries on top of that, where ``P`` is the number of ports of the build.
+  entries on top of that, where ``P`` is the number of ports of the build,
+* for a write from a port that already holds WQ entries (the latency-class
+  port included) while the scrub of the subchannel is overdue, ``P + 1``
+  more free entries instead.
 
 The last rule keeps one entry of every queue for each port that holds none
 of it. A port (other than the latency-class port) whose request finds its
@@ -34,7 +37,8 @@ reserve (31 of 32 RQ entries and 15 of 16 WQ entries in the small build), and
 the reserve already keeps one busy port from starving the others. Smaller caps
 are for software that wants to partition the queues between tenants.
 
-Among the eligible requesters the latency-class port always wins. The other
+Among the eligible requesters the latency-class port always wins, unless an
+overdue scrub takes the cycle (see below). The other
 ports share the remaining cycles by deficit round-robin. A port's turn adds
 ``QOS_QUANTUM`` bytes to its deficit and lasts while the deficit covers
 another line and the port stays eligible. Each grant costs 64 bytes. A port
@@ -49,6 +53,22 @@ A cycle in which ports are eligible but none is granted, because the port
 whose turn comes next lacks the deficit for a line (a quantum below 64
 bytes), is not given to the scrubber.
 
+Under steady port traffic there are no such idle cycles, so a scrub that has
+waited ``SCRUB_INTERVAL`` cycles (at least one) becomes overdue. An overdue
+scrub is granted ahead of every port, the latency-class port included, in
+the first cycle in which the write queue has room beyond the ``P`` reserved
+entries. Until then, ports that already hold WQ entries leave it one entry
+more than that, so the scrub goes once the queue has drained that far. The
+ports lose at most one cycle to it, and the next scrub can become overdue
+no sooner than ``SCRUB_INTERVAL + 1`` cycles later. For example, in the small
+build with ``SCRUB_INTERVAL`` 16 and both ports saturating the queues, a
+scrub offered in cycle 100 is granted in cycle 116 if the write queue then
+has three free entries besides any insert under way, and otherwise in the
+first cycle after it that has them. The overdue flag is a register in the arbiter, set at the end of the
+scrub's ``SCRUB_INTERVAL``-th cycle of waiting, so it reaches the ports'
+``ready`` without a compare in the path. The bound on the scrub's wait is
+given under Patrol scrub.
+
 Within one port the read and the write head compete for the same grant.
 When both are eligible they alternate, so a port streaming reads and writes
 into one subchannel gets them admitted in turn. When only one is eligible it
@@ -61,7 +81,8 @@ flagged as a scrub counts against no port. Scrubs always enter the WQ.
 The grant reaches the requester's ``ready`` in the cycle it is made, so the
 arbiter takes everything except the valid bits and the timing-safe turn from
 registers. It works from its own copies of ``CTRL.LAT_EN``, ``CTRL.LAT_PORT``,
-``LAT_RESERVE``, ``QOS_QUANTUM`` and ``QOS_QCAP``, and a change of these
+``LAT_RESERVE``, ``QOS_QUANTUM``, ``QOS_QCAP`` and ``SCRUB_INTERVAL``, which reset
+to the registers' reset values, and a change of these
 reaches admission one cycle after it reaches the arbiter. The queue's free
 counts are rebuilt in the arbiter from the previous cycle's ``rq_free`` and
 ``wq_free``, insert and reported release. This relies on the counts being
@@ -167,42 +188,49 @@ the request, not counting latency-class grants, are therefore at most
    E_n = D_n + 1 \quad (Q_n \ge 128), \qquad E_n = 2 D_n + 1 \quad (Q_n < 128)
 
 The latency-class port is limited only by its byte bucket. With burst *B*
-bytes and rate *r* bytes per cycle (*r* below 64), it can spend at most
-``B + 64 (S - 1) + r (E_n + L + 1)`` bytes during the wait, where *S* is the
-number of subchannels. Solving for its grant count gives
+bytes and rate *r* bytes per cycle, it can spend at most
+``B + 64 (S - 1) + r (W + 1)`` bytes during a wait of *W* cycles, where *S* is
+the number of subchannels, so it takes at most ``L = (B + 64 (S - 1) + r (W +
+1)) / 64`` of them. Overdue scrubs come at least ``I + 1`` cycles apart, where
+*I* is ``SCRUB_INTERVAL`` (at least 1), so they take at most
+``K = (W + I) / (I + 1)`` of the cycles. A request therefore waits at most
+``W_n = E_n + L + K`` cycles, which solved for ``W_n`` gives
 
 .. math::
 
-   L = \left\lfloor \frac{B + 64 (S - 1) + r (E_n + 1)}{64 - r} \right\rfloor
+   W_n = \left\lfloor \frac{(I + 1)\,(64 E_n + B + 64 (S - 1) + r) + 64 I}
+                             {64 I - r (I + 1)} \right\rfloor
 
-and the request waits at most ``E_n + L`` cycles and is granted in the next
-one. With ``LAT_EN`` clear, ``L`` is zero and the sum runs over every other
-port. With a latency rate of 64 bytes per cycle or more there is no bound,
-because the latency port can take every cycle.
+and it is granted in the next cycle. With ``LAT_EN`` clear, *B* and *r* are
+zero and the sum in ``D_n`` runs over every other port. The bound holds only
+while the denominator is positive. With a latency rate of 64 bytes per cycle
+or more, or one that leaves the other ports no cycle beside the overdue
+scrubs, there is no bound.
 
-.. list-table:: Admission bound in cycles, grant cycle included
+.. list-table:: Admission bound in cycles, grant cycle included, ``SCRUB_INTERVAL`` 4096
    :header-rows: 1
 
    * - configuration
      - large build (8 ports, S = 2)
      - small build (2 ports, S = 1)
    * - reset values (``LAT_EN`` clear, quanta 256)
-     - 30 (``D_n`` = 28)
-     - 6 (``D_n`` = 4)
+     - 31 (``D_n`` = 28, ``E_n`` = 29)
+     - 7 (``D_n`` = 4, ``E_n`` = 5)
    * - port *n* at quantum 64, the others at reset
-     - 58
-     - 10
+     - 59 (``E_n`` = 57)
+     - 11 (``E_n`` = 9)
    * - reset quanta and buckets, ``LAT_EN`` set
-     - 26 + 156 = 182
-     - 2 + 130 = 132
+     - 184 (``E_n`` = 25)
+     - 134 (``E_n`` = 1)
 
-The scrubber is never granted while port *n* is eligible, so it adds
-nothing.
+At the reset ``SCRUB_INTERVAL`` every such wait holds at most one overdue
+scrub, which is the one cycle by which these bounds exceed ``E_n + L + 1``.
 
 The admission checker counts, per port and direction, the cycles that an
-eligible request waits and the latency-class grants among them. It asserts
-the cycles without a latency-class grant against ``E_n`` and the bucket
-inequality for the latency port, both as one-expression properties for a
-formal proof, and the closed form ``E_n + L`` as a concurrent property. It
-also asserts, with ``LAT_EN`` clear, that a request whose port holds no entry
-of its queue and has tokens and cap room is eligible.
+eligible request waits and the latency-class and overdue scrub grants among
+them. It asserts the cycles without either against ``E_n``, the bucket
+inequality for the latency port, the spacing of the overdue scrubs and the
+closed form ``W_n``, each as a one-expression property for the formal proof,
+and ``W_n`` again as a concurrent property. It also asserts, with ``LAT_EN``
+clear, that a request whose port holds no entry of its queue and has tokens
+and cap room is eligible.
