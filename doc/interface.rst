@@ -1459,12 +1459,12 @@ Issue bound
    to that subchannel already issued (its previous RD, or its previous WR,
    on the command slot), the starvation bounds add up as follows. The port
    front end (split, decode and FIFO) takes 6 cycles, admission takes the
-   cycles of the admission bound (Starvation bound above, 59 in the large
-   build and 11 in the small build for a port at quantum 64 with the others
-   at reset), and the insert one more. So an AR handshake is followed by its
-   RD within 6 + 59 + 1 + 832 = 898 cycles in the large build and 850 in the
+   cycles of the admission bound (Starvation bound above, 58 in the large
+   build and 10 in the small build for a port at quantum 64 with the others
+   at reset, one more with the patrol scrubber running), and the insert one more. So an AR handshake is followed by its
+   RD within 6 + 58 + 1 + 832 = 897 cycles in the large build and 849 in the
    small build. A full write is answered with B at admission, within
-   6 + 59 + 1 = 66 and 18 cycles of its last W beat (the last cycle for the
+   6 + 58 + 1 = 65 and 17 cycles of its last W beat (the last cycle for the
    B response), and its WR follows within 1344 cycles of B. A port whose
    earlier requests are still queued is admitted as soon as the queue has
    room beyond the reserve, which the bound does not cover.

@@ -207,7 +207,7 @@ while the denominator is positive. With a latency rate of 64 bytes per cycle
 or more, or one that leaves the other ports no cycle beside the overdue
 scrubs, there is no bound.
 
-.. list-table:: Admission bound in cycles, grant cycle included, ``SCRUB_INTERVAL`` 4096
+.. list-table:: Admission bound in cycles, grant cycle included, scrubber running at ``SCRUB_INTERVAL`` 4096
    :header-rows: 1
 
    * - configuration
@@ -224,7 +224,9 @@ scrubs, there is no bound.
      - 134 (``E_n`` = 1)
 
 At the reset ``SCRUB_INTERVAL`` every such wait holds at most one overdue
-scrub, which is the one cycle by which these bounds exceed ``E_n + L + 1``.
+scrub. With the scrubber off (``CTRL.SCRUB_EN`` clear, its reset value) *K*
+is zero and the bounds are ``E_n + L + 1``: 30, 58 and 182 cycles in the
+large build, 6, 10 and 132 in the small build.
 
 The admission checker counts, per port and direction, the cycles that an
 eligible request waits and the latency-class and overdue scrub grants among

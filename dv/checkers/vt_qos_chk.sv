@@ -2,51 +2,68 @@
 module vt_qos_chk
   import vt_pkg::*;
 #(
-    parameter int unsigned NUM_PORTS = 8,
-    parameter int unsigned NUM_SUBCH = 2
+    parameter  int unsigned NUM_PORTS  = 8,
+    parameter  int unsigned NUM_SUBCH  = 2,
+    parameter  int unsigned RQ_DEPTH   = 64,
+    parameter  int unsigned WQ_DEPTH   = 32,
+    localparam int unsigned PORT_IDX_W = NUM_PORTS > 1 ? $clog2(NUM_PORTS) : 1,
+    localparam int unsigned DEFICIT_W  = 17
 ) (
-    input logic                     clk,
-    input logic                     rst_n,
+    input logic                                    clk,
+    input logic                                    rst_n,
     // verilator lint_off UNUSEDSIGNAL
     // Only the latency, scrub and per-port QoS fields are read.
-    input vt_cfg_t                  cfg,
+    input vt_cfg_t                                 cfg,
     // verilator lint_on UNUSEDSIGNAL
-    input logic    [ NUM_PORTS-1:0] eligible,
-    input logic    [ NUM_PORTS-1:0] rd_valid,
-    input logic    [ NUM_PORTS-1:0] wr_valid,
-    input logic    [ NUM_PORTS-1:0] rd_eligible,
-    input logic    [ NUM_PORTS-1:0] wr_eligible,
-    input logic    [ NUM_PORTS-1:0] rq_room,
-    input logic    [ NUM_PORTS-1:0] wq_room,
-    input logic    [ NUM_PORTS-1:0] rq_holds,
-    input logic    [ NUM_PORTS-1:0] wq_holds,
-    input logic    [ NUM_PORTS-1:0] byte_ok,
-    input logic                     lat_en,
-    input logic    [ NUM_PORTS-1:0] is_lat,
-    input logic    [ NUM_PORTS-1:0] grant,
-    input logic    [ NUM_PORTS-1:0] rq_grant,
-    input logic    [ NUM_PORTS-1:0] wq_grant,
-    input logic                     lat_grant,
-    input logic                     scrub_pick,
-    input logic                     scrub_valid,
-    input logic                     scrub_room,
-    input logic                     scrub_overdue,
-    input logic                     scrub_first,
-    input logic    [LONG_CYC_W-1:0] scrub_limit,
-    input logic    [    RQ_IDX_W:0] rq_free,
-    input logic    [    WQ_IDX_W:0] wq_free,
-    input logic    [  RQ_IDX_W+1:0] rq_free_copy,
-    input logic    [  WQ_IDX_W+1:0] wq_free_copy,
-    input logic                     insert_valid,
-    input logic                     insert_write,
-    input logic                     safe_mode
+    input logic    [ NUM_PORTS-1:0]                eligible,
+    input logic    [ NUM_PORTS-1:0]                rd_valid,
+    input logic    [ NUM_PORTS-1:0]                wr_valid,
+    input logic    [ NUM_PORTS-1:0]                rd_eligible,
+    input logic    [ NUM_PORTS-1:0]                wr_eligible,
+    input logic    [ NUM_PORTS-1:0]                rq_room,
+    input logic    [ NUM_PORTS-1:0]                wq_room,
+    input logic    [ NUM_PORTS-1:0]                rq_holds,
+    input logic    [ NUM_PORTS-1:0]                wq_holds,
+    input logic    [ NUM_PORTS-1:0]                byte_ok,
+    input logic                                    lat_en,
+    input logic    [ NUM_PORTS-1:0]                is_lat,
+    input logic    [ NUM_PORTS-1:0]                grant,
+    input logic    [ NUM_PORTS-1:0]                rq_grant,
+    input logic    [ NUM_PORTS-1:0]                wq_grant,
+    input logic                                    lat_grant,
+    input logic                                    scrub_pick,
+    input logic                                    scrub_valid,
+    input logic                                    scrub_room,
+    input logic                                    scrub_overdue,
+    input logic                                    scrub_first,
+    input logic    [LONG_CYC_W-1:0]                scrub_limit,
+    input logic    [LONG_CYC_W-1:0]                scrub_age,
+    input logic    [PORT_IDX_W-1:0]                current,
+    input logic    [ NUM_PORTS-1:0][DEFICIT_W-1:0] deficit,
+    input logic    [ NUM_PORTS-1:0]                last_was_read,
+    input logic    [ NUM_PORTS-1:0][   RQ_IDX_W:0] rq_count,
+    input logic    [ NUM_PORTS-1:0][   WQ_IDX_W:0] wq_count,
+    input logic                                    safe_on,
+    input logic    [    RQ_IDX_W:0]                rq_free,
+    input logic    [    WQ_IDX_W:0]                wq_free,
+    input logic    [  RQ_IDX_W+1:0]                rq_free_copy,
+    input logic    [  WQ_IDX_W+1:0]                wq_free_copy,
+    input logic                                    insert_valid,
+    input logic                                    insert_write,
+    input logic                                    safe_mode
 );
 
   // Wait counters saturate, and a saturated counter fails f_*_count. Products are wide
-  // enough for a 32-bit count times the widest constant of the bound.
+  // enough for a full count times the widest constant of the bound. The formal harness
+  // keeps every bound below 32 cycles, so there the counters are narrower.
+`ifdef FORMAL
+  localparam int unsigned COUNT_W = 8;
+  localparam int unsigned PRODUCT_W = 48;
+`else
   localparam int unsigned COUNT_W = 32;
-  localparam int unsigned TURN_W = 16;
   localparam int unsigned PRODUCT_W = 96;
+`endif
+  localparam int unsigned TURN_W = 16;
   localparam int unsigned LINE_FP = LINE_BYTES << 8;
   localparam int unsigned OVERDRAFT = (NUM_SUBCH - 1) * LINE_FP;
 
@@ -71,6 +88,63 @@ module vt_qos_chk
   assert property (@(posedge clk) !rst_n || safe_mode || !scrub_valid || !scrub_room ||
                    eligible != '0 || scrub_pick);
 
+  // Queue accounting, helpers for the induction. The ports' entries and the free
+  // entries fit in the queue. With the latency class off, every port that holds
+  // none of a queue has an entry of its own beyond the insert under way. In
+  // timing-safe mode, which starts from empty queues, every port has its share.
+  localparam int unsigned RQ_SHARE = RQ_DEPTH / NUM_PORTS;
+  localparam int unsigned WQ_SHARE = WQ_DEPTH / NUM_PORTS;
+  localparam int unsigned TALLY_W = 16;
+
+  logic [TALLY_W-1:0] rq_insert;
+  logic [TALLY_W-1:0] wq_insert;
+  logic [TALLY_W-1:0] rq_held;
+  logic [TALLY_W-1:0] wq_held;
+  logic [TALLY_W-1:0] rq_empty;
+  logic [TALLY_W-1:0] wq_empty;
+  logic [TALLY_W-1:0] rq_unused_share;
+  logic [TALLY_W-1:0] wq_unused_share;
+
+  assign rq_insert = TALLY_W'(insert_valid && !insert_write);
+  assign wq_insert = TALLY_W'(insert_valid && insert_write);
+
+  always_comb begin
+    rq_held = '0;
+    wq_held = '0;
+    rq_empty = '0;
+    wq_empty = '0;
+    rq_unused_share = '0;
+    wq_unused_share = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      rq_held += TALLY_W'(rq_count[p]);
+      wq_held += TALLY_W'(wq_count[p]);
+      rq_empty += TALLY_W'(rq_count[p] == '0);
+      wq_empty += TALLY_W'(wq_count[p] == '0);
+      rq_unused_share += TALLY_W'(RQ_SHARE) - TALLY_W'(rq_count[p]);
+      wq_unused_share += TALLY_W'(WQ_SHARE) - TALLY_W'(wq_count[p]);
+    end
+  end
+
+  f_rq_fill :
+  assert property (@(posedge clk) !rst_n || rq_held + TALLY_W'(rq_free) <= TALLY_W'(RQ_DEPTH) + rq_insert);
+  f_wq_fill :
+  assert property (@(posedge clk) !rst_n || wq_held + TALLY_W'(wq_free) <= TALLY_W'(WQ_DEPTH) + wq_insert);
+  f_rq_reserve :
+  assert property (@(posedge clk) !rst_n || lat_en || rq_empty + rq_insert <= TALLY_W'(rq_free));
+  f_wq_reserve :
+  assert property (@(posedge clk) !rst_n || lat_en || wq_empty + wq_insert <= TALLY_W'(wq_free));
+  f_rq_share :
+  assert property (@(posedge clk) !rst_n || !safe_on || rq_unused_share + rq_insert <= TALLY_W'(rq_free));
+  f_wq_share :
+  assert property (@(posedge clk) !rst_n || !safe_on || wq_unused_share + wq_insert <= TALLY_W'(wq_free));
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_share
+    f_rq_port_share :
+    assert property (@(posedge clk) !rst_n || !safe_on || rq_count[p] <= (RQ_IDX_W + 1)'(RQ_SHARE));
+    f_wq_port_share :
+    assert property (@(posedge clk) !rst_n || !safe_on || wq_count[p] <= (WQ_IDX_W + 1)'(WQ_SHARE));
+  end
+
   // Overdue scrub: set after SCRUB_INTERVAL cycles of waiting, and then admitted in the
   // first cycle with room, whatever the ports ask
   logic [LONG_CYC_W:0] scrub_waited;
@@ -79,10 +153,11 @@ module vt_qos_chk
   assign scrub_interval = cfg.scrub_interval_cyc == '0 ? (LONG_CYC_W + 1)'(1) :
       (LONG_CYC_W + 1)'(cfg.scrub_interval_cyc);
 
+  // Counted up to one past the limit, which is all the check needs
   always_ff @(posedge clk) begin
     if (!rst_n || !scrub_valid || scrub_pick) begin
       scrub_waited <= '0;
-    end else if (scrub_waited != '1) begin
+    end else if (scrub_waited <= (LONG_CYC_W + 1)'(scrub_limit)) begin
       scrub_waited <= scrub_waited + 1'b1;
     end
   end
@@ -93,6 +168,12 @@ module vt_qos_chk
   f_scrub_first :
   assert property (@(posedge clk) !rst_n || safe_mode || !scrub_valid || !scrub_overdue ||
                    !scrub_room || scrub_pick && scrub_first);
+
+  // The overdue timer stops one past the limit
+  f_scrub_age :
+  assert property (@(posedge clk) !rst_n ||
+                   (scrub_overdue ? (LONG_CYC_W + 1)'(scrub_age) == (LONG_CYC_W + 1)'(scrub_limit) + 1'b1 :
+                   scrub_age <= scrub_limit));
 
 `ifndef FORMAL
   a_scrub_overdue :
@@ -110,6 +191,19 @@ module vt_qos_chk
 
   for (genvar n = 0; n < NUM_PORTS; n++) begin : g_turn
     assign turn[n] = TURN_W'(({1'b0, cfg.port[n].quantum} + 17'(LINE_BYTES - 1)) >> 6);
+  end
+
+  // Place of a port in the turn order that starts at the current port
+  function automatic int place(int port);
+    return port >= int'(current) ? port - int'(current) : port + NUM_PORTS - int'(current);
+  endfunction
+
+  // Round-robin state for the induction. A port that is not current keeps less
+  // than a line of deficit, and the current one less than its quantum.
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_deficit
+    f_deficit :
+    assert property (@(posedge clk) !rst_n || deficit[p] < DEFICIT_W'(LINE_BYTES) ||
+                     PORT_IDX_W'(p) == current && deficit[p] < DEFICIT_W'(cfg.port[p].quantum));
   end
 
   // Latency-class bucket: rate and burst with the overdraft of the other subchannels, 8.8
@@ -155,6 +249,33 @@ module vt_qos_chk
       end
     end
 
+    // Grants the round-robin can still give before port n's turn and within it:
+    // what is left of the current turn, the turns of the ports between the current
+    // one and n, and then maybe one grant of n's other direction, after which a
+    // port whose deficit is used up waits for the other ports' turns once more.
+    logic [TURN_W-1:0] before_turn;
+    logic own_turn;
+    logic after_other;
+
+    always_comb begin
+      before_turn = '0;
+      own_turn = current == PORT_IDX_W'(n);
+      if (own_turn) begin
+        if (deficit[n] < DEFICIT_W'(LINE_BYTES)) begin
+          before_turn = drr_bound;
+          after_other = deficit[n] + DEFICIT_W'(cfg.port[n].quantum) >= DEFICIT_W'(2 * LINE_BYTES);
+        end else begin
+          after_other = deficit[n] >= DEFICIT_W'(2 * LINE_BYTES);
+        end
+      end else begin
+        after_other = deficit[n] + DEFICIT_W'(cfg.port[n].quantum) >= DEFICIT_W'(2 * LINE_BYTES);
+        if (!is_lat[current]) before_turn = TURN_W'(deficit[current] >> 6);
+        for (int m = 0; m < NUM_PORTS; m++) begin
+          if (!is_lat[m] && place(m) > 0 && place(m) < place(n)) before_turn += turn[m];
+        end
+      end
+    end
+
     // Cycles without a latency-class or overdue scrub grant, E_n. The other
     // direction of the same port may go once in the port's turn. Both fit in
     // one turn only from a quantum of 128 bytes, below that a whole round of
@@ -184,6 +305,9 @@ module vt_qos_chk
     assert property (@(posedge clk) !rst_n || other_count != '1);
     f_other_grants :
     assert property (@(posedge clk) !rst_n || !waiting || other_count <= COUNT_W'(drr_bound));
+    f_other_turns :
+    assert property (@(posedge clk) !rst_n || !waiting ||
+                     other_count + COUNT_W'(before_turn) <= COUNT_W'(drr_bound));
 
     // Admission wait in cycles, per direction
     for (genvar d = 0; d < 2; d++) begin : g_dir
@@ -217,6 +341,16 @@ module vt_qos_chk
       f_admit_cycles :
       assert property (@(posedge clk) !rst_n || !dir_waiting ||
                        wait_cycles - wait_lat - wait_scrub <= COUNT_W'(cycle_bound));
+      logic other_first;
+      logic [TURN_W-1:0] turns_left;
+
+      assign other_first = d == 0 ? last_was_read[n] : !last_was_read[n];
+      assign turns_left = before_turn + (other_first ? (after_other ? TURN_W'(1) : drr_bound + 1'b1) : '0);
+
+      // Helper for the induction: the round-robin grants still to come fit in E_n
+      f_admit_turns :
+      assert property (@(posedge clk) !rst_n || !dir_waiting ||
+                       wait_cycles - wait_lat - wait_scrub + COUNT_W'(turns_left) <= COUNT_W'(cycle_bound));
       f_admit_lat :
       assert property (@(posedge clk) !rst_n || !dir_waiting ||
                        PRODUCT_W'(wait_lat) * PRODUCT_W'(LINE_FP) <=
@@ -224,6 +358,11 @@ module vt_qos_chk
       f_admit_scrub :
       assert property (@(posedge clk) !rst_n || !dir_waiting ||
                        PRODUCT_W'(wait_scrub) * (interval + 1'b1) <= PRODUCT_W'(wait_cycles) + interval);
+      // Helper for the induction: the spacing rule has at least the timer's age in hand
+      f_admit_scrub_slack :
+      assert property (@(posedge clk) !rst_n || !dir_waiting ||
+                       PRODUCT_W'(wait_scrub) * (interval + 1'b1) + PRODUCT_W'(scrub_age) <=
+                       PRODUCT_W'(wait_cycles) + interval);
       f_admit_wait :
       assert property (@(posedge clk) !rst_n || !dir_waiting || !bounded ||
                        PRODUCT_W'(wait_cycles) * wait_den <= wait_num);
@@ -257,7 +396,9 @@ endmodule
 
 bind vt_qos_arb vt_qos_chk #(
     .NUM_PORTS(NUM_PORTS),
-    .NUM_SUBCH(NUM_SUBCH)
+    .NUM_SUBCH(NUM_SUBCH),
+    .RQ_DEPTH (RQ_DEPTH),
+    .WQ_DEPTH (WQ_DEPTH)
 ) u_qos_chk (
     .clk          (clk),
     .rst_n        (rst_n),
@@ -284,6 +425,13 @@ bind vt_qos_arb vt_qos_chk #(
     .scrub_overdue(scrub_overdue),
     .scrub_first  (scrub_first),
     .scrub_limit  (scrub_limit),
+    .scrub_age    (scrub_age),
+    .current      (current),
+    .deficit      (deficit),
+    .last_was_read(last_was_read),
+    .rq_count     (rq_count),
+    .wq_count     (wq_count),
+    .safe_on      (safe_state == SAFE_ON),
     .rq_free      (admit.rq_free),
     .wq_free      (admit.wq_free),
     .rq_free_copy (rq_free),

@@ -1,53 +1,53 @@
-// Formal harness for vt_qos at the small build's size, vt_qos_chk bound in its arbiter
+// Formal harness for the admission arbiter of vt_qos, shrunk, with vt_qos_chk bound in it
 module vt_qos_formal
   import vt_pkg::*;
 #(
-    parameter  int unsigned NUM_PORTS  = 2,
-    parameter  int unsigned RQ_DEPTH   = 32,
-    parameter  int unsigned WQ_DEPTH   = 16,
+    parameter  int unsigned NUM_PORTS      = 2,
+    parameter  int unsigned RQ_DEPTH       = 8,
+    parameter  int unsigned WQ_DEPTH       = 8,
     // Latency-class port, or -1 with the latency class off
-    parameter  int          LAT_PORT   = -1,
-    localparam int unsigned NUM_SUBCH  = 1,
-    localparam int unsigned PORT_IDX_W = NUM_PORTS > 1 ? $clog2(NUM_PORTS) : 1
+    parameter  int          LAT_PORT       = -1,
+    parameter  int unsigned SCRUB_INTERVAL = 2,
+    // Latency-class byte bucket: 16 bytes per cycle (8.8) and a burst of two lines
+    parameter  int unsigned LAT_RATE       = 'h1000,
+    parameter  int unsigned LAT_BURST      = 128,
+    localparam int unsigned LAT_BURST_W    = 8,
+    localparam int unsigned PORT_IDX_W     = NUM_PORTS > 1 ? $clog2(NUM_PORTS) : 1
 ) (
-    input logic                 clk,
-    input logic                 rst_n,
-    input vt_cfg_t              cfg_in,
-    input logic [NUM_PORTS-1:0] short_quantum,
-    input logic    [NUM_PORTS-1:0][15:0] act_rate,
+    input logic                             clk,
+    input logic                             rst_n,
+    input logic [NUM_PORTS-1:0]             short_quantum,
+    input logic [NUM_PORTS-1:0][RQ_IDX_W:0] rq_cap,
+    input logic [NUM_PORTS-1:0][WQ_IDX_W:0] wq_cap,
+    input logic [          3:0]             lat_reserve,
+    input logic [NUM_PORTS-1:0]             byte_ok_in,
 
-    input logic    [NUM_PORTS-1:0]                 rd_valid,
-    input vt_req_t [NUM_PORTS-1:0]                 rd_req,
-    input logic    [NUM_PORTS-1:0]                 wr_valid,
-    input vt_req_t [NUM_PORTS-1:0]                 wr_req,
-    input logic    [NUM_PORTS-1:0][    LINE_W-1:0] wr_data,
-    input logic    [NUM_PORTS-1:0][LINE_BYTES-1:0] wr_strb,
-    input logic                                    scrub_valid,
-    input vt_req_t                                 scrub_req,
-    input vt_safe_state_e                          safe_state,
-    input logic    [PORT_IDX_W-1:0]                safe_port,
+    input logic           [ NUM_PORTS-1:0]                 rd_valid,
+    input vt_req_t        [ NUM_PORTS-1:0]                 rd_req,
+    input logic           [ NUM_PORTS-1:0]                 wr_valid,
+    input vt_req_t        [ NUM_PORTS-1:0]                 wr_req,
+    input logic           [ NUM_PORTS-1:0][    LINE_W-1:0] wr_data,
+    input logic           [ NUM_PORTS-1:0][LINE_BYTES-1:0] wr_strb,
+    input logic                                            scrub_valid,
+    input vt_req_t                                         scrub_req,
+    input vt_safe_state_e                                  safe_state,
+    input logic           [PORT_IDX_W-1:0]                 safe_port,
 
     input logic              rq_release,
     input logic [PORT_W-1:0] rq_release_port,
     input logic              wq_release,
     input logic [PORT_W-1:0] wq_release_port,
-    input logic              wq_release_scrub,
-
-    input logic              act_valid,
-    input logic [PORT_W-1:0] act_port,
-    input logic [RANK_W-1:0] act_rank,
-    input logic [  BG_W-1:0] act_bg,
-    input logic [  BA_W-1:0] act_bank,
-    input logic              pick_act
+    input logic              wq_release_scrub
 );
 
-  vt_linereq_if #(.NUM_SUBCH(NUM_SUBCH)) linereq[NUM_PORTS] ();
-  vt_admit_if admit[NUM_SUBCH] ();
-  vt_act_if #(.NUM_PORTS(NUM_PORTS)) act[NUM_SUBCH] ();
+  vt_admit_if admit ();
 
   vt_cfg_t cfg;
-  logic [NUM_SUBCH-1:0] scrub_ready;
-  logic [NUM_PORTS-1:0][31:0] act_count;
+  logic [NUM_PORTS-1:0] rd_ready;
+  logic [NUM_PORTS-1:0] wr_ready;
+  logic scrub_ready;
+  logic [NUM_PORTS-1:0] byte_ok;
+  logic [NUM_PORTS-1:0] grant;
 
   logic [RQ_IDX_W:0] rq_used;
   logic [WQ_IDX_W:0] wq_used;
@@ -57,83 +57,140 @@ module vt_qos_formal
   logic rq_insert;
   logic wq_insert;
 
-  // Ports
-  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
-    assign linereq[p].rd_valid = rd_valid[p];
-    assign linereq[p].rd_req   = rd_req[p];
-    assign linereq[p].wr_valid = wr_valid[p];
-    assign linereq[p].wr_req   = wr_req[p];
-    assign linereq[p].wr_data  = wr_data[p];
-    assign linereq[p].wr_strb  = wr_strb[p];
-  end
+  // Queue side
+  assign admit.rq_free          = (RQ_IDX_W + 1)'(RQ_DEPTH) - rq_used;
+  assign admit.wq_free          = (WQ_IDX_W + 1)'(WQ_DEPTH) - wq_used;
+  assign admit.rq_release       = rq_release;
+  assign admit.rq_release_port  = rq_release_port;
+  assign admit.wq_release       = wq_release;
+  assign admit.wq_release_port  = wq_release_port;
+  assign admit.wq_release_scrub = wq_release_scrub;
 
-  // Queue and scheduler side
-  assign admit[0].rq_free          = (RQ_IDX_W + 1)'(RQ_DEPTH) - rq_used;
-  assign admit[0].wq_free          = (WQ_IDX_W + 1)'(WQ_DEPTH) - wq_used;
-  assign admit[0].rq_release       = rq_release;
-  assign admit[0].rq_release_port  = rq_release_port;
-  assign admit[0].wq_release       = wq_release;
-  assign admit[0].wq_release_port  = wq_release_port;
-  assign admit[0].wq_release_scrub = wq_release_scrub;
-  assign act[0].act_valid          = act_valid;
-  assign act[0].act_port           = act_port;
-  assign act[0].act_rank           = act_rank;
-  assign act[0].act_bg             = act_bg;
-  assign act[0].act_bank           = act_bank;
-  assign act[0].pick_act           = pick_act;
-
-  vt_qos #(
+  vt_qos_arb #(
       .NUM_PORTS(NUM_PORTS),
-      .NUM_SUBCH(NUM_SUBCH),
+      .NUM_SUBCH(1),
       .RQ_DEPTH (RQ_DEPTH),
       .WQ_DEPTH (WQ_DEPTH)
-  ) u_qos (
+  ) u_arb (
       .clk        (clk),
       .rst_n      (rst_n),
       .cfg        (cfg),
-      .act_rate   (act_rate),
-      .req        (linereq),
-      .admit      (admit),
-      .act        (act),
+      .rd_valid   (rd_valid),
+      .rd_req     (rd_req),
+      .rd_ready   (rd_ready),
+      .wr_valid   (wr_valid),
+      .wr_req     (wr_req),
+      .wr_data    (wr_data),
+      .wr_strb    (wr_strb),
+      .wr_ready   (wr_ready),
       .scrub_valid(scrub_valid),
       .scrub_req  (scrub_req),
       .scrub_ready(scrub_ready),
+      .byte_ok    (byte_ok),
       .safe_state (safe_state),
       .safe_port  (safe_port),
-      .act_count  (act_count)
+      .admit      (admit),
+      .grant      (grant)
   );
 
-  // Reset in the first cycle, then configuration held
-  logic started = 1'b0;
+  // Byte tokens. Only the latency-class port's bucket enters the bound, so the
+  // other ports' ok is free.
+  if (LAT_PORT >= 0) begin : g_lat_bucket
+    logic lat_ok;
+    // verilator lint_off UNUSEDSIGNAL
+    logic lat_units;
+    // verilator lint_on UNUSEDSIGNAL
 
-  always_ff @(posedge clk) started <= 1'b1;
+    vt_qos_bucket #(
+        .RATE_W    (16),
+        .FRAC_W    (8),
+        .BURST_W   (LAT_BURST_W),
+        .UNIT      (LINE_BYTES),
+        .MAX_DEBITS(1),
+        .UNITS_W   (1)
+    ) u_bucket (
+        .clk   (clk),
+        .rst_n (rst_n),
+        .rate  (16'(LAT_RATE)),
+        .burst (LAT_BURST_W'(LAT_BURST)),
+        .debits(grant[LAT_PORT]),
+        .ok    (lat_ok),
+        .units (lat_units)
+    );
+
+    always_comb begin
+      byte_ok = byte_ok_in;
+      byte_ok[LAT_PORT] = lat_ok;
+    end
+
+    // Helpers for the induction: the level stays between zero and the burst, ok
+    // follows it, and during a wait the level plus the lines already spent stays
+    // within the budget of the latency-class bound
+    localparam logic signed [32:0] LINE_FP = 33'(LINE_BYTES) <<< 8;
+    localparam logic signed [32:0] BURST_FP = 33'(LAT_BURST) <<< 8;
+
+    always_comb begin
+      if (rst_n) begin
+        assert (33'(u_bucket.level) >= 0 && 33'(u_bucket.level) <= BURST_FP);
+        assert (lat_ok == (33'(u_bucket.level) >= LINE_FP));
+      end
+    end
+
+    for (genvar p = 0; p < NUM_PORTS; p++) begin : g_spent
+      if (p != LAT_PORT) begin : g_other
+        for (genvar d = 0; d < 2; d++) begin : g_dir
+          always_comb begin
+            if (rst_n && u_arb.u_qos_chk.g_wait[p].g_dir[d].dir_waiting) begin
+              assert (33'(u_arb.u_qos_chk.g_wait[p].g_dir[d].wait_lat) * LINE_FP + 33'(u_bucket.level) <=
+                      BURST_FP + 33'(LAT_RATE) * (33'(u_arb.u_qos_chk.g_wait[p].g_dir[d].wait_cycles) + 1));
+            end
+          end
+        end
+      end
+    end
+  end else begin : g_no_lat
+    assign byte_ok = byte_ok_in;
+  end
+
+  // Reset in the first cycle only, then configuration held
+  logic started = 1'b0;
+  logic settled = 1'b0;
+
+  always_ff @(posedge clk) begin
+    started <= 1'b1;
+    settled <= started;
+  end
 
   always_comb begin
-    if (!started) assume (!rst_n);
+    assume (rst_n == started);
   end
 
   always_ff @(posedge clk) begin
-    if (started) assume (cfg_in == $past(cfg_in) && short_quantum == $past(short_quantum));
+    if (started) begin
+      assume (short_quantum == $past(short_quantum) && rq_cap == $past(rq_cap) &&
+              wq_cap == $past(wq_cap) && lat_reserve == $past(lat_reserve));
+    end
   end
 
-  // Settings of the bound table, fixed in the netlist so that the bucket and
-  // bound arithmetic folds. Quanta are 64 or 256 bytes, one of each rule for E.
+  // Quanta of 64 or 128 bytes, one on each side of the 128-byte rule of E_n
   always_comb begin
-    cfg          = cfg_in;
-    cfg.lat_en   = LAT_PORT >= 0;
+    cfg = '0;
+    cfg.lat_en = LAT_PORT >= 0;
     cfg.lat_port = LAT_PORT >= 0 ? PORT_W'(LAT_PORT) : '0;
-    for (int p = 0; p < MAX_PORTS; p++) begin
-      cfg.port[p].quantum    = p < NUM_PORTS && short_quantum[p % NUM_PORTS] ? 16'd64 : 16'd256;
-      cfg.port[p].byte_rate  = 16'h2000;
-      cfg.port[p].byte_burst = 16'd4096;
-      cfg.port[p].act_rate   = 16'hFFFF;
-      cfg.port[p].act_burst  = 8'd32;
+    cfg.lat_reserve = lat_reserve;
+    cfg.scrub_interval_cyc = LONG_CYC_W'(SCRUB_INTERVAL);
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      cfg.port[p].quantum    = short_quantum[p] ? 16'd64 : 16'd128;
+      cfg.port[p].byte_rate  = 16'(LAT_RATE);
+      cfg.port[p].byte_burst = 16'(LAT_BURST);
+      cfg.port[p].rq_cap     = rq_cap[p];
+      cfg.port[p].wq_cap     = wq_cap[p];
     end
   end
 
   // Queue occupancy behind the admit bus
-  assign rq_insert = admit[0].valid && !(admit[0].req.write || admit[0].req.scrub);
-  assign wq_insert = admit[0].valid && (admit[0].req.write || admit[0].req.scrub);
+  assign rq_insert = admit.valid && !(admit.req.write || admit.req.scrub);
+  assign wq_insert = admit.valid && (admit.req.write || admit.req.scrub);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -147,14 +204,29 @@ module vt_qos_formal
       wq_used <= wq_used + (WQ_IDX_W + 1)'(wq_insert) - (WQ_IDX_W + 1)'(wq_release);
       for (int p = 0; p < NUM_PORTS; p++) begin
         rq_count[p] <= rq_count[p]
-            + (RQ_IDX_W + 1)'(rq_insert && admit[0].req.port == PORT_W'(p))
+            + (RQ_IDX_W + 1)'(rq_insert && admit.req.port == PORT_W'(p))
             - (RQ_IDX_W + 1)'(rq_release && rq_release_port == PORT_W'(p));
         wq_count[p] <= wq_count[p]
-            + (WQ_IDX_W + 1)'(wq_insert && !admit[0].req.scrub && admit[0].req.port == PORT_W'(p))
+            + (WQ_IDX_W + 1)'(wq_insert && !admit.req.scrub && admit.req.port == PORT_W'(p))
             - (WQ_IDX_W + 1)'(wq_release && !wq_release_scrub && wq_release_port == PORT_W'(p));
       end
-      scrub_count <= scrub_count + (WQ_IDX_W + 1)'(wq_insert && admit[0].req.scrub)
+      scrub_count <= scrub_count + (WQ_IDX_W + 1)'(wq_insert && admit.req.scrub)
           - (WQ_IDX_W + 1)'(wq_release && wq_release_scrub);
+    end
+  end
+
+  // Helpers for the induction: the queue model agrees with the arbiter's own counts,
+  // which also hold the insert on the admit bus
+  always_comb begin
+    if (rst_n) begin
+      assert (rq_used <= (RQ_IDX_W + 1)'(RQ_DEPTH) && wq_used <= (WQ_IDX_W + 1)'(WQ_DEPTH));
+      assert (32'(rq_used) == 32'(rq_count[0]) + 32'(rq_count[1]));
+      assert (32'(wq_used) == 32'(wq_count[0]) + 32'(wq_count[1]) + 32'(scrub_count));
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        assert (u_arb.rq_count[p] == rq_count[p] + (RQ_IDX_W + 1)'(rq_insert && admit.req.port == PORT_W'(p)));
+        assert (u_arb.wq_count[p] == wq_count[p]
+            + (WQ_IDX_W + 1)'(wq_insert && !admit.req.scrub && admit.req.port == PORT_W'(p)));
+      end
     end
   end
 
@@ -178,14 +250,16 @@ module vt_qos_formal
     if (started && !$past(rst_n)) begin
       assume (safe_state == SAFE_OFF);
     end else if (started) begin
-      unique case ($past(safe_state))
+      unique case ($past(
+          safe_state
+      ))
         SAFE_OFF:      assume (safe_state inside {SAFE_OFF, SAFE_ENTERING});
         SAFE_ENTERING: assume (safe_state inside {SAFE_ENTERING, SAFE_OFF, SAFE_ON});
         SAFE_ON:       assume (safe_state inside {SAFE_ON, SAFE_LEAVING});
         default:       assume (safe_state inside {SAFE_LEAVING, SAFE_OFF});
       endcase
       if (safe_state == SAFE_ON && $past(safe_state) == SAFE_ENTERING) begin
-        assume ($past(rq_used) == '0 && $past(wq_used) == '0 && !$past(admit[0].valid));
+        assume ($past(rq_used) == '0 && $past(wq_used) == '0 && !$past(admit.valid));
       end
     end
   end
@@ -194,14 +268,20 @@ module vt_qos_formal
     if (!rst_n) assume (safe_state == SAFE_OFF);
   end
 
-  // Requests name their own port, and ACTs a port of the build
+  // No request in the first cycle out of reset. The arbiter's configuration copies still
+  // hold the register reset values then, while the harness configuration differs from
+  // them from the start, which the product's registers cannot do.
+  always_comb begin
+    if (!settled) assume (!scrub_valid && rd_valid == '0 && wr_valid == '0);
+  end
+
+  // Requests name their own port
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
       assume (rd_req[p].port == PORT_W'(p) && !rd_req[p].write);
       assume (wr_req[p].port == PORT_W'(p) && wr_req[p].write && !wr_req[p].scrub);
     end
     assume (scrub_req.write && scrub_req.scrub);
-    if (act_valid) assume (int'(act_port) < NUM_PORTS);
   end
 
 endmodule
