@@ -688,3 +688,35 @@ async def scrub_progress_under_load(dut):
     bench.scrub_pending = [0] * subch
     bench.release_prob = 1.0
     await drain(bench)
+
+
+@cocotb.test()
+async def scrubs_leave_entry_per_port(dut):
+    """Scrubs fill the write queue while no port holds an entry of it, and then every port's
+    first write is still admitted at once: the scrubber leaves one entry per port."""
+    ports = int(dut.NUM_PORTS.value)
+    subch = int(dut.NUM_SUBCH.value)
+    cfg = ample_cfg(ports, subch, [256] * ports)
+    await start(dut, cfg)
+    bench = QosBench(dut, random.Random(12), cfg)
+    bench.release_prob = 0.0
+    for k in range(subch):
+        bench.scrub_pending[k] = bench.wq_depth
+    for _ in range(3 * bench.wq_depth):
+        await bench.cycle()
+    for k in range(subch):
+        assert len(bench.wq[k]) == bench.wq_depth - ports, \
+            f"subch {k}: scrubs left {bench.wq_depth - len(bench.wq[k])} entries, expected {ports}"
+
+    # One write from every port, into every subchannel, in the same cycle
+    for n in range(ports):
+        for k in range(subch):
+            bench.offer(n, k, 1)
+    for _ in range(ports + 1):
+        await bench.cycle()
+    for n in range(ports):
+        for k in range(subch):
+            assert not bench.heads[n][k][1], f"port {n}, subch {k}: write not admitted with its reserve"
+    bench.scrub_pending = [0] * subch
+    bench.release_prob = 1.0
+    await drain(bench)
