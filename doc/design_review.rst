@@ -277,6 +277,34 @@ and ACT-governor rules and found six more cases.
        one epoch and trips it after the boundary, every other port makes
        three ACTs to one bank first; only port 0 is charged and throttled)
 
+Admission review
+----------------
+
+One more case came up in the admission rules after the design work.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covering test or run
+   * - AD1
+     - The patrol scrubber is admitted only in cycles in which no port is
+       eligible. Steady traffic from any port on a subchannel therefore holds
+       its scrubber back without bound, and a pass never ends under load.
+     - medium
+     - A scrub that has waited ``SCRUB_INTERVAL`` cycles is overdue and goes
+       ahead of every port once the write queue has room for it, while ports
+       that hold write-queue entries leave it that room. The specification
+       states the bound in cycles (Patrol scrub) and adds the overdue scrub
+       to the admission bound.
+     - Unit tests ``vt_qos_tests::scrub_overdue_timer`` and
+       ``vt_qos_tests::scrub_progress_under_load``, formal ``vt_qos``
+       starvation tasks
+
 Timing-safe review
 ------------------
 

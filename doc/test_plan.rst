@@ -530,6 +530,44 @@ writes queued. Their other checks pass. They are listed in
 Each case simulates 3,300 to 4,500 cycles and took at most 4.5 s (small) and
 9 s (large) of wall time in that run.
 
+Admission and patrol scrub
+--------------------------
+
+The admission unit bench (``dv/tests/qos``, both builds) drives ``vt_qos``
+from models of the ports, the queues and the ACT reports, and ``vt_qos_chk``
+is bound in each arbiter. Expected values come from the admission section
+of the specification. The cases below cover the overdue scrub and the
+write-queue reserve that the scrubber leaves.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus
+     - checks
+   * - ``scrub_overdue_timer``
+     - every port backlogged with reads and writes, the write queue freeing an
+       entry every cycle, four single scrubs at each ``SCRUB_INTERVAL`` of 0,
+       1, 2, 7 and 40
+     - each scrub admitted exactly ``max(SCRUB_INTERVAL, 1)`` cycles after it
+       was first offered
+   * - ``scrub_progress_under_load``
+     - every port backlogged at quanta of 64 to 256 bytes, a scrub offered in
+       every cycle at ``SCRUB_INTERVAL`` 24, releases in three cycles of ten
+     - scrubs wait until they are overdue, and each is admitted within 60
+       cycles after that (the model frees a write-queue entry about every
+       three cycles, and the scrub needs two), the ports' grants stay in
+       proportion to their quanta within 10 %, and the checker asserts the
+       admission bound ``W_n`` with the overdue scrub term
+   * - ``scrubs_leave_entry_per_port``
+     - scrubs alone fill the write queue with no release, then one write of
+       every port in the same cycle
+     - the scrubs stop with ``P`` entries free, and every port's write is
+       admitted within ``P + 1`` cycles
+
+The formal proof of the admission bound is described in
+``dv/formal/README.rst``.
+
 Timing-safe mode
 ----------------
 
