@@ -636,22 +636,23 @@ is then admitted ahead of every port as soon as the write queue has room for
 it, while ports that hold write-queue entries leave it that room (Admission).
 
 Scrub bound
-   A line is admitted at most ``SCRUB_INTERVAL + WR_AGE_CAP + 322`` cycles
-   after it is first offered, 5,442 cycles at the reset values. The terms are
-   ``SCRUB_INTERVAL`` until the line is overdue, then ``WR_AGE_CAP + 320`` for
-   every entry already in the write queue to leave it (Issue bound under
-   Admission and scheduling), and two cycles for the last release to reach
-   the arbiter's free count (it is reported one cycle after the entry is
-   freed and counted from the next). Once the line is overdue, no port that
-   holds write-queue entries is admitted into the write queue, and every
-   other port can add only one entry before it holds some, so when the older
-   entries have left, the queue holds at most ``P`` entries (the number of
-   ports) and has the room. Like the issue bound, this bound assumes
-   ``LAT_EN`` clear and no alert, and is derived, not proved.
+   A line is admitted at most ``SCRUB_INTERVAL + WR_AGE_CAP + 320 +
+   PHY_CFG.WRLAT`` cycles after it is first offered, 5,444 cycles at the
+   reset values. The terms are ``SCRUB_INTERVAL`` until the line is overdue,
+   ``WR_AGE_CAP + 320`` until the WR of every entry already in the write queue
+   (Issue bound under Admission and scheduling), ``WRLAT - 2`` until that
+   entry's data is read out and the entry is freed, and two cycles for the
+   release to reach the arbiter's free count (it is reported one cycle after
+   the entry is freed and counted from the next). Once the line is overdue,
+   no port that holds write-queue entries is admitted into the write queue,
+   and every other port can add only one entry before it holds some, so when
+   the older entries have left, the queue holds at most ``P`` entries (the
+   number of ports) and has the room. Like the issue bound, this bound
+   assumes ``LAT_EN`` clear and no alert, and is derived, not proved.
 
 The next line is offered ``SCRUB_INTERVAL`` cycles after an admission, and at
 least two, so a pass over ``N`` lines is admitted within
-``N (max(SCRUB_INTERVAL, 2) + SCRUB_INTERVAL + WR_AGE_CAP + 322)`` cycles,
+``N (max(SCRUB_INTERVAL, 2) + SCRUB_INTERVAL + WR_AGE_CAP + 320 + WRLAT)`` cycles,
 plus the stops at the limit of outstanding reads below, each at most
 ``WR_AGE_CAP + 320`` cycles (the time the oldest scrub entry takes to leave
 the write queue), and the return of the last reads.
