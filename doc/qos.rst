@@ -22,8 +22,8 @@ A request is eligible when all of the following hold:
   port included) while the scrub of the subchannel is overdue, ``P + 1``
   more free entries instead.
 
-The last rule keeps one entry of every queue for each port that holds none
-of it. A port (other than the latency-class port) whose request finds its
+The rule for a port that already holds entries keeps one entry of every
+queue for each port that holds none of it. A port (other than the latency-class port) whose request finds its
 own count at zero is therefore never turned away for lack of room, however
 full the other ports keep the queue. The latency-class port is exempt
 because it has ``LAT_RESERVE``. The scrubber leaves ``P`` entries free,
@@ -38,8 +38,8 @@ the reserve already keeps one busy port from starving the others. Smaller caps
 are for software that wants to partition the queues between tenants.
 
 Among the eligible requesters the latency-class port always wins, unless an
-overdue scrub takes the cycle (see below). The other
-ports share the remaining cycles by deficit round-robin. A port's turn adds
+overdue scrub takes the cycle (see below). The other ports share the
+remaining cycles by deficit round-robin. A port's turn adds
 ``QOS_QUANTUM`` bytes to its deficit and lasts while the deficit covers
 another line and the port stays eligible. Each grant costs 64 bytes. A port
 that is not eligible when its turn ends loses its deficit, and one that stops
@@ -59,15 +59,15 @@ scrub is granted ahead of every port, the latency-class port included, in
 the first cycle in which the write queue has room beyond the ``P`` reserved
 entries. Until then, ports that already hold WQ entries leave it one entry
 more than that, so the scrub goes once the queue has drained that far. The
-ports lose at most one cycle to it, and the next scrub can become overdue
-no sooner than ``SCRUB_INTERVAL + 1`` cycles later. For example, in the small
+ports lose one cycle to it, and the next overdue scrub can be granted no
+sooner than ``SCRUB_INTERVAL + 1`` cycles later. For example, in the small
 build with ``SCRUB_INTERVAL`` 16 and both ports saturating the queues, a
 scrub offered in cycle 100 is granted in cycle 116 if the write queue then
 has three free entries besides any insert under way, and otherwise in the
-first cycle after it that has them. The overdue flag is a register in the arbiter, set at the end of the
-scrub's ``SCRUB_INTERVAL``-th cycle of waiting, so it reaches the ports'
-``ready`` without a compare in the path. The bound on the scrub's wait is
-given under Patrol scrub.
+first cycle after it that has them. The overdue flag is a register in the
+arbiter, set at the end of the scrub's ``SCRUB_INTERVAL``-th cycle of
+waiting, so it reaches the ports' ``ready`` without a compare in the path.
+The bound on the scrub's wait is given under Patrol scrub.
 
 Within one port the read and the write head compete for the same grant.
 When both are eligible they alternate, so a port streaming reads and writes
