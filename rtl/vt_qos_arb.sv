@@ -132,7 +132,6 @@ module vt_qos_arb
   logic [LONG_CYC_W-1:0] scrub_age;
   logic scrub_waits;
   logic scrub_overdue;
-  logic scrub_due;
 
   assign scrub_waits = scrub_valid && !scrub_ready;
 
@@ -146,7 +145,6 @@ module vt_qos_arb
     end
   end
 
-  assign scrub_due = scrub_overdue && scrub_valid && !safe_mode;
 
   // Queue space, less the insert of this cycle. The write queue may report
   // zero free entries while an insert is under way, so compare, never subtract.
@@ -254,16 +252,18 @@ module vt_qos_arb
     assign rd_open[n] = rq_room[n] && byte_ok[n] &&
         (is_lat[n] ? rq_space_lat : (rq_holds[n] ? rq_space_more : rq_space_other));
     assign wr_open[n] = wq_room[n] && byte_ok[n] &&
-        (!wq_holds[n] ? wq_space : scrub_due ? wq_space_due : is_lat[n] ? wq_space : wq_space_more);
+        (!wq_holds[n] ? wq_space : scrub_overdue ? wq_space_due : is_lat[n] ? wq_space : wq_space_more);
     assign rd_ok[n] = rd_valid[n] && rd_open[n];
     assign wr_ok[n] = wr_valid[n] && wr_open[n];
     assign drr_eligible[n] = (rd_ok[n] || wr_ok[n]) && !is_lat[n];
   end
 
-  // An overdue scrub with room takes the cycle from every port
+  // An overdue scrub with room takes the cycle from every port. Only registered terms
+  // go into the ports' grants, so a scrub request withdrawn in this cycle still takes
+  // it, and timing-safe mode is applied where the grants are chosen.
   logic scrub_first;
 
-  assign scrub_first = scrub_due && wq_space_scrub;
+  assign scrub_first = scrub_overdue && wq_space_scrub;
 
   // Latency-class port
   logic [NUM_PORTS-1:0] lat_pick;
@@ -378,8 +378,8 @@ module vt_qos_arb
   // Otherwise the scrubber goes only when no port is eligible. Waiting for the
   // round-robin outcome as well, to also use the cycles in which the first eligible
   // port lacks the deficit for a line, makes scrub_ready miss timing.
-  assign scrub_pick = scrub_first ||
-      (!(|(rd_ok | wr_ok)) && scrub_valid && wq_space_scrub && !safe_mode);
+  assign scrub_pick = (scrub_overdue || !(|(rd_ok | wr_ok))) && scrub_valid && wq_space_scrub &&
+      !safe_mode;
   assign scrub_ready = scrub_pick;
   assign rd_ready = rq_grant;
   assign wr_ready = wq_grant;

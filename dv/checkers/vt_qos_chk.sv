@@ -329,7 +329,7 @@ module vt_qos_chk
         end else if (wait_cycles != '1) begin
           wait_cycles <= wait_cycles + 1'b1;
           wait_lat    <= wait_lat + COUNT_W'(lat_grant);
-          wait_scrub  <= wait_scrub + COUNT_W'(scrub_pick);
+          wait_scrub  <= wait_scrub + COUNT_W'(scrub_first);
         end
       end
 
