@@ -66,8 +66,10 @@ scrub offered in cycle 100 is granted in cycle 116 if the write queue then
 has three free entries besides any insert under way, and otherwise in the
 first cycle after it that has them. The overdue flag is a register in the
 arbiter, set at the end of the scrub's ``SCRUB_INTERVAL``-th cycle of
-waiting, so it reaches the ports' ``ready`` without a compare in the path.
-The bound on the scrub's wait is given under Patrol scrub.
+waiting. The ports' ``ready`` sees only that flag and the free count, so a
+scrub request withdrawn in the cycle it would go (``SCRUB_EN`` cleared)
+still takes the cycle, and nothing is admitted in it. The bound on the
+scrub's wait is given under Patrol scrub.
 
 Within one port the read and the write head compete for the same grant.
 When both are eligible they alternate, so a port streaming reads and writes
