@@ -565,7 +565,8 @@ write-queue reserve that the scrubber leaves.
      - the scrubs stop with ``P`` entries free, and every port's write is
        admitted within ``P + 1`` cycles
 
-The formal proof of the admission bound is described in
+All three cases pass on both builds, together with the bench's other
+cases. The formal proof of the admission bound is described in
 ``dv/formal/README.rst``.
 
 Timing-safe mode
