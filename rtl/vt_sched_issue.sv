@@ -112,13 +112,11 @@ module vt_sched_issue
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      t_short_q <= '0;
-      rc_rrd_short_q <= '0;
+      t_short_q <= capped_rules(TIMING_SET_RESET, SHORT_CAP);
+      rc_rrd_short_q <= rc_rrd_rule(TIMING_SET_RESET, SHORT_CAP);
     end else begin
       t_short_q <= capped_rules(cfg.timing, SHORT_CAP);
-      rc_rrd_short_q <= (cfg.timing.t_rc > cfg.timing.t_rrd_l)
-          ? ((cfg.timing.t_rc > SHORT_CAP) ? SHORT_CAP : cfg.timing.t_rc)
-          : ((cfg.timing.t_rrd_l > SHORT_CAP) ? SHORT_CAP : cfg.timing.t_rrd_l);
+      rc_rrd_short_q <= rc_rrd_rule(cfg.timing, SHORT_CAP);
     end
   end
 

@@ -17,6 +17,9 @@ package vt_sched_pkg;
 
   localparam int unsigned IDX_W = RQ_IDX_W;
 
+  // SCHED_CFG.RANK_SWITCH after reset
+  localparam logic [4:0] RANK_SWITCH_RESET = 5'd16;
+
   typedef struct packed {
     logic              valid;
     vt_pick_src_e      src;

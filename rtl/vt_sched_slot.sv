@@ -8,6 +8,9 @@
 // in a slot depends on another port.
 module vt_sched_slot
   import vt_pkg::*;
+  import vt_init_pkg::SAFE_RW_RESET;
+  import vt_init_pkg::SAFE_FRAME;
+  import vt_tcheck_pkg::TIMING_SET_RESET;
   import vt_sched_pkg::*;
 #(
     parameter  int unsigned NUM_PORTS = 8,
@@ -111,19 +114,39 @@ module vt_sched_slot
   logic [7:0] slot_len;
   logic [7:0] frame_slots;
 
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic logic [AGE_W-1:0] col_delay_of(vt_timing_t t);
+    return AGE_W'((t.t_rcd + TCK_W'(PHASES - 1)) >> PHASE_W);
+  endfunction
+
+  function automatic logic [AGE_W-1:0] pre_delay_of(vt_timing_t t);
+    return col_delay_of(t) + AGE_W'(DELAY_W'((t.t_wrp + WR_TAIL + TCK_W'(PHASES - 1)) >> PHASE_W));
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  function automatic logic [7:0] slot_len_of(logic [7:0] value);
+    return (value < MIN_SLOT_LEN) ? MIN_SLOT_LEN : value;
+  endfunction
+
+  function automatic logic [7:0] frame_slots_of(logic [7:0] value);
+    return (value == '0 || value > FULL_FRAME) ? FULL_FRAME : value;
+  endfunction
+
+  // SAFE_FRAME after reset
+  localparam logic [7:0] SLOT_LEN_RESET = SAFE_RW_RESET[SAFE_FRAME][7:0];
+  localparam logic [7:0] FRAME_SLOTS_RESET = SAFE_RW_RESET[SAFE_FRAME][23:16];
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      col_delay   <= '0;
-      pre_delay   <= '0;
-      slot_len    <= MIN_SLOT_LEN;
-      frame_slots <= FULL_FRAME;
+      col_delay   <= col_delay_of(TIMING_SET_RESET);
+      pre_delay   <= pre_delay_of(TIMING_SET_RESET);
+      slot_len    <= slot_len_of(SLOT_LEN_RESET);
+      frame_slots <= frame_slots_of(FRAME_SLOTS_RESET);
     end else begin
-      col_delay <= AGE_W'((cfg.timing.t_rcd + TCK_W'(PHASES - 1)) >> PHASE_W);
-      pre_delay <= AGE_W'((cfg.timing.t_rcd + TCK_W'(PHASES - 1)) >> PHASE_W) +
-          AGE_W'(DELAY_W'((cfg.timing.t_wrp + WR_TAIL + TCK_W'(PHASES - 1)) >> PHASE_W));
-      slot_len <= (cfg.safe.slot_len < MIN_SLOT_LEN) ? MIN_SLOT_LEN : cfg.safe.slot_len;
-      frame_slots <= (cfg.safe.frame_slots == '0 || cfg.safe.frame_slots > FULL_FRAME) ? FULL_FRAME
-          : cfg.safe.frame_slots;
+      col_delay   <= col_delay_of(cfg.timing);
+      pre_delay   <= pre_delay_of(cfg.timing);
+      slot_len    <= slot_len_of(cfg.safe.slot_len);
+      frame_slots <= frame_slots_of(cfg.safe.frame_slots);
     end
   end
 

@@ -55,18 +55,17 @@ module vt_tcheck
   // We work from a registered copy of the timing set, because the rules feed
   // deep sums and the unit inputs arrive late. A new set takes effect a cycle
   // after it is live in cfg, while the timing commit still holds every bank
-  // closed.
+  // closed. Reset loads the register reset values.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      t <= '0;
-      rc_rrd_q <= '0;
-      rc_rrd_soon_q <= '0;
-      t_soon_q <= '0;
+      t <= TIMING_SET_RESET;
+      rc_rrd_q <= rc_rrd_rule(TIMING_SET_RESET, '1);
+      rc_rrd_soon_q <= rc_rrd_rule(TIMING_SET_RESET, SOON_CAP);
+      t_soon_q <= capped_rules(TIMING_SET_RESET, SOON_CAP);
     end else begin
       t <= t_cfg;
-      rc_rrd_q <= (t_cfg.t_rc > t_cfg.t_rrd_l) ? t_cfg.t_rc : t_cfg.t_rrd_l;
-      rc_rrd_soon_q <= (t_cfg.t_rc > t_cfg.t_rrd_l) ? ((t_cfg.t_rc > SOON_CAP) ? SOON_CAP : t_cfg.t_rc)
-          : ((t_cfg.t_rrd_l > SOON_CAP) ? SOON_CAP : t_cfg.t_rrd_l);
+      rc_rrd_q <= rc_rrd_rule(t_cfg, '1);
+      rc_rrd_soon_q <= rc_rrd_rule(t_cfg, SOON_CAP);
       t_soon_q <= capped_rules(t_cfg, SOON_CAP);
     end
   end

@@ -265,4 +265,27 @@ package vt_tcheck_pkg;
     return s;
   endfunction
 
+  // The larger of tRC and tRRD_L, which an ACT sets for the same bank at
+  // once, cut to a cap
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic logic [TCK_W-1:0] rc_rrd_rule(vt_timing_t t, logic [TCK_W-1:0] cap);
+    if (t.t_rc > t.t_rrd_l) return (t.t_rc > cap) ? cap : t.t_rc;
+    return (t.t_rrd_l > cap) ? cap : t.t_rrd_l;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  // Timing set of the register reset values. The timing registers and the
+  // set's fields are both in order from T_RCD, and the last two are cycles.
+  function automatic vt_timing_t timing_of_regs(vt_init_pkg::vt_timing_regs_t regs);
+    vt_timing_t t;
+    for (int unsigned k = 0; k < vt_init_pkg::TIMING_CYCLE_FIRST; k++) begin
+      t[$bits(vt_timing_t)-TCK_W*(k+1)+:TCK_W] = regs[k][TCK_W-1:0];
+    end
+    t.t_refi_cyc = regs[vt_init_pkg::TIMING_CYCLE_FIRST][CYC_W-1:0];
+    t.t_refisb_cyc = regs[vt_init_pkg::TIMING_CYCLE_FIRST+1][CYC_W-1:0];
+    return t;
+  endfunction
+
+  localparam vt_timing_t TIMING_SET_RESET = timing_of_regs(vt_init_pkg::TIMING_RESET);
+
 endpackage

@@ -17,6 +17,7 @@ PORTS = int(os.environ.get("VT_PORTS", "8"))
 
 SOURCES = [
     REPO / "rtl/vt_pkg.sv",
+    REPO / "rtl/vt_init_pkg.sv",
     REPO / "rtl/vt_tcheck_pkg.sv",
     REPO / "rtl/vt_sched_pkg.sv",
     REPO / "rtl/vt_sched_if.sv",

@@ -6,6 +6,7 @@ from common.vt_sim import REPO, read_filelist, run
 
 SOURCES = [
     REPO / "rtl/vt_pkg.sv",
+    REPO / "rtl/vt_init_pkg.sv",
     REPO / "rtl/vt_tcheck_pkg.sv",
     REPO / "rtl/vt_tcheck_if.sv",
     REPO / "rtl/vt_tcheck.sv",
