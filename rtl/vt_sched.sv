@@ -176,24 +176,33 @@ module vt_sched
   logic [1:0] act_ok16_q;
   logic [1:0] act_ok8_q;
 
+  // rel is {previous write, write, same rank, same bank group}
+  function automatic logic [COL_REL-1:0] col_table(vt_timing_t timing, logic [TCK_W-1:0] gap);
+    logic [COL_REL-1:0] ok;
+    for (int unsigned rel = 0; rel < COL_REL; rel++) begin
+      automatic logic [3:0] relation = 4'(rel);
+      ok[rel] = col_gap_rule(timing, relation[3], relation[2], relation[1], relation[0]) <= gap;
+    end
+    return ok;
+  endfunction
+
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic logic [1:0] act_table(vt_timing_t timing, logic [TCK_W-1:0] gap);
+    return {timing.t_rrd_l <= gap, timing.t_rrd_s <= gap};
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      col_ok16_q <= '0;
-      col_ok8_q  <= '0;
-      act_ok16_q <= '0;
-      act_ok8_q  <= '0;
+      col_ok16_q <= col_table(TIMING_SET_RESET, GAP2);
+      col_ok8_q  <= col_table(TIMING_SET_RESET, COL_GAP1);
+      act_ok16_q <= act_table(TIMING_SET_RESET, GAP2);
+      act_ok8_q  <= act_table(TIMING_SET_RESET, GAP1);
     end else begin
-      // rel is {previous write, write, same rank, same bank group}
-      for (int unsigned rel = 0; rel < COL_REL; rel++) begin
-        automatic logic [3:0] relation = 4'(rel);
-        automatic logic [TCK_W-1:0] gap = col_gap_rule(
-            cfg.timing, relation[3], relation[2], relation[1], relation[0]
-        );
-        col_ok16_q[rel] <= gap <= GAP2;
-        col_ok8_q[rel]  <= gap <= COL_GAP1;
-      end
-      act_ok16_q <= {cfg.timing.t_rrd_l <= GAP2, cfg.timing.t_rrd_s <= GAP2};
-      act_ok8_q  <= {cfg.timing.t_rrd_l <= GAP1, cfg.timing.t_rrd_s <= GAP1};
+      col_ok16_q <= col_table(cfg.timing, GAP2);
+      col_ok8_q  <= col_table(cfg.timing, COL_GAP1);
+      act_ok16_q <= act_table(cfg.timing, GAP2);
+      act_ok8_q  <= act_table(cfg.timing, GAP1);
     end
   end
 
@@ -278,10 +287,19 @@ module vt_sched
   // one cycle, so we register it and correct it for the writes that moved on
   // since. The previous cycle's slot write has left the queue, and the writes
   // in the stage 2 and slot registers are still in it although they are past
-  // stage 2. The pick under way can still take one more write. An insert or a
-  // chain change is seen a cycle late, as if it had come a cycle later.
+  // stage 2. An insert or a chain change is seen a cycle late, as if it had
+  // come a cycle later.
+  //
+  // A drain at the high watermark ends once the writes not yet picked reach
+  // LOW. Stage 2 picks a write in the same cycle, so the end test counts that
+  // pick too. Both compares are formed from registers and the pick only
+  // selects between them, which keeps the stage 2 path short.
   logic [1:0] wq_flight;
   logic [COUNT_W-1:0] wq_left;
+  logic pick_write;
+  logic left_at_low;
+  logic left_at_low_after;
+  logic drain_low;
 
   function automatic logic [COUNT_W-1:0] count_ones(logic [WQ_DEPTH-1:0] bits);
     logic [WQ_DEPTH-1:0][COUNT_W-1:0] sum;
@@ -308,6 +326,9 @@ module vt_sched
     wq_flight = 2'(w2_col.valid && w2_col.cmd == COL_WR) + 2'(slot_wr);
     wq_total = (wq_count_q != '0) ? wq_count_q - COUNT_W'(slot_wr_q) : '0;
     wq_left = (wq_total > COUNT_W'(wq_flight)) ? wq_total - COUNT_W'(wq_flight) : '0;
+    left_at_low = wq_left <= cfg.wm_low;
+    left_at_low_after = (COUNT_W + 1)'(wq_left) <= (COUNT_W + 1)'(cfg.wm_low) + (COUNT_W + 1)'(1);
+    drain_low = pick_write ? left_at_low_after : left_at_low;
   end
 
   always_comb begin
@@ -332,9 +353,9 @@ module vt_sched
         drain_high_q <= wq_total >= cfg.wm_high;
       end
     end else begin
-      if (wq_left <= cfg.wm_low) drain_high_q <= 1'b0;
+      if (drain_low) drain_high_q <= 1'b0;
       if (wq_total == '0
-          || !((drain_high_q && wq_left > cfg.wm_low) || !read_ready || wq_aged_any || wq_promote_any)) begin
+          || !((drain_high_q && !drain_low) || !read_ready || wq_aged_any || wq_promote_any)) begin
         mode_q <= MODE_READ;
         drain_high_q <= 1'b0;
       end
@@ -395,6 +416,47 @@ module vt_sched
     end
   end
 
+  // Bank owners. The oldest aged read of a bank owns it. Once that read is a
+  // miss, younger reads of the bank get no column command or ACT, and an aged
+  // miss does not precharge while an older aged read still hits the open row.
+  // Age order comes from the age matrix. The pairwise bank compare is too
+  // deep to share a cycle with the eligibility, so it is registered and
+  // applied a cycle later. A read whose port has no ACT token owns nothing,
+  // so a throttled port cannot stop another port's hits.
+  logic [RQ_DEPTH-1:0] aged_miss;
+  logic [RQ_DEPTH-1:0] aged_hit;
+  logic [RQ_DEPTH-1:0] behind_miss_d, behind_miss_q;
+  logic [RQ_DEPTH-1:0] behind_hit_d, behind_hit_q;
+  logic [RQ_DEPTH-1:0][RQ_DEPTH-1:0] same_bank;
+
+  always_comb begin
+    for (int unsigned i = 0; i < RQ_DEPTH; i++) begin
+      aged_miss[i] = q.rq_valid[i] && q.rq_aged[i] && !q.rq_row_hit[i]
+          && !port_held(act_hold_q, q.rq_port[i]);
+      aged_hit[i] = q.rq_valid[i] && q.rq_aged[i] && q.rq_row_hit[i];
+    end
+
+    // One compare per pair, mirrored
+    same_bank = '0;
+    for (int unsigned i = 0; i < RQ_DEPTH; i++) begin
+      for (int unsigned j = 0; j < i; j++) begin
+        same_bank[i][j] = bank_of(q.rq_addr[i]) == bank_of(q.rq_addr[j]);
+        same_bank[j][i] = same_bank[i][j];
+      end
+    end
+
+    for (int unsigned i = 0; i < RQ_DEPTH; i++) begin
+      behind_miss_d[i] = 1'b0;
+      behind_hit_d[i]  = 1'b0;
+      for (int unsigned j = 0; j < RQ_DEPTH; j++) begin
+        if (j != i && same_bank[i][j] && q.rq_older[j][i]) begin
+          if (aged_miss[j]) behind_miss_d[i] = 1'b1;
+          if (aged_hit[j]) behind_hit_d[i] = 1'b1;
+        end
+      end
+    end
+  end
+
   // The hold arrives late from admission, so it is applied to each entry's
   // ACT and PRE eligibility with a single gate. The wide per-bank close
   // request takes the previous cycle's hold, because it only steers column
@@ -431,6 +493,10 @@ module vt_sched
       if (q.rq_valid[i]) rank_demand_d[a.rank] = 1'b1;
       if (q.rq_valid[i] && q.rq_row_hit[i]) hit_pending_d[b] = 1'b1;
       if (ready && q.rq_row_hit[i] && first && mode_ok) first_hit_d[b] = 1'b1;
+      // A latency-class hit keeps its row while it waits on a same-line
+      // predecessor. Otherwise the row is free for an urgent miss between the
+      // predecessor's pick and the read's unblock.
+      if (q.rq_valid[i] && q.rq_row_hit[i] && q.rq_lat[i]) first_hit_d[b] = 1'b1;
       if (q.rq_valid[i] && q.rq_lat[i] && !q.rq_blocked[i]) begin
         lat_wait_d[b] = 1'b1;
         if (q.rq_row_hit[i]) lat_wait_hit_d[b] = 1'b1;
@@ -441,11 +507,11 @@ module vt_sched
 
       rq_col_d[i] = ready && q.rq_row_hit[i] && mode_ok && !bank_busy[b] && !col_mask[a.rank]
           && rd_soon[b] && col_follow_ok(w2_col, 1'b0, a, col_ok16_q) &&
-          !(want_close_q[b] && !urgent);
+          !(want_close_q[b] && !urgent) && !(behind_miss_q[i] && !first);
       rq_act_d[i] = miss && !bank_open[b] && act_soon[b] && act_follow_ok(w2_row, a, act_ok16_q) &&
-          faw_ok0[a.rank] && !held;
+          faw_ok0[a.rank] && !held && !(behind_miss_q[i] && !first);
       rq_pre_d[i] = miss && bank_open[b] && pre_soon[b] && !col_flight_bank[b]
-          && (!hit_pending_q[b] || urgent) && !first_hit_q[b] && !held;
+          && (!hit_pending_q[b] || urgent) && !first_hit_q[b] && !held && !(behind_hit_q[i] && !first);
     end
 
     for (int unsigned j = 0; j < WQ_DEPTH; j++) begin
@@ -525,7 +591,11 @@ module vt_sched
       lat_hit_q <= '0;
       rank_demand_q <= '0;
       rank_busy_q <= '0;
+      behind_miss_q <= '0;
+      behind_hit_q <= '0;
     end else begin
+      behind_miss_q <= behind_miss_d;
+      behind_hit_q <= behind_hit_d;
       rq_col_q   <= rq_col_d;
       rq_act_q   <= rq_act_d;
       rq_pre_q   <= rq_pre_d;
@@ -644,7 +714,8 @@ module vt_sched
       .credit_return(pick_credit_return),
       .credit_cancel(credit_cancel && !fixed_col_q),
       .row_pick(pick_row),
-      .col_pick(pick_col)
+      .col_pick(pick_col),
+      .col_write(pick_write)
   );
 
   // Slot commands take the slots, but maintenance picks of stage 2 keep them

@@ -46,7 +46,9 @@ module vt_sched_pick
     input  logic                                          credit_return,
     input  logic                                          credit_cancel,
     output vt_row_pick_t                                  row_pick,
-    output vt_col_pick_t                                  col_pick
+    output vt_col_pick_t                                  col_pick,
+    // This cycle's pick is a write, for the drain count
+    output logic                                          col_write
 );
 
   localparam int unsigned CREDIT_W = $clog2(RDQ_DEPTH + 1);
@@ -333,8 +335,7 @@ module vt_sched_pick
     end
   end
 
-  // Loaded in reset too, so the first pick after reset sees the programmed count
-  always_ff @(posedge clk) rank_switch_q <= cfg.rank_switch;
+  assign col_write = col_d.valid && col_d.cmd == COL_WR;
 
   // Pick registers, RDQ credits and the rank run
 
@@ -345,7 +346,9 @@ module vt_sched_pick
       credits_q <= CREDIT_W'(RDQ_DEPTH);
       last_rank_q <= '0;
       run_q <= '0;
+      rank_switch_q <= RANK_SWITCH_RESET;
     end else begin
+      rank_switch_q <= cfg.rank_switch;
       row_q <= row_d;
       col_q <= col_d;
       credits_q <= credits_q - CREDIT_W'(credit_take) + CREDIT_W'(credit_cancel) + CREDIT_W'(credit_return);

@@ -1,10 +1,12 @@
-// Scheduler slot rules: ACT gate, device bank state, credits and single issue
+// Scheduler slot rules: ACT gate, device bank state, credits, single issue and bank owners
 module vt_sched_chk
   import vt_pkg::*;
   import vt_tcheck_pkg::*;
   import vt_sched_pkg::*;
 #(
-    parameter int unsigned NUM_RANKS = 2
+    parameter int unsigned NUM_PORTS = 8,
+    parameter int unsigned NUM_RANKS = 2,
+    parameter int unsigned RQ_DEPTH  = 64
 ) (
     input logic                                        clk,
     input logic                                        rst_n,
@@ -18,7 +20,19 @@ module vt_sched_chk
     input logic         [     $clog2(RDQ_DEPTH+1)-1:0] credits,
     input logic                                        pair_ok,
     input logic         [        $clog2(MAX_WQ+1)-1:0] wq_total,
-    input logic         [                         1:0] wq_flight
+    input logic         [                         1:0] wq_flight,
+    // Read queue and ACT tokens, for the bank owners
+    input logic          [RQ_DEPTH-1:0]                rq_valid,
+    input logic          [RQ_DEPTH-1:0]                rq_row_hit,
+    input logic          [RQ_DEPTH-1:0]                rq_aged,
+    input logic          [RQ_DEPTH-1:0]                rq_lat,
+    input logic          [RQ_DEPTH-1:0]                rq_promote,
+    input vt_line_addr_t [RQ_DEPTH-1:0]                rq_addr,
+    input logic          [RQ_DEPTH-1:0][PORT_W-1:0]    rq_port,
+    input logic          [RQ_DEPTH-1:0][RQ_DEPTH-1:0]  rq_older,
+    input logic          [NUM_PORTS-1:0]               act_hold,
+    // The slot column comes from the timing-safe slot engine
+    input logic                                        fixed_col
 );
 
   localparam int unsigned BANKS = NUM_RANKS * BANKS_PER_RANK;
@@ -100,6 +114,81 @@ module vt_sched_chk
   a_pair :
   assert property (@(posedge clk) disable iff (!rst_n) pair_ok);
 
+  // Bank owners. A read is behind an owner when an older aged read of its
+  // bank misses and that read's port had an ACT token in the previous cycle.
+  // Such a read, unless it is latency-class or promoted, gets no column
+  // command. The pick pipeline is four cycles deep from the queue state to
+  // the slot, so the rule is checked on reads that were behind an owner and
+  // ordinary through three cycles around that point.
+  localparam int unsigned HOLD_W = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1;
+  localparam int unsigned RQ_W = $clog2(RQ_DEPTH);
+
+  logic [NUM_PORTS-1:0] hold_prev;
+  logic [RQ_DEPTH-1:0] behind;
+  logic [RQ_DEPTH-1:0] ordinary;
+  logic [RQ_DEPTH-1:0] behind_p1, behind_p2, behind_p3, behind_p4, behind_p5;
+  logic [RQ_DEPTH-1:0] ordinary_p1, ordinary_p2, ordinary_p3, ordinary_p4, ordinary_p5;
+
+  always_ff @(posedge clk) hold_prev <= rst_n ? act_hold : '1;
+
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic logic [BI_W-1:0] bank_of(vt_line_addr_t a);
+    return BI_W'({a.rank, a.bg, a.bank});
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  always_comb begin
+    for (int unsigned i = 0; i < RQ_DEPTH; i++) begin
+      behind[i] = 1'b0;
+      ordinary[i] = !rq_lat[i] && !rq_promote[i];
+      for (int unsigned j = 0; j < RQ_DEPTH; j++) begin
+        if (j != i && rq_valid[j] && rq_aged[j] && !rq_row_hit[j] && rq_older[j][i]
+            && bank_of(rq_addr[j]) == bank_of(rq_addr[i])
+            && !(32'(rq_port[j]) < NUM_PORTS && hold_prev[HOLD_W'(rq_port[j])])) begin
+          behind[i] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      behind_p1 <= '0;
+      behind_p2 <= '0;
+      behind_p3 <= '0;
+      behind_p4 <= '0;
+      behind_p5 <= '0;
+      ordinary_p1 <= '0;
+      ordinary_p2 <= '0;
+      ordinary_p3 <= '0;
+      ordinary_p4 <= '0;
+      ordinary_p5 <= '0;
+    end else begin
+      behind_p1 <= behind;
+      behind_p2 <= behind_p1;
+      behind_p3 <= behind_p2;
+      behind_p4 <= behind_p3;
+      behind_p5 <= behind_p4;
+      ordinary_p1 <= ordinary;
+      ordinary_p2 <= ordinary_p1;
+      ordinary_p3 <= ordinary_p2;
+      ordinary_p4 <= ordinary_p3;
+      ordinary_p5 <= ordinary_p4;
+    end
+  end
+
+  logic read_col;
+  logic [RQ_W-1:0] read_idx;
+
+  assign read_col = slot_col.valid && slot_col.src == SRC_QUEUE && !slot_col.from_wq && slot_col.cmd == COL_RD
+      && !fixed_col;
+  assign read_idx = RQ_W'(slot_col.idx);
+
+  a_owner_col :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   read_col |-> !(behind_p3[read_idx] && behind_p4[read_idx] && behind_p5[read_idx]
+                                  && ordinary_p3[read_idx] && ordinary_p4[read_idx] && ordinary_p5[read_idx]));
+
   // The registered write count still holds every write past stage 2. The
   // drain exit saturates at zero, so a wrong correction would go unseen there.
   a_wq_flight_counted :
@@ -108,7 +197,9 @@ module vt_sched_chk
 endmodule
 
 bind vt_sched vt_sched_chk #(
-    .NUM_RANKS(NUM_RANKS)
+    .NUM_PORTS(NUM_PORTS),
+    .NUM_RANKS(NUM_RANKS),
+    .RQ_DEPTH (RQ_DEPTH)
 ) u_vt_sched_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -122,5 +213,15 @@ bind vt_sched vt_sched_chk #(
     .credits(u_pick.credits_q),
     .pair_ok(tc.pair_ok),
     .wq_total(wq_total),
-    .wq_flight(wq_flight)
+    .wq_flight(wq_flight),
+    .rq_valid(q.rq_valid),
+    .rq_row_hit(q.rq_row_hit),
+    .rq_aged(q.rq_aged),
+    .rq_lat(q.rq_lat),
+    .rq_promote(q.rq_promote),
+    .rq_addr(q.rq_addr),
+    .rq_port(q.rq_port),
+    .rq_older(q.rq_older),
+    .act_hold(act.act_hold),
+    .fixed_col(fixed_col_q)
 );

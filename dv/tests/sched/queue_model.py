@@ -142,6 +142,13 @@ class QueueModel:
                     promoted.add(p.uid)
                     break
                 p = p.pred
+        # The read predecessors of a latency-class read are promoted along its chain
+        for r in rq:
+            p = r.pred if r is not None and r.lat else None
+            while p is not None and not p.done:
+                if not p.write:
+                    promoted.add(p.uid)
+                p = p.pred
         v["rq_promote"] = pack(e is not None and e.uid in promoted for e in rq)
         v["rq_tag"] = pack((e.tag if e else 0 for e in rq), 6)
         v["rq_older"] = self.older(rq)

@@ -254,6 +254,59 @@ async def age_cap(dut):
     await bench.run_until_empty()
 
 
+async def spend_credits(bench, bank, row):
+    """Row hits to an open bank until every RDQ credit is out, so that reads queued next wait and age."""
+    for i in range(RDQ_DEPTH + 2):
+        bench.model.insert(False, *bank, row, i, port=4)
+    for _ in range(200):
+        if bench.outstanding == RDQ_DEPTH:
+            return
+        await bench.step()
+    raise AssertionError(f"only {bench.outstanding} reads outstanding")
+
+
+@cocotb.test()
+async def aged_miss_owns_bank(dut):
+    """An aged miss owns its bank: aged hits older than it go first, younger aged hits wait for its RD."""
+    bench = Bench(dut, age_cap=60, credit_delay=200)
+    await bench.start()
+    await open_rows(bench, [(0, 5, 1), (0, 6, 2)], row=3)
+    m = bench.model
+    await spend_credits(bench, (0, 6, 2), 3)
+    older = [m.insert(False, 0, 5, 1, 3, c, port=1) for c in range(4)]
+    miss = m.insert(False, 0, 5, 1, 8, 9, port=2)
+    younger = [m.insert(False, 0, 5, 1, 3, 10 + c, port=1 + c % 3) for c in range(12)]
+    await bench.step(100)
+    assert not any(e.done for e in older + [miss] + younger), "reads issued while the credits were out"
+    await bench.run_until_empty(limit=3000)
+    order = [n for n in bench.order() if n in {e.name() for e in older + [miss] + younger}]
+    dut._log.info("order %s", order)
+    assert order.index(miss.name()) == len(older), f"aged miss issued at {order.index(miss.name())} in {order}"
+
+
+@cocotb.test()
+async def latency_hit_keeps_row_behind_predecessor(dut):
+    """A latency-class hit blocked by a same-line read keeps its row: no PRE between the two RDs."""
+    bench = Bench(dut, age_cap=40, lat_en=1, lat_port=3, credit_delay=150)
+    await bench.start()
+    await open_rows(bench, [(0, 2, 1), (0, 4, 0)], row=5)
+    m = bench.model
+    await spend_credits(bench, (0, 4, 0), 5)
+    # An older miss to the bank ages while the credits are out
+    miss = m.insert(False, 0, 2, 1, 9, 7, port=1)
+    pred = m.insert(False, 0, 2, 1, 5, 3, port=2)
+    lat = m.insert(False, 0, 2, 1, 5, 3, port=3, lat=True)
+    start = m.cycle
+    await bench.run_until_empty(limit=3000)
+    served = {e.name(): c for c, _, e in bench.cols if e is not None}
+    rows = [(c, row[0]) for c, row in bench.rows if row[1:4] == (0, 2, 1) and c > start]
+    dut._log.info("RD of predecessor %d, latency read %d, miss %d; bank rows %s", served[pred.name()],
+                  served[lat.name()], served[miss.name()], rows)
+    between = [r for r in rows if served[pred.name()] <= r[0] <= served[lat.name()]]
+    assert not between, f"row commands to the latency read's bank between the two RDs: {between}"
+    assert served[miss.name()] > served[lat.name()]
+
+
 @cocotb.test()
 async def latency_class_first(dut):
     """A latency-class read outranks older hits, and goes during a write drain."""
@@ -305,7 +358,10 @@ async def drain_watermarks(dut):
     assert at_start >= 12, f"drain started with {at_start} writes, below the high watermark"
     await bench.step(10)
     left = sum(e is not None for e in bench.model.wq)
-    assert 3 <= left <= 4, f"drain left {left} writes (low watermark 4)"
+    burst = [c for c, col, _ in bench.cols if col[0] == "WR"]
+    dut._log.info("drain from %d writes issued %d WR and left %d", at_start, len(burst), left)
+    assert left == 4, f"drain left {left} writes (low watermark 4)"
+    assert len(burst) == at_start - 4, f"drain from {at_start} writes issued {len(burst)} WR (low watermark 4)"
     for _ in range(40):
         if len(bench.model.free_slots(False)) > 4:
             bench.model.insert(False, 0, 1, 0, 3, 9, port=2)
