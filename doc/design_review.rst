@@ -76,13 +76,14 @@ Architecture review
      - high
      - Latency-class reads outrank aged entries, a queued latency-class read
        reserves its bank against other PRE and ACT, and an ordinary refresh
-       does not start on that bank. The recounted worst case is about 115
-       cycles.
+       does not start on that bank. A latency-class read that hits keeps the
+       reservation while it waits on a same-line predecessor. The recounted
+       worst case is about 115 cycles.
      - ``top_latency::worst_read_under_mixed_load_refab``,
        ``top_latency::worst_read_under_mixed_load_refsb`` (AR handshake to
        last R beat of every latency-class read against 120 cycles plus one
-       recovery, with alerts and refresh; REFab fails in both builds and
-       REFsb in the large build, see the README)
+       recovery, with alerts and refresh); scheduler unit case
+       ``latency_hit_keeps_row_behind_predecessor``
    * - DR6
      - An urgent refresh allowed between an alert and the first RFM, after a
        write-recovery close, puts the first RFM at about 229 ns (REFab) or

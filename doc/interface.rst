@@ -1385,6 +1385,23 @@ read. A WQ entry that waits on a read, directly or through its chain, neither
 starts nor sustains a drain and is not counted toward the watermarks, and the
 read it waits on is promoted.
 
+A drain started at ``HIGH`` issues exactly ``HIGH - LOW`` writes and then
+returns to read mode, unless another of the drain rules above keeps it
+going. With no new write arriving, ``LOW`` writes stay queued. For example,
+the large build at reset drains from 24 queued writes to 8 with 16 WRs.
+
+The oldest aged read of a bank (older than ``AGE_CAP``, ordered by admission)
+owns that bank. Once it is a row miss, younger reads to the bank get no
+column command and no ACT, and its PRE goes as soon as tRTP or tWR allow,
+followed by its ACT and RD. An aged miss does not close a row that an older
+aged read still hits, so older aged reads of the bank go first. Latency-class
+and promoted entries keep their priority over the owner, and writes in a
+drain keep the drain's rules. The one exception is the ACT. A write that is
+neither promoted nor older than ``WR_AGE_CAP`` does not open a closed bank
+whose owner misses, so a drain cannot open another row between the owner's
+PRE and its ACT. A read whose port has no ACT token owns no bank, so a
+throttled port never stops another port's hits.
+
 A WQ entry that is the chain predecessor of a waiting read takes that read's
 priority. It is exempt from its own port's ACT-token hold only while the
 waiting read's port has an ACT token, and its ACT is then debited to the
@@ -1394,10 +1411,13 @@ scheduler's stage 1 took its ACT under its own port's hold is debited to its
 own port.
 
 A queued latency-class read reserves its bank: no other entry may PRE or ACT
-that bank until the read issues. The reservation applies only while the read
-is not waiting on a predecessor and the latency-class port has an ACT token
-for it, so the entries of the read's own chain and promoted reads and writes
-may use the bank. An ordinary (not urgent) refresh does not start on a bank
+that bank until the read issues. For a read that misses, the reservation
+applies only while the read is not waiting on a predecessor and the
+latency-class port has an ACT token for it, so the entries of the read's own
+chain and promoted reads and writes may use the bank. A read that hits the
+open row keeps its bank reserved also while its only blocker is a same-line
+predecessor, so its RD follows the predecessor's column command with the row
+still open. An ordinary (not urgent) refresh does not start on a bank
 that holds an open row a latency-class read hits. A read that a WQ entry
 waits on is promoted to the latency class's rank in the pick and may go
 during a drain. Promotion is inherited along a line's chain: the
@@ -1419,11 +1439,13 @@ Issue bound
    With the reset settings (``LAT_EN`` clear) and no alert, an RQ entry issues
    its RD at most ``AGE_CAP + 320`` cycles (832) after its insert, plus one
    bank cycle (24 cycles) for each older aged RQ entry to the same bank.
-   Once the entry is older than ``AGE_CAP`` it outranks row hits, so new hits
-   to its bank are held back and only older aged entries, promoted writes
-   and maintenance go first. The remaining time is the close of the open row
-   after its last column command (``ceil(T_WRP / 8)``, 12 cycles), ``T_RP``
-   and ``T_RCD`` (15 and 7), three pick stages for each of PRE, ACT and RD
+   Once the entry is older than ``AGE_CAP`` it outranks row hits, and once
+   the older aged reads of its bank have gone it owns the bank. Younger
+   hits to its bank are then held back, so only older aged entries,
+   promoted writes, drain writes and maintenance go first. The remaining
+   time is the close of the open row after its last column command
+   (``ceil(T_WRP / 8)``, 12 cycles), ``T_RP`` and ``T_RCD`` (15 and 7),
+   three pick stages for each of PRE, ACT and RD
    (9), one write drain in front of each of the three commands (each at most
    ``HIGH - LOW`` writes plus the ``T_WTR_L`` and ``T_RTW`` turnarounds, 30
    cycles, so 90), and up to two REFab with their close (91 each, 182). That

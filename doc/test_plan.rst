@@ -490,10 +490,10 @@ overshoots does not shift the next one.
        ``WR_AGE_CAP`` + 321 cycles after its B (the insert lies between the
        last W beat and the cycle after B)
 
-The cases were run on both builds. The drain cases fail on both, because
-every drain issues one WR more than ``HIGH - LOW`` and leaves ``LOW - 1``
-writes queued. Their other checks pass. They are listed in
-``dv/tests/known_failures.txt``.
+The cases were run on both builds. The drain cases failed on both while
+every drain issued one WR more than ``HIGH - LOW``, because the pick under
+way when the count reached ``LOW`` could still take a write. The drain end
+now counts that pick, and the four drain cases pass.
 
 .. list-table:: Results
    :header-rows: 1
@@ -519,16 +519,68 @@ writes queued. Their other checks pass. They are listed in
    * - ``drain_bursts_at_reset_watermarks``
      - fail, 9 WRs in each of the six drains against 8. RD to RD across a
        drain 18 or 19 cycles from the second drain on (24 for the first).
-     - fail, 17 against 16, 26 or 27 cycles (32)
+       After the drain-count change: pass, 8 WRs in each drain.
+     - fail, 17 against 16, 26 or 27 cycles (32). After the change: pass,
+       16 in each drain.
    * - ``drain_bursts_at_other_watermarks``
-     - fail, 8 against 7, 17 or 18 cycles (22)
-     - fail, 12 against 11, 21 or 22 cycles (27)
+     - fail, 8 against 7, 17 or 18 cycles (22). After the change: pass, 7.
+     - fail, 12 against 11, 21 or 22 cycles (27). After the change: pass,
+       11.
    * - ``aged_write_starts_drain``
      - pass, WR 415 or 416 cycles after the last W beat and 410 after B
      - pass, the same
 
 Each case simulates 3,300 to 4,500 cycles and took at most 4.5 s (small) and
 9 s (large) of wall time in that run.
+
+Scheduler rules
+---------------
+
+The scheduler's unit bench (``dv/tests/sched``) drives ``vt_sched`` from a
+model of the queues that derives every per-entry flag of the scheduler
+interface, including promotion along a latency-class read's chain, and
+checks each slot command against the bank state and the timing model. Three
+directed cases cover bank ownership, the row a blocked latency-class hit
+keeps, and the drain count. To make reads wait and age on demand, the first
+two spend every RDQ credit on another bank and return credits late.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus
+     - checks
+   * - ``aged_miss_owns_bank``
+     - ``AGE_CAP`` 60, credits returned 200 cycles after each RD. Four hits
+       to an open row, a miss to another row of the bank, then twelve more
+       hits, all aged before the credits come back.
+     - the miss issues fifth: after the four older hits and before every
+       younger one
+   * - ``latency_hit_keeps_row_behind_predecessor``
+     - ``AGE_CAP`` 40, credits returned 150 cycles after each RD. A miss to
+       the bank, then a hit of port 2 and a latency-class read of the same
+       line, which waits on it. The miss ages while the credits are out.
+     - no PRE or ACT to the bank between the two RDs, and the miss after
+       the latency-class read
+   * - ``drain_watermarks``
+     - ``WATERMARK`` 12 / 4, reads always eligible, writes added until 12
+       are queued
+     - the drain issues exactly 8 WRs and leaves 4 writes, and none goes
+       below the low watermark while reads flow
+
+``aged_miss_owns_bank`` and ``latency_hit_keeps_row_behind_predecessor``
+failed on the scheduler before ownership and the kept row were added. The
+second saw a PRE three cycles after the predecessor's RD. The bound checker
+``vt_sched_chk`` asserts ownership wherever ``vt_sched`` runs
+(``a_owner_col``). A RD of an ordinary read goes to no bank where an older
+aged read misses and has an ACT token, taken over three cycles around the
+point where the pick sees the queue.
+
+At the top level, ``top_qos::starvation_bound_at_minimum_weight`` measures
+every request of a port at ``QOS_QUANTUM`` 64 from its AR handshake to its
+RD, while the other ports stream row hits and writes through the same banks,
+against the issue bound (897 cycles in the large build and 849 in the small
+build).
 
 Timing-safe mode
 ----------------

@@ -428,12 +428,15 @@ module vt_sched
   logic [RQ_DEPTH-1:0] behind_miss_d, behind_miss_q;
   logic [RQ_DEPTH-1:0] behind_hit_d, behind_hit_q;
   logic [RQ_DEPTH-1:0][RQ_DEPTH-1:0] same_bank;
+  logic [BANKS-1:0] owned_d, owned_q;
 
   always_comb begin
+    owned_d = '0;
     for (int unsigned i = 0; i < RQ_DEPTH; i++) begin
       aged_miss[i] = q.rq_valid[i] && q.rq_aged[i] && !q.rq_row_hit[i]
           && !port_held(act_hold_q, q.rq_port[i]);
       aged_hit[i] = q.rq_valid[i] && q.rq_aged[i] && q.rq_row_hit[i];
+      if (aged_miss[i]) owned_d[bank_of(q.rq_addr[i])] = 1'b1;
     end
 
     // One compare per pair, mirrored
@@ -548,8 +551,10 @@ module vt_sched
           && !(write && lat_hit_rank[a.rank])
           && (write ? wr_soon[b] : rd_soon[b]) && col_follow_ok(w2_col, write, a, col_ok16_q) &&
           !(want_close_q[b] && !urgent);
+      // A drain write does not open a closed bank that an aged read owns, so
+      // the owner's ACT follows its PRE
       wq_act_d[j] = miss && !bank_open[b] && act_soon[b] && act_follow_ok(w2_row, a, act_ok16_q) &&
-          faw_ok0[a.rank] && !held;
+          faw_ok0[a.rank] && !held && !(owned_q[b] && !urgent);
       wq_pre_d[j] = miss && bank_open[b] && pre_soon[b] && !col_flight_bank[b]
           && (!hit_pending_q[b] || urgent) && !first_hit_q[b] && !held;
     end
@@ -593,9 +598,11 @@ module vt_sched
       rank_busy_q <= '0;
       behind_miss_q <= '0;
       behind_hit_q <= '0;
+      owned_q <= '0;
     end else begin
       behind_miss_q <= behind_miss_d;
       behind_hit_q <= behind_hit_d;
+      owned_q <= owned_d;
       rq_col_q   <= rq_col_d;
       rq_act_q   <= rq_act_d;
       rq_pre_q   <= rq_pre_d;
