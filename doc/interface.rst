@@ -1377,13 +1377,11 @@ still go. Each port may hold at most
 
 The scheduler issues FR-FCFS within the following rules: row hits before
 misses, oldest first within a class, an entry older than ``AGE_CAP``
-outranks row hits, and latency-class reads outrank every other entry. A miss
-gives way only to the hits that can issue in the current bus mode, so a
-write miss in a drain does not wait for queued read hits, and a read miss
-does not wait for queued write hits. The bus is in read mode or write-drain
-mode. A drain starts at the ``HIGH`` watermark, when no read is eligible,
-when a WQ entry is older than ``WR_AGE_CAP``, or when a WQ entry is the chain
-predecessor of a waiting read. A WQ entry that waits on a read, directly or through its chain, neither
+outranks row hits, and latency-class reads outrank every other entry. The
+bus is in read mode or write-drain mode. A drain starts at the ``HIGH``
+watermark, when no read is eligible, when a WQ entry is older than
+``WR_AGE_CAP``, or when a WQ entry is the chain predecessor of a waiting
+read. A WQ entry that waits on a read, directly or through its chain, neither
 starts nor sustains a drain and is not counted toward the watermarks, and the
 read it waits on is promoted.
 
@@ -1447,8 +1445,8 @@ Issue bound
    promoted writes, drain writes and maintenance go first. The remaining
    time is the close of the open row after its last column command
    (``ceil(T_WRP / 8)``, 12 cycles), ``T_RP`` and ``T_RCD`` (15 and 7),
-   three pick stages for each of PRE, ACT and RD (9), one write drain in
-   front of each of the three commands (each at most
+   three pick stages for each of PRE, ACT and RD
+   (9), one write drain in front of each of the three commands (each at most
    ``HIGH - LOW`` writes plus the ``T_WTR_L`` and ``T_RTW`` turnarounds, 30
    cycles, so 90), and up to two REFab with their close (91 each, 182). That
    is 315 cycles, rounded up to 320. A WQ entry is written at most

@@ -366,8 +366,6 @@ module vt_sched
   logic [RQ_DEPTH-1:0] rq_col_d, rq_act_d, rq_pre_d;
   logic [WQ_DEPTH-1:0] wq_col_d, wq_act_d, wq_pre_d, wq_write_d;
   logic [BANKS-1:0] hit_pending_d;
-  logic [BANKS-1:0] rd_hit_pending_d, rd_hit_pending_q;
-  logic [BANKS-1:0] wr_hit_pending_d, wr_hit_pending_q;
   logic [BANKS-1:0] first_hit_d, first_hit_q;
   logic [BANKS-1:0] want_close_d, want_close_q;
   logic [BANKS-1:0] reserved_d;
@@ -468,8 +466,6 @@ module vt_sched
   // commands and a cycle's lag cannot let an ACT through without a token.
   always_comb begin
     hit_pending_d = '0;
-    rd_hit_pending_d = '0;
-    wr_hit_pending_d = '0;
     first_hit_d = '0;
     want_close_d = '0;
     lat_wait_d = '0;
@@ -499,7 +495,6 @@ module vt_sched
 
       if (q.rq_valid[i]) rank_demand_d[a.rank] = 1'b1;
       if (q.rq_valid[i] && q.rq_row_hit[i]) hit_pending_d[b] = 1'b1;
-      if (q.rq_valid[i] && q.rq_row_hit[i]) rd_hit_pending_d[b] = 1'b1;
       if (ready && q.rq_row_hit[i] && first && mode_ok) first_hit_d[b] = 1'b1;
       // A latency-class hit keeps its row while it waits on a same-line
       // predecessor. Otherwise the row is free for an urgent miss between the
@@ -519,7 +514,7 @@ module vt_sched
       rq_act_d[i] = miss && !bank_open[b] && act_soon[b] && act_follow_ok(w2_row, a, act_ok16_q) &&
           faw_ok0[a.rank] && !held && !(behind_miss_q[i] && !first);
       rq_pre_d[i] = miss && bank_open[b] && pre_soon[b] && !col_flight_bank[b]
-          && (!rd_hit_pending_q[b] || urgent) && !first_hit_q[b] && !held && !(behind_hit_q[i] && !first);
+          && (!hit_pending_q[b] || urgent) && !first_hit_q[b] && !held && !(behind_hit_q[i] && !first);
     end
 
     for (int unsigned j = 0; j < WQ_DEPTH; j++) begin
@@ -546,8 +541,6 @@ module vt_sched
 
       if (q.wq_valid[j]) rank_demand_d[a.rank] = 1'b1;
       if (q.wq_valid[j] && q.wq_row_hit[j]) hit_pending_d[b] = 1'b1;
-      if (q.wq_valid[j] && q.wq_row_hit[j] && rmw) rd_hit_pending_d[b] = 1'b1;
-      if (q.wq_valid[j] && q.wq_row_hit[j] && !rmw) wr_hit_pending_d[b] = 1'b1;
       if (ready && q.wq_row_hit[j] && q.wq_promote[j] && mode_ok) first_hit_d[b] = 1'b1;
       if (miss && !held_q && urgent) want_close_d[b] = 1'b1;
 
@@ -562,11 +555,8 @@ module vt_sched
       // the owner's ACT follows its PRE
       wq_act_d[j] = miss && !bank_open[b] && act_soon[b] && act_follow_ok(w2_row, a, act_ok16_q) &&
           faw_ok0[a.rank] && !held && !(owned_q[b] && !urgent);
-      // A miss defers only to the hits that can go in its own mode. A read hit
-      // cannot go in a drain, so a write miss that waited for it would hold
-      // the drain until the write ages, and the reverse holds in read mode.
       wq_pre_d[j] = miss && bank_open[b] && pre_soon[b] && !col_flight_bank[b]
-          && (!(rmw ? rd_hit_pending_q[b] : wr_hit_pending_q[b]) || urgent) && !first_hit_q[b] && !held;
+          && (!hit_pending_q[b] || urgent) && !first_hit_q[b] && !held;
     end
 
     reserved_d = (cfg.lat_en && !lat_held) ? lat_wait_d : '0;
@@ -600,8 +590,6 @@ module vt_sched
       faw_ok0_q <= '0;
       faw_ok1_q <= '0;
       hit_pending_q <= '0;
-      rd_hit_pending_q <= '0;
-      wr_hit_pending_q <= '0;
       first_hit_q <= '0;
       want_close_q <= '0;
       reserved_q <= '0;
@@ -631,8 +619,6 @@ module vt_sched
       faw_ok0_q <= faw_ok0;
       faw_ok1_q <= faw_ok1;
       hit_pending_q <= hit_pending_d;
-      rd_hit_pending_q <= rd_hit_pending_d;
-      wr_hit_pending_q <= wr_hit_pending_d;
       first_hit_q <= first_hit_d;
       want_close_q <= want_close_d;
       reserved_q <= reserved_d;
