@@ -580,7 +580,15 @@ At the top level, ``top_qos::starvation_bound_at_minimum_weight`` measures
 every request of a port at ``QOS_QUANTUM`` 64 from its AR handshake to its
 RD, while the other ports stream row hits and writes through the same banks,
 against the issue bound (897 cycles in the large build and 849 in the small
-build).
+build). It passes in the small build and still fails in the large build
+(2320 cycles, listed in ``dv/tests/known_failures.txt``). A trace of the
+slow reads showed their banks idle and the bus in a write drain for most of
+the wait, with the read already older than ``AGE_CAP``. A drain's write
+misses give way to queued read hits, which cannot issue during the drain, so
+a drain at ``HIGH`` can stall until its writes pass ``WR_AGE_CAP``. With
+misses giving way only to the hits of the current bus mode the large case
+passed, but the large REFab case of ``top_latency`` then saw none of its 12
+alerts come from its hammer, so that change was not kept.
 
 Timing-safe mode
 ----------------
