@@ -590,6 +590,39 @@ misses giving way only to the hits of the current bus mode the large case
 passed, but the large REFab case of ``top_latency`` then saw none of its 12
 alerts come from its hammer, so that change was not kept.
 
+.. list-table:: Results on the final scheduler
+   :header-rows: 1
+
+   * - test
+     - small
+     - large
+   * - sched unit bench (``test_sched``), tcheck unit bench (``test_tcheck``)
+     - pass, pass
+     - pass, pass (both rank counts)
+   * - ``top_qos::starvation_bound_at_minimum_weight``
+     - pass, read AR to RD worst 572 (bound 849), write last W to B 8 (17),
+       B to WR 1055 (1344)
+     - fail, read AR to RD worst 2320 (bound 897)
+   * - ``top_queue::drain_bursts_at_reset_watermarks``
+     - pass, 8 WRs in each of the six drains, 4 left, RD to RD 17 to 18
+       cycles from the second drain on
+     - pass, 16 WRs, 8 left, 25 or 26 cycles
+   * - ``top_queue::drain_bursts_at_other_watermarks``
+     - pass, 7 WRs, 2 left, 16 or 17 cycles
+     - pass, 11 WRs, 5 left, 20 or 21 cycles
+   * - ``top_latency::worst_read_under_mixed_load_refab``
+     - pass, worst 393 cycles (bound 474)
+     - pass, worst 461 cycles (bound 475)
+   * - ``top_latency::worst_read_under_mixed_load_refsb``
+     - pass, worst 356 cycles (bound 474)
+     - pass, worst 458 cycles (bound 475)
+   * - ``top_perf::row_hit_streams_one_rank``, ``row_hit_streams_two_ranks``
+     - pass, 97.6% and 97.6%
+     - pass, 97.6% and 94.7% on both subchannels
+
+The other cases of ``top_qos`` and ``top_queue`` on both builds and every
+case of ``top_review`` on the large build passed on the same scheduler.
+
 Timing-safe mode
 ----------------
 
