@@ -79,15 +79,17 @@ Architecture review
      - high
      - Latency-class reads outrank aged entries, a queued latency-class read
        reserves its bank against other PRE and ACT, and an ordinary refresh
-       does not start on that bank. The recounted worst case is about 115
-       cycles.
+       does not start on that bank. A latency-class read that hits keeps the
+       reservation while it waits on a same-line predecessor. The recounted
+       worst case is about 115 cycles.
      - ``top_latency::worst_read_under_mixed_load_refab``,
        ``top_latency::worst_read_under_mixed_load_refsb`` and their seeded
        cases ``_seed_1`` to ``_seed_4`` (AR handshake to last R beat of every
        latency-class read against 120 cycles plus one recovery, with alerts
        and refresh), ``top_latency::same_line_predecessor_keeps_row`` (no PRE
        or ACT to the bank between the RD of a same-line predecessor and the
-       latency-class RD, fails in both builds, see the README)
+       latency-class RD); scheduler unit case
+       ``latency_hit_keeps_row_behind_predecessor``
    * - DR6
      - An urgent refresh allowed between an alert and the first RFM, after a
        write-recovery close, puts the first RFM at about 229 ns (REFab) or

@@ -542,10 +542,10 @@ overshoots does not shift the next one.
        ``WR_AGE_CAP`` + 321 cycles after its B (the insert lies between the
        last W beat and the cycle after B)
 
-The cases were run on both builds. The drain cases fail on both, because
-every drain issues one WR more than ``HIGH - LOW`` and leaves ``LOW - 1``
-writes queued. Their other checks pass. They are listed in
-``dv/tests/known_failures.txt``.
+The cases were run on both builds. The drain cases failed on both while
+every drain issued one WR more than ``HIGH - LOW``, because the pick under
+way when the count reached ``LOW`` could still take a write. The drain end
+now counts that pick, and the four drain cases pass.
 
 .. list-table:: Results
    :header-rows: 1
@@ -571,10 +571,13 @@ writes queued. Their other checks pass. They are listed in
    * - ``drain_bursts_at_reset_watermarks``
      - fail, 9 WRs in each of the six drains against 8. RD to RD across a
        drain 18 or 19 cycles from the second drain on (24 for the first).
-     - fail, 17 against 16, 26 or 27 cycles (32)
+       After the drain-count change: pass, 8 WRs in each drain.
+     - fail, 17 against 16, 26 or 27 cycles (32). After the change: pass,
+       16 in each drain.
    * - ``drain_bursts_at_other_watermarks``
-     - fail, 8 against 7, 17 or 18 cycles (22)
-     - fail, 12 against 11, 21 or 22 cycles (27)
+     - fail, 8 against 7, 17 or 18 cycles (22). After the change: pass, 7.
+     - fail, 12 against 11, 21 or 22 cycles (27). After the change: pass,
+       11.
    * - ``aged_write_starts_drain``
      - pass, WR 415 or 416 cycles after the last W beat and 410 after B
      - pass, the same
@@ -620,6 +623,96 @@ write-queue reserve that the scrubber leaves.
 All three cases pass on both builds, together with the bench's other
 cases. The formal proof of the admission bound is described in
 ``dv/formal/README.rst``.
+
+Scheduler rules
+---------------
+
+The scheduler's unit bench (``dv/tests/sched``) drives ``vt_sched`` from a
+model of the queues that derives every per-entry flag of the scheduler
+interface, including promotion along a latency-class read's chain, and
+checks each slot command against the bank state and the timing model. Three
+directed cases cover bank ownership, the row a blocked latency-class hit
+keeps, and the drain count. To make reads wait and age on demand, the first
+two spend every RDQ credit on another bank and return credits late.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus
+     - checks
+   * - ``aged_miss_owns_bank``
+     - ``AGE_CAP`` 60, credits returned 200 cycles after each RD. Four hits
+       to an open row, a miss to another row of the bank, then twelve more
+       hits, all aged before the credits come back.
+     - the miss issues fifth: after the four older hits and before every
+       younger one
+   * - ``latency_hit_keeps_row_behind_predecessor``
+     - ``AGE_CAP`` 40, credits returned 150 cycles after each RD. A miss to
+       the bank, then a hit of port 2 and a latency-class read of the same
+       line, which waits on it. The miss ages while the credits are out.
+     - no PRE or ACT to the bank between the two RDs, and the miss after
+       the latency-class read
+   * - ``drain_watermarks``
+     - ``WATERMARK`` 12 / 4, reads always eligible, writes added until 12
+       are queued
+     - the drain issues exactly 8 WRs and leaves 4 writes, and none goes
+       below the low watermark while reads flow
+
+``aged_miss_owns_bank`` and ``latency_hit_keeps_row_behind_predecessor``
+failed on the scheduler before ownership and the kept row were added. The
+second saw a PRE three cycles after the predecessor's RD. The bound checker
+``vt_sched_chk`` asserts ownership wherever ``vt_sched`` runs
+(``a_owner_col``). A RD of an ordinary read goes to no bank where an older
+aged read misses and has an ACT token, taken over three cycles around the
+point where the pick sees the queue.
+
+At the top level, ``top_qos::starvation_bound_at_minimum_weight`` measures
+every request of a port at ``QOS_QUANTUM`` 64 from its AR handshake to its
+RD, while the other ports stream row hits and writes through the same banks,
+against the issue bound (897 cycles in the large build and 849 in the small
+build). It passes in the small build and still fails in the large build
+(2320 cycles, listed in ``dv/tests/known_failures.txt``). A trace of the
+slow reads showed their banks idle and the bus in a write drain for most of
+the wait, with the read already older than ``AGE_CAP``. A drain's write
+misses give way to queued read hits, which cannot issue during the drain, so
+a drain at ``HIGH`` can stall until its writes pass ``WR_AGE_CAP``. With
+misses giving way only to the hits of the current bus mode the large case
+passed, but the large REFab case of ``top_latency`` then saw none of its 12
+alerts come from its hammer, so that change was not kept.
+
+.. list-table:: Results on the final scheduler
+   :header-rows: 1
+
+   * - test
+     - small
+     - large
+   * - sched unit bench (``test_sched``), tcheck unit bench (``test_tcheck``)
+     - pass, pass
+     - pass, pass (both rank counts)
+   * - ``top_qos::starvation_bound_at_minimum_weight``
+     - pass, read AR to RD worst 572 (bound 849), write last W to B 8 (17),
+       B to WR 1055 (1344)
+     - fail, read AR to RD worst 2320 (bound 897)
+   * - ``top_queue::drain_bursts_at_reset_watermarks``
+     - pass, 8 WRs in each of the six drains, 4 left, RD to RD 17 to 18
+       cycles from the second drain on
+     - pass, 16 WRs, 8 left, 25 or 26 cycles
+   * - ``top_queue::drain_bursts_at_other_watermarks``
+     - pass, 7 WRs, 2 left, 16 or 17 cycles
+     - pass, 11 WRs, 5 left, 20 or 21 cycles
+   * - ``top_latency::worst_read_under_mixed_load_refab``
+     - pass, worst 393 cycles (bound 474)
+     - pass, worst 461 cycles (bound 475)
+   * - ``top_latency::worst_read_under_mixed_load_refsb``
+     - pass, worst 356 cycles (bound 474)
+     - pass, worst 458 cycles (bound 475)
+   * - ``top_perf::row_hit_streams_one_rank``, ``row_hit_streams_two_ranks``
+     - pass, 97.6% and 97.6%
+     - pass, 97.6% and 94.7% on both subchannels
+
+The other cases of ``top_qos`` and ``top_queue`` on both builds and every
+case of ``top_review`` on the large build passed on the same scheduler.
 
 Timing-safe mode
 ----------------
