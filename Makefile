@@ -75,4 +75,5 @@ clean:
 include dv/murphi/model.mk
 -include dv/mutants/mutants.mk
 -include syn/synth.mk
+-include syn/pnr.mk
 -include dv/formal/formal.mk

@@ -42,3 +42,14 @@ export CORNER = WC
 export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Layout of one unit at a time (syn/pnr.mk sets the unit's utilization)
+export CORE_UTILIZATION ?= 40
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY_LB_ADDON = 0.10
+export TNS_END_PERCENT = 100
+
+# Hold is repaired at the fast corner with 10 ps to spare, so the margin
+# survives the move from global-route parasitics to extracted ones.
+export HOLD_SLACK_MARGIN = 10

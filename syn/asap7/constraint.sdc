@@ -79,3 +79,15 @@ set_false_path -from [get_ports {rst_n presetn}]
 # Drive and load as assumed by the flow during mapping
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [all_inputs -no_clocks]
 set_load 3.898 [all_outputs]
+
+# Unit outputs in layout
+# A layout run of one unit times its inputs as arriving no earlier than
+# input_min after the edge, so the driving unit's outputs must hold that
+# long. This closes the hold paths that cross units with no logic between,
+# such as vt_qos into the write data buffer RAMs of vt_txq and vt_ecc into
+# the read data queue RAMs of vt_rdret. It assumes the units' clock trees
+# are balanced against each other at the top. Synthesis runs keep min 0,
+# because their clocks are ideal and their outputs are not yet buffered.
+if { [info exists ::env(VT_LAYOUT_UNIT)] } {
+  set_output_delay -clock clk -min [expr {-$input_min}] $clk_outputs
+}

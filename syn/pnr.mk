@@ -1,0 +1,43 @@
+# Layout at ASAP7 with OpenROAD-flow-scripts, one unit at a time at reduced sizes
+PNR_DIR = $(BUILD)/pnr
+PNR_CORES ?= 3
+
+# Sizes are cut until a unit is about 30,000 cells or less. Queue depths stay
+# at 16 or more where a RAM behind vt_ram_1r1w must stay over the macro limit.
+PNR_UNITS = qos ecc txq rdret port actgov refm pwr init sched
+pnr_params_port = NUM_SUBCH=2 NUM_RANKS=2 PORT_INDEX=0
+pnr_params_qos = NUM_PORTS=4 NUM_SUBCH=2 RQ_DEPTH=32 WQ_DEPTH=16
+pnr_params_txq = RQ_DEPTH=16 WQ_DEPTH=16 NUM_RANKS=1
+pnr_params_sched = NUM_PORTS=2 NUM_RANKS=1 RQ_DEPTH=8 WQ_DEPTH=8
+pnr_params_refm = NUM_RANKS=2
+pnr_params_actgov = NUM_PORTS=2 NUM_SUBCH=1 NUM_RANKS=1
+pnr_params_ecc = NUM_SUBCH=2 NUM_RANKS=2 SUBCH_INDEX=0 WQ_DEPTH=32
+pnr_params_rdret = NUM_PORTS=2 NUM_SUBCH=1 ROB_DEPTH=32
+pnr_params_pwr = NUM_RANKS=2
+pnr_params_init = NUM_PORTS=2 NUM_SUBCH=1 NUM_RANKS=1 RQ_DEPTH=32 WQ_DEPTH=16 ROB_DEPTH=32
+
+# Core utilization in percent. The smallest units are set by their pin count.
+pnr_util = $(if $(pnr_util_$(1)),$(pnr_util_$(1)),40)
+pnr_util_rdret = 30
+pnr_util_pwr = 10
+pnr_util_refm = 20
+
+.PHONY: pnr pnr-report $(addprefix pnr-,$(PNR_UNITS))
+.PRECIOUS: $(PNR_DIR)/vt_%/elab.v
+
+# Two layouts side by side at most (make -j2)
+pnr: $(addprefix pnr-,$(PNR_UNITS))
+	@$(MAKE) --no-print-directory pnr-report
+
+$(PNR_DIR)/vt_%/elab.v: $(wildcard rtl/*.sv rtl/*.f) | synth-tools
+	@$(call synth_elab,vt_$*,rtl/vt_dmc_common.f,--allow-toplevel-iface-ports $(addprefix -G ,$(pnr_params_$*)),vt_$*)
+
+$(addprefix pnr-,$(PNR_UNITS)): pnr-%: $(PNR_DIR)/vt_%/elab.v $(SYNTH_CONFIG) $(SYNTH_SDC)
+	@echo "pnr vt_$*: OpenROAD flow to finish ($(pnr_params_$*)), log in $(PNR_DIR)/vt_$*/flow.log"
+	@rm -rf $(PNR_DIR)/vt_$*/flow
+	@start=$$(date +%s); \
+	TMPDIR=/tmp VT_LAYOUT_UNIT=vt_$* $(MAKE) --no-print-directory -C $(PNR_DIR)/vt_$* -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(SYNTH_CONFIG) DESIGN_NAME=vt_$* WORK_HOME=$(PNR_DIR)/vt_$*/flow NUM_CORES=$(PNR_CORES) \
+	  VERILOG_FILES=$(PNR_DIR)/vt_$*/elab.v CORE_UTILIZATION=$(call pnr_util,$*) finish \
+	  > $(PNR_DIR)/vt_$*/flow.log 2>&1 || { tail -20 $(PNR_DIR)/vt_$*/flow.log >&2; exit 1; }; \
+	echo $$(( $$(date +%s) - start )) > $(PNR_DIR)/vt_$*/flow_seconds
