@@ -1,6 +1,7 @@
 # Layout at ASAP7 with OpenROAD-flow-scripts, one unit at a time at reduced sizes
 PNR_DIR = $(BUILD)/pnr
 PNR_CORES ?= 3
+OPENROAD ?= openroad
 
 # Sizes are cut until a unit is about 30,000 cells or less. Queue depths stay
 # at 16 or more where a RAM behind vt_ram_1r1w must stay over the macro limit.
@@ -32,12 +33,39 @@ pnr: $(addprefix pnr-,$(PNR_UNITS))
 $(PNR_DIR)/vt_%/elab.v: $(wildcard rtl/*.sv rtl/*.f) | synth-tools
 	@$(call synth_elab,vt_$*,rtl/vt_dmc_common.f,--allow-toplevel-iface-ports $(addprefix -G ,$(pnr_params_$*)),vt_$*)
 
+# The flow's own Makefile runs serially, because its copy steps race when it
+# shares the jobserver of a parallel make.
+pnr_flow = TMPDIR=/tmp VT_LAYOUT_UNIT=vt_$(1) $(MAKE) -j1 --no-print-directory -C $(PNR_DIR)/vt_$(1) \
+  -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(SYNTH_CONFIG) DESIGN_NAME=vt_$(1) WORK_HOME=$(PNR_DIR)/vt_$(1)/flow \
+  NUM_CORES=$(PNR_CORES) VERILOG_FILES=$(PNR_DIR)/vt_$(1)/elab.v CORE_UTILIZATION=$(call pnr_util,$(1))
+
 $(addprefix pnr-,$(PNR_UNITS)): pnr-%: $(PNR_DIR)/vt_%/elab.v $(SYNTH_CONFIG) $(SYNTH_SDC)
 	@echo "pnr vt_$*: OpenROAD flow to finish ($(pnr_params_$*)), log in $(PNR_DIR)/vt_$*/flow.log"
 	@rm -rf $(PNR_DIR)/vt_$*/flow
 	@start=$$(date +%s); \
-	TMPDIR=/tmp VT_LAYOUT_UNIT=vt_$* $(MAKE) --no-print-directory -C $(PNR_DIR)/vt_$* -f $(FLOW_HOME)/Makefile \
-	  DESIGN_CONFIG=$(SYNTH_CONFIG) DESIGN_NAME=vt_$* WORK_HOME=$(PNR_DIR)/vt_$*/flow NUM_CORES=$(PNR_CORES) \
-	  VERILOG_FILES=$(PNR_DIR)/vt_$*/elab.v CORE_UTILIZATION=$(call pnr_util,$*) finish \
+	$(call pnr_flow,$*) finish \
 	  > $(PNR_DIR)/vt_$*/flow.log 2>&1 || { tail -20 $(PNR_DIR)/vt_$*/flow.log >&2; exit 1; }; \
 	echo $$(( $$(date +%s) - start )) > $(PNR_DIR)/vt_$*/flow_seconds
+	@$(MAKE) --no-print-directory $(PNR_DIR)/vt_$*/sta/summary.txt
+
+# Both corners on the routed netlist and its extracted parasitics
+$(PNR_DIR)/vt_%/sta/summary.txt: $(PNR_DIR)/vt_%/flow_seconds syn/pnr_sta.tcl | synth-tools
+	@set -euo pipefail; \
+	mkdir -p $(@D); \
+	wc_libs=$$($(call pnr_flow,$*) print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p'); \
+	bc_libs=$$($(call pnr_flow,$*) print-BC_LIB_FILES | sed -n 's/^BC_LIB_FILES: //p'); \
+	test -n "$$wc_libs" && test -n "$$bc_libs"; \
+	VT_DESIGN=vt_$* VT_RESULTS=$(PNR_DIR)/vt_$*/flow/results/asap7/vt_$*/base VT_REPORTS=$(@D) \
+	  VT_WC_LIBS="$$wc_libs" VT_BC_LIBS="$$bc_libs" \
+	  $(OPENROAD) -no_init -no_splash -exit syn/pnr_sta.tcl > $(@D)/sta.log 2>&1 \
+	  || { tail -20 $(@D)/sta.log >&2; exit 1; }
+
+# Every unit's figures. A unit whose layout has not finished is reported as
+# missing and fails the target.
+pnr-report:
+	@for unit in $(PNR_UNITS); do \
+	  if [ -f $(PNR_DIR)/vt_$$unit/flow_seconds ]; then \
+	    $(MAKE) --no-print-directory $(PNR_DIR)/vt_$$unit/sta/summary.txt || exit 1; \
+	  fi; \
+	done
+	@python3 syn/pnr_report.py $(foreach unit,$(PNR_UNITS),$(PNR_DIR)/vt_$(unit))
