@@ -17,14 +17,16 @@ pnr_params_rdret = NUM_PORTS=2 NUM_SUBCH=1 ROB_DEPTH=32
 pnr_params_pwr = NUM_RANKS=2
 pnr_params_init = NUM_PORTS=2 NUM_SUBCH=1 NUM_RANKS=1 RQ_DEPTH=32 WQ_DEPTH=16 ROB_DEPTH=32
 
-# Core utilization in percent. The smallest units are set by their pin count.
+# Core utilization in percent. vt_qos is held low so its pins fit around the
+# core, and units with RAM macros leave room for their halos.
 pnr_util = $(if $(pnr_util_$(1)),$(pnr_util_$(1)),40)
+pnr_util_qos = 20
+pnr_util_txq = 35
 pnr_util_rdret = 30
-pnr_util_pwr = 10
-pnr_util_refm = 20
+pnr_util_pwr = 30
 
 .PHONY: pnr pnr-report $(addprefix pnr-,$(PNR_UNITS))
-.PRECIOUS: $(PNR_DIR)/vt_%/elab.v
+.PRECIOUS: $(PNR_DIR)/vt_%/elab.v $(PNR_DIR)/vt_%/layout.v
 
 # Two layouts side by side at most (make -j2)
 pnr: $(addprefix pnr-,$(PNR_UNITS))
@@ -33,13 +35,21 @@ pnr: $(addprefix pnr-,$(PNR_UNITS))
 $(PNR_DIR)/vt_%/elab.v: $(wildcard rtl/*.sv rtl/*.f) | synth-tools
 	@$(call synth_elab,vt_$*,rtl/vt_dmc_common.f,--allow-toplevel-iface-ports $(addprefix -G ,$(pnr_params_$*)),vt_$*)
 
+# Port bits that connect to nothing are dropped, one pin per bit kept
+$(PNR_DIR)/vt_%/layout.v: $(PNR_DIR)/vt_%/elab.v syn/pnr_ports.py
+	@set -e; \
+	$(YOSYS) -q -l $(@D)/ports.log -p "read_liberty -lib $(SYNTH_MACRO_LIB); read_verilog -sv $<; \
+	  hierarchy -top vt_$*; proc; splitnets -ports; opt_clean -purge; write_json $(@D)/ports.json"; \
+	python3 syn/pnr_ports.py $(@D)/ports.json $(@D)/layout.json vt_$* | tee $(@D)/ports.txt; \
+	$(YOSYS) -q -p "read_json $(@D)/layout.json; hierarchy -top vt_$*; write_verilog -noattr $@"
+
 # The flow's own Makefile runs serially, because its copy steps race when it
 # shares the jobserver of a parallel make.
 pnr_flow = TMPDIR=/tmp VT_LAYOUT_UNIT=vt_$(1) $(MAKE) -j1 --no-print-directory -C $(PNR_DIR)/vt_$(1) \
   -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(SYNTH_CONFIG) DESIGN_NAME=vt_$(1) WORK_HOME=$(PNR_DIR)/vt_$(1)/flow \
-  NUM_CORES=$(PNR_CORES) VERILOG_FILES=$(PNR_DIR)/vt_$(1)/elab.v CORE_UTILIZATION=$(call pnr_util,$(1))
+  NUM_CORES=$(PNR_CORES) VERILOG_FILES=$(PNR_DIR)/vt_$(1)/layout.v CORE_UTILIZATION=$(call pnr_util,$(1))
 
-$(addprefix pnr-,$(PNR_UNITS)): pnr-%: $(PNR_DIR)/vt_%/elab.v $(SYNTH_CONFIG) $(SYNTH_SDC)
+$(addprefix pnr-,$(PNR_UNITS)): pnr-%: $(PNR_DIR)/vt_%/layout.v $(SYNTH_CONFIG) $(SYNTH_SDC)
 	@echo "pnr vt_$*: OpenROAD flow to finish ($(pnr_params_$*)), log in $(PNR_DIR)/vt_$*/flow.log"
 	@rm -rf $(PNR_DIR)/vt_$*/flow
 	@start=$$(date +%s); \
@@ -69,3 +79,11 @@ pnr-report:
 	  fi; \
 	done
 	@python3 syn/pnr_report.py $(foreach unit,$(PNR_UNITS),$(PNR_DIR)/vt_$(unit))
+
+# Gate-level simulation of the small build's netlist, outside CI. The reset
+# case runs on Icarus; GLS_SIM picks the simulator of the smoke case.
+GLS_SIM ?= icarus
+.PHONY: gls
+gls: venv $(SYNTH_DIR)/vt_dmc_small/netlist.v
+	VT_BUILD=$(BUILD)/sim VT_NETLIST=$(SYNTH_DIR)/vt_dmc_small/netlist.v VT_GLS_SIM=$(GLS_SIM) \
+	  $(PYTHON) -m pytest -q -rfEX --durations=0 dv/gls

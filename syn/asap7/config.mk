@@ -53,3 +53,6 @@ export TNS_END_PERCENT = 100
 # Hold is repaired at the fast corner with 10 ps to spare, so the margin
 # survives the move from global-route parasitics to extracted ones.
 export HOLD_SLACK_MARGIN = 10
+
+# Units have thousands of pins, so pins go on every track of M4 and M5
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
