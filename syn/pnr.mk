@@ -5,11 +5,13 @@ OPENROAD ?= openroad
 
 # Sizes are cut until a unit is about 30,000 cells or less. Queue depths stay
 # at 16 or more where a RAM behind vt_ram_1r1w must stay over the macro limit.
-PNR_UNITS = qos ecc txq rdret port actgov refm pwr init sched
+PNR_UNITS = ecc qos txq rdret port actgov init refm pwr sched bank tcheck
 pnr_params_port = NUM_SUBCH=2 NUM_RANKS=2 PORT_INDEX=0
 pnr_params_qos = NUM_PORTS=4 NUM_SUBCH=2 RQ_DEPTH=32 WQ_DEPTH=16
 pnr_params_txq = RQ_DEPTH=16 WQ_DEPTH=16 NUM_RANKS=1
 pnr_params_sched = NUM_PORTS=2 NUM_RANKS=1 RQ_DEPTH=8 WQ_DEPTH=8
+pnr_params_bank = NUM_RANKS=1
+pnr_params_tcheck = NUM_RANKS=1
 pnr_params_refm = NUM_RANKS=2
 pnr_params_actgov = NUM_PORTS=2 NUM_SUBCH=1 NUM_RANKS=1
 pnr_params_ecc = NUM_SUBCH=2 NUM_RANKS=2 SUBCH_INDEX=0 WQ_DEPTH=32
@@ -32,8 +34,31 @@ pnr_util_pwr = 30
 pnr: $(addprefix pnr-,$(PNR_UNITS))
 	@$(MAKE) --no-print-directory pnr-report
 
+# vt_sched is over 100,000 cells even with one rank and eight-entry queues,
+# most of it in vt_bank and vt_tcheck. Those two are laid out on their own,
+# and the scheduler's run has them cut out, their connections made into pins.
+pnr_cut_sched = vt_bank vt_tcheck
+
+pnr_elab_cut = \
+	set -e; \
+	mkdir -p $(@D); \
+	echo "synth vt_$(1): elaborate without $(pnr_cut_$(1))"; \
+	$(YOSYS) -q -l $(@D)/elab.log -p " \
+	  read_liberty -lib $(SYNTH_MACRO_LIB); \
+	  read_slang -D SYNTHESIS -D VT_ASAP7 --compat=vcs --ignore-assertions --keep-hierarchy \
+	    --unroll-limit=65536 --allow-toplevel-iface-ports $(addprefix -G ,$(pnr_params_$(1))) \
+	    -f rtl/vt_dmc_common.f --top vt_$(1); \
+	  hierarchy -check -top vt_$(1); \
+	  blackbox $(foreach module,$(pnr_cut_$(1)),$(module)\$$*); \
+	  flatten; \
+	  expose -evert $(foreach module,$(pnr_cut_$(1)),vt_$(1)/t:$(module)\$$*); \
+	  opt_clean; \
+	  bwmuxmap; \
+	  write_verilog -noattr $@"
+
 $(PNR_DIR)/vt_%/elab.v: $(wildcard rtl/*.sv rtl/*.f) | synth-tools
-	@$(call synth_elab,vt_$*,rtl/vt_dmc_common.f,--allow-toplevel-iface-ports $(addprefix -G ,$(pnr_params_$*)),vt_$*)
+	@$(if $(pnr_cut_$*),$(call pnr_elab_cut,$*), \
+	  $(call synth_elab,vt_$*,rtl/vt_dmc_common.f,--allow-toplevel-iface-ports $(addprefix -G ,$(pnr_params_$*)),vt_$*))
 
 # Port bits that connect to nothing are dropped, one pin per bit kept
 $(PNR_DIR)/vt_%/layout.v: $(PNR_DIR)/vt_%/elab.v syn/pnr_ports.py

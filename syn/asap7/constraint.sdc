@@ -57,15 +57,39 @@ set output_max_fraction 0.4
 set input_min 50
 set output_min 0
 
-set_input_delay -clock clk -max [expr {$clk_period * $input_max_fraction}] $clk_inputs
-set_input_delay -clock clk -min $input_min $clk_inputs
-set_output_delay -clock clk -max [expr {$clk_period * $output_max_fraction}] $clk_outputs
-set_output_delay -clock clk -min $output_min $clk_outputs
+# Reference of the budgets in layout
+# A unit laid out on its own will sit under the top's clock tree, which is
+# balanced against the other units' trees, so its neighbours' flops are
+# clocked when its own are. In a unit's layout run the budgets are therefore
+# counted from the clock at one of the unit's own flops, not from the clock
+# port. Before clock tree synthesis the two are the same.
+proc vt_io_reference { clock } {
+  if { ![info exists ::env(VT_LAYOUT_UNIT)] || [llength [get_clocks -quiet $clock]] == 0 } {
+    return {}
+  }
+  set flops {}
+  foreach pin [all_registers -clock [get_clocks $clock] -clock_pins] {
+    if { [string match DFF* [get_property [get_cells -of_objects $pin] ref_name]] } {
+      lappend flops [get_full_name $pin]
+    }
+  }
+  if { [llength $flops] == 0 } {
+    return {}
+  }
+  return [list -reference_pin [get_pins [lindex [lsort $flops] 0]]]
+}
+set clk_reference [vt_io_reference clk]
+set pclk_reference [vt_io_reference pclk]
 
-set_input_delay -clock pclk -max [expr {$pclk_period * $input_max_fraction}] $apb_inputs
-set_input_delay -clock pclk -min $input_min $apb_inputs
-set_output_delay -clock pclk -max [expr {$pclk_period * $output_max_fraction}] $apb_outputs
-set_output_delay -clock pclk -min $output_min $apb_outputs
+set_input_delay -clock clk {*}$clk_reference -max [expr {$clk_period * $input_max_fraction}] $clk_inputs
+set_input_delay -clock clk {*}$clk_reference -min $input_min $clk_inputs
+set_output_delay -clock clk {*}$clk_reference -max [expr {$clk_period * $output_max_fraction}] $clk_outputs
+set_output_delay -clock clk {*}$clk_reference -min $output_min $clk_outputs
+
+set_input_delay -clock pclk {*}$pclk_reference -max [expr {$pclk_period * $input_max_fraction}] $apb_inputs
+set_input_delay -clock pclk {*}$pclk_reference -min $input_min $apb_inputs
+set_output_delay -clock pclk {*}$pclk_reference -max [expr {$pclk_period * $output_max_fraction}] $apb_outputs
+set_output_delay -clock pclk {*}$pclk_reference -min $output_min $apb_outputs
 
 # Resets
 # rst_n and presetn are asserted asynchronously and released through
@@ -89,5 +113,5 @@ set_load 3.898 [all_outputs]
 # are balanced against each other at the top. Synthesis runs keep min 0,
 # because their clocks are ideal and their outputs are not yet buffered.
 if { [info exists ::env(VT_LAYOUT_UNIT)] } {
-  set_output_delay -clock clk -min [expr {-$input_min}] $clk_outputs
+  set_output_delay -clock clk {*}$clk_reference -min [expr {-$input_min}] $clk_outputs
 }
