@@ -5,12 +5,11 @@ OPENROAD ?= openroad
 
 # Sizes are cut until a unit is about 30,000 cells or less. Queue depths stay
 # at 16 or more where a RAM behind vt_ram_1r1w must stay over the macro limit.
-PNR_UNITS = ecc qos txq rdret port actgov init refm pwr sched bank tcheck
+PNR_UNITS = ecc qos txq rdret port actgov init refm pwr sched tcheck
 pnr_params_port = NUM_SUBCH=2 NUM_RANKS=2 PORT_INDEX=0
 pnr_params_qos = NUM_PORTS=4 NUM_SUBCH=2 RQ_DEPTH=32 WQ_DEPTH=16
 pnr_params_txq = RQ_DEPTH=16 WQ_DEPTH=16 NUM_RANKS=1
 pnr_params_sched = NUM_PORTS=2 NUM_RANKS=1 RQ_DEPTH=8 WQ_DEPTH=8
-pnr_params_bank = NUM_RANKS=1
 pnr_params_tcheck = NUM_RANKS=1
 pnr_params_refm = NUM_RANKS=2
 pnr_params_actgov = NUM_PORTS=2 NUM_SUBCH=1 NUM_RANKS=1
@@ -19,13 +18,14 @@ pnr_params_rdret = NUM_PORTS=2 NUM_SUBCH=1 ROB_DEPTH=32
 pnr_params_pwr = NUM_RANKS=2
 pnr_params_init = NUM_PORTS=2 NUM_SUBCH=1 NUM_RANKS=1 RQ_DEPTH=32 WQ_DEPTH=16 ROB_DEPTH=32
 
-# Core utilization in percent. vt_qos is held low so its pins fit around the
-# core, and units with RAM macros leave room for their halos.
+# Core utilization in percent. vt_qos and vt_sched are held low so their pins
+# fit around the core, and units with RAM macros leave room for their halos.
 pnr_util = $(if $(pnr_util_$(1)),$(pnr_util_$(1)),40)
 pnr_util_qos = 20
 pnr_util_txq = 35
 pnr_util_rdret = 30
 pnr_util_pwr = 30
+pnr_util_sched = 10
 
 .PHONY: pnr pnr-report $(addprefix pnr-,$(PNR_UNITS))
 .PRECIOUS: $(PNR_DIR)/vt_%/elab.v $(PNR_DIR)/vt_%/layout.v
@@ -34,10 +34,11 @@ pnr_util_pwr = 30
 pnr: $(addprefix pnr-,$(PNR_UNITS))
 	@$(MAKE) --no-print-directory pnr-report
 
-# vt_sched is over 100,000 cells even with one rank and eight-entry queues,
-# most of it in vt_bank and vt_tcheck. Those two are laid out on their own,
-# and the scheduler's run has them cut out, their connections made into pins.
-pnr_cut_sched = vt_bank vt_tcheck
+# vt_sched is 101,000 cells even with one rank and eight-entry queues, and
+# 84,000 of them are the per-bank timing counters of vt_tcheck, which no
+# parameter shrinks. The scheduler's run has vt_tcheck cut out, with its
+# connections made into pins, and vt_tcheck has a target of its own.
+pnr_cut_sched = vt_tcheck
 
 pnr_elab_cut = \
 	set -e; \
