@@ -107,9 +107,30 @@ pnr-report:
 	@python3 syn/pnr_report.py $(foreach unit,$(PNR_UNITS),$(PNR_DIR)/vt_$(unit))
 
 # Gate-level simulation of the small build's netlist, outside CI. The reset
-# case runs on Icarus; GLS_SIM picks the simulator of the smoke case.
-GLS_SIM ?= icarus
+# case runs on Icarus and the ASAP7 cell models. The smoke case runs about a
+# clock cycle a second there, so by default it runs on Verilator, on the
+# netlist flattened onto the cells' Liberty functions (GLS_SIM=icarus for the
+# cell models).
+GLS_SIM ?= verilator
+GLS_NETLIST = $(SYNTH_DIR)/vt_dmc_small/netlist.v
+GLS_MODEL = $(BUILD)/gls/vt_dmc_small_cells.v
+GLS_CELL_LIBS = $(foreach group,AO INVBUF OA SIMPLE SEQ, \
+  $(wildcard $(FLOW_HOME)/platforms/asap7/lib/NLDM/asap7sc7p5t_$(group)_RVT_TT_nldm_2*))
+
+$(GLS_MODEL): $(GLS_NETLIST) | synth-tools
+	@mkdir -p $(@D)
+	@test $(words $(GLS_CELL_LIBS)) -eq 5 || { echo "ASAP7 RVT Liberty files missing" >&2; exit 1; }
+	$(YOSYS) -q -l $(@D)/model.log -p " \
+	  $(foreach lib,$(GLS_CELL_LIBS),read_liberty -ignore_miss_func $(lib);) \
+	  read_liberty -lib $(SYNTH_MACRO_LIB); \
+	  read_verilog $<; \
+	  hierarchy -check -top vt_dmc_small; \
+	  flatten; \
+	  delete t:\$$scopeinfo; \
+	  opt_clean; \
+	  write_verilog -noattr $@"
+
 .PHONY: gls
-gls: venv $(SYNTH_DIR)/vt_dmc_small/netlist.v
-	VT_BUILD=$(BUILD)/sim VT_NETLIST=$(SYNTH_DIR)/vt_dmc_small/netlist.v VT_GLS_SIM=$(GLS_SIM) \
+gls: venv $(GLS_NETLIST) $(if $(filter verilator,$(GLS_SIM)),$(GLS_MODEL))
+	VT_BUILD=$(BUILD)/sim VT_NETLIST=$(GLS_NETLIST) VT_GLS_MODEL=$(GLS_MODEL) VT_GLS_SIM=$(GLS_SIM) \
 	  $(PYTHON) -m pytest -q -rfEX --durations=0 dv/gls
