@@ -335,3 +335,59 @@ counts were taken before the timing changes of the large build:
    * - total
      - 344,927
      - 51,603.3
+
+Layout
+------
+
+Every unit is placed and routed on its own with OpenROAD-flow-scripts, from
+the same config and SDC as synthesis, at sizes cut down until a run is about
+30,000 cells or less. ``make pnr-<unit>`` runs one unit through the flow to
+its final report and then times the routed netlist at both corners on the
+extracted parasitics (``syn/pnr_sta.tcl``). ``make pnr`` runs every unit,
+two at a time with ``make -j2``, and ``make pnr-report`` prints the table
+below from the flow's reports (``syn/pnr_report.py``). The report fails when
+a unit's run or one of its figures is missing, and when a unit has a router
+DRC violation, an unrouted net or negative slack at either corner.
+
+A unit is elaborated at its reduced parameters, but its interface ports keep
+the interface's default sizes, because slang sizes the interfaces of the top
+module from their own defaults. Every unit also takes the whole
+configuration vector. Before the flow sees the netlist we therefore drop
+every port bit that no cell reads or drives (``syn/pnr_ports.py``). vt_txq,
+for example, keeps 4,181 of its 14,719 port bits. The pins then go on every
+track of M4 and M5 around the core, and ``vt_qos`` and ``vt_sched`` are given
+a low utilization so that their pins fit.
+
+The RAMs keep their macros at the reduced sizes. The write data buffer of
+``vt_txq`` stays at 16 entries, so both of its arrays stay over the
+4,096-bit limit of ``vt_ram_1r1w``.
+
+``vt_sched`` is 101,000 cells even with one rank and eight-entry queues, and
+84,000 of them are the timing counters of ``vt_tcheck``, which keeps a set
+for each of the 32 banks of a rank. No parameter makes it smaller. The
+scheduler's run therefore has ``vt_tcheck`` cut out with Yosys ``expose
+-evert``, its connections made into pins, and keeps ``vt_bank``. ``make
+pnr-tcheck`` exists but has not been run, because a layout of that size
+needs about 25 GB.
+
+Constraints in layout
+~~~~~~~~~~~~~~~~~~~~~
+
+The port budgets are those of synthesis (input at 40% of the period, output
+stable 40% before the edge, earliest input change 50 ps after the edge). In
+a layout run they count from the clock at one of the unit's own flops rather
+than from the clock port. In the whole build the unit sits under the top's
+clock tree, which is balanced against the other units' trees, so its
+neighbours' flops are clocked when its own are. Counted from the port, every
+input into a flop failed hold by the unit's clock insertion delay (-127 ps in
+``vt_ecc``), and hold repair ran out of buffers.
+
+A unit output must also hold for 50 ps after the edge, the earliest input
+change that the receiving unit was timed with. This closes the hold paths
+that cross from a flop in one unit to a RAM tile in another with no logic
+between, which failed the whole large build by 2.3 ps before clock tree
+synthesis: ``vt_qos`` into the write data buffer of ``vt_txq`` and ``vt_ecc``
+into the read data queues of ``vt_rdret``. The driving unit's run now buffers
+the output and the receiving unit's run meets the RAM's 50 ps hold time
+with its input arriving at 50 ps. Hold is repaired after clock tree synthesis
+with a margin of 10 ps (``HOLD_SLACK_MARGIN``).

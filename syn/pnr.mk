@@ -110,7 +110,8 @@ pnr-report:
 # case runs on Icarus and the ASAP7 cell models. The smoke case runs about a
 # clock cycle a second there, so by default it runs on Verilator, on the
 # netlist flattened onto the cells' Liberty functions (GLS_SIM=icarus for the
-# cell models).
+# cell models). Internal net names are purged, which keeps Verilator under
+# 4 GB (it passed 6 GB with them).
 GLS_SIM ?= verilator
 GLS_NETLIST = $(SYNTH_DIR)/vt_dmc_small/netlist.v
 GLS_MODEL = $(BUILD)/gls/vt_dmc_small_cells.v
@@ -127,7 +128,7 @@ $(GLS_MODEL): $(GLS_NETLIST) | synth-tools
 	  hierarchy -check -top vt_dmc_small; \
 	  flatten; \
 	  delete t:\$$scopeinfo; \
-	  opt_clean; \
+	  opt_clean -purge; \
 	  write_verilog -noattr $@"
 
 .PHONY: gls
