@@ -54,6 +54,10 @@ def run(simulator, module, module_dir, testcase):
                       "-j", os.environ.get("VT_JOBS", "2")]
     runner.build(sources=[str(path) for path in sources(simulator)], hdl_toplevel=TOP,
                  build_dir=build_dir, build_args=build_args, timescale=("1ns", "1ps"))
+    # The runner hands the simulation this process's sys.path, not PYTHONPATH
+    for path in (REPO, REPO / "dv", module_dir):
+        if str(path) not in sys.path:
+            sys.path.insert(0, str(path))
     search = [str(module_dir), str(REPO / "dv"), str(REPO), os.environ.get("PYTHONPATH", "")]
     plusargs = ["+verilator+rand+reset+2", "+verilator+seed+1"] if simulator == "verilator" else []
     results = runner.test(test_module=module, hdl_toplevel=TOP, build_dir=build_dir,
