@@ -368,7 +368,7 @@ for each of the 32 banks of a rank. No parameter makes it smaller. The
 scheduler's run therefore has ``vt_tcheck`` cut out with Yosys ``expose
 -evert``, its connections made into pins, and keeps ``vt_bank``. ``make
 pnr-tcheck`` exists but has not been run, because a layout of that size
-needs about 25 GB.
+needs far more memory than the machine can spare (60,000 cells took 18 GB).
 
 Constraints in layout
 ~~~~~~~~~~~~~~~~~~~~~
@@ -391,3 +391,115 @@ into the read data queues of ``vt_rdret``. The driving unit's run now buffers
 the output and the receiving unit's run meets the RAM's 50 ps hold time
 with its input arriving at 50 ps. Hold is repaired after clock tree synthesis
 with a margin of 10 ps (``HOLD_SLACK_MARGIN``).
+
+Units and results
+~~~~~~~~~~~~~~~~~
+
+Each unit's target is ``make pnr-<unit>`` with the unit's name without the
+prefix (``make pnr-ecc``). Pins are the port bits left after the unused ones
+are dropped.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - parameters
+     - pins
+     - utilization target
+   * - ``vt_ecc``
+     - ``NUM_SUBCH=2 NUM_RANKS=2 SUBCH_INDEX=0 WQ_DEPTH=32``
+     - 2,462
+     - 40%
+   * - ``vt_qos``
+     - ``NUM_PORTS=4 NUM_SUBCH=2 RQ_DEPTH=32 WQ_DEPTH=16``
+     - 7,156
+     - 20%
+   * - ``vt_txq``
+     - ``RQ_DEPTH=16 WQ_DEPTH=16 NUM_RANKS=1``
+     - 4,181
+     - 35%
+   * - ``vt_rdret``
+     - ``NUM_PORTS=2 NUM_SUBCH=1 ROB_DEPTH=32``
+     - 2,381
+     - 30%
+   * - ``vt_port``
+     - ``NUM_SUBCH=2 NUM_RANKS=2 PORT_INDEX=0``
+     - 1,837
+     - 40%
+   * - ``vt_actgov``
+     - ``NUM_PORTS=2 NUM_SUBCH=1 NUM_RANKS=1``
+     - 349
+     - 40%
+   * - ``vt_init``
+     - ``NUM_PORTS=2 NUM_SUBCH=1 NUM_RANKS=1 RQ_DEPTH=32 WQ_DEPTH=16 ROB_DEPTH=32``
+     - 2,788
+     - 40%
+   * - ``vt_refm``
+     - ``NUM_RANKS=2``
+     - 322
+     - 40%
+   * - ``vt_pwr``
+     - ``NUM_RANKS=2``
+     - 77
+     - 30%
+   * - ``vt_sched`` without ``vt_tcheck``
+     - ``NUM_PORTS=2 NUM_RANKS=1 RQ_DEPTH=8 WQ_DEPTH=8``
+     - 8,485
+     - 10%
+   * - ``vt_tcheck``
+     - ``NUM_RANKS=1``
+     - not run
+     - 
+
+``vt_init`` has no parameter that shrinks it (its register file and tables
+are the same in both builds), so its run is about 36,000 cells.
+
+Figures of the routed units, timed on the extracted parasitics with
+propagated clocks. Cells leave out taps and fillers, and the area includes
+the RAM macros.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - cells
+     - area (um^2)
+     - utilization
+     - setup WNS WC / BC (ps)
+     - hold WNS WC / BC (ps)
+     - DRC / unrouted
+     - run time
+   * - ``vt_ecc``
+     - 9,750
+     - 1,615.0
+     - 47.6%
+     - +261.1 / +390.2
+     - +44.3 / +14.9
+     - 0 / 0
+     - 76 min
+
+The other units had not finished when this table was written. ``vt_qos``
+was past clock tree synthesis, and ``vt_txq``, ``vt_rdret``, ``vt_port``,
+``vt_actgov``, ``vt_init``, ``vt_refm``, ``vt_pwr`` and ``vt_sched`` were
+queued in that order. Their figures come from ``make pnr-report`` once they
+have run.
+
+Gate-level simulation
+---------------------
+
+``make gls`` simulates the small build's synthesized netlist (from ``make
+synth-small``) with the RAM tiles' model in ``syn/asap7/fakeregfile_64x64.v``.
+It is not part of CI. Two cases are run (``dv/gls``):
+
+* ``reset_known`` runs on Icarus with the ASAP7 cell models, starting from
+  X everywhere, and fails on any X or Z on the control outputs of the top in
+  the 200 cycles after both resets are released: every AXI valid and ready,
+  ``pready``, ``irq``, ``dram_reset_n`` and the row, column and write valids
+  of each PHY slot. It passes, in 206 s for 236 cycles.
+* ``smoke`` runs the top-level smoke case with its checks as in the RTL run.
+  At about one cycle a second, Icarus would take over an hour for the case's
+  4,722 cycles, so by default it runs on Verilator (``GLS_SIM=icarus`` for
+  the cell models). Verilator takes no UDP tables, so Yosys first flattens
+  the netlist onto the Liberty functions of its cells. The case passes in
+  5.4 s and ends at the same simulation time as the RTL run (11,806 ns).
+  Building the model takes about 20 minutes and 4 GB.
