@@ -449,7 +449,7 @@ are dropped.
    * - ``vt_tcheck``
      - ``NUM_RANKS=1``
      - not run
-     - 
+     - none
 
 ``vt_init`` has no parameter that shrinks it (its register file and tables
 are the same in both builds), so its run is about 36,000 cells.
@@ -479,10 +479,13 @@ the RAM macros.
      - 76 min
 
 The other units had not finished when this table was written. ``vt_qos``
-was past clock tree synthesis, and ``vt_txq``, ``vt_rdret``, ``vt_port``,
-``vt_actgov``, ``vt_init``, ``vt_refm``, ``vt_pwr`` and ``vt_sched`` were
-queued in that order. Their figures come from ``make pnr-report`` once they
-have run.
+(29,160 cells after placement) was past clock tree synthesis, with no hold
+violation at either corner and no hold buffer. Its setup slack there was
+-20.1 ps at the grants to the ports' ``rd_ready`` and ``wr_ready`` outputs,
+which repair brought to +1.0 ps, so it may not survive routing. ``vt_txq``,
+``vt_rdret``, ``vt_port``, ``vt_actgov``, ``vt_init``, ``vt_refm``,
+``vt_pwr`` and ``vt_sched`` were queued in that order. Their figures come
+from ``make pnr-report`` once they have run.
 
 Gate-level simulation
 ---------------------
