@@ -30,8 +30,10 @@ pnr_util_sched = 10
 .PHONY: pnr pnr-report $(addprefix pnr-,$(PNR_UNITS))
 .PRECIOUS: $(PNR_DIR)/vt_%/elab.v $(PNR_DIR)/vt_%/layout.v
 
-# Two layouts side by side at most (make -j2)
-pnr: $(addprefix pnr-,$(PNR_UNITS))
+# Two layouts side by side at most (make -j2). vt_tcheck is left out, because
+# its layout needs more memory than the machine has, and the report fails on
+# its missing figures.
+pnr: $(addprefix pnr-,$(filter-out tcheck,$(PNR_UNITS)))
 	@$(MAKE) --no-print-directory pnr-report
 
 # vt_sched is 101,000 cells even with one rank and eight-entry queues, and
