@@ -502,7 +502,7 @@ It is not part of CI. Two cases are run (``dv/gls``):
 * ``smoke`` runs the top-level smoke case with its checks as in the RTL run.
   At about one cycle a second, Icarus would take over an hour for the case's
   4,722 cycles, so by default it runs on Verilator (``GLS_SIM=icarus`` for
-  the cell models). Verilator takes no UDP tables, so Yosys first flattens
+  the cell models, whose run had not finished when this was written). Verilator takes no UDP tables, so Yosys first flattens
   the netlist onto the Liberty functions of its cells. The case passes in
   5.4 s and ends at the same simulation time as the RTL run (11,806 ns).
   Building the model takes about 20 minutes and 4 GB.
