@@ -479,8 +479,8 @@ the RAM macros.
      - 76 min
 
 The other units had not finished when this table was written. ``vt_qos``
-(29,160 cells after placement) was past clock tree synthesis, with no hold
-violation at either corner and no hold buffer. Its setup slack there was
+(29,160 cells after placement) was past clock tree synthesis, with hold met
+at both corners (+10.1 ps) and no hold buffer. Its setup slack there was
 -20.1 ps at the grants to the ports' ``rd_ready`` and ``wr_ready`` outputs,
 which repair brought to +1.0 ps, so it may not survive routing. ``vt_txq``,
 ``vt_rdret``, ``vt_port``, ``vt_actgov``, ``vt_init``, ``vt_refm``,
