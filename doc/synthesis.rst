@@ -482,9 +482,10 @@ The other units had not finished when this table was written. ``vt_qos``
 (29,160 cells after placement) was past clock tree synthesis, with hold met
 at both corners (+10.1 ps) and no hold buffer. Its setup slack there was
 -20.1 ps at the grants to the ports' ``rd_ready`` and ``wr_ready`` outputs,
-which repair brought to +1.0 ps, so it may not survive routing. ``vt_txq``,
-``vt_rdret``, ``vt_port``, ``vt_actgov``, ``vt_init``, ``vt_refm``,
-``vt_pwr`` and ``vt_sched`` were queued in that order. Their figures come
+which repair brought to +1.0 ps, so it may not survive routing. ``vt_txq``
+was in global routing, and ``vt_rdret``, ``vt_port``, ``vt_actgov``,
+``vt_init``, ``vt_refm``, ``vt_pwr`` and ``vt_sched`` were queued in that
+order. Their figures come
 from ``make pnr-report`` once they have run.
 
 Gate-level simulation
