@@ -88,4 +88,5 @@ clean:
 include dv/murphi/model.mk
 -include dv/mutants/mutants.mk
 -include syn/synth.mk
+-include syn/pnr.mk
 -include dv/formal/formal.mk
