@@ -539,10 +539,11 @@ Scheduler rules
 The scheduler's unit bench (``dv/tests/sched``) drives ``vt_sched`` from a
 model of the queues that derives every per-entry flag of the scheduler
 interface, including promotion along a latency-class read's chain, and
-checks each slot command against the bank state and the timing model. Three
+checks each slot command against the bank state and the timing model. Four
 directed cases cover bank ownership, the row a blocked latency-class hit
-keeps, and the drain count. To make reads wait and age on demand, the first
-two spend every RDQ credit on another bank and return credits late.
+keeps, the drain count and a stalled drain. To make reads wait and age on
+demand, the first two spend every RDQ credit on another bank and return
+credits late.
 
 .. list-table::
    :header-rows: 1
@@ -567,6 +568,12 @@ two spend every RDQ credit on another bank and return credits late.
        are queued
      - the drain issues exactly 8 WRs and leaves 4 writes, and none goes
        below the low watermark while reads flow
+   * - ``stalled_drain_lets_aged_read_go``
+     - ``AGE_CAP`` 60, ``WATERMARK`` 12 / 4. Twelve write misses and
+       fourteen read hits to one open bank arrive together and start a
+       drain, then a read miss to a closed bank arrives
+     - the read miss issues within ``AGE_CAP + 320`` cycles (known failure,
+       marked as an expected failure in the bench)
 
 ``aged_miss_owns_bank`` and ``latency_hit_keeps_row_behind_predecessor``
 failed on the scheduler before ownership and the kept row were added. The
@@ -575,6 +582,11 @@ second saw a PRE three cycles after the predecessor's RD. The bound checker
 (``a_owner_col``). A RD of an ordinary read goes to no bank where an older
 aged read misses and has an ACT token, taken over three cycles around the
 point where the pick sees the queue.
+
+``stalled_drain_lets_aged_read_go`` fails on the current scheduler: the
+read miss issues after 1096 cycles, once the writes have passed
+``WR_AGE_CAP`` and closed the row. It passed with the drain-ending change
+described below.
 
 At the top level, ``top_qos::starvation_bound_at_minimum_weight`` measures
 every request of a port at ``QOS_QUANTUM`` 64 from its AR handshake to its
@@ -585,10 +597,23 @@ build). It passes in the small build and still fails in the large build
 slow reads showed their banks idle and the bus in a write drain for most of
 the wait, with the read already older than ``AGE_CAP``. A drain's write
 misses give way to queued read hits, which cannot issue during the drain, so
-a drain at ``HIGH`` can stall until its writes pass ``WR_AGE_CAP``. With
-misses giving way only to the hits of the current bus mode the large case
-passed, but the large REFab case of ``top_latency`` then saw none of its 12
-alerts come from its hammer, so that change was not kept.
+a drain at ``HIGH`` can stall until its writes pass ``WR_AGE_CAP``.
+
+Three changes were tried and none was kept. With misses giving way only to
+the hits of the current bus mode the case passed, but the large REFab case
+of ``top_latency`` then saw none of its 12 alerts come from its hammer,
+because the extra row closes added ACTs. Letting drain writes close such
+rows only while an aged read waits did not help in the directed unit case.
+The closed row's reads, once aged, owned the bank, and a drain write does
+not open a bank an aged read owns, so the drain stalled again. Ending a
+drain that has put no WQ command on the slots for 32 cycles while an aged
+read waits, and then starting no drain at ``HIGH`` until no aged read
+waited, passed the case (worst 120 cycles) and the directed unit case, but
+the first seeded REFab case of ``top_latency`` then failed (a latency-class
+read took 540 cycles against 475). Ending only drains started at ``HIGH``
+and holding off the next drain for at most 64 cycles passed the case too
+(worst 695 cycles), and the same REFab case still failed at 540 cycles, with
+none of its 9 alerts from the hammer.
 
 .. list-table:: Results on the final scheduler
    :header-rows: 1

@@ -370,6 +370,32 @@ async def drain_watermarks(dut):
     await bench.run_until_empty()
 
 
+# Known failure: the drain stalls until its writes pass WR_AGE_CAP
+@cocotb.test(expect_fail=True)
+async def stalled_drain_lets_aged_read_go(dut):
+    """A drain whose write misses face only read hits lets an aged read miss issue within its bound."""
+    bench = Bench(dut, age_cap=60, wm_high=12, wm_low=4)
+    await bench.start()
+    await open_rows(bench, [(0, 1, 2)], row=3)
+    m = bench.model
+    # Write misses and read hits to one open bank, and a read miss to a closed bank
+    writes = [m.insert(True, 0, 1, 2, 9, c, port=4) for c in range(12)]
+    hits = [m.insert(False, 0, 1, 2, 3, 10 + c, port=1) for c in range(14)]
+    # The read miss arrives once the drain runs, so its bank stays closed
+    await bench.step(8)
+    miss = m.insert(False, 0, 6, 0, 5, 1, port=2)
+    limit = 60 + 320
+    waited = 0
+    while not miss.done and waited < 1200:
+        await bench.step()
+        waited += 1
+    dut._log.info("aged read miss issued after %d cycles, %d of %d writes and %d of %d hits done", waited,
+                  sum(w.done for w in writes), len(writes), sum(h.done for h in hits), len(hits))
+    assert miss.done, "read miss never issued"
+    assert waited <= limit, f"read miss waited {waited} cycles behind a stalled drain (AGE_CAP + 320 = {limit})"
+    await bench.run_until_empty(limit=3000)
+
+
 async def with_read_load(bench, cycles, until=None):
     m = bench.model
     for cycle in range(cycles):
