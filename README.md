@@ -70,51 +70,54 @@ header is `sw/vt_dmc_regs.h`.
 | command | what it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on both builds |
-| `make elab` | Yosys reads both builds and checks for latches, combinational loops, undriven and multiply driven nets |
-| `make test` | every unit and top-level cocotb test, on Verilator, with assertions on and random initial state |
+| `make elab` | Yosys reads both builds and checks for latches, combinational loops, multiply driven nets and undriven nets that are read |
+| `make test` | every unit and top-level cocotb test, on Verilator, with assertions on, random initial state and line coverage |
+| `make coverage` | merges the line and branch coverage of `rtl/` and the functional cover points of the last `make test`, and fails below 90% or on a cover point of `doc/test_plan.rst` that no test hit |
+| `make formal` | SymbiYosys on every task of every `dv/formal/*.sby` (`vt_refm`, `vt_qos`, `vt_txq`, `vt_rdret`), each limited to ten minutes of CPU, failing unless every property passed (`dv/formal/README.rst`) |
 | `make mutants` | the planted-fault table, each fault against the test named in its row |
-| `make cover` | merges the functional coverage of the last `make test` run and lists the holes |
 | `make safe-histogram` | the timing-safe use case with the mode on and off, printing the victim's largest bin difference for each build |
 | `make synth` | ORFS synthesis at ASAP7 of the whole small build (`make synth-small`) and of the large build unit by unit (`make synth-large`), then OpenSTA at the slow and fast corners (not part of CI) |
 | `make synth-large-top` | OpenSTA of the whole large build from the unit netlists of `make synth-large` and a synthesized glue netlist (not part of CI) |
+| `make pnr` | place and route of every unit at reduced sizes through the OpenROAD flow, two at a time, and `make pnr-report` for the table of figures (not part of CI) |
+| `make gls` | the small build's synthesized netlist: reset from X on Icarus with the ASAP7 cell models, and the smoke case on Verilator (not part of CI) |
 | `make model` | the Murphi models of same-line memory order (needs Debian's `rumur`; not part of CI) |
-| `make formal` | SymbiYosys proofs of the one-expression checker properties of `vt_refm` and `vt_qos` (not part of CI, results in `dv/formal/README.rst`) |
 
-The test command is `make lint elab mutants test`. CI runs it through
-`bash .ci/run`, which installs what it needs, builds the Python venv from
-`dv/requirements.txt`, runs lint of both builds and the small build's
-elaboration, then the large build's elaboration, the mutants and the tests
-side by side, and prints the wall and CPU time of the whole run as its last
-line.
+The test command is `make lint elab test coverage formal mutants`. CI runs it
+through `bash .ci/run`, which installs what it needs, builds the Python venv
+from `dv/requirements.txt`, runs lint of both builds and the small build's
+elaboration, then the large build's elaboration, the proofs, the mutants and
+the tests side by side, then the coverage report, and prints the wall and CPU
+time of the whole run as its last line.
 
-Verification uses cocotb 2.1 with cocotbext-axi and cocotbext-apb on
-Verilator 5.052. The testbench (`dv/tb`) has a transaction model of the
-controller, a DDR5 device model per subchannel that checks every timing rule
-of the specification independently, keeps PRAC counters and the refresh debt
-per rank, and counts the ACTs between its ALERT_n and the first RFM, and a
-PHY model. Unit testbenches cover the hardest units (`vt_txq`, `vt_sched`,
-`vt_tcheck`, `vt_port`, `vt_rdret`, `vt_refm`, `vt_actgov`, the slot engine)
-and several smaller ones. Bound checker modules in `dv/checkers` are
-compiled into every simulation. The test plan's functional cover points
-(`doc/test_plan.rst`) are sampled with cocotb-coverage in every top-level
-run. Each top-level case is its own pytest item on one simulation build per
-configuration, and the longest items start first. Top-level builds make only
-the top's ports visible to cocotb (`dv/common/vt_top.vlt`), so Verilator can
-optimize across the design. A test that needs an internal signal names it
-there. Cases that fail on the
-current design are listed in `dv/tests/known_failures.txt` and run as
-expected failures.
+Verification uses cocotb 2.1 with cocotbext-axi, cocotbext-apb and
+cocotb-coverage on Verilator 5.052. The testbench (`dv/tb`) has a transaction
+model of the controller, a DDR5 device model per subchannel that checks every
+timing rule of the specification independently, keeps PRAC counters and the
+refresh debt per rank (across changes of the refresh mode too), and counts the
+ACTs between its ALERT_n and the first RFM, and a PHY model. Unit testbenches
+cover the hardest units (`vt_txq`, `vt_sched`, `vt_tcheck`, `vt_port`,
+`vt_rdret`, `vt_refm`, `vt_actgov`, `vt_qos`, the slot engine) and several
+smaller ones. Bound checker modules in `dv/checkers` are compiled into every
+simulation, including the concurrent forms of every property that `make
+formal` proves. Each top-level case is its own pytest item on one simulation
+build per configuration, and items start in the order of their measured
+durations (`dv/tests/durations.txt`). Top-level builds make only the top's
+ports visible to cocotb (`dv/common/vt_top.vlt`), so Verilator can optimize
+across the design. Cases that fail on the current design are listed in
+`dv/tests/known_failures.txt` and run as expected failures. Seeded cases take
+their seeds from `dv/tests/cases/`.
 
 The mutation table `dv/mutants/mutants.tsv` holds 30 deliberate one-line RTL
 faults (test bugs, never switches in the product), drawn by
 `dv/mutants/draw.sh` with `shuf` on a fixed random source, half in control
 logic. Each row names the smallest pytest item shown to kill its fault.
 `dv/mutants/run.py` applies each fault to a copy of the repository and runs
-that test. A build error or a wall-clock time-out is never counted as a kill.
-Rows m14 and m15 were moved onto the same kind of expression in the
-restructured admission arbiter when its old lines went away.
+that test. Only a failing check or the testbench's cycle watchdog counts as a
+kill, never a build error or a wall-clock time-out, and a row whose old text
+no longer matches its line fails the run. Rows that follow a line that moved
+keep their fault on the same expression.
 
-## Synthesis
+## Synthesis and layout
 
 `make synth` runs OpenROAD-flow-scripts at ASAP7 up to the synthesized
 netlist and times it with OpenSTA at the slow corner (setup) and the fast
@@ -122,9 +125,29 @@ corner (hold), before placement. The large build does not fit next to the
 simulations on a 24 GB machine in one run, so `make synth-large` synthesizes
 each unit at the large build's parameters, and `make synth-large-top` times
 the whole large build from those unit netlists and a synthesized netlist of
-the glue. Every unit of the large build meets 400 MHz on its own. The whole
-build's figures are under Measured results. The flow, the per-unit table and
-the small build's cells by unit are in `doc/synthesis.rst`.
+the glue. The whole build's figures are under Measured results. The flow, the
+per-unit table and the small build's cells by unit are in
+`doc/synthesis.rst`.
+
+The whole design is far past the 40,000 cells that the stock flow takes in
+one layout, so `make pnr` places and routes each unit on its own at reduced
+sizes (about 30,000 cells or less), from one `config.mk` and one SDC
+parameterized by unit, with every RAM over 4,096 bits kept as ASAP7
+`fakeregfile_64x64` tiles. The units and their parameters:
+
+| unit | parameters |
+|---|---|
+| `vt_ecc` | `NUM_SUBCH=2 NUM_RANKS=2 SUBCH_INDEX=0 WQ_DEPTH=32` |
+| `vt_qos` | `NUM_PORTS=4 NUM_SUBCH=2 RQ_DEPTH=32 WQ_DEPTH=16` |
+| `vt_txq` | `RQ_DEPTH=16 WQ_DEPTH=16 NUM_RANKS=1` |
+| `vt_rdret` | `NUM_PORTS=2 NUM_SUBCH=1 ROB_DEPTH=32` |
+| `vt_port` | `NUM_SUBCH=2 NUM_RANKS=2 PORT_INDEX=0` |
+| `vt_actgov` | `NUM_PORTS=2 NUM_SUBCH=1 NUM_RANKS=1` |
+| `vt_init` | the small build's (no parameter shrinks it, about 36,000 cells) |
+| `vt_refm` | `NUM_RANKS=2` |
+| `vt_pwr` | `NUM_RANKS=2` |
+| `vt_sched` with `vt_bank`, without `vt_tcheck` | `NUM_PORTS=2 NUM_RANKS=1 RQ_DEPTH=8 WQ_DEPTH=8` |
+| `vt_tcheck` | `NUM_RANKS=1` (84,000 cells, not run) |
 
 ## Measured results
 
