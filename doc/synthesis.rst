@@ -112,8 +112,9 @@ section). Results for one instance of each unit at the slow corner:
      - 3,658
      - 0
      - 417.6
-     - +45.3
-     - ``enable`` to ``maint.ref_urgent``, 12 cells
+     - +17.1
+     - ``enable`` to ``maint.ref_urgent``, 12 cells (cells, area and path
+       from the run before the refresh-mode change, slack after it)
    * - ``vt_ecc``
      - 2
      - 7,300
@@ -130,11 +131,12 @@ section). Results for one instance of each unit at the slow corner:
      - ``cfg`` to ``maint.pwr_req``
    * - ``vt_qos``
      - 1
-     - 45,731
+     - 44,912
      - 0
      - 5,179.0
-     - +31.0
-     - port 2's ``rd_valid`` to port 1's ``wr_ready``, 12 cells
+     - +8.6
+     - ``wr_valid`` to ``rd_ready``, 14 cells (area from the run before
+       the overdue scrub)
    * - ``vt_rdret``
      - 1
      - 181,880
@@ -173,7 +175,9 @@ section). Results for one instance of each unit at the slow corner:
 
 The ``vt_sched`` figures come from its RTL before the slot engine's write
 decode was given a name of its own, a change that leaves the logic as it
-was. Hold at the fast corner is met in every unit. The tightest is ``vt_actgov``
+was. They also come from before bank ownership, the kept latency-class row
+and the drain count that counts the write being picked were added, and
+``vt_sched`` has not been synthesized since. Hold at the fast corner is met in every unit. The tightest is ``vt_actgov``
 at +1.4 ps, from the ACT counter read stage into the counter RAM tiles.
 
 Four units needed changes to get here, all of them on paths that start at a
@@ -281,8 +285,11 @@ above the sum of the flat unit runs.
 Small build
 -----------
 
-``make synth-small`` gave +273.9 ps on the design before this release's
-features and has not been run since. ``make synth-small-units`` synthesizes
+``make synth-small`` on the current design gives 281,286 cells and
+45,253.2 um^2 with 44 RAM tiles. Setup is met with +526.1 ps at the slow
+corner, on ``phy0_alert_n`` into the scheduler. Hold fails by 2.3 ps at the
+fast corner before clock tree synthesis (ideal clocks), on the flop-to-RAM
+paths between units that the layout section below closes. ``make synth-small-units`` synthesizes
 the small build hierarchically through the direct route
 (``SYNTH_HIERARCHICAL=1``, ASAP7's minimum keep size of 1,000 NAND2
 equivalents) and adds up the kept modules by unit instance. The flow
