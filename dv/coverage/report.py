@@ -9,6 +9,7 @@ from collections import defaultdict
 from pathlib import Path
 
 REPO = Path(__file__).resolve().parents[2]
+KNOWN_FAILURES = REPO / "dv" / "tests" / "known_failures.txt"
 EXCLUSIONS = REPO / "dv" / "coverage" / "exclusions.txt"
 PLAN = REPO / "doc" / "test_plan.rst"
 TARGET = 90.0
@@ -163,7 +164,15 @@ def main():
 
     items = expected_items(sys.executable)
     dats, ymls, missing = run_files(items, coverage_folder)
-    failures = [f"missing run data: {text}" for text in missing]
+
+    # A case listed as a known failure stops before its simulation writes its
+    # data, so its run is named here and left out of the figures.
+    known = [f"dv/tests/top/test_top.py::test_top[{line.split()[0]}]"
+             for line in KNOWN_FAILURES.read_text().splitlines() if line.strip() and not line.startswith("#")]
+    left_out = [text for text in missing if text.rsplit(": ", 1)[0] in known]
+    for text in left_out:
+        print(f"known failure, no run data: {text}")
+    failures = [f"missing run data: {text}" for text in missing if text not in left_out]
     if not dats:
         sys.exit(f"coverage: no coverage data under {COVERAGE_DIR}")
 
