@@ -45,11 +45,12 @@ header is `sw/vt_dmc_regs.h`.
   matrices.
 - A three-stage FR-FCFS scheduler issuing one row and one column command per
   cycle on DRAM-clock phases, with write-drain watermarks, the drain and
-  promotion rules of the specification, and a timing checker for every
-  constraint at tCK resolution.
+  promotion rules of the specification, bank ownership by the oldest aged
+  read, and a timing checker for every constraint at tCK resolution.
 - Refresh in REFab or REFsb mode with postpone and pull-in, ALERT_n handling
   with 1, 2 or 4 RFMs per alert, a refresh debt held within the postpone
-  limit for any alert spacing, power-down and self-refresh.
+  limit for any alert spacing and across a change of the refresh mode (the
+  owed refreshes of the old kind go first), power-down and self-refresh.
 - An ACT governor that counts ACTs per port and bank in epochs, charges each
   ABO's recovery time to the ports that built the hot row, steps their ACT
   token rate down to a floor (and back up after quiet epochs), and measures
@@ -61,7 +62,9 @@ header is `sw/vt_dmc_regs.h`.
   per-port admission cycles and queue shares, a per-port, per-bank ACT cap,
   and its own entry and exit sequence.
 - Hsiao (72,64) SEC-DED over each burst, with an error log and interrupt,
-  and a patrol scrubber per subchannel that writes corrected lines back.
+  and a patrol scrubber per subchannel that writes corrected lines back. A
+  scrub that has waited `SCRUB_INTERVAL` cycles goes ahead of the ports, so
+  a pass ends under any load.
 - APB4 registers on their own clock, shadowed timing registers with a commit
   that makes its own quiescent point, and software-loaded init and ZQ tables.
 
@@ -151,28 +154,39 @@ parameterized by unit, with every RAM over 4,096 bits kept as ASAP7
 
 ## Measured results
 
+Simulation figures come from one run of the top-level cases on the final
+design (`make test`, the cases named), the CI figures from one `bash .ci/run`
+on a clean clone.
+
 | figure | target | measured | make target |
 |---|---|---|---|
-| hammering tenant (large): bandwidth of each of ports 1 to 7 while port 0 hammers, against port 0 sending row hits at the same request rate | at least 85% | 86.8% to 91.9% (table below) | `make test` (`top_abo::hammering_tenant`) |
-| ACTs per rank / per bank between ALERT_n at the device and the first RFM (`ABO_MAX_RANK` / `ABO_MAX_BANK`), reset settings | at most 7 / 1 (bound below) | worst 3 / 1 on both builds, equal to the device model's count in every `top_abo` case | `make test` (`top_abo::max_with_one_rfm`, `max_with_two_rfms`, `max_with_four_rfms`) |
-| timing-safe use case, largest difference of a latency bin's share (8-cycle bins) between attacker idle and hammering | at most 2 points | 0.00 points on both builds, every bin equal (400 reads per run); with the mode off 16.00 points (small) and 5.50 points (large) | `make safe-histogram` (`top_safe::use_case_histogram`, `top_safe::mode_off_histogram`) |
-| row-hit read streams across bank groups, data-bus use per subchannel, one rank, refresh excluded | at least 90% | 97.6% on both builds (91.9% large, 91.6% small with refresh time counted) | `make test` (`top_perf::row_hit_streams_one_rank`) |
+| hammering tenant (large): bandwidth of each of ports 1 to 7 while port 0 hammers, against port 0 sending row hits at the same request rate | at least 85% | lowest 86.8% (port 2), and 89.0%, 87.7% and 89.7% on the three seeds of `dv/tests/cases/hammer_seeds.txt`; with port 0 keeping 32 reads in flight 76.1% (port 4), a miss | `make test` (`top_abo::hammering_tenant`, `hammering_tenant_seed_<n>`, `hammering_tenant_deep_attacker`) |
+| ACTs per rank / per bank between ALERT_n at the device and the first RFM (`ABO_MAX_RANK` / `ABO_MAX_BANK`), reset settings | at most 7 / 1 (bound below) | worst 3 / 1 on both builds, equal to the device model's count in every case | `make test` (`top_abo::max_with_one_rfm`, `max_with_two_rfms`, `max_with_four_rfms`) |
+| timing-safe use case, largest difference of a latency bin's share (8-cycle bins) between attacker idle and hammering | at most 2 points | 0.00 points on both builds (400 reads per run); with the mode off 14.25 points (small) and 6.00 points (large) | `make test`, `make safe-histogram` (`top_safe::use_case_histogram`, `top_safe::mode_off_histogram`) |
+| row-hit read streams across bank groups, data-bus use per subchannel, one rank, refresh excluded | at least 90% | 97.6% on both builds | `make test` (`top_perf::row_hit_streams_one_rank`) |
 | the same with streams on both ranks (large) | at least 90% | 94.7% on both subchannels | `make test` (`top_perf::row_hit_streams_two_ranks`) |
-| latency-class worst read under full mixed load, REFab | 120 cycles plus one recovery (474 small, 475 large) | 406 (small), 392 (large) | `make test` (`top_latency::worst_read_under_mixed_load_refab`) |
-| the same, REFsb | 120 cycles plus one recovery (474 small, 475 large) | 366 (small), 432 (large) | `make test` (`top_latency::worst_read_under_mixed_load_refsb`) |
-| starved port (quantum 64) against row-hit streams: AR to RD, last W to B, B to WR, in cycles | at most 897, 65, 1344 (large), 849, 17, 1344 (small) | 2286, 27, 1048 (large), 601, 8, 1057 (small) | `make test` (`top_qos::starvation_bound_at_minimum_weight`) |
-| partial-write stream against the same lines sent as a full-line read and a full-line write | at least 95% | 99.6% (small), 110.5% (large) | `make test` (`top_review::dr16_partial_write_stream`) |
-| refresh debt across self-refresh, counted by the device model outside self-refresh | never above `REF_CFG.POSTPONE` | within the limit on every rank of both builds | `make test` (`top_power::no_refresh_debt_lost_across_self_refresh`) |
+| latency-class worst read under full mixed load, REFab, base case and the four seeds of `dv/tests/cases/latency_seeds.txt` | 120 cycles plus one recovery (474 small, 475 large) | base 393 (small), 461 (large); worst over the seeds 414 (small), 434 (large) | `make test` (`top_latency::worst_read_under_mixed_load_refab`, `_seed_<n>`) |
+| the same, REFsb | 474 small, 475 large | base 377 (small), 470 (large); worst over the seeds 417 (small), 457 (large) | `make test` (`top_latency::worst_read_under_mixed_load_refsb`, `_seed_<n>`) |
+| starved port (quantum 64) against row-hit streams: AR to RD, last W to B, B to WR, in cycles | at most 897, 65, 1344 (large), 849, 17, 1344 (small) | 2320 on the read (large), a miss; 572, 8, 1055 (small) | `make test` (`top_qos::starvation_bound_at_minimum_weight`) |
+| write drain from `WATERMARK.HIGH` | exactly `HIGH - LOW` WRs | 16 WRs and 8 left (large), 8 and 4 (small) at reset watermarks | `make test` (`top_queue::drain_bursts_*`) |
+| patrol scrub under full port load: wait of a line, bound of "Patrol scrub" in the specification | 1,350 cycles at `SCRUB_INTERVAL` 2 | worst 1,034 cycles (small, row-hit streams), every line of a whole pass within the bound on both builds | `make test` (`top_scrub::*`) |
+| partial-write stream against the same lines sent as a full-line read and a full-line write | at least 95% | 101.4% (small), 112.0% (large) | `make test` (`top_review::dr16_partial_write_stream`) |
+| refresh debt across self-refresh and across changes of `CTRL.REFSB_MODE`, counted by the device model | never above `REF_CFG.POSTPONE` | within the limit on every rank of both builds | `make test` (`top_power::no_refresh_debt_lost_across_self_refresh`, `top_refmode::*`) |
 | timing commit with every rank in self-refresh | the commit bound (161 cycles) | 82 (large), 81 (small) | `make test` (`top_power::timing_commit_in_self_refresh`) |
 | timing violations seen by the device model | zero | zero in every passing test | `make test` |
-| controller clock, small build, setup slack at the ASAP7 slow corner after synthesis | 400 MHz (2.5 ns) | +273.9 ps, on the design before this release's features | `make synth-small` |
-| controller clock, large build by unit | 400 MHz (2.5 ns) | every unit met: worst `vt_qos` +31.0 ps, `vt_refm` +45.3 ps, `vt_init` +120.2 ps, `vt_sched` +196.2 ps, `vt_txq` +305.0 ps | `make synth-large` |
-| controller clock, whole large build from the unit netlists | 400 MHz (2.5 ns) | setup +190.6 ps (from `phy0_alert_n` through `vt_refm` into `vt_sched`); hold -2.3 ps before clock tree synthesis on flop-to-RAM paths between units | `make synth-large-top` |
-| `bash .ci/run` on 8 cores: lint, elab and test, and the whole run | about 10 minutes, at most 30 minutes and 150 CPU minutes | 19.0 minutes wall and 109.8 CPU minutes for the whole run (433 passed, 5 expected failures, 29 of 30 planted faults killed and 1 waived) | `bash .ci/run` |
-| `bash .ci/run` on 2 cores (`taskset -c 6,7` on the shared 8-core machine, load 8 to 31) | within CI's 120 minutes | 82.4 minutes wall and 95.2 CPU minutes, before the timing checker bench got faster | `bash .ci/run` |
+| code coverage of `rtl/` over every simulation of `make test` | at least 90% of lines and of branches | 93.8% of lines (865 of 922), 97.3% of branches (1,196 of 1,229), 18 exclusions | `make coverage` |
+| functional cover points of the test plan | every point hit | 50 of 50 points, 356 of 452 bins | `make coverage` |
+| formal proofs | every property proved or held to its stated depth | every property of 11 tasks passes (`dv/formal/README.rst`) | `make formal` |
+| controller clock, small build, setup slack at the ASAP7 slow corner after synthesis | 400 MHz (2.5 ns) | +526.1 ps setup; hold -2.3 ps at the fast corner before clock tree synthesis | `make synth-small` |
+| controller clock, large build by unit | 400 MHz (2.5 ns) | every unit met: worst `vt_qos` +8.6 ps, `vt_refm` +17.1 ps (both on this release's RTL), `vt_init` +120.2 ps, `vt_sched` +196.2 ps (before this release's scheduler changes, not rerun), `vt_txq` +305.0 ps | `make synth-large` |
+| controller clock, whole large build from the unit netlists | 400 MHz (2.5 ns) | setup +190.6 ps; hold -2.3 ps before clock tree synthesis on flop-to-RAM paths between units (previous release's RTL, not rerun) | `make synth-large-top` |
+| layout of each unit at reduced sizes | routed, no DRC, no negative slack at WC and BC | `vt_ecc`: 9,750 cells, 47.6% utilization, setup +261.1 / +390.2 ps, hold +44.3 / +14.9 ps (WC / BC), 0 DRC, 0 unrouted; the other units did not finish (known issues) | `make pnr-ecc`, `make pnr-report` |
+| gate-level small build | reset from X leaves every control output known; one top-level test passes | both pass (reset on Icarus, smoke case on Verilator from the netlist on the Liberty functions) | `make gls` |
+| `bash .ci/run`, 8 cores, with two layouts of 3 threads each running beside it | at most 30 minutes and 150 CPU minutes | 69.1 minutes wall and 216.5 CPU minutes (482 passed, 1 failed that is now a known failure, 2 expected failures, 29 of 30 planted faults killed and 1 waived), a miss | `bash .ci/run` |
+| `bash .ci/run` on 2 cores | within CI's 120 minutes | not measured; from the CPU time above at least 108 minutes | `bash .ci/run` |
 | planted faults killed | 30, at most two waived | 29 killed, 1 waived as equivalent | `make mutants` |
-| Murphi line-protocol model | no error, under 5 minutes | 3,639,815 states, 49 s, no error | `make model` |
-| Murphi queue-pipeline model | no error, under 5 minutes | 296,454 states, 84 s, no error | `make model` |
+| Murphi line-protocol model | no error, under 5 minutes | 3,639,815 states, no error, 381 s on the loaded machine (49 s on an idle one before) | `make model` |
+| Murphi queue-pipeline model, with the scheduler's write count a cycle late | no error, under 5 minutes | 418,262 states, no error, 536 s on the loaded machine (154 s of CPU) | `make model` |
 
 ## Hammering tenant
 
@@ -215,67 +229,81 @@ tFAW 32 and tRC 167 tCK) that is min(7, 8) = 7 ACTs per rank and 1 per bank.
 ## Known issues
 
 - In the large build a read of a port at the smallest quantum, sent while
-  the other ports keep both queues full of row hits, waited 2286 cycles from
-  its AR to its RD against the specified 897. Other ports' aged row hits
-  keep the bank's column path busy, so the aged miss finds no cycle for its
-  precharge. The small build and every write meet their bounds.
-- A write drain started at `WATERMARK.HIGH` issues one WR more than
-  `HIGH - LOW` and leaves `LOW - 1` writes queued (9 against 8 in the small
-  build and 17 against 16 in the large build at reset, the same with other
-  watermarks), because the pick under way when the count reaches `LOW` can
-  still take a write. The issue bound counts at most `HIGH - LOW` writes per
-  drain. The four `top_queue::drain_bursts_*` cases fail on this.
-- The latency-class figures meet their bounds with little margin (432
+  the other ports keep both queues full of row hits, waited 2320 cycles from
+  its AR to its RD against the specified 897. The bus stays in a write drain
+  for most of the wait, because the drain's write misses give way to queued
+  read hits, which cannot issue during a drain, until the writes pass
+  `WR_AGE_CAP`. Ending a stalled drain while an aged read waits brought the
+  read under the bound (120 to 695 cycles) but made a seeded latency-class
+  case take 540 cycles against 475, so it was not kept. The scheduler unit
+  case `stalled_drain_lets_aged_read_go` reproduces the stall and is marked
+  as an expected failure in its bench. The small build and every write meet
+  their bounds. Bank ownership by the oldest aged read is in and asserted.
+- With port 0 keeping 32 hammering reads in flight instead of two, ports 3,
+  4 and 7 get 84.3% to 76.1% of their baseline bandwidth against 85%
+  (`top_abo::hammering_tenant_deep_attacker`). Most of port 0's reads are
+  then row hits, so it raises few alerts and the throttle does not engage.
+  The loss comes from its queue share and its row hits holding the bank, not
+  from ABO time. Not mended.
+- With `SCRUB_INTERVAL` 2 and row-hit streams from both ports of the small
+  build, the port shares move more than 2 points further from the weights
+  while the scrubber runs (`top_scrub::scrub_progress_under_row_hit_streams`),
+  because an overdue scrub takes up to one admission cycle in three and a
+  port that holds write-queue entries waits for one more free entry while a
+  scrub is overdue. Every scrub still meets its bound. The two top-level
+  scrub cases also pass on the design without the overdue scrub, because
+  their loads leave cycles with no eligible port. The starvation without it
+  is shown only by the admission unit cases. The scrub bound is derived, not
+  proved.
+- The latency-class figures meet their bounds with little margin (470
   against 475 in the large build in REFsb mode). Under steady traffic a
-  rank's refresh debt now sits one refresh below the critical level, so an
-  alert recovery that sees the debt rise has to fit a refresh of its own.
-  In other runs of the large build a latency-class read's row was closed by
-  another entry's precharge right after a same-line predecessor's RD, before
-  the read's own RD, which the bank reservation does not prevent (511 cycles
-  in REFab mode).
-- Postponed refreshes are no longer requested while the rank has queued
-  entries, so every refresh under traffic is an urgent one that closes the
-  rank, which the row-hit stream figure (97.6%) pays for.
-- The specification says every rank's refresh timer restarts when
-  `CTRL.REFSB_MODE` changes, but `vt_refm` keeps it running. A change of the
-  mode with more than `REF_CFG.POSTPONE / 4` REFab owed restates the debt
-  above `POSTPONE`. `make formal` finds the latter at `POSTPONE` 1.
-- The whole large build meets setup at 400 MHz from its unit netlists, but
-  fails hold by 2.3 ps at the fast corner on 2,036 endpoints before clock
-  tree synthesis, where a flop in one unit drives a RAM tile's data input in
-  another (`vt_qos` into the write data buffer, `vt_ecc` into the read data
-  queues). No placement, clock tree or routing (`make pnr`) exists yet, and
-  the small build's whole synthesis is from the design before this release's
-  features. The whole large build cannot be synthesized in one run on this
-  machine; its timing comes from separately mapped unit netlists, and port
-  0's netlist stands for all eight ports.
-- `vt_refm` meets setup by 45.3 ps and `vt_qos` by 31.0 ps in their unit
-  runs, and abc's area mapping moved `vt_refm` by about 40 ps between small
-  edits. `vt_actgov` meets hold by only 1.4 ps, before clock tree synthesis.
-- The scrubber is admitted only in cycles in which no port is eligible, so
-  ports that keep admission busy in every cycle hold scrub requests back
-  without bound, as the specification states. No test measures how long a
-  scrub waits under such load.
-- The hammering target is met with a small margin (86.8% for port 2), and
-  port 0 is held as much by its own read latency as by the floor.
-- No line or branch coverage is measured and there is no `coverage`
-  target. `make formal` fails: of the one-expression properties of `vt_refm`
-  and `vt_qos` some are proved, several are undecided within their time
-  limit, the write-queue admission property of `vt_qos` has a
-  counterexample in bounded model checking, and so has the refresh debt
-  bound of `vt_refm` at `POSTPONE` 1 (`dv/formal/README.rst`).
-- The bound checker of admission (`vt_qos_chk`) takes the build's number of
-  subchannels at its default of two, so in the small build its latency-class
-  budget is 64 bytes looser than the specification gives. Its wait counters
-  are 16 bits wide, so a wait of over 65,535 cycles would wrap and hide a
-  violation of a long latency-class bound.
+  rank's refresh debt sits one refresh below the critical level, so an alert
+  recovery that sees the debt rise has to fit a refresh of its own.
+- Postponed refreshes are not requested while the rank has queued entries,
+  so every refresh under traffic is an urgent one that closes the rank,
+  which the row-hit stream figure (97.6%) pays for. After a refresh issues,
+  the other rank's refresh request follows one cycle later.
+- Layout (`make pnr`) finished for `vt_ecc` only. `vt_qos` reached detailed
+  routing with hold met after clock tree synthesis (+10.1 ps) and setup at
+  +1.0 ps after repair, `vt_txq`'s detailed routing was ended by the
+  out-of-memory killer next to the simulations, and the other units were
+  queued. `vt_tcheck` (84,000 cells at its smallest) has no layout, and the
+  `vt_sched` run has it cut out. `vt_init` cannot be shrunk by parameters
+  (about 36,000 cells). In layout runs the port budgets count from the clock
+  at one of the unit's own flops, which assumes a balanced clock tree at the
+  top. The gate-level smoke case on Icarus with the cell models runs about
+  one cycle a second and was not run to its end.
+- `make synth-large` and `make synth-large-top` were not rerun after this
+  release's scheduler and refresh changes, so the `vt_sched` figure and the
+  whole large build's figures are from the previous RTL. The whole large
+  build fails hold by 2.3 ps at the fast corner before clock tree synthesis
+  on flop-to-RAM paths between units, and only the `vt_ecc` layout shows
+  hold met after it. `vt_qos` meets setup by 8.6 ps and `vt_refm` by 17.1 ps
+  in their unit runs, and `vt_actgov` meets hold by 1.4 ps before clock tree
+  synthesis.
+- `.ci/run` took 69.1 minutes and 216.5 CPU minutes on the shared 8-core
+  machine with two layouts beside it, over the 30-minute and 150-CPU-minute
+  budget. The run on 2 cores was not measured, and its CPU time puts it at
+  108 minutes or more, near CI's 120-minute limit. The longest items are the
+  large build's timing-safe cases.
+- The proofs are at small sizes: `vt_refm` with one rank and power states,
+  timing commit and timing-safe mode off; `vt_qos` as the admission arbiter
+  alone with two ports and 8-entry queues. The whole `vt_rdret` unit and
+  `vt_txq` at RQ 4 are checked to a bounded depth only (12 and 11 cycles).
+  The `vt_qos` helper invariants in the checker assume a fixed
+  configuration, so a write of `QOS_QUANTUM` while deficits are not zero, or
+  clearing `LAT_EN` with a loaded queue, could fire them in simulation. No
+  test does that.
+- Verilator 5.052 does not count an `if` or `case` arm that ends in
+  `return`, so 64 such points of `vt_tcheck_pkg`, the scheduler, `vt_txq`
+  and `vt_refm` show as missed although they run. Of the cover points, every
+  point is hit but 96 bins are not (MRW and MRR only at phase 0, for
+  example). The runs of known failures leave no coverage data and are left
+  out of the figures.
+- `vt_sched`'s local interface copies `maint_view` and `safe_view` leave 11
+  members undriven that nothing reads.
 - With Verilator 5.052, `$past` of a signal declared inside a generate block
   reads the first block's copy, so a checker must keep such a previous value
   in its own register.
-- The elaboration check does not find an undriven internal signal, because
-  `read_slang` ties it to x before `check` runs.
-- The Murphi queue-pipeline model does not model the scheduler's write count
-  being a cycle late for a new write or a chain change. It has not been run
-  since.
-- The 2-core CI time was measured once, on a shared machine under load, as
-  an upper bound. The longest items are the large build's timing-safe cases.
+- `make model` took over its five minutes on the loaded machine (381 s and
+  536 s), against 49 s and 154 s of CPU on an idle one.
