@@ -1004,17 +1004,11 @@ traffic and two idle.
        hammer on port 0 and an alert forced as the write starts
      - as above, and at least one alert raised
 
-Every case fails on both builds, and each is listed in
-``dv/tests/known_failures.txt``. A change from REFab mode restates the
-debt at once as four REFsb per REFab, so ``vt_refm_chk`` stops the run on
-its debt bound (5 REFab owed at reset values, 1 at ``POSTPONE`` 1). A
-change from REFsb mode with 3 REFsb owed restates them as one REFab, which
-waits for the REFab urgent level. No refresh follows for about 1,530
-cycles, the debt reaches 9 REFsb against 8 (11 with alerts), and the ranks
-switch 2,390 to 2,510 cycles after the change against a bound of 249 (604
-with alerts). At ``POSTPONE`` 1 no change from REFsb mode meets a debt,
-because ``vt_refm`` keeps its timer running across a change and its
-refreshes run out of phase with the model's restarted timer.
+Every case passes on both builds. Before the rule was built, every case
+failed: a change from REFab mode restated the debt at once as four REFsb per
+REFab, so ``vt_refm_chk`` stopped the run on its debt bound, and a change
+from REFsb mode restated 3 owed REFsb as one postponed REFab, so the debt
+reached 9 REFsb against 8.
 
 Run to its end, a case simulates 3,500 to 5,200 cycles, or up to 13,600 when
 the change must be tried again, and took about 20 s in the small build and
@@ -1132,11 +1126,15 @@ runs.
        queue.
 
 Each load runs on one build, because a whole pass takes 40,000 to 320,000
-cycles. On the current design both cases pass, so the scrubber does not
-starve under these loads: with both queues full, some cycles find every
-port waiting for its reserve, and the scrubber takes them.
+cycles. Both cases also pass on a design without the overdue scrub, so the
+scrubber does not starve under these loads: with both queues full, some
+cycles find every port waiting for its reserve, and the scrubber takes them.
+With the overdue scrub, the small-build case fails its share check (ports 0
+and 1 move more than 2 points further from their weights) and is listed in
+``dv/tests/known_failures.txt``. The table below was measured before the
+overdue scrub was added.
 
-.. list-table:: Results on the current design
+.. list-table:: Results without the overdue scrub
    :header-rows: 1
 
    * - test
