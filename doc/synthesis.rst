@@ -484,16 +484,21 @@ the RAM macros.
      - +44.3 / +14.9
      - 0 / 0
      - 76 min
+   * - ``vt_qos``
+     - 27,771
+     - 3,180.6
+     - 24.6%
+     - +13.7 / +270.2
+     - +63.5 / +12.3
+     - 0 / 0
+     - 162 min
 
-The other units had not finished when this table was written. ``vt_qos``
-(29,160 cells after placement) was past clock tree synthesis, with hold met
-at both corners (+10.1 ps) and no hold buffer. Its setup slack there was
--20.1 ps at the grants to the ports' ``rd_ready`` and ``wr_ready`` outputs,
-which repair brought to +1.0 ps, so it may not survive routing. ``vt_txq``
-was in global routing, and ``vt_rdret``, ``vt_port``, ``vt_actgov``,
-``vt_init``, ``vt_refm``, ``vt_pwr`` and ``vt_sched`` were queued in that
-order. Their figures come
-from ``make pnr-report`` once they have run.
+The other units had not finished when this table was written. The
+detailed routing of ``vt_txq`` was ended by the out-of-memory killer while
+simulations shared the machine, and ``vt_rdret``, ``vt_port``,
+``vt_actgov``, ``vt_init``, ``vt_refm``, ``vt_pwr`` and ``vt_sched`` were
+queued in that order. Their figures come from ``make pnr-report`` once they
+have run.
 
 Gate-level simulation
 ---------------------

@@ -180,7 +180,7 @@ on a clean clone.
 | controller clock, small build, setup slack at the ASAP7 slow corner after synthesis | 400 MHz (2.5 ns) | +526.1 ps setup; hold -2.3 ps at the fast corner before clock tree synthesis | `make synth-small` |
 | controller clock, large build by unit | 400 MHz (2.5 ns) | every unit met: worst `vt_qos` +8.6 ps, `vt_refm` +17.1 ps (both on this release's RTL), `vt_init` +120.2 ps, `vt_sched` +196.2 ps (before this release's scheduler changes, not rerun), `vt_txq` +305.0 ps | `make synth-large` |
 | controller clock, whole large build from the unit netlists | 400 MHz (2.5 ns) | setup +190.6 ps; hold -2.3 ps before clock tree synthesis on flop-to-RAM paths between units (previous release's RTL, not rerun) | `make synth-large-top` |
-| layout of each unit at reduced sizes | routed, no DRC, no negative slack at WC and BC | `vt_ecc`: 9,750 cells, 47.6% utilization, setup +261.1 / +390.2 ps, hold +44.3 / +14.9 ps (WC / BC), 0 DRC, 0 unrouted; the other units did not finish (known issues) | `make pnr-ecc`, `make pnr-report` |
+| layout of each unit at reduced sizes | routed, no DRC, no negative slack at WC and BC | `vt_ecc`: 9,750 cells, 47.6% utilization, setup +261.1 / +390.2 ps, hold +44.3 / +14.9 ps (WC / BC), 0 DRC, 0 unrouted. `vt_qos`: 27,771 cells, 24.6%, setup +13.7 / +270.2 ps, hold +63.5 / +12.3 ps, 0 DRC, 0 unrouted. The other units did not finish (known issues) | `make pnr-ecc`, `make pnr-qos`, `make pnr-report` |
 | gate-level small build | reset from X leaves every control output known; one top-level test passes | both pass (reset on Icarus, smoke case on Verilator from the netlist on the Liberty functions) | `make gls` |
 | `bash .ci/run`, 8 cores, with two layouts of 3 threads each running beside it | at most 30 minutes and 150 CPU minutes | 69.1 minutes wall and 216.5 CPU minutes (482 passed, 1 failed that is now a known failure, 2 expected failures, 29 of 30 planted faults killed and 1 waived), a miss | `bash .ci/run` |
 | `bash .ci/run` on 2 cores | within CI's 120 minutes | not measured; from the CPU time above at least 108 minutes | `bash .ci/run` |
@@ -263,11 +263,9 @@ tFAW 32 and tRC 167 tCK) that is min(7, 8) = 7 ACTs per rank and 1 per bank.
   so every refresh under traffic is an urgent one that closes the rank,
   which the row-hit stream figure (97.6%) pays for. After a refresh issues,
   the other rank's refresh request follows one cycle later.
-- Layout (`make pnr`) finished for `vt_ecc` only. `vt_qos` reached detailed
-  routing with hold met after clock tree synthesis (+10.1 ps) and setup at
-  +1.0 ps after repair, `vt_txq`'s detailed routing was ended by the
-  out-of-memory killer next to the simulations, and the other units were
-  queued. `vt_tcheck` (84,000 cells at its smallest) has no layout, and the
+- Layout (`make pnr`) finished for `vt_ecc` and `vt_qos` only, both clean.
+  `vt_txq`'s detailed routing was ended by the out-of-memory killer next to
+  the simulations, and the other units were still queued. `vt_tcheck` (84,000 cells at its smallest) has no layout, and the
   `vt_sched` run has it cut out. `vt_init` cannot be shrunk by parameters
   (about 36,000 cells). In layout runs the port budgets count from the clock
   at one of the unit's own flops, which assumes a balanced clock tree at the
@@ -277,8 +275,8 @@ tFAW 32 and tRC 167 tCK) that is min(7, 8) = 7 ACTs per rank and 1 per bank.
   release's scheduler and refresh changes, so the `vt_sched` figure and the
   whole large build's figures are from the previous RTL. The whole large
   build fails hold by 2.3 ps at the fast corner before clock tree synthesis
-  on flop-to-RAM paths between units, and only the `vt_ecc` layout shows
-  hold met after it. `vt_qos` meets setup by 8.6 ps and `vt_refm` by 17.1 ps
+  on flop-to-RAM paths between units, and the `vt_ecc` and `vt_qos` layouts,
+  which drive those paths, meet hold after it. `vt_qos` meets setup by 8.6 ps and `vt_refm` by 17.1 ps
   in their unit runs, and `vt_actgov` meets hold by 1.4 ps before clock tree
   synthesis.
 - `.ci/run` took 69.1 minutes and 216.5 CPU minutes on the shared 8-core
