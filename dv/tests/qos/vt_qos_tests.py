@@ -322,6 +322,14 @@ async def start(dut, cfg):
     dut.rst_n.value = 1
 
 
+def withdraw_requests(bench):
+    """Drop every port's read and write requests that are still waiting."""
+    for port in bench.heads:
+        for subchannel in port:
+            subchannel[0].clear()
+            subchannel[1].clear()
+
+
 async def drain(bench, limit=20000):
     for _ in range(limit):
         await bench.cycle()
@@ -388,10 +396,7 @@ async def weighted_shares(dut):
         assert abs(share - want) < 0.1 * want + 0.005, f"port {n}: share {share:.3f}, expected {want:.3f}"
     dut._log.info("grants per port %s", bench.grants)
     bench.release_prob = 1.0
-    for n in range(ports):
-        for k in range(subch):
-            bench.heads[n][k][0].clear()
-            bench.heads[n][k][1].clear()
+    withdraw_requests(bench)
     await drain(bench)
 
 
@@ -421,10 +426,7 @@ async def latency_priority(dut):
         await bench.cycle()
     dut._log.info("latency grants %d, grants per port %s", bench.lat_checks, bench.grants)
     assert bench.lat_checks > 50
-    for n in range(ports):
-        for k in range(subch):
-            bench.heads[n][k][0].clear()
-            bench.heads[n][k][1].clear()
+    withdraw_requests(bench)
     bench.release_prob = 1.0
     await drain(bench)
 
@@ -520,10 +522,7 @@ async def rotation_backlogged(dut):
         mismatch = next((i for i in range(len(seen)) if seen[i] != want[i]), None)
         assert mismatch is None, (f"subch {k}: grant {mismatch} went to port {seen[mismatch]}, expected "
                                   f"{want[mismatch]} (grants {seen[max(0, mismatch - 8):mismatch + 4]})")
-    for n in range(ports):
-        for k in range(subch):
-            bench.heads[n][k][0].clear()
-            bench.heads[n][k][1].clear()
+    withdraw_requests(bench)
     await drain(bench)
 
 
@@ -550,10 +549,7 @@ async def quanta_below_two_lines(dut):
         want = total * quantum[n] / sum(quantum)
         assert abs(bench.grants[n] - want) < 0.05 * want + 2, \
             f"port {n}: {bench.grants[n]} grants, expected about {want:.0f}"
-    for n in range(ports):
-        for k in range(subch):
-            bench.heads[n][k][0].clear()
-            bench.heads[n][k][1].clear()
+    withdraw_requests(bench)
     await drain(bench)
 
 
@@ -587,10 +583,7 @@ async def latency_burst_near_line_rate(dut):
     dut._log.info("latency grants %d, grants per port %s", bench.lat_checks, bench.grants)
     assert bench.lat_checks > 500 * subch
 
-    for n in range(ports):
-        for k in range(subch):
-            bench.heads[n][k][0].clear()
-            bench.heads[n][k][1].clear()
+    withdraw_requests(bench)
     await drain(bench)
 
 
@@ -627,10 +620,7 @@ async def scrub_overdue_timer(dut):
             assert bench.scrub_waits[k] == [max(interval, 1)] * 4, \
                 f"subch {k}, SCRUB_INTERVAL {interval}: scrub waits {bench.scrub_waits[k]}"
         # The bound holds for a fixed configuration, so no wait may span the change
-        for n in range(ports):
-            for k in range(subch):
-                bench.heads[n][k][0].clear()
-                bench.heads[n][k][1].clear()
+        withdraw_requests(bench)
         await drain(bench)
 
 
@@ -681,10 +671,7 @@ async def scrub_progress_under_load(dut):
         want = weights[n] / sum(weights)
         assert abs(share - want) < 0.1 * want + 0.005, f"port {n}: share {share:.3f}, expected {want:.3f}"
 
-    for n in range(ports):
-        for k in range(subch):
-            bench.heads[n][k][0].clear()
-            bench.heads[n][k][1].clear()
+    withdraw_requests(bench)
     bench.scrub_pending = [0] * subch
     bench.release_prob = 1.0
     await drain(bench)
