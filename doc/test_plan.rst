@@ -418,6 +418,9 @@ the small build. Latency is counted from the AR handshake to the last R
 beat. A seeded case repeats its base case under the seed name
 ``lat-worst-<mode>-seed<n>``, with ``n`` from
 ``dv/tests/cases/latency_seeds.txt`` (1 to 4), one pytest item per seed.
+The seeded cases are expanded from the files when the tests are collected
+(``seeded`` in ``dv/tb/vt_cases.py``), so a seed added to a file adds its
+cases and a seed taken out removes them, with no change to the code.
 
 .. list-table::
    :header-rows: 1

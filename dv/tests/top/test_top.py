@@ -10,6 +10,7 @@ from pathlib import Path
 import pytest
 
 from common.vt_sim import REPO, read_filelist, run
+from tb.vt_cases import listed_seeds
 
 HERE = Path(__file__).resolve().parent
 MODULES = sorted(path.stem for path in HERE.glob("top_*.py"))
@@ -32,14 +33,21 @@ KNOWN = known_failures()
 
 
 # A case decorated with @only_on("large") (tb.vt_env) becomes an item of that
-# build alone. It fails if it is run on the other build anyway.
-CASE = re.compile(r'@cocotb\.test\([^)]*\)\s*\n(?:@only_on\("(\w+)"\)\s*\n)?async def (\w+)')
+# build alone. It fails if it is run on the other build anyway. A case
+# decorated with @seeded("<file>") (tb.vt_cases) becomes one item
+# <name>_<seed> per seed of that file in dv/tests/cases.
+CASE = re.compile(r'@(?:cocotb\.test\([^)]*\)|seeded\("([\w.]+)"\))\s*\n'
+                  r'(?:@only_on\("(\w+)"\)\s*\n)?async def (\w+)')
 
 
 def cocotb_cases(module):
     """(build or None, name) of the cocotb tests of a module, in file order."""
     text = (HERE / f"{module}.py").read_text()
-    return [(build or None, name) for build, name in CASE.findall(text)]
+    cases = []
+    for case_file, build, name in CASE.findall(text):
+        names = [f"{name}_{seed}" for seed in listed_seeds(case_file)] if case_file else [name]
+        cases += [(build or None, each) for each in names]
+    return cases
 
 
 # The testbench reaches only the top-level ports, so the rest of the design

@@ -2,11 +2,11 @@
 
 import math
 import random
-from pathlib import Path
 
 import cocotb
 from cocotb.triggers import ClockCycles
 
+from tb.vt_cases import seeded
 from tb.vt_env import only_on
 from tb.vt_model import LINE_BYTES
 from tb.vt_traffic import Bench, HammerTraffic, PacedTraffic, RandomTraffic, fill_lines, named_seed
@@ -315,33 +315,10 @@ async def hammering_tenant_deep_attacker(dut):
 
 # Further seeds, one case each, listed in dv/tests/cases/hammer_seeds.txt
 
-SEED_FILE = Path(__file__).resolve().parents[1] / "cases" / "hammer_seeds.txt"
-
-
-async def seeded_hammering(dut, seed):
-    lines = (line.partition("#")[0].strip() for line in SEED_FILE.read_text().splitlines())
-    listed = sorted(int(line) for line in lines if line)
-    cases = sorted(int(case.rpartition("_")[2]) for case in globals() if case.startswith("hammering_tenant_seed_"))
-    assert listed == cases, f"{SEED_FILE.name} lists seeds {listed}, the cases have {cases}"
+@seeded("hammer_seeds.txt")
+@only_on("large")
+async def hammering_tenant_seed(dut, seed):
     await hammering(dut, f"abo-hammer-seed{seed}")
-
-
-@cocotb.test()
-@only_on("large")
-async def hammering_tenant_seed_1(dut):
-    await seeded_hammering(dut, 1)
-
-
-@cocotb.test()
-@only_on("large")
-async def hammering_tenant_seed_2(dut):
-    await seeded_hammering(dut, 2)
-
-
-@cocotb.test()
-@only_on("large")
-async def hammering_tenant_seed_3(dut):
-    await seeded_hammering(dut, 3)
 
 
 # Max: ACTs per rank and per bank between the alert at the device and the

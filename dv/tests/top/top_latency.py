@@ -1,11 +1,11 @@
 """Latency-class worst read under full mixed load, alerts and refresh."""
 
 import random
-from pathlib import Path
 
 import cocotb
 from cocotb.triggers import ClockCycles
 
+from tb.vt_cases import seeded
 from tb.vt_cover import sample_latency_across_recovery
 from tb.vt_env import RFM_COUNTS
 from tb.vt_model import LINE_BYTES
@@ -226,61 +226,14 @@ async def worst_read_under_mixed_load_refsb(dut):
 
 # Further seeds, one case each, listed in dv/tests/cases/latency_seeds.txt
 
-SEED_FILE = Path(__file__).resolve().parents[1] / "cases" / "latency_seeds.txt"
+@seeded("latency_seeds.txt")
+async def worst_read_under_mixed_load_refab_seed(dut, seed):
+    await worst_read_under_mixed_load(dut, f"lat-worst-refab-seed{seed}", refsb=False)
 
 
-def listed_seeds(path):
-    lines = (line.partition("#")[0].strip() for line in path.read_text().splitlines())
-    return [int(line) for line in lines if line]
-
-
-async def seeded_worst_read(dut, seed, refsb):
-    mode = "refsb" if refsb else "refab"
-    listed = listed_seeds(SEED_FILE)
-    cases = sorted(int(case.rpartition("_")[2]) for case in globals()
-                   if case.startswith(f"worst_read_under_mixed_load_{mode}_seed_"))
-    assert sorted(listed) == cases, f"{SEED_FILE.name} lists seeds {listed}, the {mode} cases have {cases}"
-    await worst_read_under_mixed_load(dut, f"lat-worst-{mode}-seed{seed}", refsb=refsb)
-
-
-@cocotb.test()
-async def worst_read_under_mixed_load_refab_seed_1(dut):
-    await seeded_worst_read(dut, 1, refsb=False)
-
-
-@cocotb.test()
-async def worst_read_under_mixed_load_refab_seed_2(dut):
-    await seeded_worst_read(dut, 2, refsb=False)
-
-
-@cocotb.test()
-async def worst_read_under_mixed_load_refab_seed_3(dut):
-    await seeded_worst_read(dut, 3, refsb=False)
-
-
-@cocotb.test()
-async def worst_read_under_mixed_load_refab_seed_4(dut):
-    await seeded_worst_read(dut, 4, refsb=False)
-
-
-@cocotb.test()
-async def worst_read_under_mixed_load_refsb_seed_1(dut):
-    await seeded_worst_read(dut, 1, refsb=True)
-
-
-@cocotb.test()
-async def worst_read_under_mixed_load_refsb_seed_2(dut):
-    await seeded_worst_read(dut, 2, refsb=True)
-
-
-@cocotb.test()
-async def worst_read_under_mixed_load_refsb_seed_3(dut):
-    await seeded_worst_read(dut, 3, refsb=True)
-
-
-@cocotb.test()
-async def worst_read_under_mixed_load_refsb_seed_4(dut):
-    await seeded_worst_read(dut, 4, refsb=True)
+@seeded("latency_seeds.txt")
+async def worst_read_under_mixed_load_refsb_seed(dut, seed):
+    await worst_read_under_mixed_load(dut, f"lat-worst-refsb-seed{seed}", refsb=True)
 
 
 # Same-line predecessor. An ordinary port reads line X on row R of bank B and
