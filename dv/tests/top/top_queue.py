@@ -5,6 +5,7 @@ import random
 import cocotb
 from cocotb.triggers import ClockCycles
 
+from tb.vt_env import only_on
 from tb.vt_model import LINE_BYTES, BurstType
 from tb.vt_probe import ColumnWatch, PortProbe, clock_cycle, line_key
 from tb.vt_traffic import Bench, LoopTraffic, named_seed
@@ -553,3 +554,181 @@ async def aged_write_starts_drain(dut):
         assert since_data > AGED_CAP, f"write issued {since_data} cycles after its data, before WR_AGE_CAP"
         assert since_commit <= AGED_CAP + ISSUE_SLACK + 1, (
             f"write issued {since_commit} cycles after B, bound WR_AGE_CAP + {ISSUE_SLACK}")
+
+
+# A drain in front of an aged read. Port 1 keeps reading row hits of one
+# row of bank B, and port 0 fills the write queue above HIGH with writes to
+# another row of B, so the drain that HIGH starts has to close the row that
+# port 1's queued hits still want. Port 0 then reads a third row of B. By
+# the issue bound every read and write goes within the bound of its own
+# insert, with at most one drain of HIGH - LOW writes in front of each of
+# the read's PRE, ACT and RD.
+
+HELD_BANK = {"bank_group": 2, "bank": 1}
+HELD_ROWS = {"hits": 0x30, "writes": 0x40, "aged": 0x50}
+HIT_DEPTH = 4
+BANK_CYCLE = 24
+
+
+class PortLog:
+    """AR cycle and address of every read of a port, last W and B cycles of its writes."""
+
+    def __init__(self, dut, port):
+        self.reads = []
+        self.probe = PortProbe(dut, port)
+        self.probe.listeners.append(self._seen)
+
+    def _seen(self, kind, cycle, value):
+        if kind == "ar":
+            self.reads.append((cycle, value))
+
+    def stop(self):
+        self.probe.stop()
+
+
+def first_after(cycles, start):
+    later = [cycle for cycle in cycles if cycle > start]
+    return min(later) if later else None
+
+
+def read_issues(env, port_logs, commands):
+    """(port, AR cycle, key, RD cycle) of every read, in AR order per port."""
+    rds = {}
+    for cycle, kind, key in commands:
+        if kind == "RD":
+            rds.setdefault(key, []).append(cycle)
+    issued = []
+    for port, log in port_logs.items():
+        for ar, address in log.reads:
+            key = line_key(env, address)
+            issued.append((port, ar, key, first_after(rds.get(key, []), ar)))
+    taken = [(key, rd) for _, _, key, rd in issued if rd is not None]
+    assert len(taken) == len(set(taken)), "two reads of one line were outstanding together"
+    return issued
+
+
+def older_aged(reads, read, start, admitted, age_cap):
+    """Reads to the bank of `read` that can be older than it and were still queued once it was aged.
+
+    Counted generously: older when the AR came before the read's latest
+    possible insert, still queued when the RD came after the read's AR plus
+    AGE_CAP and before the read's own RD.
+    """
+    port, ar, key, rd = read
+    return sum(1 for other in reads if other is not read and other[2][:4] == key[:4]
+               and other[1] <= start + admitted and other[3] is not None and ar + age_cap < other[3] < rd)
+
+
+@cocotb.test()
+@only_on("small")
+async def aged_read_behind_drain_of_row_misses(dut):
+    name = "queue-drain-held-row"
+    bench = await quiet_bench(dut, name)
+    env = bench.env
+    build = bench.build
+    env.watchdog(40000)
+    rng = random.Random(named_seed(name))
+    writer, reader = 0, 1
+    amap = bench.model.map
+
+    quanta = [(await env.reg_read(f"QOS_QUANTUM({port})")) & 0xFFFF for port in range(build.ports)]
+    age_cap = (await env.reg_read("AGE_CAP")) & 0xFFFF
+    write_age_cap = (await env.reg_read("WR_AGE_CAP")) & 0xFFFF
+    watermark = await env.reg_read("WATERMARK")
+    high, low = watermark & 0x3F, (watermark >> 8) & 0x3F
+    admitted = {port: FRONT_END + admission_bound(quanta, port) + INSERT for port in range(build.ports)}
+    write_issue_bound = write_age_cap + ISSUE_SLACK
+    writes = min(high + 2, reserve_limit(build, build.wq_depth))
+
+    hit_lines = [amap.address(row=HELD_ROWS["hits"], column=column, **HELD_BANK) for column in range(64)]
+    write_lines = [amap.address(row=HELD_ROWS["writes"], column=column, **HELD_BANK) for column in range(writes)]
+    aged_line = amap.address(row=HELD_ROWS["aged"], column=5, **HELD_BANK)
+    preload_zero(bench, hit_lines + [aged_line])
+
+    logs = {port: PortLog(dut, port) for port in (writer, reader)}
+    commands = []
+    watch = ColumnWatch(env, lambda kind, cycle, key: commands.append((cycle, kind, key)), rows=True)
+
+    # Row hits of port 1 keep the held row open and some of them queued
+    await env.reg_write(f"QOS_BYTE_RATE({reader})", 0xFFFF)
+    hits = LoopTraffic(bench.ports[reader], f"{name}-hits", hit_lines, depth=HIT_DEPTH, ids=4)
+    hit_task = cocotb.start_soon(hits.run(count=10 ** 6))
+    await ClockCycles(dut.clk, 300)
+
+    # Writes above HIGH to another row of the bank, then the read of a third row
+    for line in write_lines:
+        bench.ports[writer].issue_write(line, rng.randbytes(LINE_BYTES), length=2, ident=0)
+    await bench.ports[writer].drain()
+    aged = bench.ports[writer].issue_read(aged_line, length=2, ident=1)
+    aged_key = line_key(env, aged_line)
+    write_keys = [line_key(env, line) for line in write_lines]
+
+    def settled():
+        issued = {key for _, kind, key in commands if kind in ("RD", "WR")}
+        return aged_key in issued and all(key in issued for key in write_keys)
+
+    finished = await wait_for(dut, settled, write_issue_bound + 4000)
+    hits.stop()
+    await hit_task
+    await aged.wait()
+    await ClockCycles(dut.clk, 50)
+    watch.stop()
+    for log in logs.values():
+        log.stop()
+    await bench.finish()
+    assert finished, f"the aged read or a write of the drain was not issued in {write_issue_bound + 4000} cycles"
+
+    # Read bounds, from the AR or from the port's previous RD, whichever is later
+    reads = read_issues(env, logs, commands)
+    late_reads = []
+    last_rd = {}
+    for read in reads:
+        port, ar, key, rd = read
+        assert rd is not None, f"port {port}: no RD for the read of {key} (AR in cycle {ar})"
+        start = max(ar, last_rd.get(port, ar))
+        last_rd[port] = max(rd, last_rd.get(port, rd))
+        older = older_aged(reads, read, start, admitted[port], age_cap)
+        bound = admitted[port] + age_cap + ISSUE_SLACK + BANK_CYCLE * older
+        if rd - start > bound:
+            late_reads.append((rd - start, bound, port, key, older))
+
+    # Write bounds: B after the last W beat, WR after B
+    probe = logs[writer].probe
+    wrs = {key: cycle for cycle, kind, key in reversed(commands) if kind == "WR"}
+    late_commits = []
+    late_writes = []
+    last_wr = 0
+    for index, key in enumerate(write_keys):
+        start = max(probe.w_last[index], last_wr)
+        if probe.b[index] - start > admitted[writer]:
+            late_commits.append((probe.b[index] - start, key))
+        if wrs[key] - probe.b[index] > write_issue_bound:
+            late_writes.append((wrs[key] - probe.b[index], key))
+        last_wr = max(last_wr, wrs[key])
+
+    aged_read = [read for read in reads if read[2] == aged_key][0]
+    row_commands = [(cycle, kind, hex(key[4]) if kind == "ACT" else "") for cycle, kind, key in commands
+                    if kind in ("ACT", "PRE") and key[1:4] == aged_key[1:4]]
+    columns = [command for command in commands if command[1] in ("RD", "WR")]
+    runs = bursts(columns)
+    reached = probe.b[high - 1]
+    idle = sum(1 for cycle, _, _ in columns if reached < cycle < runs[0][0])
+    dut._log.info("%s: HIGH %d, LOW %d, %d writes, B of write %d in cycle %d, %d RD between it and the first WR "
+                  "in cycle %d, aged read AR %d, RD %d (%d cycles); WR runs [first, last, count] %s; "
+                  "PRE and ACT of the bank %s; %d reads, worst %s",
+                  name, high, low, writes, high, reached, idle, runs[0][0], aged_read[1],
+                  aged_read[3], aged_read[3] - aged_read[1], runs, row_commands[:12], len(reads),
+                  max(late_reads, default=None))
+    queued_hits = [read for read in reads if read[0] == reader and read[1] < reached < read[3]]
+    failures = []
+    if not queued_hits:
+        failures.append(f"no hit of port {reader} was queued when the write queue reached HIGH in cycle {reached}")
+    if late_reads:
+        late = ", ".join(f"port {port} row 0x{key[4]:x} {wait} against {bound}"
+                         for wait, bound, port, key, _ in sorted(late_reads, reverse=True))
+        failures.append(f"{len(late_reads)} of {len(reads)} reads over their issue bound: {late}")
+    if late_commits:
+        failures.append(f"writes answered late: {late_commits}")
+    if late_writes:
+        failures.append(f"writes issued over WR_AGE_CAP + {ISSUE_SLACK} after B: {late_writes}")
+    assert not failures, "\n".join(failures)
