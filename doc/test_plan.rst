@@ -240,6 +240,28 @@ top-level test.
    * - ``partial_write_over_corrected_line``
      - a single-bit error injected before each of eight partial writes
      - merged data read back through the model
+   * - ``zq_table_under_traffic``
+     - ``ZQ_INTERVAL`` 1,500 and random reads and writes on every port, in
+       eight passes of 4,500 cycles with ``T_RP`` at 116 to 123. The passes
+       alternate between two ZQ tables, one starting with three MRWs and
+       ending with two MRRs, the other starting with an MRR to every rank.
+       Each table is written with ``ZQ_EN`` clear, after a run has ended.
+     - at least two runs per pass on every rank (counted from the device's
+       MRWs), every rank's mode registers as the init and ZQ tables wrote
+       them, ``MRR_DATA`` valid with the ZQ bit, the last MRR entry, the
+       last rank and subchannel and that rank's MR 0x0C, device-model
+       timing checks and data through the model
+   * - ``power_commands_off_the_cycle_grid``
+     - ``PD_EN`` and ``SR_EN`` with ``PD_IDLE`` 12 and ``SR_IDLE`` 200,
+       ``T_PD`` 27, ``T_XP`` 29, ``T_CSR`` 51, ``T_XS`` 549 and ``T_RFC``
+       515 tCK, then 120 bursts of one to four random reads and writes from
+       a random port with gaps of 1 to 30, 30 to 180 or 200 to 700 cycles.
+       In every sixth gap an alert is raised as soon as every rank of
+       subchannel 0 is in power-down.
+     - every rank enters power-down and self-refresh, at least one alert
+       finds subchannel 0 in power-down, every alert is recovered,
+       device-model checks (PDX before any other command to a rank in
+       power-down) and data through the model
 
 ``dv/tests/top/top_abo.py`` holds the ABO isolation cases. The device model
 raises ALERT_n from its PRAC counters at threshold 32, or at a cycle the test
@@ -692,6 +714,25 @@ slow reads showed their banks idle and the bus in a write drain for most of
 the wait, with the read already older than ``AGE_CAP``. A drain's write
 misses give way to queued read hits, which cannot issue during the drain, so
 a drain at ``HIGH`` can stall until its writes pass ``WR_AGE_CAP``.
+
+``top_queue::aged_read_behind_drain_of_row_misses`` builds that stall on the
+small build from the ports. Port 1 reads row hits of one row of a bank with
+four reads outstanding, so the row stays open and some of its hits are
+queued. Port 0 writes 14 full lines to another row of the bank, two above
+``HIGH``, and once it has their B it reads a third row of the bank. Every
+read must issue its RD within 6 + *A* + 1 + ``AGE_CAP`` + 320 cycles of its AR,
+or of its port's previous RD if that came later, plus 24 cycles for each
+read to the same bank that may be older and was still queued once the read
+was aged. Reads that may be older are those with an AR before the read's
+latest possible insert, so the count errs on the side of a larger bound.
+Every write must get B within 6 + *A* + 1 cycles of its last W beat (or of
+its port's previous WR) and its WR within ``WR_AGE_CAP`` + 320 cycles of B.
+Refresh is pushed out as in the queue cases. The case fails on the current
+design and is listed in ``dv/tests/known_failures.txt``. The third-row read
+took 1134 cycles from AR to RD against 917 and a hit of port 1 took 1107
+against 845. From the B of the write that reached ``HIGH`` to the drain's
+first WR, 1025 cycles later, the slots carried one RD. The 14 WRs then went
+in one run, once the writes had passed ``WR_AGE_CAP``.
 
 Three changes were tried and none was kept. With misses giving way only to
 the hits of the current bus mode the case passed, but the large REFab case
@@ -1404,16 +1445,27 @@ Every hole of the merged run is listed here with its reason.
        read to rank 0 at each REFab of rank 1, but in this run no alert
        was raised inside a REFab.
    * - ``top.power.transition`` PDX then RFMab
-     - not hit. It needs an alert while a rank is in power-down. The
-       large-build ``alert_during_refresh`` sets ``PD_EN``, but no RFMab
-       followed a PDX in this run.
+     - not hit in the merged run. It needs an alert while a rank is in
+       power-down. The large-build ``alert_during_refresh`` sets ``PD_EN``,
+       but no RFMab followed a PDX in this run. In its own run on the small
+       build, ``power_commands_off_the_cycle_grid`` hits it once, with 9
+       alerts raised while subchannel 0 was in power-down.
    * - ``top.slot.row.command_rank_phase``, 94 of 176
-     - not hit by the current tests. MRW, SRE and SRX were seen only at
-       phase 0, PDE and PDX at two to four phases of each rank, REFsb and
-       RFMab mostly at even phases, REFab and PREab at five to seven of the
-       eight phases of each rank. ACT and PRE were seen at every phase of
-       both ranks.
+     - not hit by the tests of the merged run. MRW, SRE and SRX were seen
+       only at phase 0, PDE and PDX at two to four phases of each rank,
+       REFsb and RFMab mostly at even phases, REFab and PREab at five to
+       seven of the eight phases of each rank. ACT and PRE were seen at
+       every phase of both ranks. Two cases of ``top_cover`` were added
+       since and run on the small build alone. ``zq_table_under_traffic``
+       put the ZQ table's MRWs at phases 0, 2, 4 and 6. With ``T_RP``
+       stepped from 116 to 123 tCK no MRW went at an odd phase.
+       ``power_commands_off_the_cycle_grid`` put REFab at all eight phases,
+       PREab at seven, SRE at phases 0 and 4 and RFMab at 0 and 4. PDE,
+       PDX and SRX went at phase 0 only in that run.
    * - ``top.slot.column.command_rank_phase``, 15 of 48
      - MRR was seen only on rank 0 at phase 0. The init table of
        ``DmcEnv`` sends its MRR to rank 0 only. RD and WR were seen at
-       every phase of both ranks.
+       every phase of both ranks. ``zq_table_under_traffic`` sends MRRs to
+       every rank from the ZQ table. On the small build they went at phase
+       0, and in one of its runs also at phase 4, when the table started
+       with the MRR.

@@ -242,3 +242,181 @@ async def partial_write_over_corrected_line(dut):
         await driver.write(line, rng.randbytes(LINE_BYTES), length=2, ident=1, strobes=strobes)
         await driver.read(line, length=2, ident=1)
     await bench.finish()
+
+
+# The ZQ table under random traffic. Each run claims its ranks at a point
+# the traffic decides, and its first MRW waits T_RP after the claim's
+# precharge, so the passes step T_RP up from the reset value to spread that
+# MRW over more phases. They alternate between a table that starts with
+# MRWs and one that starts with an MRR, each written between two runs.
+
+ZQ_INTERVAL = 1500
+ZQ_PASS_CYCLES = 4500
+ZQ_RUN_CYCLES = 400
+
+
+def zq_tables(env):
+    regs = env.regs
+    mrw, mrr, end = regs["TBL_CMD_MRW"], regs["TBL_CMD_MRR"], regs["TBL_CMD_END"]
+    all_ranks = (1 << env.rank_count) - 1
+    last_rank = 1 << (env.rank_count - 1)
+    mrw_first = [
+        (mrw, all_ranks, 0x0B, 0x4B, 0),
+        (mrw, last_rank, 0x0C, 0x1E, 0),
+        (mrw, all_ranks, 0x0C, 0x77, 3),
+        (mrr, all_ranks, 0x0B, 0, 0),
+        (mrr, last_rank, 0x0C, 0, 0),
+        (end, 0, 0, 0, 0),
+    ]
+    mrr_first = [
+        (mrr, all_ranks, 0x0E, 0, 0),
+        (mrw, all_ranks, 0x0B, 0x39, 0),
+        (mrw, all_ranks, 0x0C, 0x62, 0),
+        (mrr, last_rank, 0x0C, 0, 0),
+        (end, 0, 0, 0, 0),
+    ]
+    return mrw_first, mrr_first
+
+
+async def write_zq_table(env, entries):
+    regs = env.regs
+    for index, (command, mask, ma, op, wait) in enumerate(entries):
+        word = command | mask << regs["TBL_RANK_MASK_SHIFT"] | ma << regs["TBL_MA_SHIFT"] | op << regs["TBL_OP_SHIFT"]
+        await env.reg_write(regs["ZQ_TABLE"](index), word)
+        await env.reg_write(regs["ZQ_TABLE"](index) + 4, wait)
+
+
+async def after_zq_run(env):
+    """Wait for the next run to start on rank 0 and give it time to end."""
+    rank = env.dev[0].ranks[0]
+    started = len(rank.mrw_log)
+    for _ in range(ZQ_INTERVAL // 16 + 64):
+        if len(rank.mrw_log) > started:
+            break
+        await ClockCycles(env.dut.clk, 16)
+    await ClockCycles(env.dut.clk, ZQ_RUN_CYCLES)
+
+
+@cocotb.test()
+async def zq_table_under_traffic(dut):
+    name = "cover-zq-table"
+    bench = await Bench(dut, name).start()
+    env = bench.env
+    regs = env.regs
+    env.watchdog(600000)
+    rng = random.Random(named_seed(name))
+    lines = lines_of(bench, rng, 128, rows=(0x140, 0x141, 0x142))
+    await fill_lines(bench.ports[0], lines, f"{name}-fill")
+    await env.reg_write("ZQ_INTERVAL", ZQ_INTERVAL)
+
+    tables = zq_tables(env)
+    reset_rp = env.timing_shadow["T_RP"]
+    passes = [(tables[number % 2], reset_rp + number) for number in range(8)]
+    expected = env.expected_mode_registers(env.init_table() + [entry for table, _ in passes for entry in table])
+    ranks = [(device, index, rank) for device in env.dev for index, rank in enumerate(device.ranks)]
+    runs = []
+    for number, (entries, t_rp) in enumerate(passes):
+        await env.commit_timing({"T_RP": t_rp})
+        await write_zq_table(env, entries)
+        before = [len(rank.mrw_log) for _, _, rank in ranks]
+        await env.reg_write("INIT_CTRL", regs["INIT_CTRL_ZQ_EN"])
+        generators = [RandomTraffic(bench.ports[port], f"{name}-{number}-port{port}", lines, depth=8)
+                      for port in range(bench.build.ports)]
+        tasks = [cocotb.start_soon(generator.run(count=10 ** 6)) for generator in generators]
+        await ClockCycles(dut.clk, ZQ_PASS_CYCLES)
+        await after_zq_run(env)
+        await env.reg_write("INIT_CTRL", 0)
+        for generator in generators:
+            generator.stop()
+        for task in tasks:
+            await task
+
+        # Runs per rank, from the MRWs each run sends to it
+        per_run = [sum(1 for command, mask, *_ in entries if command == regs["TBL_CMD_MRW"] and mask >> index & 1)
+                   for index in range(env.rank_count)]
+        runs.append(min((len(rank.mrw_log) - count) // per_run[index]
+                        for (_, index, rank), count in zip(ranks, before)))
+    mrr = await env.reg_read("MRR_DATA")
+    await bench.finish()
+
+    phases = sorted({command.phase for _, _, rank in ranks for command in rank.mrw_log})
+    dut._log.info("%s: ZQ table runs %s, MRW phases %s, MRR_DATA 0x%08x", name, runs, phases, mrr)
+    for count in runs:
+        assert count >= ZQ_PASS_CYCLES // ZQ_INTERVAL - 1, (
+            f"{count} ZQ table runs in {ZQ_PASS_CYCLES} cycles of traffic at ZQ_INTERVAL {ZQ_INTERVAL}")
+    for device, index, rank in ranks:
+        assert rank.mr == expected[index], (
+            f"subchannel {device.index} rank {index}: mode registers {rank.mr}, tables wrote {expected[index]}")
+
+    # The last MRR of a run of the last table reads the last rank of the last subchannel
+    last = env.rank_count - 1
+    entry = len(passes[-1][0]) - 2
+    assert mrr >> 31 & 1 and mrr >> 15 & 1, f"MRR_DATA 0x{mrr:08x}: not valid or not from the ZQ table"
+    assert (mrr >> 8) & 0x1F == entry, f"MRR_DATA 0x{mrr:08x} names entry {(mrr >> 8) & 0x1F}, not {entry}"
+    assert (mrr >> 13) & 1 == last and (mrr >> 14) & 1 == env.subchannel_count - 1, (
+        f"MRR_DATA 0x{mrr:08x}: not rank {last} of subchannel {env.subchannel_count - 1}")
+    assert mrr & 0xFF == expected[last][0x0C], f"MRR_DATA 0x{mrr:08x}, MR 0x0C holds 0x{expected[last][0x0C]:02x}"
+
+
+# Power-down and self-refresh under bursts with random gaps, with the exit,
+# entry and refresh times set off the cycle grid, so the commands that wait
+# on them land on other phases than the cycle start. Every sixth gap raises
+# an alert once every rank of subchannel 0 is in power-down, which has to
+# wake them with PDX before the RFMs.
+
+POWER_TIMING = {"T_PD": 27, "T_XP": 29, "T_CSR": 51, "T_XS": 549, "T_RFC": 515}
+POWER_PD_IDLE = 12
+POWER_SR_IDLE = 200
+POWER_BURSTS = 120
+ALERT_EVERY = 6
+
+
+async def alert_in_power_down(env, cycles):
+    """Raise an alert on subchannel 0 once all its ranks are in power-down; False if they never are."""
+    device = env.dev[0]
+    for _ in range(cycles):
+        idle = device.alert_n and (device.alert is None or device.alert.release is not None)
+        if idle and all(rank.mode == "pd" for rank in device.ranks):
+            device.force_alert()
+            return True
+        await ClockCycles(env.dut.clk, 1)
+    return False
+
+
+@cocotb.test()
+async def power_commands_off_the_cycle_grid(dut):
+    name = "cover-power-phases"
+    bench = await Bench(dut, name).start(timing=POWER_TIMING, ctrl={"PD_EN": 1, "SR_EN": 1})
+    env = bench.env
+    env.watchdog(2000000)
+    rng = random.Random(named_seed(name))
+    await env.reg_write("PD_IDLE", POWER_PD_IDLE)
+    await env.reg_write("SR_IDLE", POWER_SR_IDLE)
+    lines = lines_of(bench, rng, 64, rows=(0x150, 0x151))
+    await fill_lines(bench.ports[0], lines, f"{name}-fill")
+
+    ranks = [rank for device in env.dev for rank in device.ranks]
+    entries = [(len(rank.pd_log), len(rank.sr_log)) for rank in ranks]
+    forced = 0
+    for number in range(POWER_BURSTS):
+        driver = bench.ports[rng.randrange(bench.build.ports)]
+        for line in rng.sample(lines, rng.randint(1, 4)):
+            if rng.random() < 0.5:
+                driver.issue_write(line, rng.randbytes(LINE_BYTES), length=2, ident=rng.randrange(4))
+            else:
+                driver.issue_read(line, length=2, ident=rng.randrange(4))
+        await driver.drain()
+        if number % ALERT_EVERY == ALERT_EVERY - 1:
+            forced += await alert_in_power_down(env, rng.randint(200, 700))
+            await ClockCycles(dut.clk, 100)
+        else:
+            gap = rng.choice((rng.randint(1, 30), rng.randint(30, 180), rng.randint(200, 700)))
+            await ClockCycles(dut.clk, gap)
+    await bench.finish()
+    await wait_recovered(env, env.dev[0].alerts)
+
+    counts = [(len(rank.pd_log) - pd, len(rank.sr_log) - sr) for rank, (pd, sr) in zip(ranks, entries)]
+    dut._log.info("%s: power-down and self-refresh entries per rank %s, %d alerts raised in power-down",
+                  name, counts, forced)
+    assert all(pd > 0 and sr > 0 for pd, sr in counts), f"a rank missed power-down or self-refresh: {counts}"
+    assert forced, f"subchannel 0 was never all in power-down in {POWER_BURSTS // ALERT_EVERY} tries"
