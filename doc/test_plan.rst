@@ -1466,6 +1466,5 @@ Every hole of the merged run is listed here with its reason.
      - MRR was seen only on rank 0 at phase 0. The init table of
        ``DmcEnv`` sends its MRR to rank 0 only. RD and WR were seen at
        every phase of both ranks. ``zq_table_under_traffic`` sends MRRs to
-       every rank from the ZQ table. On the small build they went at phase
-       0, and in one of its runs also at phase 4, when the table started
-       with the MRR.
+       every rank from the ZQ table. On the small build they all went at
+       phase 0.
