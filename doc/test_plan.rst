@@ -1441,9 +1441,11 @@ Every hole of the merged run is listed here with its reason.
      - not hit. ``entry_and_exit_under_traffic`` is stopped by the ACT-token
        checker in the mode, before it leaves.
    * - ``top.abo.alert_during_refresh`` REFab
-     - not hit. ``alert_during_refresh`` on the large build sends a hammer
-       read to rank 0 at each REFab of rank 1, but in this run no alert
-       was raised inside a REFab.
+     - not hit in the merged run. ``alert_during_refresh`` on the large
+       build sends a hammer read to rank 0 at each REFab of rank 1, but in
+       this run no alert was raised inside a REFab. In its own run on the
+       small build, ``top_abo::alert_during_refab`` hits it with all 8 of
+       its alerts.
    * - ``top.power.transition`` PDX then RFMab
      - not hit in the merged run. It needs an alert while a rank is in
        power-down. The large-build ``alert_during_refresh`` sets ``PD_EN``,
