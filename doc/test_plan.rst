@@ -1047,8 +1047,18 @@ traffic and two idle.
      - as at reset, with the device's alert threshold at 32, a two-row
        hammer on port 0 and an alert forced as the write starts
      - as above, and at least one alert raised
+   * - ``mode_change_in_self_refresh``
+     - ``SR_EN`` with ``SR_IDLE`` 256. Once every rank is in self-refresh
+       ``REFSB_MODE`` is set, and 200 cycles later reads of every rank wake
+       them. The same again with the mode cleared.
+     - each rank sees the change in self-refresh, switches after SRX and
+       pays exactly one refresh of the old kind before the switch,
+       device-model kind checks
 
-Every case passes on both builds. Before the rule was built, every case
+``mode_change_in_self_refresh`` was added later and has been run on the
+small build only, where it passes. Its rank switched 279 cycles after each
+change, with its one refresh of the old kind. The other cases pass on both
+builds. Before the rule was built, every case
 failed: a change from REFab mode restated the debt at once as four REFsb per
 REFab, so ``vt_refm_chk`` stopped the run on its debt bound, and a change
 from REFsb mode restated 3 owed REFsb as one postponed REFab, so the debt
@@ -1424,8 +1434,8 @@ Every hole of the merged run is listed here with its reason.
        ``top_refmode`` cases hit to REFab owed and both bins not owed. The
        cases that change to REFsb mode with a debt stop on ``vt_refm_chk``
        before the coverage is written, so to REFsb owed is not hit on the
-       current design, and no case changes the mode with a rank in
-       self-refresh.
+       current design. ``mode_change_in_self_refresh`` hits the bin in
+       self-refresh twice in its own run on the small build.
    * - ``top.ecc.scrub_read``, all 3
      - the run above predates the patrol scrubber. No merged run has been
        made since. In their own runs on both builds,

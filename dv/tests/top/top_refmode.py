@@ -7,7 +7,7 @@ from pathlib import Path
 import cocotb
 from cocotb.triggers import ClockCycles, RisingEdge
 
-from tb.vt_traffic import Bench, HammerTraffic, PortSet, RandomTraffic, latency_report, named_seed
+from tb.vt_traffic import Bench, HammerTraffic, PortSet, RandomTraffic, fill_lines, latency_report, named_seed
 
 FIGURES = "refmode.txt"
 PULLIN_RESET = 8
@@ -228,3 +228,61 @@ async def refab_to_refsb_with_alert(dut):
 @cocotb.test()
 async def refsb_to_refab_with_alert(dut):
     await mode_change(dut, "refmode-sb-ab-alert", from_refsb=True, postpone=8, alert=True)
+
+
+# A change of mode while every rank is in self-refresh. Each rank keeps its
+# old mode until SRX, takes the one refresh it owes at SRX in that mode and
+# then switches.
+
+SR_IDLE = 256
+SR_CHANGE_WAIT = 200
+
+
+async def all_in_self_refresh(env, within):
+    start = env.cycle
+    while env.cycle - start < within:
+        if all(rank.mode == "sr" for _, _, rank in every_rank(env)):
+            return
+        await ClockCycles(env.dut.clk, 16)
+    awake = [f"subchannel {device.index} rank {index}" for device, index, rank in every_rank(env) if rank.mode != "sr"]
+    raise AssertionError(f"not every rank in self-refresh within {within} idle cycles, awake: {awake}")
+
+
+@cocotb.test()
+async def mode_change_in_self_refresh(dut):
+    name = "refmode-in-self-refresh"
+    bench = await Bench(dut, name).start(ctrl={"SR_EN": 1})
+    env = bench.env
+    env.watchdog(300000)
+    rng = random.Random(named_seed(name))
+    await env.reg_write("SR_IDLE", SR_IDLE)
+    lines = lines_on_every_rank(bench, rng, 64)
+    await fill_lines(bench.ports[0], lines, f"{name}-fill")
+
+    failures = []
+    for to_refsb in (True, False):
+        await all_in_self_refresh(env, SR_IDLE + 4 * env.timing_shadow["T_REFI"] + 2000)
+        await env.reg_write("CTRL", env.ctrl_value({"SR_EN": 1, "REFSB_MODE": int(to_refsb)}))
+        changed = env.cycle
+        await ClockCycles(dut.clk, SR_CHANGE_WAIT)
+        for line in lines:
+            bench.ports[rng.randrange(bench.build.ports)].issue_read(line, length=2, ident=rng.randrange(4))
+        await bench.ports.drain()
+        await ClockCycles(dut.clk, NEW_MODE_INTERVALS * env.timing_shadow["T_REFISB" if to_refsb else "T_REFI"])
+
+        for device, index, rank in every_rank(env):
+            change = rank.mode_changes[-1] if rank.mode_changes else None
+            where = f"subchannel {device.index} rank {index}, to {'REFsb' if to_refsb else 'REFab'}"
+            exits = [command.cycle for command in rank.refresh_log if command.cycle > changed]
+            dut._log.info("%s: %s: %s, first refresh after the change in cycle %s", name, where, change,
+                          exits[0] if exits else None)
+            if change is None or change.cycle < changed:
+                failures.append(f"{where}: no change of mode seen")
+            elif not change.in_self_refresh:
+                failures.append(f"{where}: the rank was not in self-refresh at the change")
+            elif change.switched is None:
+                failures.append(f"{where}: never switched")
+            elif change.old_kind_paid != 1:
+                failures.append(f"{where}: {change.old_kind_paid} refreshes of the old kind before the switch")
+    await bench.finish()
+    assert not failures, "\n".join(failures)
