@@ -1055,10 +1055,10 @@ traffic and two idle.
        pays exactly one refresh of the old kind before the switch,
        device-model kind checks
 
-``mode_change_in_self_refresh`` was added later and has been run on the
-small build only, where it passes. Its rank switched 279 cycles after each
-change, with its one refresh of the old kind. The other cases pass on both
-builds. Before the rule was built, every case
+``mode_change_in_self_refresh`` was added later and passes on both builds.
+Every rank switched 279 to 284 cycles after each change (200 of them in
+self-refresh), with its one refresh of the old kind. The other cases pass
+on both builds. Before the rule was built, every case
 failed: a change from REFab mode restated the debt at once as four REFsb per
 REFab, so ``vt_refm_chk`` stopped the run on its debt bound, and a change
 from REFsb mode restated 3 owed REFsb as one postponed REFab, so the debt
@@ -1435,7 +1435,8 @@ Every hole of the merged run is listed here with its reason.
        cases that change to REFsb mode with a debt stop on ``vt_refm_chk``
        before the coverage is written, so to REFsb owed is not hit on the
        current design. ``mode_change_in_self_refresh`` hits the bin in
-       self-refresh twice in its own run on the small build.
+       self-refresh in its own runs, twice on the small build and eight
+       times on the large build.
    * - ``top.ecc.scrub_read``, all 3
      - the run above predates the patrol scrubber. No merged run has been
        made since. In their own runs on both builds,
@@ -1459,24 +1460,28 @@ Every hole of the merged run is listed here with its reason.
    * - ``top.power.transition`` PDX then RFMab
      - not hit in the merged run. It needs an alert while a rank is in
        power-down. The large-build ``alert_during_refresh`` sets ``PD_EN``,
-       but no RFMab followed a PDX in this run. In its own run on the small
-       build, ``power_commands_off_the_cycle_grid`` hits it once, with 9
-       alerts raised while subchannel 0 was in power-down.
+       but no RFMab followed a PDX in this run. In its own runs
+       ``power_commands_off_the_cycle_grid`` hits it once on the small
+       build (9 alerts raised with a rank of subchannel 0 in power-down)
+       and twice on the large build (2 such alerts).
    * - ``top.slot.row.command_rank_phase``, 94 of 176
      - not hit by the tests of the merged run. MRW, SRE and SRX were seen
        only at phase 0, PDE and PDX at two to four phases of each rank,
        REFsb and RFMab mostly at even phases, REFab and PREab at five to
        seven of the eight phases of each rank. ACT and PRE were seen at
        every phase of both ranks. Two cases of ``top_cover`` were added
-       since and run on the small build alone. ``zq_table_under_traffic``
-       put the ZQ table's MRWs at phases 0, 2, 4 and 6. With ``T_RP``
-       stepped from 116 to 123 tCK no MRW went at an odd phase.
-       ``power_commands_off_the_cycle_grid`` put REFab at all eight phases,
-       PREab at seven, SRE at phases 0 and 4 and RFMab at 0 and 4. PDE,
-       PDX and SRX went at phase 0 only in that run.
+       since and run on both builds, each on its own.
+       ``zq_table_under_traffic`` put the ZQ table's MRWs at phases 0, 2, 4
+       and 6 of rank 0 and at 0 and 6 of rank 1. With ``T_RP`` stepped from
+       116 to 123 tCK no MRW went at an odd phase.
+       ``power_commands_off_the_cycle_grid`` put REFab at all eight phases
+       of every rank, PREab at seven or eight phases of rank 0 and four of
+       rank 1, SRE at phases 0 and 4 of rank 0, SRX at phases 0 and 3 of
+       both ranks of the large build, and RFMab at 0 and 4 (small) or 0 and
+       5 (large). PDE and PDX went at phase 0 only in those runs.
    * - ``top.slot.column.command_rank_phase``, 15 of 48
      - MRR was seen only on rank 0 at phase 0. The init table of
        ``DmcEnv`` sends its MRR to rank 0 only. RD and WR were seen at
        every phase of both ranks. ``zq_table_under_traffic`` sends MRRs to
-       every rank from the ZQ table. On the small build they all went at
-       phase 0.
+       every rank from the ZQ table, so MRR on rank 1 at phase 0 is hit on
+       the large build. On both builds every MRR went at phase 0.

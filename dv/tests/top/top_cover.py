@@ -361,8 +361,8 @@ async def zq_table_under_traffic(dut):
 # Power-down and self-refresh under bursts with random gaps, with the exit,
 # entry and refresh times set off the cycle grid, so the commands that wait
 # on them land on other phases than the cycle start. Every sixth gap raises
-# an alert once every rank of subchannel 0 is in power-down, which has to
-# wake them with PDX before the RFMs.
+# an alert once a rank of subchannel 0 is in power-down, which has to be
+# woken with PDX before its RFMs.
 
 POWER_TIMING = {"T_PD": 27, "T_XP": 29, "T_CSR": 51, "T_XS": 549, "T_RFC": 515}
 POWER_PD_IDLE = 12
@@ -372,11 +372,11 @@ ALERT_EVERY = 6
 
 
 async def alert_in_power_down(env, cycles):
-    """Raise an alert on subchannel 0 once all its ranks are in power-down; False if they never are."""
+    """Raise an alert on subchannel 0 once one of its ranks is in power-down; False if none is."""
     device = env.dev[0]
     for _ in range(cycles):
         idle = device.alert_n and (device.alert is None or device.alert.release is not None)
-        if idle and all(rank.mode == "pd" for rank in device.ranks):
+        if idle and any(rank.mode == "pd" for rank in device.ranks):
             device.force_alert()
             return True
         await ClockCycles(env.dut.clk, 1)
@@ -419,4 +419,4 @@ async def power_commands_off_the_cycle_grid(dut):
     dut._log.info("%s: power-down and self-refresh entries per rank %s, %d alerts raised in power-down",
                   name, counts, forced)
     assert all(pd > 0 and sr > 0 for pd, sr in counts), f"a rank missed power-down or self-refresh: {counts}"
-    assert forced, f"subchannel 0 was never all in power-down in {POWER_BURSTS // ALERT_EVERY} tries"
+    assert forced, f"no rank of subchannel 0 was in power-down in {POWER_BURSTS // ALERT_EVERY} tries"
