@@ -256,10 +256,10 @@ top-level test.
        ``T_PD`` 27, ``T_XP`` 29, ``T_CSR`` 51, ``T_XS`` 549 and ``T_RFC``
        515 tCK, then 120 bursts of one to four random reads and writes from
        a random port with gaps of 1 to 30, 30 to 180 or 200 to 700 cycles.
-       In every sixth gap an alert is raised as soon as every rank of
+       In every sixth gap an alert is raised as soon as a rank of
        subchannel 0 is in power-down.
      - every rank enters power-down and self-refresh, at least one alert
-       finds subchannel 0 in power-down, every alert is recovered,
+       finds a rank of subchannel 0 in power-down, every alert is recovered,
        device-model checks (PDX before any other command to a rank in
        power-down) and data through the model
 
