@@ -41,6 +41,11 @@ BUILD_ARGS = [
 # because they are half of the C++ and never run long.
 MAKE_OPT = ["OPT_FAST=-O1", "OPT_GLOBAL=-O1", "OPT_SLOW=-O0"]
 
+# ccache, where installed, lets a rebuild of a slightly changed design (a
+# mutant) compile only the C++ files that changed
+OBJCACHE = ["OBJCACHE=ccache"] if shutil.which("ccache") else []
+os.environ.setdefault("CCACHE_DIR", str(BUILD / "ccache"))
+
 
 class Runner(Verilator):
     """The cocotb Verilator runner with our optimization levels and a shared runtime.
@@ -53,10 +58,19 @@ class Runner(Verilator):
 
     def _build_command(self):
         commands = super()._build_command()
-        make = commands[-1]
+        verilate, make = commands
+
+        # Verilator writes the source names into the C++ it generates. Without
+        # coverage we name them relative to the build folder, so that two
+        # copies of the repository give the same C++ and ccache can share it.
+        # The coverage report needs the full names.
+        if not COVERAGE:
+            sources = {str(source.value) for source in self._sources}
+            verilate[:] = [os.path.relpath(arg, self.build_dir) if arg in sources else arg for arg in verilate]
+
         jobs = make.index("-j") + 1
         make[jobs] = str(min(int(make[jobs]), CORES))
-        make += MAKE_OPT
+        make += MAKE_OPT + OBJCACHE
         return commands
 
     def _execute_cmds(self, cmds, cwd, stdout=None):

@@ -8,13 +8,15 @@ import shutil
 import signal
 import subprocess
 import sys
+import threading
 import time
 import xml.etree.ElementTree as ElementTree
-from concurrent.futures import ThreadPoolExecutor
+from concurrent.futures import ThreadPoolExecutor, as_completed
 from pathlib import Path
 
 REPO = Path(__file__).resolve().parents[2]
 TABLE = REPO / "dv" / "mutants" / "mutants.tsv"
+DURATIONS = REPO / "dv" / "tests" / "durations.txt"
 COLUMNS = ["id", "unit", "file", "line", "class", "operator", "old", "new", "test", "waived"]
 MAX_WAIVED = 2
 COPY_SKIP = {"build", ".venv", ".git", ".pytest_cache", "__pycache__"}
@@ -77,6 +79,8 @@ def run_pytest(work, test, timeout, log, first_failure_ends=False):
     env["PYTHONDONTWRITEBYTECODE"] = "1"
     env.setdefault("VT_JOBS", "2")
     env["VT_COVERAGE"] = "0"
+    # One compiler cache for every copy, filled by the baselines
+    env.setdefault("CCACHE_DIR", str(work.parent / "ccache"))
     # One failing cocotb test is a kill, so a mutant's run ends there. cocotb
     # scores the tests it then leaves out as failed after the real one.
     if first_failure_ends:
@@ -87,13 +91,22 @@ def run_pytest(work, test, timeout, log, first_failure_ends=False):
     with open(log, "w") as out:
         process = subprocess.Popen(command, cwd=work, env=env, stdout=out,
                                    stderr=subprocess.STDOUT, start_new_session=True)
-        try:
-            code = process.wait(timeout=timeout)
-        except subprocess.TimeoutExpired:
+        # We reap the process ourselves for the CPU time of its whole tree
+        expired = threading.Event()
+
+        def expire():
+            expired.set()
             os.killpg(process.pid, signal.SIGKILL)
-            process.wait()
-            return "time-out", f"over {timeout} s"
-    return classify(code, work / "build" / "sim", Path(log).read_text(errors="replace"))
+
+        timer = threading.Timer(timeout, expire)
+        timer.start()
+        _, status, usage = os.wait4(process.pid, 0)
+        timer.cancel()
+        process.returncode = os.waitstatus_to_exitcode(status)
+    cpu = usage.ru_utime + usage.ru_stime
+    if expired.is_set():
+        return "time-out", f"over {timeout} s", cpu
+    return (*classify(process.returncode, work / "build" / "sim", Path(log).read_text(errors="replace")), cpu)
 
 
 def result_files(sim_build):
@@ -164,25 +177,35 @@ def baseline(snap, build, test, timeout, keep):
     work = build / name
     prepare(snap, work)
     start = time.monotonic()
-    status, detail = run_pytest(work, test, timeout, build / "logs" / f"{name}.log")
+    status, detail, cpu = run_pytest(work, test, timeout, build / "logs" / f"{name}.log")
     if not keep:
         shutil.rmtree(work, ignore_errors=True)
-    return test, status, detail, time.monotonic() - start
+    return test, status, detail, (time.monotonic() - start, cpu)
 
 
 def mutant(snap, build, row, timeout, keep, base):
     start = time.monotonic()
-    if base[row["test"]] != "survived":
-        return row, "not run", f"test {plain(base[row['test']])} without the mutant", 0.0
+    if base != "survived":
+        return row, "not run", f"test {plain(base)} without the mutant", (0.0, 0.0)
     work = build / row["id"]
     if not prepare(snap, work, row):
         shutil.rmtree(work, ignore_errors=True)
-        return row, "line gone", f"{row['file']}:{row['line']} differs from the old text", 0.0
-    status, detail = run_pytest(work, row["test"], timeout, build / "logs" / f"{row['id']}.log",
-                                first_failure_ends=True)
+        return row, "line gone", f"{row['file']}:{row['line']} differs from the old text", (0.0, 0.0)
+    status, detail, cpu = run_pytest(work, row["test"], timeout, build / "logs" / f"{row['id']}.log",
+                                     first_failure_ends=True)
     if not keep:
         shutil.rmtree(work, ignore_errors=True)
-    return row, status, detail, time.monotonic() - start
+    return row, status, detail, (time.monotonic() - start, cpu)
+
+
+def read_durations():
+    """Seconds per pytest item of the last full run, for the order of the runs."""
+    seconds = {}
+    if DURATIONS.exists():
+        for text in DURATIONS.read_text().splitlines():
+            value, _, nodeid = text.partition(" ")
+            seconds[nodeid] = float(value)
+    return seconds
 
 
 def plain(status):
@@ -223,20 +246,26 @@ def main():
     (build / "logs").mkdir(parents=True, exist_ok=True)
     snap = snapshot(build / "snapshot")
 
-    # Each test must pass unmutated before a failure can count as a kill
-    tests = sorted({row["test"] for row in selected})
+    # Each test must pass unmutated before a failure can count as a kill.
+    # The mutants of a test are queued as soon as its baseline is done, which
+    # has also filled the compiler cache they build from. The longest
+    # baselines start first.
+    durations = read_durations()
+    tests = sorted({row["test"] for row in selected}, key=lambda test: -durations.get(test, 0.0))
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        bases = list(pool.map(lambda t: baseline(snap, build, t, args.timeout, args.keep), tests))
-    base = {test: status for test, status, _, _ in bases}
-    for test, status, detail, seconds in bases:
-        print(f"baseline {test}: {plain(status)} {detail} ({seconds:.0f} s)", flush=True)
-
-    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(mutant, snap, build, row, args.timeout, args.keep, base) for row in selected]
+        bases = [pool.submit(baseline, snap, build, test, args.timeout, args.keep) for test in tests]
+        futures = {}
+        for done in as_completed(bases):
+            test, status, detail, (wall, cpu) = done.result()
+            print(f"baseline {test}: {plain(status)} {detail} ({wall:.0f} s, {cpu:.0f} CPU s)", flush=True)
+            for row in selected:
+                if row["test"] == test:
+                    futures[row["id"]] = pool.submit(mutant, snap, build, row, args.timeout, args.keep, status)
         results = []
-        for future in futures:
+        for future in (futures[row["id"]] for row in selected):
             row, status, detail, seconds = future.result()
-            print(f"{row['id']} {row['unit']} {row['operator']}: {status} {detail}", flush=True)
+            print(f"{row['id']} {row['unit']} {row['operator']}: {status} {detail} "
+                  f"({seconds[0]:.0f} s, {seconds[1]:.0f} CPU s)", flush=True)
             results.append((row, status, detail, seconds))
 
     # A waiver excuses only a run that completed and survived. A row whose
@@ -244,13 +273,13 @@ def main():
     failing = [row["id"] for row, status, _, _ in results
                if status != "killed" and not (row["waived"] and status == "survived")]
     lines = [
-        markdown_row(["id", "unit", "class", "operator", "test", "result", "detail", "seconds"]),
-        markdown_row(["---"] * 8),
+        markdown_row(["id", "unit", "class", "operator", "test", "result", "detail", "seconds", "CPU seconds"]),
+        markdown_row(["---"] * 9),
     ]
-    for row, status, detail, seconds in results:
+    for row, status, detail, (wall, cpu) in results:
         shown = f"{status} (waived: {row['waived']})" if row["waived"] and status == "survived" else status
         lines.append(markdown_row([row["id"], row["unit"], row["class"], row["operator"], row["test"],
-                                   shown, detail, f"{seconds:.0f}"]))
+                                   shown, detail, f"{wall:.0f}", f"{cpu:.0f}"]))
     killed = sum(status == "killed" for _, status, _, _ in results)
     summary = f"{killed} of {len(results)} mutants killed"
     if failing:
