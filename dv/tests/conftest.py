@@ -3,6 +3,7 @@
 import os
 import shutil
 import sys
+from itertools import zip_longest
 from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
@@ -53,11 +54,13 @@ def pytest_collection_modifyitems(config, items):
     # The first item of a build compiles it and the workers that get the
     # build's other items wait for that. Both top-level builds start at once,
     # the unit benches fill the other workers meanwhile, longest first, and
-    # the top-level cases of both builds follow, longest first.
+    # the top-level cases of both builds follow, longest first. The first
+    # items alternate between the builds, so that two workers (a 2-core
+    # machine) compile both builds rather than wait on the large one.
     top = [item for item in simulations if "test_top[" in item.nodeid]
-    first = []
-    for build in ("large", "small"):
-        first += sorted((item for item in top if f"top/{build}/" in item.nodeid), key=duration, reverse=True)[:2]
+    heads = [sorted((item for item in top if f"top/{build}/" in item.nodeid), key=duration, reverse=True)[:2]
+             for build in ("large", "small")]
+    first = [item for pair in zip_longest(*heads) for item in pair if item is not None]
     units = sorted((item for item in simulations if item not in top), key=duration, reverse=True)
     cases = sorted((item for item in top if item not in first), key=duration, reverse=True)
     items[:] = first + units + cases + rest
