@@ -1,7 +1,8 @@
 """Profile of one top-level case over a bounded number of clk cycles.
 
-Usage from dv/: python -m common.vt_profile <build> <module> <case> [cycles]
+Usage from dv/: python -m common.vt_profile <build> <module> <case> [cycles] [--plain]
 The cProfile statistics of the Python side land in the run folder as cocotb.pstat.
+With --plain the case runs without cProfile, for perf or a CPU time.
 """
 
 import importlib
@@ -28,20 +29,24 @@ async def bounded_case(dut):
 
 
 def main():
-    from common.vt_sim import BUILD, run
+    from common.vt_sim import BUILD, cpu_seconds, run
     from tests.top.test_top import BUILD_ARGS, sources
 
-    build, module, case = sys.argv[1:4]
-    cycles = sys.argv[4] if len(sys.argv) > 4 else "20000"
+    plain = "--plain" in sys.argv
+    arguments = [argument for argument in sys.argv[1:] if argument != "--plain"]
+    build, module, case = arguments[:3]
+    cycles = arguments[3] if len(arguments) > 3 else "20000"
     start = time.monotonic()
+    environment = {"VT_CASE_MODULE": module, "VT_CASE": case, "VT_CASE_CYCLES": cycles}
+    if not plain:
+        environment["COCOTB_ENABLE_PROFILING"] = "1"
+    stats = Path(BUILD / f"top_{build}" / "run_bounded_case" / "cocotb.pstat")
+    stats.unlink(missing_ok=True)
     try:
         run(f"top_{build}", f"vt_dmc_{build}", sources(build), "common.vt_profile", testcase="bounded_case",
-            build_args=BUILD_ARGS,
-            extra_env={"COCOTB_ENABLE_PROFILING": "1", "VT_CASE_MODULE": module, "VT_CASE": case,
-                       "VT_CASE_CYCLES": cycles})
+            build_args=BUILD_ARGS, extra_env=environment)
     finally:
-        print(f"wall {time.monotonic() - start:.1f} s")
-        stats = Path(BUILD / f"top_{build}" / "run_bounded_case" / "cocotb.pstat")
+        print(f"wall {time.monotonic() - start:.1f} s, CPU {cpu_seconds():.1f} s")
         if stats.exists():
             profile = pstats.Stats(str(stats))
             print(f"python {profile.total_tt:.1f} s")
