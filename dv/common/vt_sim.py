@@ -41,9 +41,10 @@ BUILD_ARGS = [
 # because they are half of the C++ and never run long.
 MAKE_OPT = ["OPT_FAST=-O1", "OPT_GLOBAL=-O1", "OPT_SLOW=-O0"]
 
-# ccache, where installed, lets a rebuild of a slightly changed design (a
-# mutant) compile only the C++ files that changed
-OBJCACHE = ["OBJCACHE=ccache"] if shutil.which("ccache") else []
+# ccache, where installed, lets a mutant build compile only the C++ files its
+# change touches. Coverage builds are compiled once per run, and ccache would
+# only add its own few percent to them.
+OBJCACHE = ["OBJCACHE=ccache"] if shutil.which("ccache") and not COVERAGE else []
 os.environ.setdefault("CCACHE_DIR", str(BUILD / "ccache"))
 
 
