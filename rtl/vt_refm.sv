@@ -50,8 +50,13 @@ module vt_refm
   // POSTPONE less a margin, never below one owed refresh
   function automatic logic signed [DEBT_W-1:0] postpone_less(logic [DEBT_W-1:0] postpone,
                                                              logic [DEBT_W-1:0] margin);
-    if (postpone > margin) return postpone - margin;
-    return DEBT_W'(1);
+    logic signed [DEBT_W-1:0] limit;
+    if (postpone > margin) begin
+      limit = postpone - margin;
+    end else begin
+      limit = DEBT_W'(1);
+    end
+    return limit;
   endfunction
 
   typedef enum logic [1:0] {

@@ -33,17 +33,19 @@ package vt_tcheck_pkg;
 
   // Rank-level slot of a row command (ACT and PRE are per bank)
   function automatic vt_rank_cmd_e rank_cmd_of_row(vt_row_cmd_e cmd, logic [BA_W-1:0] bank);
+    vt_rank_cmd_e kind;
     case (cmd)
-      ROW_PREAB: return RK_PREAB;
-      ROW_REFAB: return RK_REFAB;
-      ROW_REFSB: return refsb_cmd(bank);
-      ROW_RFMAB: return RK_RFMAB;
-      ROW_MRW:   return RK_MRW;
-      ROW_PDE:   return RK_PDE;
-      ROW_PDX:   return RK_PDX;
-      ROW_SRE:   return RK_SRE;
-      default:   return RK_SRX;
+      ROW_PREAB: kind = RK_PREAB;
+      ROW_REFAB: kind = RK_REFAB;
+      ROW_REFSB: kind = refsb_cmd(bank);
+      ROW_RFMAB: kind = RK_RFMAB;
+      ROW_MRW:   kind = RK_MRW;
+      ROW_PDE:   kind = RK_PDE;
+      ROW_PDX:   kind = RK_PDX;
+      ROW_SRE:   kind = RK_SRE;
+      default:   kind = RK_SRX;
     endcase
+    return kind;
   endfunction
 
   function automatic logic row_is_bank_cmd(vt_row_cmd_e cmd);
@@ -67,15 +69,23 @@ package vt_tcheck_pkg;
     logic [PHASE_W:0] col_start;
     logic overlap;
     logic same_bank;
-    if (!row.valid || !col.valid) return 1'b1;
+    logic legal;
     row_start = {1'b0, row.phase};
     col_start = {1'b0, col.phase};
     overlap   = (row_start < col_start + COL_LEN) && (col_start < row_start + row_len(row.cmd));
     same_bank = row.rank == col.rank && row.bg == col.bg && row.bank == col.bank;
-    if (overlap) return 1'b0;
-    if (row.rank == col.rank && !row_is_bank_cmd(row.cmd)) return 1'b0;
-    if (row.cmd == ROW_PRE && same_bank) return 1'b0;
-    return 1'b1;
+    if (!row.valid || !col.valid) begin
+      legal = 1'b1;
+    end else if (overlap) begin
+      legal = 1'b0;
+    end else if (row.rank == col.rank && !row_is_bank_cmd(row.cmd)) begin
+      legal = 1'b0;
+    end else if (row.cmd == ROW_PRE && same_bank) begin
+      legal = 1'b0;
+    end else begin
+      legal = 1'b1;
+    end
+    return legal;
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
@@ -118,19 +128,23 @@ package vt_tcheck_pkg;
 
   // Power-down and self-refresh state after a row command to the rank
   function automatic logic pd_after(logic pd, vt_row_cmd_e cmd);
+    logic state;
     case (cmd)
-      ROW_PDE: return 1'b1;
-      ROW_PDX: return 1'b0;
-      default: return pd;
+      ROW_PDE: state = 1'b1;
+      ROW_PDX: state = 1'b0;
+      default: state = pd;
     endcase
+    return state;
   endfunction
 
   function automatic logic sr_after(logic sr, vt_row_cmd_e cmd);
+    logic state;
     case (cmd)
-      ROW_SRE: return 1'b1;
-      ROW_SRX: return 1'b0;
-      default: return sr;
+      ROW_SRE: state = 1'b1;
+      ROW_SRX: state = 1'b0;
+      default: state = sr;
     endcase
+    return state;
   endfunction
 
   // Column-to-column rule; MRR counts as a read to bank group 0
@@ -155,14 +169,16 @@ package vt_tcheck_pkg;
 
   // Rules a row command sets for every command of its rank
   function automatic logic [TCK_W-1:0] rank_any(vt_timing_t t, vt_row_cmd_e cmd, logic with_mrd);
+    logic [TCK_W-1:0] rule;
     case (cmd)
-      ROW_REFAB: return t.t_rfc;
-      ROW_RFMAB: return t.t_rfm;
-      ROW_PDX:   return t.t_xp;
-      ROW_SRX:   return t.t_xs;
-      ROW_MRW:   return with_mrd ? t.t_mrd : '0;
-      default:   return '0;
+      ROW_REFAB: rule = t.t_rfc;
+      ROW_RFMAB: rule = t.t_rfm;
+      ROW_PDX:   rule = t.t_xp;
+      ROW_SRX:   rule = t.t_xs;
+      ROW_MRW:   rule = with_mrd ? t.t_mrd : '0;
+      default:   rule = '0;
     endcase
+    return rule;
   endfunction
 
   // Row command to a bank command of the same rank; rc_rrd is the larger of
@@ -170,61 +186,73 @@ package vt_tcheck_pkg;
   function automatic logic [TCK_W-1:0] row_rule_bank(vt_timing_t t, logic [TCK_W-1:0] rc_rrd,
                                                      vt_class_e cls, vt_row_cmd_e cmd, logic same_bg,
                                                      logic same_bank, logic same_idx);
+    logic [TCK_W-1:0] rule;
     case (cmd)
       ROW_ACT: begin
         case (cls)
-          CLS_ACT: return same_bank ? rc_rrd : same_bg ? t.t_rrd_l : t.t_rrd_s;
-          CLS_PRE: return same_bank ? t.t_ras : '0;
-          default: return same_bank ? t.t_rcd : '0;
+          CLS_ACT: rule = same_bank ? rc_rrd : same_bg ? t.t_rrd_l : t.t_rrd_s;
+          CLS_PRE: rule = same_bank ? t.t_ras : '0;
+          default: rule = same_bank ? t.t_rcd : '0;
         endcase
       end
-      ROW_PRE:   return (cls == CLS_ACT && same_bank) ? t.t_rp : '0;
-      ROW_PREAB: return (cls == CLS_ACT) ? t.t_rp : '0;
-      ROW_REFSB: return (cls == CLS_ACT && same_idx) ? t.t_rfcsb : '0;
-      default:   return rank_any(t, cmd, 1'b1);
+      ROW_PRE:   rule = (cls == CLS_ACT && same_bank) ? t.t_rp : '0;
+      ROW_PREAB: rule = (cls == CLS_ACT) ? t.t_rp : '0;
+      ROW_REFSB: rule = (cls == CLS_ACT && same_idx) ? t.t_rfcsb : '0;
+      default:   rule = rank_any(t, cmd, 1'b1);
     endcase
+    return rule;
   endfunction
 
   // Column command to a bank command
   function automatic logic [TCK_W-1:0] col_rule_bank(vt_timing_t t, vt_class_e cls, vt_col_cmd_e cmd,
                                                      logic same_rank, logic same_bg, logic same_bank);
+    logic [TCK_W-1:0] rule;
     case (cls)
-      CLS_RD:  return col_gap_rule(t, cmd == COL_WR, 1'b0, same_rank, same_bg);
-      CLS_WR:  return col_gap_rule(t, cmd == COL_WR, 1'b1, same_rank, same_bg);
-      CLS_PRE: return !same_bank ? '0 : (cmd == COL_RD) ? t.t_rtp : (cmd == COL_WR) ? t.t_wrp : '0;
-      default: return '0;
+      CLS_RD:  rule = col_gap_rule(t, cmd == COL_WR, 1'b0, same_rank, same_bg);
+      CLS_WR:  rule = col_gap_rule(t, cmd == COL_WR, 1'b1, same_rank, same_bg);
+      CLS_PRE: rule = !same_bank ? '0 : (cmd == COL_RD) ? t.t_rtp : (cmd == COL_WR) ? t.t_wrp : '0;
+      default: rule = '0;
     endcase
+    return rule;
   endfunction
 
   // Row command to a rank-level command of the same rank
   function automatic logic [TCK_W-1:0] row_rule_rank(vt_timing_t t, vt_rank_cmd_e kind, vt_row_cmd_e cmd,
                                                      logic [BA_W-1:0] bank);
     logic pre_any;
+    logic [TCK_W-1:0] rule;
     pre_any = cmd == ROW_PRE || cmd == ROW_PREAB;
     case (kind)
-      RK_PREAB: return (cmd == ROW_ACT) ? t.t_ras : rank_any(t, cmd, 1'b1);
-      RK_REFAB, RK_RFMAB, RK_PDE, RK_SRE: return pre_any ? t.t_rp : rank_any(t, cmd, 1'b1);
+      RK_PREAB: rule = (cmd == ROW_ACT) ? t.t_ras : rank_any(t, cmd, 1'b1);
+      RK_REFAB, RK_RFMAB, RK_PDE, RK_SRE: rule = pre_any ? t.t_rp : rank_any(t, cmd, 1'b1);
       RK_REFSB0, RK_REFSB1, RK_REFSB2, RK_REFSB3: begin
-        if (cmd == ROW_PREAB || (cmd == ROW_PRE && refsb_cmd(bank) == kind)) return t.t_rp;
-        if (cmd == ROW_REFSB) return t.t_rfcsb;
-        return rank_any(t, cmd, 1'b1);
+        if (cmd == ROW_PREAB || (cmd == ROW_PRE && refsb_cmd(bank) == kind)) begin
+          rule = t.t_rp;
+        end else if (cmd == ROW_REFSB) begin
+          rule = t.t_rfcsb;
+        end else begin
+          rule = rank_any(t, cmd, 1'b1);
+        end
       end
-      RK_MRW: return pre_any ? t.t_rp : (cmd == ROW_MRW) ? t.t_mrw : rank_any(t, cmd, 1'b0);
-      RK_MRR: return (cmd == ROW_MRW) ? t.t_mrw : rank_any(t, cmd, 1'b0);
-      RK_PDX: return (cmd == ROW_PDE) ? t.t_pd : rank_any(t, cmd, 1'b1);
-      RK_SRX: return (cmd == ROW_SRE) ? t.t_csr : rank_any(t, cmd, 1'b1);
-      default: return '0;
+      RK_MRW: rule = pre_any ? t.t_rp : (cmd == ROW_MRW) ? t.t_mrw : rank_any(t, cmd, 1'b0);
+      RK_MRR: rule = (cmd == ROW_MRW) ? t.t_mrw : rank_any(t, cmd, 1'b0);
+      RK_PDX: rule = (cmd == ROW_PDE) ? t.t_pd : rank_any(t, cmd, 1'b1);
+      RK_SRX: rule = (cmd == ROW_SRE) ? t.t_csr : rank_any(t, cmd, 1'b1);
+      default: rule = '0;
     endcase
+    return rule;
   endfunction
 
   // Column command to a rank-level command
   function automatic logic [TCK_W-1:0] col_rule_rank(vt_timing_t t, vt_rank_cmd_e kind, vt_col_cmd_e cmd,
                                                      logic same_rank, logic bg_zero);
+    logic [TCK_W-1:0] rule;
     case (kind)
-      RK_PREAB: return !same_rank ? '0 : (cmd == COL_RD) ? t.t_rtp : (cmd == COL_WR) ? t.t_wrp : '0;
-      RK_MRR:   return col_gap_rule(t, cmd == COL_WR, 1'b0, same_rank, bg_zero);
-      default:  return '0;
+      RK_PREAB: rule = !same_rank ? '0 : (cmd == COL_RD) ? t.t_rtp : (cmd == COL_WR) ? t.t_wrp : '0;
+      RK_MRR:   rule = col_gap_rule(t, cmd == COL_WR, 1'b0, same_rank, bg_zero);
+      default:  rule = '0;
     endcase
+    return rule;
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
@@ -269,8 +297,13 @@ package vt_tcheck_pkg;
   // once, cut to a cap
   // verilator lint_off UNUSEDSIGNAL
   function automatic logic [TCK_W-1:0] rc_rrd_rule(vt_timing_t t, logic [TCK_W-1:0] cap);
-    if (t.t_rc > t.t_rrd_l) return (t.t_rc > cap) ? cap : t.t_rc;
-    return (t.t_rrd_l > cap) ? cap : t.t_rrd_l;
+    logic [TCK_W-1:0] rule;
+    if (t.t_rc > t.t_rrd_l) begin
+      rule = (t.t_rc > cap) ? cap : t.t_rc;
+    end else begin
+      rule = (t.t_rrd_l > cap) ? cap : t.t_rrd_l;
+    end
+    return rule;
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 

@@ -281,11 +281,18 @@ module vt_txq
   function automatic logic next_hit(logic hit, logic [RANK_W-1:0] rank, logic [BG_W-1:0] bg,
                                     logic [BA_W-1:0] bank, logic [ROW_W-1:0] row);
     logic same_bank;
+    logic hit_after;
     same_bank = bank_index(rank, bg, bank) == row_bank;
-    if (row_act && same_bank) return row == sched.row_issued.addr;
-    if (row_pre && same_bank) return 1'b0;
-    if (row_preab && rank == sched.row_issued.rank) return 1'b0;
-    return hit;
+    if (row_act && same_bank) begin
+      hit_after = row == sched.row_issued.addr;
+    end else if (row_pre && same_bank) begin
+      hit_after = 1'b0;
+    end else if (row_preab && rank == sched.row_issued.rank) begin
+      hit_after = 1'b0;
+    end else begin
+      hit_after = hit;
+    end
+    return hit_after;
   endfunction
 
   // Priority inheritance along a line's chain: the predecessor of a
