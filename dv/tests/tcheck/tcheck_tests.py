@@ -6,7 +6,7 @@ from dataclasses import replace
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import FallingEdge, RisingEdge
+from cocotb.triggers import FallingEdge, RisingEdge, Timer
 
 from timing_model import (BANK_GROUPS, BANKS_PER_GROUP, BANKS_PER_RANK, COL_CODES, PHASES, RANK_CMDS,
                           RESET_TIMING, ROW_CODES, TIMING_FIELDS, Cmd, TimingModel, pack_timing, pair_legal)
@@ -352,6 +352,33 @@ async def boundary_sweep(dut):
             await FallingEdge(dut.clk)
             bench.model.end_cycle(bench.cycle)
             bench.cycle += 1
+
+
+@cocotb.test()
+async def pair_rules(dut):
+    """pair_ok against the same-cycle rules, for a pair that breaks each rule and for legal ones.
+    Each pair is driven just after a falling edge and withdrawn before the rising edge, so
+    nothing is issued and the bound checker, which samples at the rising edge, sees no pair."""
+    ranks = int(os.environ.get("VT_RANKS", "2"))
+    bench = Bench(dut, ranks, RESET_TIMING, 13)
+    await bench.start()
+    pairs = [
+        (Cmd("ACT", 0, 1, 2, time=3), Cmd("RD", 0, 0, 0, time=4)),
+        (Cmd("MRW", 0, time=6), Cmd("WR", ranks - 1, 2, 1, time=0)),
+        (Cmd("REFAB", 0, time=0), Cmd("RD", 0, 2, 1, time=4)),
+        (Cmd("PDX", 0, time=0), Cmd("MRR", 0, time=2)),
+        (Cmd("PRE", 0, 1, 2, time=0), Cmd("WR", 0, 1, 2, time=4)),
+        (Cmd("PRE", 0, 1, 2, time=0), Cmd("WR", 0, 1, 3, time=4)),
+        (Cmd("ACT", 0, 1, 2, time=0), Cmd("RD", 0, 1, 2, time=2)),
+        (Cmd("REFAB", ranks - 1, time=0), Cmd("RD", 0, 2, 1, time=4)),
+    ]
+    for row, col in pairs:
+        bench.drive(row, col)
+        await Timer(500, unit="ps")
+        expected = pair_legal(row, col)
+        assert int(dut.pair_ok.value) == int(expected), f"{row} with {col}: legal is {expected}"
+        bench.idle()
+        await FallingEdge(dut.clk)
 
 
 @cocotb.test()
