@@ -275,3 +275,29 @@ async def scrub_write_back_orders_later_write(dut):
     await bench.step(col=read)
     await idle(bench, 2)
     bench.check(not bench.outstanding(), "accesses left over")
+
+
+@cocotb.test()
+async def entries_age_past_cap(dut):
+    """A read and a write left waiting are marked aged once they are older than AGE_CAP and
+    WR_AGE_CAP, and stay aged while they wait."""
+    cap = 6
+    bench = TxqBench(dut, seed=SEED)
+    await bench.start(age_cap=cap, wr_age_cap=cap)
+    read = await bench.step(admit=(READ, LINE_A))
+    write = await bench.step(admit=(FULL, LINE_D, 1))
+    # The cap gives no exact cycle, so two cycles either side are left open
+    for age in range(1, cap + 6):
+        await bench.step()
+        for op in (read, write):
+            aged = bench.entry(op).aged
+            if age < cap - 2:
+                bench.check(not aged, f"{op} aged after {age} cycles, cap {cap}")
+            elif age > cap + 2:
+                bench.check(aged, f"{op} not aged after {age} cycles, cap {cap}")
+    await open_row(bench, LINE_A)
+    await open_row(bench, LINE_D)
+    await bench.step(col=read)
+    await bench.step(col=write)
+    await idle(bench, bench.wrlat + 1)
+    bench.check(not bench.outstanding(), "accesses left over")
