@@ -19,7 +19,9 @@ CLK_NS = 2.5
 PCLK_NS = 7.3
 PHASES = 8
 ACTGOV_LATENCY = 4
-ROW_REFAB, ROW_RFMAB, ROW_MRW, COL_MRR = 3, 5, 6, 2
+ROW_REFAB, ROW_REFSB, ROW_RFMAB, ROW_MRW = 3, 4, 5, 6
+ROW_PDE, ROW_PDX, ROW_SRE, ROW_SRX = 7, 8, 9, 10
+COL_MRR = 2
 TBL_MRW, TBL_MRR, TBL_WAIT, TBL_END = 0, 1, 2, 3
 INT_ECC_CE, INT_ECC_UE, INT_ABO, INT_ALERT_STUCK, INT_INIT_DONE, INT_COMMIT_DONE = (1 << b for b in range(6))
 
@@ -314,6 +316,46 @@ async def access_rules(dut):
     await bench.write(HDR.VT_CAPACITY, 1000)
     await bench.clk_cycles(3)
     assert int(dut.cfg_capacity_mb.value) == 1000
+
+
+@cocotb.test()
+async def safe_registers(dut):
+    """The timing-safe registers and slot table reset, keep only their fields and obey byte strobes."""
+    bench = Bench(dut, seed=17)
+    await bench.start()
+    rng = bench.rng
+    slot_mask = 0x7 | 0x3 << 4 | 0x7 << 8 | 1 << 12
+    regs = {HDR.VT_SAFE_FRAME: (HDR.VT_SAFE_FRAME_RESET, 0x00FF00FF),
+            HDR.VT_SAFE_LEAD: (HDR.VT_SAFE_LEAD_RESET, 0xFF),
+            HDR.VT_SAFE_REF_WIN: (HDR.VT_SAFE_REF_WIN_RESET, 0xFFFFFFFF),
+            HDR.VT_SAFE_RFM_WIN: (HDR.VT_SAFE_RFM_WIN_RESET, 0xFFFFFFFF)}
+    slots = [HDR.value(f"VT_SAFE_SLOT({s})") for s in rng.sample(range(HDR.VT_SAFE_SLOTS), 6)]
+    regs.update({offset: (0, slot_mask) for offset in slots})
+
+    def data_for(offset):
+        # A slot's owner and rank stay inside the build, so any mix of bytes is a slot in use
+        if offset not in slots:
+            return rng.getrandbits(32)
+        fields = (rng.randrange(CFG["ports"]) | rng.randrange(4) << 4 | rng.randrange(8) << 8
+                  | rng.randrange(CFG["ranks"]) << 12)
+        return fields | (rng.getrandbits(32) & ~slot_mask)
+
+    expected = {}
+    for offset, (reset, mask) in regs.items():
+        assert await bench.read(offset) == reset, f"{offset:#x} resets to {reset:#x}"
+        data = data_for(offset)
+        await bench.write(offset, data)
+        expected[offset] = data & mask
+    for offset, (_, mask) in regs.items():
+        value = await bench.read(offset)
+        assert value == expected[offset], f"{offset:#x}: {value:#x}, expected {expected[offset]:#x}"
+        data = data_for(offset)
+        strb = rng.randint(1, 14)
+        await bench.write(offset, data, strb=strb)
+        byte_mask = sum(0xFF << 8 * b for b in range(4) if strb >> b & 1)
+        want = (expected[offset] & ~(byte_mask & mask)) | (data & byte_mask & mask)
+        value = await bench.read(offset)
+        assert value == want, f"{offset:#x} strobe {strb:#x}: {value:#x}, expected {want:#x}"
 
 
 @cocotb.test()
@@ -638,6 +680,41 @@ async def commit_waits_for_rank_commands(dut):
                 break
             await RisingEdge(dut.clk)
         assert bench.timing_changes, "commit never applied"
+        issued_at = bench.injected[0][0]
+        need = max(live[name], new)
+        applied_at = bench.timing_changes[0][0]
+        assert applied_at - issued_at >= need / PHASES * CLK_NS, \
+            f"trial {trial}: applied {applied_at - issued_at} ns after the command, {name} is {need} tCK"
+        assert timing_fields(bench.timing_changes[0][1])[[n for n, _ in TIMING].index(name)] == new
+        await bench.clk_cycles(2)
+        assert await bench.read(HDR.VT_TIMING_COMMIT) == 0
+        live[name] = new
+
+
+@cocotb.test()
+async def commit_waits_for_power_commands(dut):
+    """A REFsb, PDE, PDX, SRE or SRX issued as the commit claims the ranks holds the new set back
+    for its own time under the larger of the old and new value."""
+    bench = Bench(dut, seed=16)
+    await bench.start()
+    live = {name: reset for name, reset in TIMING}
+    trials = ((ROW_REFSB, "T_RFCSB"), (ROW_PDE, "T_PD"), (ROW_PDX, "T_XP"), (ROW_SRE, "T_CSR"),
+              (ROW_SRX, "T_XS"))
+    for trial, (cmd, name) in enumerate(trials):
+        # Longer than T_RP + T_RFC, so the command and not the settle wait decides
+        new = 1200 + 8 * trial
+        await bench.write(HDR.value("VT_" + name), new)
+        bench.timing_changes.clear()
+        bench.injected.clear()
+        await bench.write(HDR.VT_TIMING_COMMIT, HDR.VT_TIMING_COMMIT_COMMIT)
+        while int(dut.tbl_block_act.value) == 0:
+            await RisingEdge(dut.clk)
+        bench.inject.append((trial % CFG["subch"], cmd, trial % CFG["ranks"]))
+        for _ in range(4000):
+            if bench.timing_changes:
+                break
+            await RisingEdge(dut.clk)
+        assert bench.timing_changes, f"trial {trial}: commit never applied"
         issued_at = bench.injected[0][0]
         need = max(live[name], new)
         applied_at = bench.timing_changes[0][0]
