@@ -18,7 +18,8 @@ NUM_RANKS = int(os.environ.get("TB_RANKS", "2"))
 
 CFG_PORTS = ("refsb_mode", "pd_en", "sr_en", "rfm_count", "alert_lat", "ref_postpone",
              "ref_pullin", "abo_drain_cyc", "abo_stuck_cyc", "pd_idle_cyc", "sr_idle_cyc",
-             "t_refi_cyc", "t_refisb_cyc", "t_rfm", "t_rp", "t_wrp")
+             "t_refi_cyc", "t_refisb_cyc", "t_rfm", "t_rp", "t_wrp", "cadence_cyc", "safe_lead",
+             "ref_offset", "ref_len", "rfm_offset", "rfm_len")
 
 
 def bits(value, n):
@@ -53,6 +54,9 @@ class Bench:
         self.commit_hold = 0
         # Bank indices per rank where a latency-class read waits
         self.lat_wait = [[0] * 4 for _ in range(self.n)]
+        # Timing-safe mode state and the frame start pulse
+        self.safe_state = 0
+        self.safe_start = 0
 
     async def start(self):
         dut = self.dut
@@ -61,6 +65,8 @@ class Bench:
         dut.rst_n.value = 0
         dut.enable.value = 0
         dut.alert_n.value = 1
+        dut.safe_state.value = 0
+        dut.safe_start.value = 0
         self.drive_cfg()
         self.drive_sched(None)
         for _ in range(4):
@@ -127,6 +133,7 @@ class Bench:
             alert_stuck=v("alert_stuck"), abo_event=v("abo_event"),
             ref_debt=[(v("ref_debt") >> (4 * r)) & 0xF for r in range(n)],
             pd_state=bits(v("pd_state"), n), sr_state=bits(v("sr_state"), n),
+            window_open=v("window_open"), window_err=v("window_err"),
             commit_hold=self.commit_hold,
         )
 
@@ -245,6 +252,8 @@ class Bench:
             self.drive_cfg()
         self.dut.enable.value = self.enable
         self.dut.alert_n.value = self.alert_n
+        self.dut.safe_state.value = self.safe_state
+        self.dut.safe_start.value = self.safe_start
         self.drive_sched(issue)
         await ReadOnly()
         out = self.sample()

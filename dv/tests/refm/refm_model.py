@@ -59,6 +59,12 @@ class Cfg:
     t_xs: int = 544
     t_pd: int = 24
     t_csr: int = 48
+    cadence_cyc: int = 1560
+    safe_lead: int = 40
+    ref_offset: int = 64
+    ref_len: int = 128
+    rfm_offset: int = 352
+    rfm_len: int = 400
 
     @property
     def rfm_num(self):

@@ -3,7 +3,7 @@
 import cocotb
 
 from tests.refm.refm_bench import Bench
-from tests.refm.refm_model import ROW, Cfg, cycles
+from tests.refm.refm_model import ABO_WINDOW_CYC, ROW, Cfg, cycles
 
 
 async def started(dut, seed=1, **cfg):
@@ -225,6 +225,32 @@ async def mode_change_postpone_one_idle(dut):
     for r in range(bench.n):
         assert len(bench.model.switches[r]) == 4, bench.model.switches
     assert max(bench.model.stats.max_debt) == 1
+    bench.check()
+
+
+@cocotb.test()
+async def mode_change_late_refsb(dut):
+    """A pulled-in REFsb picked before the change to REFab and issued after the rank has
+    switched pays nothing."""
+    bench = await started(dut, seed=65, refsb_mode=1, ref_pullin=2, t_refisb_cyc=100)
+    model = bench.model
+    await wait_for(bench, lambda: bench.prev is not None and bench.prev["ref_req_valid"]
+                   and bench.prev["ref_req_cmd"] == ROW["REFSB"], 400, "a REFsb request")
+    rank, bank = bench.prev["ref_req_rank"], bench.prev["ref_req_bank"]
+    scheduler = bench.decide
+    bench.decide = lambda: None
+    switches = len(model.switches[rank])
+    bench.set_cfg(refsb_mode=0)
+    await wait_for(bench, lambda: len(model.switches[rank]) > switches, 20, "the switch")
+    debt = model.debt[rank]
+    bench.force_row(ROW["REFSB"], rank, bank)
+    await bench.step()
+    bench.decide = scheduler
+    await bench.step()
+    issued = [c for c, x, r in bench.issued if x == ROW["REFSB"] and r == rank]
+    assert issued and issued[-1] > model.switches[rank][-1], (issued, model.switches[rank])
+    assert model.debt[rank] == debt, (debt, model.debt)
+    await bench.run(200)
     bench.check()
 
 
@@ -739,6 +765,26 @@ async def abo_drain_window(dut):
     assert 0 < bench.model.stats.drains[1] <= cfg.drain_bound, (bench.model.stats.drains, cfg.drain_bound)
 
 
+@cocotb.test()
+async def abo_drain_short(dut):
+    """ABO_DRAIN 1 lets columns go in the alert cycle only, and a T_WRP so long that the close
+    alone fills the window lets none go."""
+    bench = await started(dut, seed=28, abo_drain_cyc=1)
+    set_demand(bench, 1)
+    expected = []
+    for drain, t_wrp in ((1, 90), (500, 440)):
+        bench.set_cfg(abo_drain_cyc=drain, t_wrp=t_wrp)
+        await bench.run(30)
+        cfg = bench.cfg
+        limit = ABO_WINDOW_CYC - cfg.alert_lat - cycles(cfg.t_wrp) - cycles(cfg.t_rp) - 5
+        expected.append(max(0, min(drain, limit)))
+        await alert_pulse(bench)
+    await bench.run(20)
+    bench.check()
+    assert expected == [1, 0], expected
+    assert bench.model.stats.drains == expected, bench.model.stats.drains
+
+
 # REFsb catch-up after an alert
 
 
@@ -1070,6 +1116,25 @@ async def commit_holds_power_entry(dut):
 
 
 @cocotb.test()
+async def commit_holds_power_down(dut):
+    """Closed ranks in power-down stay there through a commit, traffic or not, and leave for
+    the traffic after it."""
+    bench = await started(dut, seed=45, pd_en=1, pd_idle_cyc=32, t_refi_cyc=600, ref_pullin=1)
+    await wait_for(bench, lambda: all(bench.pd), 3000, "power-down")
+    assert all(bench.closed)
+    bench.commit_hold = 1
+    start = bench.cycle
+    await bench.run(10)
+    set_demand(bench, 1)
+    await bench.run(commit_cycles(bench.cfg))
+    assert bench.count(ROW["PDX"], since=start) == 0, bench.issued[-6:]
+    assert all(bench.pd)
+    bench.commit_hold = 0
+    await wait_for(bench, lambda: not any(bench.pd), 200, "PDX after the commit")
+    bench.check()
+
+
+@cocotb.test()
 async def commit_holds_self_refresh(dut):
     """Ranks in self-refresh stay there through a commit, traffic or not, and leave after it."""
     bench = await started(dut, seed=44, sr_en=1, pd_en=1, pd_idle_cyc=20, sr_idle_cyc=300,
@@ -1091,3 +1156,86 @@ async def commit_holds_self_refresh(dut):
         refs = [c for c, x, rr in bench.issued if x == ROW["REFAB"] and rr == r and c > srx]
         assert refs, f"no refresh after SRX on rank {r}"
     bench.check()
+
+
+# Timing-safe windows
+
+SAFE_ENTERING, SAFE_ON = 1, 2
+
+
+async def safe_run(bench, cycles):
+    """Enter the mode, start a frame and run; returns the cycle of tau 0 and the CONFIG_ERR
+    pulses. The model does not follow the windows, which own the refresh request in the mode."""
+    bench.model.step = lambda *args: None
+    bench.safe_state = SAFE_ENTERING
+    await bench.run(5)
+    bench.safe_state = SAFE_ON
+    bench.safe_start = 1
+    start = bench.cycle
+    await bench.step()
+    bench.safe_start = 0
+    errors = 0
+    for _ in range(cycles):
+        out = await bench.step()
+        errors += out["window_err"]
+    return start, errors
+
+
+async def safe_leave(bench):
+    bench.safe_state = 0
+    await wait_for(bench, lambda: not bench.prev["window_open"], 1000, "the last window to close")
+    await bench.run(10)
+
+
+def refreshes_since(bench, start):
+    return [(c - start, x, r) for c, x, r in bench.issued
+            if c > start and x in (ROW["REFAB"], ROW["RFMAB"])]
+
+
+@cocotb.test()
+async def safe_windows(dut):
+    """Each REF window issues one REFab per rank, lower rank first, and each RFM window
+    RFM_COUNT RFMab per rank with the ranks interleaved, all from W + LEAD to W + LENGTH.
+    No other refresh goes and no CONFIG_ERR is raised. The second frame opens its first REF
+    window two cycles after the frame start."""
+    bench = await started(dut, seed=70, rfm_count=1, t_refi_cyc=600, cadence_cyc=1200, safe_lead=40,
+                          ref_offset=40, ref_len=128, rfm_offset=180, rfm_len=360)
+    await bench.run(50)
+    cfg = bench.cfg
+    for offset in (40, 2):
+        bench.set_cfg(ref_offset=offset)
+        await bench.run(2)
+        start, errors = await safe_run(bench, 1220)
+        ranks = list(range(bench.n))
+        windows = [(offset + n * cfg.t_refi_cyc, cfg.ref_len, ROW["REFAB"], ranks) for n in range(2)]
+        windows.append((cfg.rfm_offset, cfg.rfm_len, ROW["RFMAB"], ranks * cfg.rfm_num))
+        issued = refreshes_since(bench, start)
+        for opens, length, cmd, order in windows:
+            inside = [(tau, x, r) for tau, x, r in issued if opens + cfg.safe_lead <= tau < opens + length]
+            assert [x for _, x, _ in inside] == [cmd] * len(order), (opens, inside)
+            assert [r for _, _, r in inside] == order, (opens, inside)
+        assert len(issued) == sum(len(order) for *_, order in windows), issued
+        assert errors == 0
+        await safe_leave(bench)
+
+
+@cocotb.test()
+async def safe_window_errors(dut):
+    """A REF and an RFM window due together open one after the other and set CONFIG_ERR,
+    and so does a REF window too short for its REFabs, which stays open until they are issued."""
+    bench = await started(dut, seed=71, rfm_count=0, t_refi_cyc=600, cadence_cyc=1200, safe_lead=40,
+                          ref_offset=40, ref_len=128, rfm_offset=40, rfm_len=240)
+    await bench.run(50)
+    start, errors = await safe_run(bench, 500)
+    issued = refreshes_since(bench, start)
+    assert errors >= 1
+    assert [x for _, x, _ in issued] == [ROW["REFAB"]] * bench.n + [ROW["RFMAB"]] * bench.n, issued
+    await safe_leave(bench)
+
+    bench.set_cfg(ref_len=50, rfm_offset=180)
+    await bench.run(50)
+    start, errors = await safe_run(bench, 150)
+    issued = refreshes_since(bench, start)
+    assert errors >= 1
+    assert [(x, r) for _, x, r in issued] == [(ROW["REFAB"], r) for r in range(bench.n)], issued
+    await safe_leave(bench)

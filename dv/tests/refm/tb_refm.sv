@@ -26,6 +26,18 @@ module tb_refm
     input logic [TCK_W-1:0] t_rfm,
     input logic [TCK_W-1:0] t_rp,
     input logic [TCK_W-1:0] t_wrp,
+    input logic [CYC_W-1:0] cadence_cyc,
+    input logic [      7:0] safe_lead,
+    input logic [CYC_W-1:0] ref_offset,
+    input logic [CYC_W-1:0] ref_len,
+    input logic [CYC_W-1:0] rfm_offset,
+    input logic [CYC_W-1:0] rfm_len,
+
+    // Timing-safe mode sequencer side
+    input  logic [1:0] safe_state,
+    input  logic       safe_start,
+    output logic       window_open,
+    output logic       window_err,
 
     // Scheduler side
     input logic                   row_valid,
@@ -93,6 +105,12 @@ module tb_refm
     cfg.timing.t_rfm        = t_rfm;
     cfg.timing.t_rp         = t_rp;
     cfg.timing.t_wrp        = t_wrp;
+    cfg.cadence_cyc         = cadence_cyc;
+    cfg.safe.lead           = safe_lead;
+    cfg.safe.ref_offset     = ref_offset;
+    cfg.safe.ref_len        = ref_len;
+    cfg.safe.rfm_offset     = rfm_offset;
+    cfg.safe.rfm_len        = rfm_len;
   end
 
   // Scheduler side of the interface
@@ -114,12 +132,13 @@ module tb_refm
   assign maint.tbl_close     = {NUM_RANKS{commit_hold}};
   assign maint.commit_hold   = commit_hold;
 
-  // Timing-safe mode stays off in these tests
   vt_safe_if #(.NUM_RANKS(NUM_RANKS)) safe ();
 
-  assign safe.state = SAFE_OFF;
-  assign safe.start = 1'b0;
+  assign safe.state   = vt_safe_state_e'(safe_state);
+  assign safe.start   = safe_start;
   assign safe.zq_busy = 1'b0;
+  assign window_open  = safe.window_open;
+  assign window_err   = safe.window_err;
 
   vt_refm #(
       .NUM_RANKS(NUM_RANKS)
