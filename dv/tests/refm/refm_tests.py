@@ -1,5 +1,7 @@
 """vt_refm and vt_pwr tests against the refresh, ABO and power model."""
 
+import os
+
 import cocotb
 
 from tests.refm.refm_bench import Bench
@@ -1238,4 +1240,37 @@ async def safe_window_errors(dut):
     issued = refreshes_since(bench, start)
     assert errors >= 1
     assert [(x, r) for _, x, r in issued] == [(ROW["REFAB"], r) for r in range(bench.n)], issued
+    await safe_leave(bench)
+
+
+# Known failure: with two ranks the alert's RFMs wait on rank 0, whose window RFMab runs,
+# and rank 1 misses its first RFM. The bound checker stops the run at that point, so the case
+# runs only in a build without it (test_refm_alert_in_window).
+@cocotb.test(expect_fail=True, skip=os.environ.get("TB_REFM_CHECKER", "1") != "0")
+async def safe_alert_during_window_rfm(dut):
+    """An alert seen while an RFM window's RFMab runs on rank 0 keeps ACTs to that rank blocked
+    until the RFMab's T_RFM has elapsed, and every other rank takes its first RFM within 180 ns
+    of the alert at the device."""
+    bench = await started(dut, seed=72, rfm_count=1, t_refi_cyc=600, cadence_cyc=1200, safe_lead=40,
+                          ref_offset=40, ref_len=128, rfm_offset=180, rfm_len=360)
+    await bench.run(50)
+    start, _ = await safe_run(bench, 0)
+    await wait_for(bench, lambda: bench.count(ROW["RFMAB"], 0, since=start) > 0, 400, "the window's RFMab")
+    running = max(c for c, x, r in bench.issued if x == ROW["RFMAB"] and r == 0)
+    bench.alert_n = 0
+    alert = bench.cycle
+    deadline = alert - bench.cfg.alert_lat + ABO_WINDOW_CYC
+    await bench.run(4)
+    bench.alert_n = 1
+    blocked_until = None
+    for _ in range(600):
+        await bench.step()
+        if blocked_until is None and not bench.prev["abo_block_act"][0]:
+            blocked_until = bench.cycle - 1
+    assert blocked_until is not None, "ACTs still blocked 600 cycles after the alert"
+    assert blocked_until >= running + cycles(bench.cfg.t_rfm), (running, blocked_until)
+    for r in range(1, bench.n):
+        first = min((c for c, x, rr in bench.issued if x == ROW["RFMAB"] and rr == r and c >= alert),
+                    default=None)
+        assert first is not None and first <= deadline, f"rank {r} first RFM at {first}, deadline {deadline}"
     await safe_leave(bench)
