@@ -69,8 +69,10 @@ class Runner(Verilator):
             sources = {str(source.value) for source in self._sources}
             verilate[:] = [os.path.relpath(arg, self.build_dir) if arg in sources else arg for arg in verilate]
 
+        # Make gets one job per core we may use. cocotb caps it at four,
+        # which would leave most of the large build's twelve groups queued.
         jobs = make.index("-j") + 1
-        make[jobs] = str(min(int(make[jobs]), CORES))
+        make[jobs] = str(CORES)
         make += MAKE_OPT + OBJCACHE
         return commands
 

@@ -44,8 +44,8 @@ def cocotb_cases(module):
 
 # The testbench reaches only the top-level ports, so the rest of the design
 # stays private and Verilator can optimize it. The model code is compiled in
-# four parts at once because the large build is the first thing its cases wait for.
-BUILD_ARGS = ["--no-public-flat-rw", str(REPO / "dv" / "common" / "vt_top.vlt"), "--output-groups", "4"]
+# twelve parts at once because the large build is the first thing its cases wait for.
+BUILD_ARGS = ["--no-public-flat-rw", str(REPO / "dv" / "common" / "vt_top.vlt"), "--output-groups", "12"]
 
 
 def sources(build):
