@@ -68,6 +68,7 @@ class QueueModel:
         self.issued = []
         self.row_log = []
         self.rng = random.Random(1)
+        self.fixed_cache = {}
 
     # Queue contents
     def entries(self):
@@ -117,68 +118,121 @@ class QueueModel:
 
     # Interface vectors, as vt_txq drives them this cycle
     def vectors(self):
-        v = {}
+        rq, wq = self.fixed("rq"), self.fixed("wq")
+        cycle = self.cycle
+        rq_entries, wq_entries = rq["entries"], wq["entries"]
 
-        def pack(items, width=1):
-            value = 0
-            for i, item in enumerate(items):
-                value |= (int(item) & ((1 << width) - 1)) << (i * width)
-            return value
-
-        rq, wq = self.rq, self.wq
-        v["rq_valid"] = pack(e is not None for e in rq)
-        v["rq_blocked"] = pack(e is not None and self.blocked(e) for e in rq)
-        v["rq_row_hit"] = pack(e is not None and self.row_hit(e) for e in rq)
-        v["rq_addr"] = pack((e.packed_addr() if e else 0 for e in rq), ADDR_W)
-        v["rq_port"] = pack((e.port if e else 0 for e in rq), 3)
-        v["rq_lat"] = pack(e is not None and e.lat for e in rq)
-        v["rq_aged"] = pack(e is not None and self.cycle - e.born >= self.age_cap for e in rq)
-        v["rq_pred_wq"] = pack(e is not None and e.pred is not None and not e.pred.done and e.pred.write for e in rq)
+        # Read queue
+        blocked = hit = aged = pred_wq = 0
+        for i, e in rq_entries:
+            bit = 1 << i
+            p = e.pred
+            if p is not None and not p.done:
+                blocked |= bit
+                if p.write:
+                    pred_wq |= bit
+            if self.open.get((e.rank, e.bg, e.bank)) == e.row:
+                hit |= bit
+            if cycle - e.born >= self.age_cap:
+                aged |= bit
         promoted = set()
-        for w in wq:
-            p = w.pred if w is not None else None
+        for _, w in wq_entries:
+            p = w.pred
             while p is not None and not p.done:
                 if not p.write:
                     promoted.add(p.uid)
                     break
                 p = p.pred
         # The read predecessors of a latency-class read are promoted along its chain
-        for r in rq:
-            p = r.pred if r is not None and r.lat else None
+        for _, r in rq_entries:
+            p = r.pred if r.lat else None
             while p is not None and not p.done:
                 if not p.write:
                     promoted.add(p.uid)
                 p = p.pred
-        v["rq_promote"] = pack(e is not None and e.uid in promoted for e in rq)
-        v["rq_tag"] = pack((e.tag if e else 0 for e in rq), 6)
-        v["rq_older"] = self.older(rq)
-        v["wq_valid"] = pack(e is not None for e in wq)
-        v["wq_blocked"] = pack(e is not None and self.blocked(e) for e in wq)
-        v["wq_row_hit"] = pack(e is not None and self.row_hit(e) for e in wq)
-        v["wq_addr"] = pack((e.packed_addr() if e else 0 for e in wq), ADDR_W)
-        v["wq_port"] = pack((e.port if e else 0 for e in wq), 3)
-        v["wq_scrub"] = pack(e is not None and e.scrub for e in wq)
-        v["wq_aged"] = pack(e is not None and self.cycle - e.born >= self.wr_age_cap for e in wq)
-        v["wq_need_rmw_rd"] = pack(e is not None and e.rmw and not e.rmw_read_done for e in wq)
-        v["wq_wr_ready"] = pack(e is not None and (not e.rmw or (e.rmw_read_done and e.merge_left == 0))
-                                for e in wq)
-        v["wq_waits_on_read"] = pack(e is not None and self.waits_on_read(e) for e in wq)
-        readers = [self.waiting_reader(e) if e is not None else None for e in wq]
-        v["wq_promote"] = pack(r is not None for r in readers)
-        v["wq_promote_port"] = pack((r.port if r is not None else 0 for r in readers), 3)
-        v["wq_older"] = self.older(wq)
+        promote = 0
+        for i, e in rq_entries:
+            if e.uid in promoted:
+                promote |= 1 << i
+        v = {"rq_valid": rq["valid"], "rq_blocked": blocked, "rq_row_hit": hit, "rq_addr": rq["addr"],
+             "rq_port": rq["port"], "rq_lat": rq["flag"], "rq_aged": aged, "rq_pred_wq": pred_wq,
+             "rq_promote": promote, "rq_tag": rq["tag"], "rq_older": rq["older"]}
+
+        # Write queue
+        readers = {}
+        for _, r in rq_entries:
+            if r.pred is not None:
+                best = readers.get(id(r.pred))
+                if best is None or r.uid < best.uid:
+                    readers[id(r.pred)] = r
+        blocked = hit = aged = need_rmw_rd = wr_ready = waits = promote = promote_port = 0
+        for i, e in wq_entries:
+            bit = 1 << i
+            p = e.pred
+            if p is not None and not p.done:
+                blocked |= bit
+            if self.open.get((e.rank, e.bg, e.bank)) == e.row:
+                hit |= bit
+            if cycle - e.born >= self.wr_age_cap:
+                aged |= bit
+            if e.rmw and not e.rmw_read_done:
+                need_rmw_rd |= bit
+            if not e.rmw or (e.rmw_read_done and e.merge_left == 0):
+                wr_ready |= bit
+            while p is not None and not p.done:
+                if not p.write:
+                    waits |= bit
+                    break
+                p = p.pred
+            reader = readers.get(id(e))
+            if reader is not None:
+                promote |= bit
+                promote_port |= (reader.port & 7) << (3 * i)
+        v.update({"wq_valid": wq["valid"], "wq_blocked": blocked, "wq_row_hit": hit, "wq_addr": wq["addr"],
+                  "wq_port": wq["port"], "wq_scrub": wq["flag"], "wq_aged": aged, "wq_need_rmw_rd": need_rmw_rd,
+                  "wq_wr_ready": wr_ready, "wq_waits_on_read": waits, "wq_promote": promote,
+                  "wq_promote_port": promote_port, "wq_older": wq["older"]})
         return v
+
+    def fixed(self, name):
+        """Vectors of the fields an entry keeps from insert to issue.
+
+        Only slots whose uid changed are packed again. This relies on nothing
+        writing an entry's address, port, tag, lat or scrub after insert().
+        """
+        queue = getattr(self, name)
+        uids = [-1 if e is None else e.uid for e in queue]
+        cache = self.fixed_cache.get(name)
+        if cache is None:
+            cache = dict(uids=[-1] * len(queue), entries=[], valid=0, addr=0, port=0, tag=0, flag=0, older=0)
+            self.fixed_cache[name] = cache
+        if uids == cache["uids"]:
+            return cache
+
+        for i, e in enumerate(queue):
+            if uids[i] == cache["uids"][i]:
+                continue
+            if e is None:
+                values = (0, 0, 0, 0, 0)
+            else:
+                values = (1, e.packed_addr(), e.port, e.tag, e.scrub if e.write else e.lat)
+            for field, width, value in zip(("valid", "addr", "port", "tag", "flag"), (1, ADDR_W, 3, 6, 1), values):
+                mask = (1 << width) - 1
+                cache[field] = cache[field] & ~(mask << (i * width)) | (int(value) & mask) << (i * width)
+
+        cache["uids"] = uids
+        cache["entries"] = [(i, e) for i, e in enumerate(queue) if e is not None]
+        cache["older"] = self.older(queue)
+        return cache
 
     @staticmethod
     def older(queue):
         n = len(queue)
         value = 0
-        for i, a in enumerate(queue):
-            if a is None:
-                continue
-            for j, b in enumerate(queue):
-                if b is not None and a.uid < b.uid:
-                    value |= 1 << (i * n + j)
+        younger = 0
+        for _, i in sorted(((e.uid, i) for i, e in enumerate(queue) if e is not None), reverse=True):
+            value |= younger << (i * n)
+            younger |= 1 << i
         return value
 
     # Slot commands of this cycle
