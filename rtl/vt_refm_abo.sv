@@ -60,6 +60,8 @@ module vt_refm_abo
   logic          [RFM_WAIT_W-1:0]                 rfm_wait;
   logic          [ NUM_RANKS-1:0][RFM_LEFT_W-1:0] rfm_left;
   logic          [ NUM_RANKS-1:0]                 rfm_ready;
+  logic          [ NUM_RANKS-1:0]                 first_ready;
+  logic          [ NUM_RANKS-1:0]                 rfm_pick;
   logic          [    RANK_W-1:0]                 prefer;
   logic          [    RANK_W-1:0]                 target;
   logic          [RFM_LEFT_W-1:0]                 rfm_num;
@@ -290,16 +292,21 @@ module vt_refm_abo
     end
   end
 
-  // RFM target: the preferred rank unless it is still waking or done
+  // RFM target: the preferred rank unless it is still waking or done. Ranks
+  // still owed their first RFM go ahead of the rest. A rank whose RFMab was
+  // running at the alert would otherwise take the request and hold it for the
+  // rest of its tRFM, and the other ranks would miss the 180 ns window.
   always_comb begin
     for (int r = 0; r < NUM_RANKS; r++) begin
       rfm_ready[r] = rfm_left[r] != '0 && !power_down[r] && !self_refresh[r] &&
           !rfm_issued_rank[r] && !ref_first[r] && !(ref_critical[r] && !first_pending[r]);
     end
-    target = prefer;
-    if (!rfm_ready[prefer]) begin
+    first_ready = rfm_ready & first_pending;
+    rfm_pick    = (first_ready != '0) ? first_ready : rfm_ready;
+    target      = prefer;
+    if (!rfm_pick[prefer]) begin
       for (int r = 0; r < NUM_RANKS; r++) begin
-        if (rfm_ready[r]) target = RANK_W'(r);
+        if (rfm_pick[r]) target = RANK_W'(r);
       end
     end
   end

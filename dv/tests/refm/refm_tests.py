@@ -1,7 +1,5 @@
 """vt_refm and vt_pwr tests against the refresh, ABO and power model."""
 
-import os
-
 import cocotb
 
 from tests.refm.refm_bench import Bench
@@ -1243,10 +1241,7 @@ async def safe_window_errors(dut):
     await safe_leave(bench)
 
 
-# Known failure: with two ranks the alert's RFMs wait on rank 0, whose window RFMab runs,
-# and rank 1 misses its first RFM. The bound checker stops the run at that point, so the case
-# runs only in a build without it (test_refm_alert_in_window).
-@cocotb.test(expect_fail=True, skip=os.environ.get("TB_REFM_CHECKER", "1") != "0")
+@cocotb.test()
 async def safe_alert_during_window_rfm(dut):
     """An alert seen while an RFM window's RFMab runs on rank 0 keeps ACTs to that rank blocked
     until the RFMab's T_RFM has elapsed, and every other rank takes its first RFM within 180 ns

@@ -23,11 +23,3 @@ SOURCES = [
 def test_refm(ranks):
     run(f"refm_r{ranks}", "tb_refm", SOURCES, "tests.refm.refm_tests",
         parameters={"NUM_RANKS": ranks}, extra_env={"TB_RANKS": str(ranks)})
-
-
-def test_refm_alert_in_window():
-    """The known failure of an alert during a window's RFMab, two ranks, without the bound
-    checker that would stop the run before the case reports."""
-    sources = [source for source in SOURCES if source.name != "vt_refm_chk.sv"]
-    run("refm_alert_r2", "tb_refm", sources, "tests.refm.refm_tests", testcase="safe_alert_during_window_rfm",
-        parameters={"NUM_RANKS": 2}, extra_env={"TB_RANKS": "2", "TB_REFM_CHECKER": "0"})
