@@ -112,6 +112,10 @@ module vt_refm
   logic          [NUM_RANKS-1:0]             abo_close;
   logic          [NUM_RANKS-1:0]             refresh_hold;
   logic          [NUM_RANKS-1:0]             first_hold;
+  // verilator lint_off UNUSEDSIGNAL
+  // Only the pick between two ranks reads it
+  logic          [NUM_RANKS-1:0]             refresh_first;
+  // verilator lint_on UNUSEDSIGNAL
   logic          [NUM_RANKS-1:0]             alert_hold;
   logic                                      alert_stop;
   logic          [NUM_RANKS-1:0]             served;
@@ -289,6 +293,9 @@ module vt_refm
   // A refresh issued in this cycle drops the request, and the other rank's
   // request follows a cycle later. row_issued then only gates the request
   // and stays off the pick, the rank and the command type.
+  // A refresh that a new alert puts ahead of a rank's first RFM goes first.
+  // The other rank may want one too while still in the tRFM of its last RFM,
+  // and waiting for it would push the first RFM past the 180 ns window.
   assign req_rank = pick;
 
   if (NUM_RANKS == 1) begin : g_pick_one
@@ -298,6 +305,8 @@ module vt_refm
     logic [RANK_W-1:0] prefer;
     logic [RANK_W-1:0] other;
     logic              prefer_first;
+    logic [       1:0] ahead;
+    logic              take_other;
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
@@ -309,7 +318,9 @@ module vt_refm
 
     assign other        = prefer ^ 1'b1;
     assign prefer_first = rank_class[prefer] >= rank_class[other];
-    assign pick         = (ready[other] && !(ready[prefer] && prefer_first)) ? other : prefer;
+    assign ahead        = ready & refresh_first;
+    assign take_other   = (ahead != '0) ? !ahead[prefer] : ready[other] && !(ready[prefer] && prefer_first);
+    assign pick         = take_other ? other : prefer;
     assign req_valid    = |want && !refresh_now;
   end
   assign req_urgent = req_valid && rank_class[req_rank] == CLASS_URGENT;
@@ -376,37 +387,38 @@ module vt_refm
   vt_refm_abo #(
       .NUM_RANKS(NUM_RANKS)
   ) u_abo (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .enable      (enable),
-      .alert_n     (alert_n),
-      .drain_len   (drain_len),
-      .stuck_cyc   (cfg.abo_stuck_cyc),
-      .t_rfm       (cfg.timing.t_rfm),
-      .t_rfc       (cfg.timing.t_rfc),
-      .t_rfcsb     (cfg.timing.t_rfcsb),
-      .rfm_count   (cfg.rfm_count),
-      .power_down  (power_down),
-      .self_refresh(self_refresh),
-      .refresh_due (refresh_due_served),
-      .critical    (critical),
-      .ref_critical(ref_critical),
-      .rfm_issued  (maint.row_issued.valid && maint.row_issued.cmd == ROW_RFMAB),
-      .refab_issued(refab_issued),
-      .refsb_issued(maint.row_issued.valid && maint.row_issued.cmd == ROW_REFSB),
-      .issued_rank (maint.row_issued.rank),
-      .issued_phase(maint.row_issued.phase),
-      .abo_req     (maint.abo_req),
-      .active      (abo_active),
-      .gate        (abo_gate),
-      .close       (abo_close),
-      .col_allow   (maint.abo_col_allow),
-      .refresh_hold(refresh_hold),
-      .first_hold  (first_hold),
-      .alert_hold  (alert_hold),
-      .served      (served),
-      .alert_stuck (alert_stuck),
-      .abo_event   (abo_event)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .enable       (enable),
+      .alert_n      (alert_n),
+      .drain_len    (drain_len),
+      .stuck_cyc    (cfg.abo_stuck_cyc),
+      .t_rfm        (cfg.timing.t_rfm),
+      .t_rfc        (cfg.timing.t_rfc),
+      .t_rfcsb      (cfg.timing.t_rfcsb),
+      .rfm_count    (cfg.rfm_count),
+      .power_down   (power_down),
+      .self_refresh (self_refresh),
+      .refresh_due  (refresh_due_served),
+      .critical     (critical),
+      .ref_critical (ref_critical),
+      .rfm_issued   (maint.row_issued.valid && maint.row_issued.cmd == ROW_RFMAB),
+      .refab_issued (refab_issued),
+      .refsb_issued (maint.row_issued.valid && maint.row_issued.cmd == ROW_REFSB),
+      .issued_rank  (maint.row_issued.rank),
+      .issued_phase (maint.row_issued.phase),
+      .abo_req      (maint.abo_req),
+      .active       (abo_active),
+      .gate         (abo_gate),
+      .close        (abo_close),
+      .col_allow    (maint.abo_col_allow),
+      .refresh_hold (refresh_hold),
+      .first_hold   (first_hold),
+      .refresh_first(refresh_first),
+      .alert_hold   (alert_hold),
+      .served       (served),
+      .alert_stuck  (alert_stuck),
+      .abo_event    (abo_event)
   );
 
   assign maint.abo_block_act = {NUM_RANKS{abo_gate}};

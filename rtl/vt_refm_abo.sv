@@ -38,6 +38,7 @@ module vt_refm_abo
     output logic                          col_allow,
     output logic          [NUM_RANKS-1:0] refresh_hold,
     output logic          [NUM_RANKS-1:0] first_hold,
+    output logic          [NUM_RANKS-1:0] refresh_first,
     output logic          [NUM_RANKS-1:0] alert_hold,
     output logic          [NUM_RANKS-1:0] served,
     output logic                          alert_stuck,
@@ -336,5 +337,7 @@ module vt_refm_abo
           first_hold[r];
     end
   end
+
+  assign refresh_first = ref_first & first_pending;
 
 endmodule
