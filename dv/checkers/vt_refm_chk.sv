@@ -52,6 +52,7 @@ module vt_refm_chk
   logic [ NUM_RANKS-1:0][    LEFT_W-1:0] rfm_seen;
   logic [ NUM_RANKS-1:0][    LEFT_W-1:0] rfm_seen_next;
   logic [ NUM_RANKS-1:0]                 rank_done;
+  logic [ NUM_RANKS-1:0][    LEFT_W-1:0] rfm_owed;
   logic [    LEFT_W-1:0]                 rfm_num;
   logic                                  gate_needed;
   logic                                  gate_ok;
@@ -181,12 +182,14 @@ module vt_refm_chk
   // entered self-refresh during the RFMs can end them without an RFM, and one
   // whose SRE was already picked leaves the model's count before the
   // sequencer's). The cadence RFMs of timing-safe mode fall outside the count.
+  // An RFMab beyond the count, which only a window can issue, leaves nothing owed.
   always_comb begin
     owed_ok    = 1'b1;
     running_ok = 1'b1;
     for (int r = 0; r < NUM_RANKS; r++) begin
+      rfm_owed[r] = (rfm_seen[r] >= rfm_num) ? '0 : rfm_num - rfm_seen[r];
       if (pending && served[r] && !sr_state[r] && !window_active &&
-          !(abo_served[r] && {1'b0, rfm_seen[r]} + {1'b0, abo_rfm_left[r]} == {1'b0, rfm_num})) begin
+          !(abo_served[r] && abo_rfm_left[r] == rfm_owed[r])) begin
         owed_ok = 1'b0;
       end
       if (run_left[r] != (abo_busy_rfm[r] ? abo_busy_left[r] : '0)) running_ok = 1'b0;

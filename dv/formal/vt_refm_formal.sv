@@ -1,4 +1,4 @@
-// Formal harness for vt_refm at the small build's size, vt_refm_chk bound
+// Formal harness for vt_refm with vt_refm_chk bound, one or two ranks
 module vt_refm_formal
   import vt_pkg::*;
 #(
@@ -20,7 +20,9 @@ module vt_refm_formal
     parameter int unsigned ABO_DRAIN = 8,
     parameter int unsigned ABO_STUCK = 4096,
     // Keep the device's refresh and RFM times between maintenance commands
-    parameter bit          DEVICE_TIMING = 1'b1
+    parameter bit          DEVICE_TIMING = 1'b1,
+    // Let the RFMab of a timing-safe RFM window go whenever the sequencer holds no refresh
+    parameter bit          CADENCE_RFM   = 1'b0
 ) (
     input logic       clk,
     input logic       rst_n,
@@ -138,23 +140,36 @@ module vt_refm_formal
 
   vt_maint_req_t abo_req_q;
   vt_maint_req_t ref_req_q;
+  logic hold_q;
   logic maint_cmd;
+  logic cadence_rfm;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       abo_req_q <= '0;
       ref_req_q <= '0;
+      hold_q    <= 1'b0;
     end else begin
       abo_req_q <= maint.abo_req;
       ref_req_q <= maint.ref_req;
+      hold_q    <= |u_refm.refresh_hold;
     end
   end
 
   assign maint_cmd = row_issued.cmd inside {ROW_REFAB, ROW_REFSB, ROW_RFMAB};
 
+  // The RFM window's request is gated by the sequencer's refresh holds, so
+  // its RFMab may meet an alert but never lands between an alert and a
+  // rank's first RFM. The window itself is left out, and its RFMab goes in
+  // any cycle after one without a hold, on any rank, except in the drain.
+  // The sequencer does not count an RFMab there, and vt_refm_chk exempts a
+  // running window from the RFM count, which this harness does not start.
+  assign cadence_rfm = CADENCE_RFM && enable && row_issued.cmd == ROW_RFMAB && !hold_q &&
+      u_refm.u_abo.state != 2'd1;
+
   always_comb begin
     if (row_issued.valid && maint_cmd) begin
-      assume (requested(abo_req_q, row_issued) || requested(ref_req_q, row_issued));
+      assume (requested(abo_req_q, row_issued) || requested(ref_req_q, row_issued) || cadence_rfm);
     end
     if (row_issued.valid) assume (int'(row_issued.rank) < NUM_RANKS);
   end
@@ -192,15 +207,30 @@ module vt_refm_formal
     if (DEVICE_TIMING && row_issued.valid && maint_cmd) assume (busy_left[row_issued.rank] == '0);
   end
 
+  // The sequencer keeps the same timers, which the induction cannot see on its own
+  f_busy_copy :
+  assert property (@(posedge clk) !rst_n || busy_left == u_refm.u_abo.busy_left);
+
   // Timing-safe mode stays off, so its windows never start. Stated for the
   // induction, which may otherwise start from a running window.
   f_safe_off :
   assert property (@(posedge clk) !rst_n || !u_refm.window_active);
 
-  // Every request is issued, and every close claim met, within SERVE cycles
+  // Every request is issued, and every close claim met, within SERVE cycles.
+  // Cycles in which device timing keeps the requested rank busy are not
+  // counted, because the scheduler cannot issue there.
   logic [WAIT_W-1:0] abo_wait;
   logic [WAIT_W-1:0] ref_wait;
   logic [NUM_RANKS-1:0][WAIT_W-1:0] close_wait;
+  logic abo_free;
+  logic ref_free;
+
+  function automatic logic rank_free(logic [RANK_W-1:0] rank);
+    return !DEVICE_TIMING || int'(rank) >= NUM_RANKS || busy_left[rank] == '0;
+  endfunction
+
+  assign abo_free = rank_free(maint.abo_req.rank);
+  assign ref_free = rank_free(maint.ref_req.rank);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -208,8 +238,8 @@ module vt_refm_formal
       ref_wait   <= '0;
       close_wait <= '0;
     end else begin
-      abo_wait <= maint.abo_req.valid ? abo_wait + 1'b1 : '0;
-      ref_wait <= maint.ref_req.valid ? ref_wait + 1'b1 : '0;
+      abo_wait <= maint.abo_req.valid ? abo_wait + WAIT_W'(abo_free) : '0;
+      ref_wait <= maint.ref_req.valid ? ref_wait + WAIT_W'(ref_free) : '0;
       for (int r = 0; r < NUM_RANKS; r++) begin
         close_wait[r] <= (maint.abo_close[r] || maint.ref_close[r]) && !rank_closed[r]
             ? close_wait[r] + 1'b1 : '0;
@@ -223,28 +253,94 @@ module vt_refm_formal
     for (int r = 0; r < NUM_RANKS; r++) assume (close_wait[r] < WAIT_W'(SERVE));
   end
 
+  // The drain length settles three cycles after reset, and the induction
+  // would otherwise start from any value
+  localparam int unsigned SPENT = (T_WRP + PHASES - 1) / PHASES + (T_RP + PHASES - 1) / PHASES +
+      ALERT_LAT + 5;
+  localparam int unsigned BUDGET = (SPENT >= 72) ? 0 : 72 - SPENT;
+  localparam int unsigned DRAIN = (ABO_DRAIN < BUDGET) ? ABO_DRAIN : BUDGET;
+
+  logic [1:0] settle_cyc;
+  logic       drain_set_ok;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) settle_cyc <= '0;
+    else if (settle_cyc != 2'd3) settle_cyc <= settle_cyc + 1'b1;
+  end
+
+  assign drain_set_ok = (settle_cyc < 2'd1 || 32'(u_refm.window_spent) == SPENT) &&
+      (settle_cyc < 2'd2 || u_refm.drain_budget == CYC_W'(BUDGET)) &&
+      (settle_cyc < 2'd3 || u_refm.drain_len == CYC_W'(DRAIN));
+
+  f_window_drain_len :
+  assert property (@(posedge clk) !rst_n || drain_set_ok);
+
   // Lemmas of the first-RFM window, which depend on SERVE and so hold in this
   // harness only. Until a rank's first RFM, the drain counts down with the
   // time since the alert, the RFM request is up from the end of the drain
   // (from the alert after a recovery), and a refresh taken first is requested
-  // from the alert. The request of the RFM can therefore start at most one
-  // refresh service after the drain.
-  logic [WAIT_W-1:0] first_since;
-  logic              first_open;
-  logic              drain_ok;
-  logic              rfm_ok;
-  logic              ref_ok;
+  // from the alert. A rank still waiting is never in a tRFM, and a refresh
+  // running on it holds the request for at most REF_BUSY cycles. Each rank
+  // ahead of it can take one more request and one more refresh service.
+  localparam int unsigned REF_MAX = (T_RFC > T_RFCSB) ? T_RFC : T_RFCSB;
+  localparam int unsigned REF_BUSY = (REF_MAX + 2 * PHASES - 2) / PHASES;
+  localparam int unsigned SUM_W = CYC_W + 2;
 
-  assign first_since = WAIT_W'(u_refm.u_vt_refm_chk.since_q);
-  assign first_open  = u_refm.u_vt_refm_chk.first_left[0];
-  assign drain_ok = !(first_open && u_refm.u_abo.state == 2'd1) ||
+  logic [    SUM_W-1:0] first_since;
+  logic [NUM_RANKS-1:0] first_open;
+  logic [    SUM_W-1:0] ref_busy_sum;
+  logic [    SUM_W-1:0] rfm_bound;
+  logic [    SUM_W-1:0] ref_bound;
+  logic [    SUM_W-1:0] ref_ahead;
+  logic                 drain_ok;
+  logic                 rfm_ok;
+  logic                 ref_ok;
+  logic                 busy_ok;
+  logic                 open_ok;
+
+  assign first_since = SUM_W'(u_refm.u_vt_refm_chk.since_q);
+  assign first_open  = u_refm.u_vt_refm_chk.first_left;
+  assign rfm_bound   = SUM_W'(u_refm.drain_len) + SUM_W'(NUM_RANKS * (SERVE + 1 + REF_BUSY) + 1) +
+      SUM_W'(abo_wait);
+
+  // Refreshes taken first go before any other, so each one already issued
+  // adds one service to the wait of the ranks left
+  always_comb begin
+    ref_ahead = SUM_W'(NUM_RANKS);
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      if (first_open[r] && u_refm.u_abo.ref_first[r]) ref_ahead -= 1'b1;
+    end
+    ref_bound = SUM_W'(ref_wait) + 1'b1 + ref_ahead * SUM_W'(SERVE + 1);
+  end
+
+  always_comb begin
+    ref_busy_sum = '0;
+    busy_ok      = 1'b1;
+    open_ok      = 1'b1;
+    ref_ok       = 1'b1;
+    rfm_ok       = 1'b1;
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      if (first_open[r] && !u_refm.u_abo.busy_rfm[r]) ref_busy_sum += SUM_W'(busy_left[r]);
+      if (!u_refm.u_abo.busy_rfm[r] && busy_left[r] > BUSY_W'(REF_BUSY)) busy_ok = 1'b0;
+      if (first_open[r] && u_refm.u_abo.busy_rfm[r] && busy_left[r] != '0) open_ok = 1'b0;
+      if (first_open[r] && u_refm.u_vt_refm_chk.rfm_seen[r] != '0) open_ok = 1'b0;
+      if (first_open[r] && u_refm.u_abo.ref_first[r] &&
+          !(u_refm.u_abo.state == 2'd2 && u_refm.critical[r] && busy_left[r] == '0 &&
+            first_since <= ref_bound)) begin
+        ref_ok = 1'b0;
+      end
+    end
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      if (first_open[r] && u_refm.u_abo.state == 2'd2 && !u_refm.u_abo.ref_first[r] &&
+          first_since + ref_busy_sum > rfm_bound) begin
+        rfm_ok = 1'b0;
+      end
+    end
+  end
+
+  assign drain_ok = !(|first_open && u_refm.u_abo.state == 2'd1) ||
       (CYC_W + 1)'(first_since) + (CYC_W + 1)'(u_refm.u_abo.drain_left) ==
       (CYC_W + 1)'(u_refm.drain_len);
-  assign rfm_ok = !(first_open && u_refm.u_abo.state == 2'd2 && !u_refm.u_abo.ref_first[0]) ||
-      (CYC_W + 1)'(first_since) <=
-      (CYC_W + 1)'(u_refm.drain_len) + (CYC_W + 1)'(SERVE + 1) + (CYC_W + 1)'(abo_wait);
-  assign ref_ok = !(first_open && u_refm.u_abo.ref_first[0]) ||
-      (u_refm.u_abo.state == 2'd2 && (CYC_W + 1)'(first_since) <= (CYC_W + 1)'(ref_wait) + 1'b1);
 
   f_window_drain :
   assert property (@(posedge clk) !rst_n || drain_ok);
@@ -252,5 +348,35 @@ module vt_refm_formal
   assert property (@(posedge clk) !rst_n || rfm_ok);
   f_window_ref :
   assert property (@(posedge clk) !rst_n || ref_ok);
+  f_window_busy :
+  assert property (@(posedge clk) !rst_n || busy_ok);
+  f_window_open :
+  assert property (@(posedge clk) !rst_n || open_ok);
+
+  // No rank is ever in self-refresh here, so a recovery serves every rank and
+  // the sequencer waits for the same first RFMs as the gate model, which
+  // starts no recovery while ALERT_STUCK is set. A refresh taken first comes
+  // only with an alert after a recovery, which has no drain.
+  logic [NUM_RANKS-1:0] owing;
+  logic                 pending_ok;
+
+  always_comb begin
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      owing[r] = u_refm.u_abo.rfm_left[r] != '0 &&
+          !(u_refm.u_abo.busy_rfm[r] && busy_left[r] != '0);
+    end
+  end
+
+  assign pending_ok = (u_refm.u_abo.served == '0 || u_refm.u_abo.served == '1) &&
+      (u_refm.u_vt_refm_chk.served == '0 || u_refm.u_vt_refm_chk.served == '1) &&
+      (u_refm.u_abo.first_pending == first_open || u_refm.alert_stuck) &&
+      (first_open == '0 || !u_refm.alert_stuck) &&
+      (u_refm.u_abo.state != 2'd1 || u_refm.u_abo.ref_first == '0) &&
+      (u_refm.u_abo.state == 2'd1 || u_refm.u_abo.state == 2'd2 ||
+       u_refm.u_abo.first_pending == '0) &&
+      (u_refm.u_abo.first_pending & ~(u_refm.u_abo.served & owing)) == '0;
+
+  f_window_pending :
+  assert property (@(posedge clk) !rst_n || pending_ok);
 
 endmodule
