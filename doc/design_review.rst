@@ -389,3 +389,15 @@ review and read once more against these cases.
        the RFMs per cadence window, and attribution throttling is off in the
        mode.
      - ``top_safe::spread_hammer_no_alert``
+   * - TS6
+     - With two ranks, an alert is seen after an RFM window's RFMab to rank 0
+       and before its RFMab to rank 1. Rank 0 has its first RFM by TS1, but
+       the recovery's RFM request waits on rank 0 until its ``T_RFM`` ends,
+       so rank 1 takes its first RFM about 180 ns too late.
+     - high
+     - A rank still owed its first RFM goes ahead of every rank that already
+       has one. Likewise, a REFab that a critical rank takes before its first
+       RFM goes ahead of every other rank's refresh, which may wait for a
+       running ``T_RFM``.
+     - The refm unit case ``safe_alert_during_window_rfm`` and the formal
+       task ``vt_refm.window``

@@ -966,7 +966,11 @@ ALERT_n and ABO
 
    An RFMab that is still running when the alert is seen counts as the
    rank's first RFM, by the rule given under Alerts in the timing-safe
-   section, which holds in both modes. When such RFMs make up the whole
+   section, which holds in both modes. Every other rank takes its first RFM
+   before such a rank takes its next one, because that RFM cannot start
+   until the running ``T_RFM`` ends. For example, an alert that comes
+   between an RFM window's RFMab to rank 0 and its RFMab to rank 1 sends
+   the recovery's first RFM to rank 1. When such RFMs make up the whole
    recovery, nothing is drained, ACTs wait for ``alert_n`` to be seen high
    after the alert, and ``ABO_STUCK`` is counted from the alert.
 
@@ -983,7 +987,8 @@ ALERT_n and ABO
    Alerts that follow each other closely need one more rule. When a new
    alert is seen after the RFMs of the previous one, a critical rank that is
    running neither a refresh nor an RFMab takes one REFab before its first
-   RFM. A refresh issued in the cycle the alert is seen counts as running.
+   RFM. That REFab goes ahead of every other rank's refresh. A refresh
+   issued in the cycle the alert is seen counts as running.
    If the rank is idle, its banks are already closed and the RFM starts
    inside the window as long as ``ALERT_LAT + 6 + ceil(T_RFC / 8)`` is at
    most 72 cycles (72 with the reset values). Without this rule, alerts
