@@ -293,7 +293,7 @@ and ACT-governor rules and found six more cases.
 Admission review
 ----------------
 
-One more case came up in the admission rules after the design work.
+These cases came up in the admission rules after the design work.
 
 .. list-table::
    :header-rows: 1
@@ -317,6 +317,19 @@ One more case came up in the admission rules after the design work.
      - Unit tests ``vt_qos_tests::scrub_overdue_timer`` and
        ``vt_qos_tests::scrub_progress_under_load``, formal ``vt_qos``
        starvation tasks
+   * - AD2
+     - With ``SCRUB_INTERVAL`` 2 and row-hit streams on both ports of the
+       small build, the ports' shares move 3.5 points further from their
+       weights while the scrubber runs. The holders of the write queue keep
+       the overdue scrub's room only once it is overdue, so the queue has to
+       drain by two entries first, and a port that holds no WQ entry writes
+       in the meantime.
+     - medium
+     - Holders of the write queue leave the scrub's room from half its
+       interval on, so the overdue scrub goes with the next release.
+     - ``top_scrub::scrub_progress_under_row_hit_streams`` (small), unit
+       test ``vt_qos_tests::scrub_progress_under_load``, checker property
+       ``f_wq_scrub_room``, formal ``vt_qos`` starvation tasks
 
 Timing-safe review
 ------------------

@@ -633,7 +633,8 @@ line is admitted in a cycle in which no port is eligible for admission and
 the write queue has room for it. A line that has been offered for
 ``SCRUB_INTERVAL`` cycles (at least 1) without being admitted is overdue, and
 is then admitted ahead of every port as soon as the write queue has room for
-it, while ports that hold write-queue entries leave it that room (Admission).
+it. From half its interval on, ports that hold write-queue entries leave it
+that room (Admission).
 
 Scrub bound
    A line is admitted at most ``SCRUB_INTERVAL + WR_AGE_CAP + 320 +
@@ -645,10 +646,12 @@ Scrub bound
    release to reach the arbiter's free count (it is reported one cycle after
    the entry is freed and counted from the next). Once the line is overdue,
    no port that holds write-queue entries is admitted into the write queue,
-   and every other port can add only one entry before it holds some, so when
-   the older entries have left, the queue holds at most ``P`` entries (the
-   number of ports) and has the room. Like the issue bound, this bound
-   assumes ``LAT_EN`` clear and no alert, and is derived, not proved.
+   because such a port is eligible only when the line has room, and the
+   overdue line then takes the cycle. Every other port can add only one
+   entry before it holds some, so when the older entries have left, the
+   queue holds at most ``P`` entries (the number of ports) and has the
+   room. Like the issue bound, this bound assumes ``LAT_EN`` clear and no
+   alert, and is derived, not proved.
 
 The next line is offered ``SCRUB_INTERVAL`` cycles after an admission, and at
 least two, so a pass over ``N`` lines is admitted within

@@ -19,8 +19,9 @@ A request is eligible when all of the following hold:
 * if the port already holds an entry of this queue, ``P - 1`` more free
   entries on top of that, where ``P`` is the number of ports of the build,
 * for a write from a port that already holds WQ entries (the latency-class
-  port included) while the scrub of the subchannel is overdue, ``P + 1``
-  more free entries instead.
+  port included) once the scrub of the subchannel has waited
+  ``ceil(SCRUB_INTERVAL / 2)`` cycles (at least one), ``P`` more free entries
+  instead, which is the room the scrub needs.
 
 The rule for a port that already holds entries keeps one entry of every
 queue for each port that holds none of it. A port (other than the latency-class port) whose request finds its
@@ -57,19 +58,31 @@ Under steady port traffic there are no such idle cycles, so a scrub that has
 waited ``SCRUB_INTERVAL`` cycles (at least one) becomes overdue. An overdue
 scrub is granted ahead of every port, the latency-class port included, in
 the first cycle in which the write queue has room beyond the ``P`` reserved
-entries. Until then, ports that already hold WQ entries leave it one entry
-more than that, so the scrub goes once the queue has drained that far. The
-ports lose one cycle to it, and the next overdue scrub can be granted no
-sooner than ``SCRUB_INTERVAL + 1`` cycles later. For example, in the small
-build with ``SCRUB_INTERVAL`` 16 and both ports saturating the queues, a
-scrub offered in cycle 100 is granted in cycle 116 if the write queue then
-has three free entries besides any insert under way, and otherwise in the
-first cycle after it that has them. The overdue flag is a register in the
-arbiter, set at the end of the scrub's ``SCRUB_INTERVAL``-th cycle of
-waiting. The ports' ``ready`` sees only that flag and the free count, so a
-scrub request withdrawn in the cycle it would go (``SCRUB_EN`` cleared)
-still takes the cycle, and nothing is admitted in it. The bound on the
-scrub's wait is given under Patrol scrub.
+entries. From half its interval on, ports that already hold WQ entries stop
+at that room, so a full queue rests one entry short of it and the overdue
+scrub goes with the next release. A holder's write is then only eligible
+when the scrub also has room, so once the scrub is overdue no holder gets in
+ahead of it. The ports lose one cycle to it, and the next overdue scrub can
+be granted no sooner than ``SCRUB_INTERVAL + 1`` cycles later. For example,
+in the small build with ``SCRUB_INTERVAL`` 16 and both ports saturating the
+queues, a scrub offered in cycle 100 is granted in cycle 116 if the write
+queue then has three free entries besides any insert under way, and
+otherwise in the first cycle after it that has them. The overdue flag is a
+register in the arbiter, set at the end of the scrub's ``SCRUB_INTERVAL``-th
+cycle of waiting, and so is the flag for half the interval. The ports'
+``ready`` sees only these flags and the free count, so a scrub request
+withdrawn in the cycle it would go (``SCRUB_EN`` cleared) still takes the
+cycle, and nothing is admitted in it. The bound on the scrub's wait is given
+under Patrol scrub.
+
+The room is kept ahead of the overdue point because otherwise the queue has
+to drain by two entries before the scrub goes, and in that time a port that
+holds no WQ entry can still write while the holders wait. With row-hit
+streams in the small build at ``SCRUB_INTERVAL`` 2 that moved the ports'
+shares 3.5 points toward the lighter port. It is not kept for the whole
+wait, because with scrubs offered back to back the extra entry would hand a
+larger part of the freed entries to ports that hold none, and the ports
+with the largest quanta would fall short of their share.
 
 Within one port the read and the write head compete for the same grant.
 When both are eligible they alternate, so a port streaming reads and writes

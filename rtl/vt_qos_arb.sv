@@ -132,6 +132,7 @@ module vt_qos_arb
   logic [LONG_CYC_W-1:0] scrub_age;
   logic scrub_waits;
   logic scrub_overdue;
+  logic scrub_halfway;
 
   assign scrub_waits = scrub_valid && !scrub_ready;
 
@@ -145,14 +146,23 @@ module vt_qos_arb
     end
   end
 
+  // A scrub that has waited half its interval, for the ports' write reserve
+  always_ff @(posedge clk) begin
+    if (!rst_n || !scrub_waits) begin
+      scrub_halfway <= 1'b0;
+    end else if (!scrub_halfway) begin
+      scrub_halfway <= scrub_age >= (scrub_limit >> 1);
+    end
+  end
+
 
   // Queue space, less the insert of this cycle. The write queue may report
   // zero free entries while an insert is under way, so compare, never subtract.
   // A port that already holds entries of a queue leaves NUM_PORTS - 1 entries
   // free for the ports that hold none. The scrubber leaves NUM_PORTS, because
-  // every port may hold none of the write queue while scrubs fill it. While a
-  // scrub is overdue, a port that holds write-queue entries also leaves the
-  // scrub's entry, so the scrub goes once the queue has drained that far.
+  // every port may hold none of the write queue while scrubs fill it. Once a
+  // scrub has waited half its interval, a port that holds write-queue entries
+  // also leaves the scrub's entry, so an overdue scrub needs only the next release.
   localparam int unsigned PORT_RESERVE = NUM_PORTS - 1;
 
   logic [RQ_CNT_W:0] rq_need_lat;
@@ -161,14 +171,12 @@ module vt_qos_arb
   logic [WQ_CNT_W:0] wq_need;
   logic [WQ_CNT_W:0] wq_need_more;
   logic [WQ_CNT_W:0] wq_need_scrub;
-  logic [WQ_CNT_W:0] wq_need_due;
   logic rq_space_lat;
   logic rq_space_other;
   logic rq_space_more;
   logic wq_space;
   logic wq_space_more;
   logic wq_space_scrub;
-  logic wq_space_due;
 
   assign rq_need_lat = (RQ_CNT_W + 1)'(rq_insert);
   assign rq_need_other = rq_need_lat + (lat_en ? (RQ_CNT_W + 1)'(lat_reserve) : '0);
@@ -182,8 +190,6 @@ module vt_qos_arb
   assign wq_space_more = wq_free > wq_need_more;
   assign wq_need_scrub = wq_need_more + 1'b1;
   assign wq_space_scrub = wq_free > wq_need_scrub;
-  assign wq_need_due = wq_need_scrub + 1'b1;
-  assign wq_space_due = wq_free > wq_need_due;
 
   // Per-port occupancy of this subchannel's queues
   logic [NUM_PORTS-1:0][RQ_CNT_W-1:0] rq_count;
@@ -252,7 +258,7 @@ module vt_qos_arb
     assign rd_open[n] = rq_room[n] && byte_ok[n] &&
         (is_lat[n] ? rq_space_lat : (rq_holds[n] ? rq_space_more : rq_space_other));
     assign wr_open[n] = wq_room[n] && byte_ok[n] &&
-        (!wq_holds[n] ? wq_space : scrub_overdue ? wq_space_due : is_lat[n] ? wq_space : wq_space_more);
+        (!wq_holds[n] ? wq_space : scrub_halfway ? wq_space_scrub : is_lat[n] ? wq_space : wq_space_more);
     assign rd_ok[n] = rd_valid[n] && rd_open[n];
     assign wr_ok[n] = wr_valid[n] && wr_open[n];
     assign drr_eligible[n] = (rd_ok[n] || wr_ok[n]) && !is_lat[n];

@@ -35,6 +35,7 @@ module vt_qos_chk
     input logic                                    scrub_valid,
     input logic                                    scrub_room,
     input logic                                    scrub_overdue,
+    input logic                                    scrub_halfway,
     input logic                                    scrub_first,
     input logic    [LONG_CYC_W-1:0]                scrub_limit,
     input logic    [LONG_CYC_W-1:0]                scrub_age,
@@ -390,6 +391,11 @@ module vt_qos_chk
     f_room_wr :
     assert property (@(posedge clk) !rst_n || lat_en || safe_mode ||
                      !(wr_valid[n] && wq_room[n] && byte_ok[n] && !wq_holds[n]) || wr_eligible[n]);
+
+    // From half the scrub's interval on, a holder of the write queue leaves its room
+    f_wq_scrub_room :
+    assert property (@(posedge clk) !rst_n || safe_mode || !wq_grant[n] || !wq_holds[n] ||
+                     !scrub_halfway || int'(wq_free) > int'(insert_valid && insert_write) + NUM_PORTS);
   end
 
 endmodule
@@ -423,6 +429,7 @@ bind vt_qos_arb vt_qos_chk #(
     .scrub_valid  (scrub_valid),
     .scrub_room   (wq_space_scrub),
     .scrub_overdue(scrub_overdue),
+    .scrub_halfway(scrub_halfway),
     .scrub_first  (scrub_first),
     .scrub_limit  (scrub_limit),
     .scrub_age    (scrub_age),
