@@ -389,3 +389,31 @@ review and read once more against these cases.
        the RFMs per cadence window, and attribution throttling is off in the
        mode.
      - ``top_safe::spread_hammer_no_alert``
+
+Scheduler review
+----------------
+
+One more case came up in the drain rules when the large build's starvation
+bound was measured.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covering test or run
+   * - SC1
+     - A drain's writes miss in a bank whose open row ordinary queued reads
+       hit. The read hits keep the row open against the writes, but they
+       cannot issue in the drain, so the drain holds the bus until the
+       writes pass ``WR_AGE_CAP``. An aged read of another bank waited 2320
+       cycles from its AR to its RD against the bound of 897.
+     - high
+     - In a drain a WQ entry's miss counts only the hits that can issue in
+       the drain (WQ entries and latency-class or promoted reads), so the
+       drain closes the row, writes and ends.
+     - ``top_qos::starvation_bound_at_minimum_weight``, scheduler unit case
+       ``stalled_drain_lets_aged_read_go``

@@ -366,6 +366,8 @@ module vt_sched
   logic [RQ_DEPTH-1:0] rq_col_d, rq_act_d, rq_pre_d;
   logic [WQ_DEPTH-1:0] wq_col_d, wq_act_d, wq_pre_d, wq_write_d;
   logic [BANKS-1:0] hit_pending_d;
+  logic [BANKS-1:0] drain_hit_d, drain_hit_q;
+  logic [BANKS-1:0] wq_hit_pending;
   logic [BANKS-1:0] first_hit_d, first_hit_q;
   logic [BANKS-1:0] want_close_d, want_close_q;
   logic [BANKS-1:0] reserved_d;
@@ -460,12 +462,19 @@ module vt_sched
     end
   end
 
+  // In a drain, a queued read hit that cannot issue there does not keep its
+  // row open against a write miss. Otherwise the drain's writes to that bank
+  // wait for WR_AGE_CAP while the drain holds the bus, and an aged read
+  // waits with them.
+  assign wq_hit_pending = (mode_q == MODE_DRAIN) ? drain_hit_q : hit_pending_q;
+
   // The hold arrives late from admission, so it is applied to each entry's
   // ACT and PRE eligibility with a single gate. The wide per-bank close
   // request takes the previous cycle's hold, because it only steers column
   // commands and a cycle's lag cannot let an ACT through without a token.
   always_comb begin
     hit_pending_d = '0;
+    drain_hit_d = '0;
     first_hit_d = '0;
     want_close_d = '0;
     lat_wait_d = '0;
@@ -495,6 +504,7 @@ module vt_sched
 
       if (q.rq_valid[i]) rank_demand_d[a.rank] = 1'b1;
       if (q.rq_valid[i] && q.rq_row_hit[i]) hit_pending_d[b] = 1'b1;
+      if (q.rq_valid[i] && q.rq_row_hit[i] && first) drain_hit_d[b] = 1'b1;
       if (ready && q.rq_row_hit[i] && first && mode_ok) first_hit_d[b] = 1'b1;
       // A latency-class hit keeps its row while it waits on a same-line
       // predecessor. Otherwise the row is free for an urgent miss between the
@@ -540,7 +550,10 @@ module vt_sched
           && (!reserved_q[b] || q.wq_promote[j]);
 
       if (q.wq_valid[j]) rank_demand_d[a.rank] = 1'b1;
-      if (q.wq_valid[j] && q.wq_row_hit[j]) hit_pending_d[b] = 1'b1;
+      if (q.wq_valid[j] && q.wq_row_hit[j]) begin
+        hit_pending_d[b] = 1'b1;
+        drain_hit_d[b]   = 1'b1;
+      end
       if (ready && q.wq_row_hit[j] && q.wq_promote[j] && mode_ok) first_hit_d[b] = 1'b1;
       if (miss && !held_q && urgent) want_close_d[b] = 1'b1;
 
@@ -556,7 +569,7 @@ module vt_sched
       wq_act_d[j] = miss && !bank_open[b] && act_soon[b] && act_follow_ok(w2_row, a, act_ok16_q) &&
           faw_ok0[a.rank] && !held && !(owned_q[b] && !urgent);
       wq_pre_d[j] = miss && bank_open[b] && pre_soon[b] && !col_flight_bank[b]
-          && (!hit_pending_q[b] || urgent) && !first_hit_q[b] && !held;
+          && (!wq_hit_pending[b] || urgent) && !first_hit_q[b] && !held;
     end
 
     reserved_d = (cfg.lat_en && !lat_held) ? lat_wait_d : '0;
@@ -590,6 +603,7 @@ module vt_sched
       faw_ok0_q <= '0;
       faw_ok1_q <= '0;
       hit_pending_q <= '0;
+      drain_hit_q <= '0;
       first_hit_q <= '0;
       want_close_q <= '0;
       reserved_q <= '0;
@@ -619,6 +633,7 @@ module vt_sched
       faw_ok0_q <= faw_ok0;
       faw_ok1_q <= faw_ok1;
       hit_pending_q <= hit_pending_d;
+      drain_hit_q <= drain_hit_d;
       first_hit_q <= first_hit_d;
       want_close_q <= want_close_d;
       reserved_q <= reserved_d;
