@@ -69,7 +69,8 @@ module vt_sched
 
   // A modport port cannot be handed on under another modport, so stage 1 and
   // the slot engine get local copies whose views list as outputs only what
-  // each of them drives.
+  // each of them drives. Members that neither side sees through its modport
+  // are tied off, so every member of a copy has a driver.
   vt_maint_if #(.NUM_RANKS(NUM_RANKS)) maint_view ();
 
   assign maint_view.abo_req       = maint.abo_req;
@@ -87,15 +88,26 @@ module vt_sched
   assign maint_view.pwr_close     = maint.pwr_close;
   assign maint_view.abo_col_allow = maint.abo_col_allow;
   assign maint_view.row_issued    = row_cmd;
+  assign maint_view.col_issued    = col_cmd;
+  assign maint_view.commit_hold   = 1'b0;
   assign maint.lat_wait           = maint_view.lat_wait;
 
-  vt_safe_if #(.NUM_PORTS(NUM_PORTS), .NUM_RANKS(NUM_RANKS)) safe_view ();
+  vt_safe_if #(
+      .NUM_PORTS(NUM_PORTS),
+      .NUM_RANKS(NUM_RANKS)
+  ) safe_view ();
 
-  assign safe_view.state      = safe.state;
-  assign safe_view.start      = safe.start;
-  assign safe_view.hold_ahead = safe.hold_ahead;
-  assign safe_view.capped     = safe.capped;
-  assign safe.slot_err        = safe_view.slot_err;
+  assign safe_view.state        = safe.state;
+  assign safe_view.start        = safe.start;
+  assign safe_view.hold_ahead   = safe.hold_ahead;
+  assign safe_view.capped       = safe.capped;
+  assign safe_view.busy         = safe.busy;
+  assign safe_view.window_open  = 1'b0;
+  assign safe_view.period_start = 1'b0;
+  assign safe_view.window_err   = 1'b0;
+  assign safe_view.zq_window    = 1'b0;
+  assign safe_view.zq_busy      = 1'b0;
+  assign safe.slot_err          = safe_view.slot_err;
 
   vt_row_pick_t w2_row;
   vt_col_pick_t w2_col;
@@ -168,7 +180,7 @@ module vt_sched
   // verilator lint_on UNUSEDSIGNAL
 
   assign q.bank_open = bank_open;
-  assign q.bank_row  = bank_row;
+  assign q.bank_row = bank_row;
 
   // Rule tables from the timing set
   logic [COL_REL-1:0] col_ok16_q;
@@ -271,96 +283,28 @@ module vt_sched
   );
 
   // Bus mode
-  localparam int unsigned COUNT_W = $clog2(MAX_WQ + 1);
-
   vt_bus_mode_e mode_q;
-  logic drain_high_q;
-  logic [COUNT_W-1:0] wq_count_q;
-  logic [COUNT_W-1:0] wq_total;
-  logic read_ready;
-  logic wq_aged_any;
-  logic wq_promote_any;
-  logic slot_wr;
-  logic slot_wr_q;
-
-  // The count over every WQ entry is too deep to follow the queue inputs in
-  // one cycle, so we register it and correct it for the writes that moved on
-  // since. The previous cycle's slot write has left the queue, and the writes
-  // in the stage 2 and slot registers are still in it although they are past
-  // stage 2. An insert or a chain change is seen a cycle late, as if it had
-  // come a cycle later.
-  //
-  // A drain at the high watermark ends once the writes not yet picked reach
-  // LOW. Stage 2 picks a write in the same cycle, so the end test counts that
-  // pick too. Both compares are formed from registers and the pick only
-  // selects between them, which keeps the stage 2 path short.
-  logic [1:0] wq_flight;
-  logic [COUNT_W-1:0] wq_left;
   logic pick_write;
-  logic left_at_low;
-  logic left_at_low_after;
-  logic drain_low;
 
-  function automatic logic [COUNT_W-1:0] count_ones(logic [WQ_DEPTH-1:0] bits);
-    logic [WQ_DEPTH-1:0][COUNT_W-1:0] sum;
-    for (int unsigned j = 0; j < WQ_DEPTH; j++) sum[j] = COUNT_W'(bits[j]);
-    for (int unsigned step = 1; step < WQ_DEPTH; step = step * 2) begin
-      for (int unsigned j = 0; j + step < WQ_DEPTH; j = j + 2 * step) sum[j] = sum[j] + sum[j+step];
-    end
-    return sum[0];
-  endfunction
-
-  assign slot_wr = slot_col.valid && slot_col.cmd == COL_WR;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      wq_count_q <= '0;
-      slot_wr_q  <= 1'b0;
-    end else begin
-      wq_count_q <= count_ones(q.wq_valid & ~q.wq_waits_on_read);
-      slot_wr_q  <= slot_wr;
-    end
-  end
-
-  always_comb begin
-    wq_flight = 2'(w2_col.valid && w2_col.cmd == COL_WR) + 2'(slot_wr);
-    wq_total = (wq_count_q != '0) ? wq_count_q - COUNT_W'(slot_wr_q) : '0;
-    wq_left = (wq_total > COUNT_W'(wq_flight)) ? wq_total - COUNT_W'(wq_flight) : '0;
-    left_at_low = wq_left <= cfg.wm_low;
-    left_at_low_after = (COUNT_W + 1)'(wq_left) <= (COUNT_W + 1)'(cfg.wm_low) + (COUNT_W + 1)'(1);
-    drain_low = pick_write ? left_at_low_after : left_at_low;
-  end
-
-  always_comb begin
-    wq_aged_any = 1'b0;
-    wq_promote_any = 1'b0;
-    for (int unsigned j = 0; j < WQ_DEPTH; j++) begin
-      if (q.wq_valid[j] && !q.wq_waits_on_read[j]) begin
-        if (q.wq_aged[j]) wq_aged_any = 1'b1;
-        if (q.wq_promote[j]) wq_promote_any = 1'b1;
-      end
-    end
-    read_ready = |(q.rq_valid & ~q.rq_blocked & ~q.rq_pred_wq);
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      mode_q <= MODE_READ;
-      drain_high_q <= 1'b0;
-    end else if (mode_q == MODE_READ) begin
-      if (wq_total != '0 && (wq_total >= cfg.wm_high || !read_ready || wq_aged_any || wq_promote_any)) begin
-        mode_q <= MODE_DRAIN;
-        drain_high_q <= wq_total >= cfg.wm_high;
-      end
-    end else begin
-      if (drain_low) drain_high_q <= 1'b0;
-      if (wq_total == '0
-          || !((drain_high_q && !drain_low) || !read_ready || wq_aged_any || wq_promote_any)) begin
-        mode_q <= MODE_READ;
-        drain_high_q <= 1'b0;
-      end
-    end
-  end
+  vt_sched_drain #(
+      .RQ_DEPTH(RQ_DEPTH),
+      .WQ_DEPTH(WQ_DEPTH)
+  ) u_drain (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg(cfg),
+      .w2_col(w2_col),
+      .slot_col(slot_col),
+      .rq_valid(q.rq_valid),
+      .rq_blocked(q.rq_blocked),
+      .rq_pred_wq(q.rq_pred_wq),
+      .wq_valid(q.wq_valid),
+      .wq_waits_on_read(q.wq_waits_on_read),
+      .wq_aged(q.wq_aged),
+      .wq_promote(q.wq_promote),
+      .pick_write(pick_write),
+      .mode(mode_q)
+  );
 
   // Entry eligibility
   logic [RQ_DEPTH-1:0] rq_col_d, rq_act_d, rq_pre_d;
@@ -418,49 +362,29 @@ module vt_sched
     end
   end
 
-  // Bank owners. The oldest aged read of a bank owns it. Once that read is a
-  // miss, younger reads of the bank get no column command or ACT, and an aged
-  // miss does not precharge while an older aged read still hits the open row.
-  // Age order comes from the age matrix. The pairwise bank compare is too
-  // deep to share a cycle with the eligibility, so it is registered and
-  // applied a cycle later. A read whose port has no ACT token owns nothing,
-  // so a throttled port cannot stop another port's hits.
-  logic [RQ_DEPTH-1:0] aged_miss;
-  logic [RQ_DEPTH-1:0] aged_hit;
-  logic [RQ_DEPTH-1:0] behind_miss_d, behind_miss_q;
-  logic [RQ_DEPTH-1:0] behind_hit_d, behind_hit_q;
-  logic [RQ_DEPTH-1:0][RQ_DEPTH-1:0] same_bank;
-  logic [BANKS-1:0] owned_d, owned_q;
+  // Bank owners
+  logic [RQ_DEPTH-1:0] behind_miss_q;
+  logic [RQ_DEPTH-1:0] behind_hit_q;
+  logic [BANKS-1:0] owned_q;
 
-  always_comb begin
-    owned_d = '0;
-    for (int unsigned i = 0; i < RQ_DEPTH; i++) begin
-      aged_miss[i] = q.rq_valid[i] && q.rq_aged[i] && !q.rq_row_hit[i]
-          && !port_held(act_hold_q, q.rq_port[i]);
-      aged_hit[i] = q.rq_valid[i] && q.rq_aged[i] && q.rq_row_hit[i];
-      if (aged_miss[i]) owned_d[bank_of(q.rq_addr[i])] = 1'b1;
-    end
-
-    // One compare per pair, mirrored
-    same_bank = '0;
-    for (int unsigned i = 0; i < RQ_DEPTH; i++) begin
-      for (int unsigned j = 0; j < i; j++) begin
-        same_bank[i][j] = bank_of(q.rq_addr[i]) == bank_of(q.rq_addr[j]);
-        same_bank[j][i] = same_bank[i][j];
-      end
-    end
-
-    for (int unsigned i = 0; i < RQ_DEPTH; i++) begin
-      behind_miss_d[i] = 1'b0;
-      behind_hit_d[i]  = 1'b0;
-      for (int unsigned j = 0; j < RQ_DEPTH; j++) begin
-        if (j != i && same_bank[i][j] && q.rq_older[j][i]) begin
-          if (aged_miss[j]) behind_miss_d[i] = 1'b1;
-          if (aged_hit[j]) behind_hit_d[i] = 1'b1;
-        end
-      end
-    end
-  end
+  vt_sched_owner #(
+      .NUM_PORTS(NUM_PORTS),
+      .NUM_RANKS(NUM_RANKS),
+      .RQ_DEPTH (RQ_DEPTH)
+  ) u_owner (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rq_valid(q.rq_valid),
+      .rq_aged(q.rq_aged),
+      .rq_row_hit(q.rq_row_hit),
+      .rq_addr(q.rq_addr),
+      .rq_port(q.rq_port),
+      .rq_older(q.rq_older),
+      .act_hold(act_hold_q),
+      .behind_miss(behind_miss_q),
+      .behind_hit(behind_hit_q),
+      .owned(owned_q)
+  );
 
   // In a drain, a queued read hit that cannot issue there does not keep its
   // row open against a write miss. Otherwise the drain's writes to that bank
@@ -610,13 +534,7 @@ module vt_sched
       lat_hit_q <= '0;
       rank_demand_q <= '0;
       rank_busy_q <= '0;
-      behind_miss_q <= '0;
-      behind_hit_q <= '0;
-      owned_q <= '0;
     end else begin
-      behind_miss_q <= behind_miss_d;
-      behind_hit_q <= behind_hit_d;
-      owned_q <= owned_d;
       rq_col_q   <= rq_col_d;
       rq_act_q   <= rq_act_d;
       rq_pre_q   <= rq_pre_d;
@@ -646,9 +564,12 @@ module vt_sched
     end
   end
 
-  assign maint.rank_closed = rank_closed;
-  assign maint.rank_demand = rank_demand_q;
-  assign maint.rank_busy   = rank_busy_q;
+  assign maint.rank_closed      = rank_closed;
+  assign maint.rank_demand      = rank_demand_q;
+  assign maint.rank_busy        = rank_busy_q;
+  assign maint_view.rank_closed = rank_closed;
+  assign maint_view.rank_demand = rank_demand_q;
+  assign maint_view.rank_busy   = rank_busy_q;
 
   // Timing-safe slot engine. While it runs, stage 2 sees no queue entry and
   // picks only maintenance, and the engine's commands take the slots.
@@ -762,8 +683,11 @@ module vt_sched
       slot_credits_q <= '0;
     end else begin
       fixed_col_q <= fixed_col;
-      slot_credits_q <= slot_credits_q + $bits(slot_credits_q)'(slot_rd_driven) -
-          $bits(slot_credits_q)'(credit_swallow);
+      slot_credits_q <= slot_credits_q + $bits(
+          slot_credits_q
+      )'(slot_rd_driven) - $bits(
+          slot_credits_q
+      )'(credit_swallow);
     end
   end
 

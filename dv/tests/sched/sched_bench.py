@@ -32,6 +32,8 @@ SOURCES = [
     REPO / "rtl/vt_sched_pick.sv",
     REPO / "rtl/vt_sched_issue.sv",
     REPO / "rtl/vt_sched_slot.sv",
+    REPO / "rtl/vt_sched_drain.sv",
+    REPO / "rtl/vt_sched_owner.sv",
     REPO / "rtl/vt_sched.sv",
     REPO / "dv/checkers/vt_tcheck_chk.sv",
     REPO / "dv/checkers/vt_sched_chk.sv",

@@ -1,0 +1,103 @@
+// Bank owners of one subchannel's read queue.
+// The oldest aged read of a bank owns it. Once that read is a miss, younger
+// reads of the bank get no column command or ACT, and an aged miss does not
+// precharge while an older aged read still hits the open row. The pairwise
+// bank compare is too deep to share a cycle with stage 1, so the results are
+// registered and stage 1 applies them a cycle later.
+module vt_sched_owner
+  import vt_pkg::*;
+#(
+    parameter int unsigned NUM_PORTS = 8,
+    parameter int unsigned NUM_RANKS = 2,
+    parameter int unsigned RQ_DEPTH = 64,
+    localparam int unsigned BANKS = NUM_RANKS * BANKS_PER_RANK
+) (
+    input  logic                                        clk,
+    input  logic                                        rst_n,
+    input  logic          [ RQ_DEPTH-1:0]               rq_valid,
+    input  logic          [ RQ_DEPTH-1:0]               rq_aged,
+    input  logic          [ RQ_DEPTH-1:0]               rq_row_hit,
+    // verilator lint_off UNUSEDSIGNAL
+    // Only the bank fields of each address are used here
+    input  vt_line_addr_t [ RQ_DEPTH-1:0]               rq_addr,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic          [ RQ_DEPTH-1:0][  PORT_W-1:0] rq_port,
+    input  logic          [ RQ_DEPTH-1:0][RQ_DEPTH-1:0] rq_older,
+    // ACT-token holds of the previous cycle
+    input  logic          [NUM_PORTS-1:0]               act_hold,
+    output logic          [ RQ_DEPTH-1:0]               behind_miss,
+    output logic          [ RQ_DEPTH-1:0]               behind_hit,
+    output logic          [    BANKS-1:0]               owned
+);
+
+  localparam int unsigned BI_W = $clog2(BANKS);
+  localparam int unsigned HOLD_W = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1;
+
+  typedef logic [BI_W-1:0] bank_idx_t;
+
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic bank_idx_t bank_of(vt_line_addr_t a);
+    return BI_W'({a.rank, a.bg, a.bank});
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  function automatic logic port_held(logic [NUM_PORTS-1:0] hold, logic [PORT_W-1:0] port);
+    return (32'(port) < NUM_PORTS) ? hold[HOLD_W'(port)] : 1'b0;
+  endfunction
+
+  // A read whose port has no ACT token owns nothing, so a throttled port
+  // cannot stop another port's hits
+  logic [RQ_DEPTH-1:0] aged_miss;
+  logic [RQ_DEPTH-1:0] aged_hit;
+  logic [RQ_DEPTH-1:0] behind_miss_d, behind_miss_q;
+  logic [RQ_DEPTH-1:0] behind_hit_d, behind_hit_q;
+  logic [RQ_DEPTH-1:0][RQ_DEPTH-1:0] same_bank;
+  logic [BANKS-1:0] owned_d, owned_q;
+
+  always_comb begin
+    owned_d = '0;
+    for (int unsigned i = 0; i < RQ_DEPTH; i++) begin
+      aged_miss[i] = rq_valid[i] && rq_aged[i] && !rq_row_hit[i] &&
+          !port_held(act_hold, rq_port[i]);
+      aged_hit[i] = rq_valid[i] && rq_aged[i] && rq_row_hit[i];
+      if (aged_miss[i]) owned_d[bank_of(rq_addr[i])] = 1'b1;
+    end
+
+    // One compare per pair, mirrored
+    same_bank = '0;
+    for (int unsigned i = 0; i < RQ_DEPTH; i++) begin
+      for (int unsigned j = 0; j < i; j++) begin
+        same_bank[i][j] = bank_of(rq_addr[i]) == bank_of(rq_addr[j]);
+        same_bank[j][i] = same_bank[i][j];
+      end
+    end
+
+    for (int unsigned i = 0; i < RQ_DEPTH; i++) begin
+      behind_miss_d[i] = 1'b0;
+      behind_hit_d[i]  = 1'b0;
+      for (int unsigned j = 0; j < RQ_DEPTH; j++) begin
+        if (j != i && same_bank[i][j] && rq_older[j][i]) begin
+          if (aged_miss[j]) behind_miss_d[i] = 1'b1;
+          if (aged_hit[j]) behind_hit_d[i] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      behind_miss_q <= '0;
+      behind_hit_q <= '0;
+      owned_q <= '0;
+    end else begin
+      behind_miss_q <= behind_miss_d;
+      behind_hit_q <= behind_hit_d;
+      owned_q <= owned_d;
+    end
+  end
+
+  assign behind_miss = behind_miss_q;
+  assign behind_hit = behind_hit_q;
+  assign owned = owned_q;
+
+endmodule
