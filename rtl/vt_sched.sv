@@ -339,16 +339,20 @@ module vt_sched
                                          logic [COL_REL-1:0] table_ok);
     logic same_rank;
     logic same_bg;
-    if (!prev.valid) return 1'b1;
+    logic ok;
     same_rank = prev.rank == a.rank;
-    same_bg   = prev.bg == a.bg;
-    return table_ok[{prev.cmd==COL_WR, write, same_rank, same_bg}];
+    same_bg = prev.bg == a.bg;
+    ok = table_ok[{prev.cmd==COL_WR, write, same_rank, same_bg}];
+    if (!prev.valid) ok = 1'b1;
+    return ok;
   endfunction
 
   function automatic logic act_follow_ok(vt_row_pick_t prev, vt_line_addr_t a,
                                          logic [1:0] table_ok);
-    if (!prev.valid || prev.cmd != ROW_ACT || prev.rank != a.rank) return 1'b1;
-    return table_ok[prev.bg==a.bg];
+    logic ok;
+    ok = table_ok[prev.bg==a.bg];
+    if (!prev.valid || prev.cmd != ROW_ACT || prev.rank != a.rank) ok = 1'b1;
+    return ok;
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 

@@ -12,25 +12,25 @@ module vt_sched_maint
     parameter int unsigned NUM_RANKS = 2,
     localparam int unsigned BANKS = NUM_RANKS * BANKS_PER_RANK
 ) (
-    input  logic                              clk,
-    input  logic                              rst_n,
-           vt_maint_if.sched_maint            maint,
-           vt_tcheck_if.sched_maint           tc,
-    input  logic              [NUM_RANKS-1:0] rank_closed,
-    input  logic              [    BANKS-1:0] bank_open,
-    input  logic              [NUM_RANKS-1:0] rank_row_busy,
-    input  logic              [    BANKS-1:0] bank_busy,
-    input  logic              [    BANKS-1:0] col_flight_bank,
-    input  logic              [    BANKS-1:0] close_req,
-    input  logic              [    BANKS-1:0] reserved,
-    input  logic              [    BANKS-1:0] lat_hit,
-    input  logic                              maint_row_flight,
-    input  logic                              maint_col_flight,
-    output logic              [NUM_RANKS-1:0] block_any,
-    output logic              [NUM_RANKS-1:0] col_mask,
-    output vt_row_pick_t                      maint_row,
-    output vt_col_pick_t                      maint_col,
-    output vt_row_pick_t                      idle_row
+    input  logic                                    clk,
+    input  logic                                    rst_n,
+           vt_maint_if.sched_maint                  maint,
+           vt_tcheck_if.sched_maint                 tc,
+    input  logic                    [NUM_RANKS-1:0] rank_closed,
+    input  logic                    [    BANKS-1:0] bank_open,
+    input  logic                    [NUM_RANKS-1:0] rank_row_busy,
+    input  logic                    [    BANKS-1:0] bank_busy,
+    input  logic                    [    BANKS-1:0] col_flight_bank,
+    input  logic                    [    BANKS-1:0] close_req,
+    input  logic                    [    BANKS-1:0] reserved,
+    input  logic                    [    BANKS-1:0] lat_hit,
+    input  logic                                    maint_row_flight,
+    input  logic                                    maint_col_flight,
+    output logic                    [NUM_RANKS-1:0] block_any,
+    output logic                    [NUM_RANKS-1:0] col_mask,
+    output vt_row_pick_t                            maint_row,
+    output vt_col_pick_t                            maint_col,
+    output vt_row_pick_t                            idle_row
 );
 
   localparam int unsigned BI_W = $clog2(BANKS);
@@ -60,9 +60,13 @@ module vt_sched_maint
   // A queued latency-class read holds an ordinary refresh off its bank
   function automatic logic refresh_held(vt_maint_req_t req, logic [NUM_RANKS-1:0] rank_res,
                                         logic [NUM_RANKS-1:0][BANK_IDX-1:0] idx_res);
-    if (req.row_cmd == ROW_REFSB) return idx_res[req.rank][req.bank];
-    if (req.row_cmd == ROW_REFAB) return rank_res[req.rank];
-    return 1'b0;
+    logic held;
+    case (req.row_cmd)
+      ROW_REFSB: held = idx_res[req.rank][req.bank];
+      ROW_REFAB: held = rank_res[req.rank];
+      default:   held = 1'b0;
+    endcase
+    return held;
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 

@@ -98,22 +98,23 @@ module vt_sched_pick
   // Correction against the previous pick
   // verilator lint_off UNUSEDSIGNAL
   function automatic logic row_conflict(vt_row_pick_t prev, vt_bank_addr_t a);
-    if (!prev.valid) return 1'b0;
-    if (row_is_bank_cmd(prev.cmd))
-      return prev.rank == a.rank && prev.bg == a.bg && prev.bank == a.bank;
-    return prev.rank == a.rank;
+    logic conflict;
+    conflict = prev.rank == a.rank;
+    if (row_is_bank_cmd(prev.cmd)) conflict = conflict && prev.bg == a.bg && prev.bank == a.bank;
+    return prev.valid && conflict;
   endfunction
 
   function automatic logic col_follow(vt_col_pick_t prev, logic write, vt_bank_addr_t a,
                                       logic [COL_REL-1:0] ok);
-    if (!prev.valid) return 1'b1;
-    return ok[{prev.cmd==COL_WR, write, prev.rank==a.rank, prev.bg==a.bg}];
+    return !prev.valid || ok[{prev.cmd==COL_WR, write, prev.rank==a.rank, prev.bg==a.bg}];
   endfunction
 
   function automatic logic act_follow(vt_row_pick_t prev, vt_bank_addr_t a, logic [1:0] ok,
                                       logic [NUM_RANKS-1:0] f0, logic [NUM_RANKS-1:0] f1);
-    if (!prev.valid || prev.cmd != ROW_ACT || prev.rank != a.rank) return f0[a.rank];
-    return ok[prev.bg==a.bg] && f1[a.rank];
+    logic follow;
+    follow = ok[prev.bg==a.bg] && f1[a.rank];
+    if (!prev.valid || prev.cmd != ROW_ACT || prev.rank != a.rank) follow = f0[a.rank];
+    return follow;
   endfunction
 
   function automatic logic col_same_bank(vt_col_pick_t prev, vt_bank_addr_t a);
@@ -127,7 +128,7 @@ module vt_sched_pick
   logic credit_take;
   logic credit_ok;
   assign credit_take = col_q.valid && col_q.cmd != COL_WR;
-  assign credit_ok = credits_q > CREDIT_W'(credit_take);
+  assign credit_ok   = credits_q > CREDIT_W'(credit_take);
 
   logic [MAX_RQ-1:0] rq_c, rq_r, rq_act_ok, rq_c_raw, rq_r_raw;
   logic [MAX_RQ-1:0] wq_c, wq_r, wq_act_ok, wq_c_raw, wq_r_raw;

@@ -50,16 +50,18 @@ package vt_sched_pkg;
   // {prev_write, write, same_rank, same_bg}.
   localparam int unsigned COL_REL = 16;
 
-  // Oldest requester: older[i][j] is set when entry i is older than entry j
+  // Oldest requester: older[i][j] is set when entry i is older than entry j.
+  // Entry i wins when no other requester is missing from its row, one AND-OR
+  // tree per entry. Written on whole rows, so Verilator runs it as word
+  // operations.
   function automatic logic [MAX_RQ-1:0] oldest(
       logic [MAX_RQ-1:0] req, logic [MAX_RQ-1:0][MAX_RQ-1:0] older, int unsigned depth);
+    logic [MAX_RQ-1:0] live;
     logic [MAX_RQ-1:0] win;
+    for (int unsigned i = 0; i < MAX_RQ; i++) live[i] = req[i] && i < depth;
     win = '0;
     for (int unsigned i = 0; i < depth; i++) begin
-      win[i] = req[i];
-      for (int unsigned j = 0; j < depth; j++) begin
-        if (j != i && req[j] && !older[i][j]) win[i] = 1'b0;
-      end
+      win[i] = live[i] && !(|(live & ~older[i] & ~(MAX_RQ'(1) << i)));
     end
     return win;
   endfunction
