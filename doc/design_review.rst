@@ -412,8 +412,13 @@ bound was measured.
        writes pass ``WR_AGE_CAP``. An aged read of another bank waited 2320
        cycles from its AR to its RD against the bound of 897.
      - high
-     - In a drain a WQ entry's miss counts only the hits that can issue in
-       the drain (WQ entries and latency-class or promoted reads), so the
-       drain closes the row, writes and ends.
+     - While an aged read waits, a WQ entry's miss in a drain counts only
+       the hits that can issue in the drain (WQ entries and latency-class or
+       promoted reads), so the drain closes the row, writes and ends. Drain
+       writes may open a bank that a WQ entry closed even when an aged read
+       owns it, since the owner cannot open it during the drain. The rule is
+       limited to drains with an aged read waiting because applying it to
+       every drain made a latency-class read of ``top_latency`` take 492
+       cycles against 475.
      - ``top_qos::starvation_bound_at_minimum_weight``, scheduler unit case
        ``stalled_drain_lets_aged_read_go``

@@ -312,6 +312,8 @@ module vt_sched
   logic [BANKS-1:0] hit_pending_d;
   logic [BANKS-1:0] drain_hit_d, drain_hit_q;
   logic [BANKS-1:0] wq_hit_pending;
+  logic aged_wait_q;
+  logic [BANKS-1:0] wq_closed_q;
   logic [BANKS-1:0] first_hit_d, first_hit_q;
   logic [BANKS-1:0] want_close_d, want_close_q;
   logic [BANKS-1:0] reserved_d;
@@ -390,11 +392,29 @@ module vt_sched
       .owned(owned_q)
   );
 
-  // In a drain, a queued read hit that cannot issue there does not keep its
-  // row open against a write miss. Otherwise the drain's writes to that bank
-  // wait for WR_AGE_CAP while the drain holds the bus, and an aged read
-  // waits with them.
-  assign wq_hit_pending = (mode_q == MODE_DRAIN) ? drain_hit_q : hit_pending_q;
+  // Banks whose last row command was a WQ entry's PRE
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wq_closed_q <= '0;
+    end else begin
+      for (int unsigned b = 0; b < BANKS; b++) begin
+        if (slot_row.valid && slot_row.rank == RANK_W'(b / BANKS_PER_RANK) && (!row_is_bank_cmd(
+                slot_row.cmd
+            ) || row_bank_of(
+                slot_row
+            ) == BI_W'(b))) begin
+          wq_closed_q[b] <= slot_row.cmd == ROW_PRE && slot_row.src == SRC_QUEUE && slot_row.from_wq;
+        end
+      end
+    end
+  end
+
+  // While an aged read waits in a drain, a queued read hit that cannot issue
+  // there does not keep its row open against a WQ miss. Otherwise the drain's
+  // writes to that bank wait for WR_AGE_CAP with the bus held in the drain,
+  // and the aged read waits with them. Without an aged read the hits keep
+  // their row, so a drain does not turn them into misses.
+  assign wq_hit_pending = (mode_q == MODE_DRAIN && aged_wait_q) ? drain_hit_q : hit_pending_q;
 
   // The hold arrives late from admission, so it is applied to each entry's
   // ACT and PRE eligibility with a single gate. The wide per-bank close
@@ -493,9 +513,10 @@ module vt_sched
           && (write ? wr_soon[b] : rd_soon[b]) && col_follow_ok(w2_col, write, a, col_ok16_q) &&
           !(want_close_q[b] && !urgent);
       // A drain write does not open a closed bank that an aged read owns, so
-      // the owner's ACT follows its PRE
+      // the owner's ACT follows its PRE. A bank that a WQ entry closed is
+      // exempt, because the owner cannot open it during the drain.
       wq_act_d[j] = miss && !bank_open[b] && act_soon[b] && act_follow_ok(w2_row, a, act_ok16_q) &&
-          faw_ok0[a.rank] && !held && !(owned_q[b] && !urgent);
+          faw_ok0[a.rank] && !held && !(owned_q[b] && !wq_closed_q[b] && !urgent);
       wq_pre_d[j] = miss && bank_open[b] && pre_soon[b] && !col_flight_bank[b]
           && (!wq_hit_pending[b] || urgent) && !first_hit_q[b] && !held;
     end
@@ -532,6 +553,7 @@ module vt_sched
       faw_ok1_q <= '0;
       hit_pending_q <= '0;
       drain_hit_q <= '0;
+      aged_wait_q <= 1'b0;
       first_hit_q <= '0;
       want_close_q <= '0;
       reserved_q <= '0;
@@ -556,6 +578,7 @@ module vt_sched
       faw_ok1_q <= faw_ok1;
       hit_pending_q <= hit_pending_d;
       drain_hit_q <= drain_hit_d;
+      aged_wait_q <= |(q.rq_valid & q.rq_aged);
       first_hit_q <= first_hit_d;
       want_close_q <= want_close_d;
       reserved_q <= reserved_d;
