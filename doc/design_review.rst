@@ -414,3 +414,37 @@ review and read once more against these cases.
        running ``T_RFM``.
      - The refm unit case ``safe_alert_during_window_rfm`` and the formal
        task ``vt_refm.window``
+
+Scheduler review
+----------------
+
+One more case came up in the drain rules when the large build's starvation
+bound was measured. It is not mended yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covering test or run
+   * - SC1
+     - A drain's writes miss in a bank whose open row ordinary queued reads
+       hit. The read hits keep the row open against the writes, but they
+       cannot issue in the drain, so the drain holds the bus until the
+       writes pass ``WR_AGE_CAP``. An aged read of another bank waited 2320
+       cycles from its AR to its RD against the bound of 897.
+     - high
+     - None yet. Letting a drain's writes ignore the read hits that cannot
+       issue in the drain brings the read to 327 cycles, but a
+       latency-class read of ``top_latency`` (large build, REFab, seed 2)
+       then takes 492 cycles against 475. Doing so only while an aged read
+       waits, with drain writes free to reopen a bank that a WQ entry
+       closed, brings it to 637 cycles and passes every REFab case, but in the
+       large build's REFsb cases a latency-class read (seed 1) takes 512
+       cycles and the base case sees no hammer alert in its window.
+     - ``top_qos::starvation_bound_at_minimum_weight`` (known failure),
+       scheduler unit case ``stalled_drain_lets_aged_read_go`` (expected
+       failure)
