@@ -419,7 +419,7 @@ Scheduler review
 ----------------
 
 One more case came up in the drain rules when the large build's starvation
-bound was measured. It is not mended yet.
+bound was measured.
 
 .. list-table::
    :header-rows: 1
@@ -437,14 +437,15 @@ bound was measured. It is not mended yet.
        writes pass ``WR_AGE_CAP``. An aged read of another bank waited 2320
        cycles from its AR to its RD against the bound of 897.
      - high
-     - None yet. Letting a drain's writes ignore the read hits that cannot
-       issue in the drain brings the read to 327 cycles, but a
-       latency-class read of ``top_latency`` (large build, REFab, seed 2)
-       then takes 492 cycles against 475. Doing so only while an aged read
-       waits, with drain writes free to reopen a bank that a WQ entry
-       closed, brings it to 637 cycles and passes every REFab case, but in the
-       large build's REFsb cases a latency-class read (seed 1) takes 512
-       cycles and the base case sees no hammer alert in its window.
-     - ``top_qos::starvation_bound_at_minimum_weight`` (known failure),
-       scheduler unit case ``stalled_drain_lets_aged_read_go`` (expected
-       failure)
+     - While an aged read waits, a WQ entry's miss in a drain counts only
+       the hits that can issue in the drain (WQ entries and latency-class or
+       promoted reads), so the drain closes the row, writes and ends. Drain
+       writes may open a bank that a WQ entry closed even when an aged read
+       owns it, since the owner cannot open it during the drain. The rule is
+       limited to drains with an aged read waiting because applying it to
+       every drain made a latency-class read of ``top_latency`` take 492
+       cycles against 475. With the rule as it is, the large build's REFsb
+       cases still miss (seed 1 takes 512 cycles, and the base case sees no
+       hammer alert in its window), both known failures.
+     - ``top_qos::starvation_bound_at_minimum_weight``, scheduler unit case
+       ``stalled_drain_lets_aged_read_go``

@@ -1458,6 +1458,18 @@ returns to read mode, unless another of the drain rules above keeps it
 going. With no new write arriving, ``LOW`` writes stay queued. For example,
 the large build at reset drains from 24 queued writes to 8 with 16 WRs.
 
+A row miss that is not urgent (not older than its age cap, not latency-class
+and not promoted) does not precharge a bank while a queued entry hits the
+bank's open row. In a drain while an RQ entry older than ``AGE_CAP`` waits,
+a WQ entry that misses counts only the hits that can issue in the drain,
+which are WQ entries and latency-class or promoted reads. The other read
+hits cannot issue until the drain ends. If they kept the row open, the
+drain's writes to that bank would wait for ``WR_AGE_CAP`` with the bus held
+in the drain, and the aged read would wait with them. For example, when a
+drain's writes miss in a bank whose open row only ordinary reads hit and an
+aged read waits elsewhere, the writes close the row and issue, and the reads
+open it again in read mode. Without an aged read the hits keep their row.
+
 The oldest aged read of a bank (older than ``AGE_CAP``, ordered by admission)
 owns that bank. Once it is a row miss, younger reads to the bank get no
 column command and no ACT, and its PRE goes as soon as tRTP or tWR allow,
@@ -1467,8 +1479,10 @@ and promoted entries keep their priority over the owner, and writes in a
 drain keep the drain's rules. The one exception is the ACT. A write that is
 neither promoted nor older than ``WR_AGE_CAP`` does not open a closed bank
 whose owner misses, so a drain cannot open another row between the owner's
-PRE and its ACT. A read whose port has no ACT token owns no bank, so a
-throttled port never stops another port's hits.
+PRE and its ACT. A bank whose last row command was the PRE of a WQ entry is
+exempt, because the owner cannot open it before the drain ends. A read whose
+port has no ACT token owns no bank, so a throttled port never stops another
+port's hits.
 
 A WQ entry that is the chain predecessor of a waiting read takes that read's
 priority. It is exempt from its own port's ACT-token hold only while the
@@ -1517,10 +1531,12 @@ Issue bound
    (9), one write drain in front of each of the three commands (each at most
    ``HIGH - LOW`` writes plus the ``T_WTR_L`` and ``T_RTW`` turnarounds, 30
    cycles, so 90), and up to two REFab with their close (91 each, 182). That
-   is 315 cycles, rounded up to 320. A WQ entry is written at most
-   ``WR_AGE_CAP + 320`` cycles (1344) after its insert, because a drain starts
-   at the latest when it passes ``WR_AGE_CAP`` and the same terms follow. The
-   bound is derived, not proved.
+   is 315 cycles, rounded up to 320. The drain term holds because, once the
+   entry is aged, a drain's writes do not wait on read hits that cannot
+   issue in the drain. A WQ entry is written at most ``WR_AGE_CAP + 320``
+   cycles (1344) after its insert, because a drain starts at the latest when
+   it passes ``WR_AGE_CAP`` and the same terms follow. The bound is derived,
+   not proved.
 
    Seen at the ports and the command slots, with the port's other requests
    to that subchannel already issued (its previous RD, or its previous WR,

@@ -310,6 +310,10 @@ module vt_sched
   logic [RQ_DEPTH-1:0] rq_col_d, rq_act_d, rq_pre_d;
   logic [WQ_DEPTH-1:0] wq_col_d, wq_act_d, wq_pre_d, wq_write_d;
   logic [BANKS-1:0] hit_pending_d;
+  logic [BANKS-1:0] drain_hit_d, drain_hit_q;
+  logic [BANKS-1:0] wq_hit_pending;
+  logic aged_wait_q;
+  logic [BANKS-1:0] wq_closed_q;
   logic [BANKS-1:0] first_hit_d, first_hit_q;
   logic [BANKS-1:0] want_close_d, want_close_q;
   logic [BANKS-1:0] reserved_d;
@@ -388,12 +392,37 @@ module vt_sched
       .owned(owned_q)
   );
 
+  // Banks whose last row command was a WQ entry's PRE
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wq_closed_q <= '0;
+    end else begin
+      for (int unsigned b = 0; b < BANKS; b++) begin
+        if (slot_row.valid && slot_row.rank == RANK_W'(b / BANKS_PER_RANK) && (!row_is_bank_cmd(
+                slot_row.cmd
+            ) || row_bank_of(
+                slot_row
+            ) == BI_W'(b))) begin
+          wq_closed_q[b] <= slot_row.cmd == ROW_PRE && slot_row.src == SRC_QUEUE && slot_row.from_wq;
+        end
+      end
+    end
+  end
+
+  // While an aged read waits in a drain, a queued read hit that cannot issue
+  // there does not keep its row open against a WQ miss. Otherwise the drain's
+  // writes to that bank wait for WR_AGE_CAP with the bus held in the drain,
+  // and the aged read waits with them. Without an aged read the hits keep
+  // their row, so a drain does not turn them into misses.
+  assign wq_hit_pending = (mode_q == MODE_DRAIN && aged_wait_q) ? drain_hit_q : hit_pending_q;
+
   // The hold arrives late from admission, so it is applied to each entry's
   // ACT and PRE eligibility with a single gate. The wide per-bank close
   // request takes the previous cycle's hold, because it only steers column
   // commands and a cycle's lag cannot let an ACT through without a token.
   always_comb begin
     hit_pending_d = '0;
+    drain_hit_d = '0;
     first_hit_d = '0;
     want_close_d = '0;
     lat_wait_d = '0;
@@ -423,6 +452,7 @@ module vt_sched
 
       if (q.rq_valid[i]) rank_demand_d[a.rank] = 1'b1;
       if (q.rq_valid[i] && q.rq_row_hit[i]) hit_pending_d[b] = 1'b1;
+      if (q.rq_valid[i] && q.rq_row_hit[i] && first) drain_hit_d[b] = 1'b1;
       if (ready && q.rq_row_hit[i] && first && mode_ok) first_hit_d[b] = 1'b1;
       // A latency-class hit keeps its row while it waits on a same-line
       // predecessor. Otherwise the row is free for an urgent miss between the
@@ -468,7 +498,10 @@ module vt_sched
           && (!reserved_q[b] || q.wq_promote[j]);
 
       if (q.wq_valid[j]) rank_demand_d[a.rank] = 1'b1;
-      if (q.wq_valid[j] && q.wq_row_hit[j]) hit_pending_d[b] = 1'b1;
+      if (q.wq_valid[j] && q.wq_row_hit[j]) begin
+        hit_pending_d[b] = 1'b1;
+        drain_hit_d[b]   = 1'b1;
+      end
       if (ready && q.wq_row_hit[j] && q.wq_promote[j] && mode_ok) first_hit_d[b] = 1'b1;
       if (miss && !held_q && urgent) want_close_d[b] = 1'b1;
 
@@ -480,11 +513,12 @@ module vt_sched
           && (write ? wr_soon[b] : rd_soon[b]) && col_follow_ok(w2_col, write, a, col_ok16_q) &&
           !(want_close_q[b] && !urgent);
       // A drain write does not open a closed bank that an aged read owns, so
-      // the owner's ACT follows its PRE
+      // the owner's ACT follows its PRE. A bank that a WQ entry closed is
+      // exempt, because the owner cannot open it during the drain.
       wq_act_d[j] = miss && !bank_open[b] && act_soon[b] && act_follow_ok(w2_row, a, act_ok16_q) &&
-          faw_ok0[a.rank] && !held && !(owned_q[b] && !urgent);
+          faw_ok0[a.rank] && !held && !(owned_q[b] && !wq_closed_q[b] && !urgent);
       wq_pre_d[j] = miss && bank_open[b] && pre_soon[b] && !col_flight_bank[b]
-          && (!hit_pending_q[b] || urgent) && !first_hit_q[b] && !held;
+          && (!wq_hit_pending[b] || urgent) && !first_hit_q[b] && !held;
     end
 
     reserved_d = (cfg.lat_en && !lat_held) ? lat_wait_d : '0;
@@ -518,6 +552,8 @@ module vt_sched
       faw_ok0_q <= '0;
       faw_ok1_q <= '0;
       hit_pending_q <= '0;
+      drain_hit_q <= '0;
+      aged_wait_q <= 1'b0;
       first_hit_q <= '0;
       want_close_q <= '0;
       reserved_q <= '0;
@@ -541,6 +577,8 @@ module vt_sched
       faw_ok0_q <= faw_ok0;
       faw_ok1_q <= faw_ok1;
       hit_pending_q <= hit_pending_d;
+      drain_hit_q <= drain_hit_d;
+      aged_wait_q <= |(q.rq_valid & q.rq_aged);
       first_hit_q <= first_hit_d;
       want_close_q <= want_close_d;
       reserved_q <= reserved_d;

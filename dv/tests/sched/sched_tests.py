@@ -370,8 +370,7 @@ async def drain_watermarks(dut):
     await bench.run_until_empty()
 
 
-# Known failure: the drain stalls until its writes pass WR_AGE_CAP
-@cocotb.test(expect_fail=True)
+@cocotb.test()
 async def stalled_drain_lets_aged_read_go(dut):
     """A drain whose write misses face only read hits lets an aged read miss issue within its bound."""
     bench = Bench(dut, age_cap=60, wm_high=12, wm_low=4)
