@@ -10,7 +10,12 @@ module vt_tcheck
   import vt_tcheck_pkg::*;
 #(
     parameter int unsigned NUM_RANKS = 2,
-    localparam int unsigned BANKS = NUM_RANKS * BANKS_PER_RANK
+    // Banks per rank that get counters, the lowest indices first. Only the
+    // layout run sets it lower, to fit the machine. A bank above it is never
+    // ready.
+    parameter int unsigned KEPT_BANKS = BANKS_PER_RANK,
+    localparam int unsigned BANKS = NUM_RANKS * BANKS_PER_RANK,
+    localparam int unsigned KEPT = NUM_RANKS * KEPT_BANKS
 ) (
     input  logic                  clk,
     input  logic                  rst_n,
@@ -127,7 +132,7 @@ module vt_tcheck
   end
 
   // Counters without the previous cycle's commands
-  tck_t [BANKS-1:0][CLASSES-1:0] bank_q, bank_d;
+  tck_t [KEPT-1:0][CLASSES-1:0] bank_q, bank_d;
   tck_t [NUM_RANKS-1:0][RK_CMDS-1:0] rank_q, rank_d;
   tck_t [NUM_RANKS-1:0][FAW_ACTS-1:0] faw_q, faw_d;
   tck_t [NUM_RANKS-1:0] timer_q, timer_d;
@@ -135,11 +140,11 @@ module vt_tcheck
   logic [NUM_RANKS-1:0] in_sr_q, in_sr_d;
 
   // Loads of the previous cycle's commands, per bank and class
-  tck_t [BANKS-1:0][CLASSES-1:0] bank_row1, bank_row2, bank_col1, bank_col2;
+  tck_t [KEPT-1:0][CLASSES-1:0] bank_row1, bank_row2, bank_col1, bank_col2;
   tck_t [NUM_RANKS-1:0][RK_CMDS-1:0] rank_row1, rank_row2, rank_col1, rank_col2;
   tck_t [NUM_RANKS-1:0] timer1, timer2;
   logic [NUM_RANKS-1:0] faw_shift;
-  logic [BANKS-1:0][CLASSES-1:0] bank_new_soon;
+  logic [KEPT-1:0][CLASSES-1:0] bank_new_soon;
   logic [NUM_RANKS-1:0][RK_CMDS-1:0] rank_new_soon;
 
   always_comb begin
@@ -147,32 +152,32 @@ module vt_tcheck
       automatic logic row_here = x_row.valid && x_row.rank == RANK_W'(r);
       automatic logic col_here = x_col.rank == RANK_W'(r);
 
-      for (int unsigned g = 0; g < BANK_GROUPS; g++) begin
-        for (int unsigned k = 0; k < BANK_IDX; k++) begin
-          automatic int unsigned b = r * BANKS_PER_RANK + g * BANK_IDX + k;
-          automatic logic row_bg = x_row.bg == BG_W'(g);
-          automatic logic row_idx = x_row.bank == BA_W'(k);
-          automatic logic col_bg = x_col.bg == BG_W'(g);
-          automatic logic col_bank = col_here && col_bg && x_col.bank == BA_W'(k);
-          for (int unsigned c = 0; c < CLASSES; c++) begin
-            automatic tck_t row_rule = row_here ? row_rule_bank(
-                t, rc_rrd_q, vt_class_e'(c), x_row.cmd, row_bg, row_bg && row_idx, row_idx
-            ) : '0;
-            automatic tck_t col_rule = x_col.valid ? col_rule_bank(
-                t, vt_class_e'(c), x_col.cmd, col_here, col_bg, col_bank
-            ) : '0;
-            automatic tck_t row_soon = row_here ? row_rule_bank(
-                t_soon_q, rc_rrd_soon_q, vt_class_e'(c), x_row.cmd, row_bg, row_bg && row_idx, row_idx
-            ) : '0;
-            automatic tck_t col_soon = x_col.valid ? col_rule_bank(
-                t_soon_q, vt_class_e'(c), x_col.cmd, col_here, col_bg, col_bank
-            ) : '0;
-            bank_row1[b][c] = load_at(x_row.phase, row_rule, 1);
-            bank_row2[b][c] = load_at(x_row.phase, row_rule, 2);
-            bank_col1[b][c] = load_at(x_col.phase, col_rule, 1);
-            bank_col2[b][c] = load_at(x_col.phase, col_rule, 2);
-            bank_new_soon[b][c] = soon_after(x_row.phase, row_soon) && soon_after(x_col.phase, col_soon);
-          end
+      for (int unsigned i = 0; i < KEPT_BANKS; i++) begin
+        automatic int unsigned b = r * KEPT_BANKS + i;
+        automatic logic [BG_W-1:0] g = BG_W'(i / BANK_IDX);
+        automatic logic [BA_W-1:0] k = BA_W'(i % BANK_IDX);
+        automatic logic row_bg = x_row.bg == g;
+        automatic logic row_idx = x_row.bank == k;
+        automatic logic col_bg = x_col.bg == g;
+        automatic logic col_bank = col_here && col_bg && x_col.bank == k;
+        for (int unsigned c = 0; c < CLASSES; c++) begin
+          automatic tck_t row_rule = row_here ? row_rule_bank(
+              t, rc_rrd_q, vt_class_e'(c), x_row.cmd, row_bg, row_bg && row_idx, row_idx
+          ) : '0;
+          automatic tck_t col_rule = x_col.valid ? col_rule_bank(
+              t, vt_class_e'(c), x_col.cmd, col_here, col_bg, col_bank
+          ) : '0;
+          automatic tck_t row_soon = row_here ? row_rule_bank(
+              t_soon_q, rc_rrd_soon_q, vt_class_e'(c), x_row.cmd, row_bg, row_bg && row_idx, row_idx
+          ) : '0;
+          automatic tck_t col_soon = x_col.valid ? col_rule_bank(
+              t_soon_q, vt_class_e'(c), x_col.cmd, col_here, col_bg, col_bank
+          ) : '0;
+          bank_row1[b][c] = load_at(x_row.phase, row_rule, 1);
+          bank_row2[b][c] = load_at(x_row.phase, row_rule, 2);
+          bank_col1[b][c] = load_at(x_col.phase, col_rule, 1);
+          bank_col2[b][c] = load_at(x_col.phase, col_rule, 2);
+          bank_new_soon[b][c] = soon_after(x_row.phase, row_soon) && soon_after(x_col.phase, col_soon);
         end
       end
 
@@ -205,7 +210,7 @@ module vt_tcheck
 
   // Next state
   always_comb begin
-    for (int unsigned b = 0; b < BANKS; b++) begin
+    for (int unsigned b = 0; b < KEPT; b++) begin
       for (int unsigned c = 0; c < CLASSES; c++) begin
         bank_d[b][c] = max3(fall(bank_q[b][c]), bank_row2[b][c], bank_col2[b][c]);
       end
@@ -276,16 +281,24 @@ module vt_tcheck
     for (int unsigned r = 0; r < NUM_RANKS; r++) begin
       automatic logic awake = !in_pd_d[r] && !in_sr_d[r];
       automatic logic [LOOK_W-1:0] faw_last = lmax(look(faw_now[r][FAW_ACTS-1]), floor0);
-      for (int unsigned i = 0; i < BANKS_PER_RANK; i++) begin
+      for (int unsigned i = 0; i < KEPT_BANKS; i++) begin
         automatic int unsigned b = r * BANKS_PER_RANK + i;
-        tc.act_rem[b] = gate(now3(bank_q[b][CLS_ACT], bank_row1[b][CLS_ACT], bank_col1[b][CLS_ACT], faw_last),
+        automatic int unsigned k = r * KEPT_BANKS + i;
+        tc.act_rem[b] = gate(now3(bank_q[k][CLS_ACT], bank_row1[k][CLS_ACT], bank_col1[k][CLS_ACT], faw_last),
                              awake);
-        tc.pre_rem[b] = gate(now3(bank_q[b][CLS_PRE], bank_row1[b][CLS_PRE], bank_col1[b][CLS_PRE], floor0),
+        tc.pre_rem[b] = gate(now3(bank_q[k][CLS_PRE], bank_row1[k][CLS_PRE], bank_col1[k][CLS_PRE], floor0),
                              awake);
-        tc.rd_rem[b] = gate(now3(bank_q[b][CLS_RD], bank_row1[b][CLS_RD], bank_col1[b][CLS_RD], floor0),
+        tc.rd_rem[b] = gate(now3(bank_q[k][CLS_RD], bank_row1[k][CLS_RD], bank_col1[k][CLS_RD], floor0),
                             awake);
-        tc.wr_rem[b] = gate(now3(bank_q[b][CLS_WR], bank_row1[b][CLS_WR], bank_col1[b][CLS_WR], floor0),
+        tc.wr_rem[b] = gate(now3(bank_q[k][CLS_WR], bank_row1[k][CLS_WR], bank_col1[k][CLS_WR], floor0),
                             awake);
+      end
+      for (int unsigned i = KEPT_BANKS; i < BANKS_PER_RANK; i++) begin
+        automatic int unsigned b = r * BANKS_PER_RANK + i;
+        tc.act_rem[b] = LOOK_MAX;
+        tc.pre_rem[b] = LOOK_MAX;
+        tc.rd_rem[b] = LOOK_MAX;
+        tc.wr_rem[b] = LOOK_MAX;
       end
       for (int unsigned c = 0; c < RK_CMDS; c++) begin
         automatic vt_rank_cmd_e kind = vt_rank_cmd_e'(c);
@@ -323,12 +336,19 @@ module vt_tcheck
     for (int unsigned r = 0; r < NUM_RANKS; r++) begin
       automatic logic awake = !in_pd_d[r] && !in_sr_d[r];
       automatic logic faw_soon = faw_now[r][FAW_ACTS-1] <= AHEAD2;
-      for (int unsigned i = 0; i < BANKS_PER_RANK; i++) begin
-        automatic int unsigned b = r * BANKS_PER_RANK + i;
-        act_soon[b] = awake && faw_soon && bank_q[b][CLS_ACT] <= AHEAD2 && bank_new_soon[b][CLS_ACT];
-        pre_soon[b] = awake && bank_q[b][CLS_PRE] <= AHEAD2 && bank_new_soon[b][CLS_PRE];
-        rd_soon[b]  = awake && bank_q[b][CLS_RD] <= AHEAD2 && bank_new_soon[b][CLS_RD];
-        wr_soon[b]  = awake && bank_q[b][CLS_WR] <= AHEAD2 && bank_new_soon[b][CLS_WR];
+      for (int unsigned i = 0; i < KEPT_BANKS; i++) begin
+        automatic int unsigned k = r * KEPT_BANKS + i;
+        act_soon[r*BANKS_PER_RANK+i] = awake && faw_soon && bank_q[k][CLS_ACT] <= AHEAD2 &&
+            bank_new_soon[k][CLS_ACT];
+        pre_soon[r*BANKS_PER_RANK+i] = awake && bank_q[k][CLS_PRE] <= AHEAD2 && bank_new_soon[k][CLS_PRE];
+        rd_soon[r*BANKS_PER_RANK+i] = awake && bank_q[k][CLS_RD] <= AHEAD2 && bank_new_soon[k][CLS_RD];
+        wr_soon[r*BANKS_PER_RANK+i] = awake && bank_q[k][CLS_WR] <= AHEAD2 && bank_new_soon[k][CLS_WR];
+      end
+      for (int unsigned i = KEPT_BANKS; i < BANKS_PER_RANK; i++) begin
+        act_soon[r*BANKS_PER_RANK+i] = 1'b0;
+        pre_soon[r*BANKS_PER_RANK+i] = 1'b0;
+        rd_soon[r*BANKS_PER_RANK+i] = 1'b0;
+        wr_soon[r*BANKS_PER_RANK+i] = 1'b0;
       end
       for (int unsigned c = 0; c < RK_CMDS; c++) begin
         automatic vt_rank_cmd_e kind = vt_rank_cmd_e'(c);
@@ -340,8 +360,15 @@ module vt_tcheck
 
   // Counters for the issue stage, which adds the previous cycle's loads itself
   always_comb begin
-    for (int unsigned b = 0; b < BANKS; b++) begin
-      for (int unsigned c = 0; c < CLASSES; c++) bank_held[b][c] = held_of(bank_q[b][c]);
+    for (int unsigned r = 0; r < NUM_RANKS; r++) begin
+      for (int unsigned i = 0; i < KEPT_BANKS; i++) begin
+        for (int unsigned c = 0; c < CLASSES; c++) begin
+          bank_held[r*BANKS_PER_RANK+i][c] = held_of(bank_q[r*KEPT_BANKS+i][c]);
+        end
+      end
+      for (int unsigned i = KEPT_BANKS; i < BANKS_PER_RANK; i++) begin
+        for (int unsigned c = 0; c < CLASSES; c++) bank_held[r*BANKS_PER_RANK+i][c] = held_of('1);
+      end
     end
     for (int unsigned r = 0; r < NUM_RANKS; r++) begin
       for (int unsigned c = 0; c < RK_CMDS; c++) rank_held[r][c] = held_of(rank_q[r][c]);

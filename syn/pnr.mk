@@ -10,7 +10,7 @@ pnr_params_port = NUM_SUBCH=2 NUM_RANKS=2 PORT_INDEX=0
 pnr_params_qos = NUM_PORTS=4 NUM_SUBCH=2 RQ_DEPTH=32 WQ_DEPTH=16
 pnr_params_txq = RQ_DEPTH=16 WQ_DEPTH=16 NUM_RANKS=1
 pnr_params_sched = NUM_PORTS=2 NUM_RANKS=1 RQ_DEPTH=8 WQ_DEPTH=8
-pnr_params_tcheck = NUM_RANKS=1
+pnr_params_tcheck = NUM_RANKS=1 KEPT_BANKS=8
 pnr_params_refm = NUM_RANKS=2
 pnr_params_actgov = NUM_PORTS=2 NUM_SUBCH=1 NUM_RANKS=1
 pnr_params_ecc = NUM_SUBCH=2 NUM_RANKS=2 SUBCH_INDEX=0 WQ_DEPTH=32
@@ -30,16 +30,14 @@ pnr_util_sched = 10
 .PHONY: pnr pnr-report $(addprefix pnr-,$(PNR_UNITS))
 .PRECIOUS: $(PNR_DIR)/vt_%/elab.v $(PNR_DIR)/vt_%/layout.v
 
-# Two layouts side by side at most (make -j2). vt_tcheck is left out, because
-# its layout needs more memory than the machine has, and the report fails on
-# its missing figures.
-pnr: $(addprefix pnr-,$(filter-out tcheck,$(PNR_UNITS)))
+# Two layouts side by side at most (make -j2)
+pnr: $(addprefix pnr-,$(PNR_UNITS))
 	@$(MAKE) --no-print-directory pnr-report
 
 # vt_sched is 101,000 cells even with one rank and eight-entry queues, and
-# 84,000 of them are the per-bank timing counters of vt_tcheck, which no
-# parameter shrinks. The scheduler's run has vt_tcheck cut out, with its
-# connections made into pins, and vt_tcheck has a target of its own.
+# 84,000 of them are the per-bank timing counters of vt_tcheck. The
+# scheduler's run has vt_tcheck cut out, with its connections made into pins,
+# and vt_tcheck has a target of its own, with counters for 8 of the 32 banks.
 pnr_cut_sched = vt_tcheck
 
 pnr_elab_cut = \
