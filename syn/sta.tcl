@@ -1,4 +1,4 @@
-# Static timing of the synthesized netlist, slow corner for setup, fast for hold
+# Static timing of the synthesized netlist at the slow and fast corners
 
 source [file join [file dirname [info script]] sta_common.tcl]
 
@@ -16,8 +16,10 @@ read_sdc $::env(VT_SDC)
 set sta_recovery_removal_checks_enabled 0
 
 set size [vt_size]
-set slack [list [sta::worst_slack -max -corner WC] [sta::total_negative_slack -max -corner WC] \
-  [sta::worst_slack -min -corner BC] [sta::total_negative_slack -min -corner BC]]
+set slack {}
+foreach {delay corner} {max WC min BC max BC min WC} {
+  lappend slack [sta::worst_slack -$delay -corner $corner] [sta::total_negative_slack -$delay -corner $corner]
+}
 
 set worst_paths [find_timing_paths -path_delay max -scenes WC -sort_by_slack \
   -group_path_count $path_count -endpoint_path_count 1]

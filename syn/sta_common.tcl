@@ -72,7 +72,7 @@ proc path_header { channel } {
 # summary.txt, whose field names the make targets check
 proc vt_write_summary { path design size slack lines } {
   lassign $size count area macros
-  lassign $slack setup_wns setup_tns hold_wns hold_tns
+  lassign $slack setup_wns setup_tns hold_wns hold_tns setup_bc_wns setup_bc_tns hold_wc_wns hold_wc_tns
   set summary [open $path w]
   puts $summary [format "%-24s %s" "design" $design]
   puts $summary [format "%-24s %d" "cells" $count]
@@ -82,6 +82,10 @@ proc vt_write_summary { path design size slack lines } {
   puts $summary [format "%-24s %.1f ps" "setup TNS (WC)" $setup_tns]
   puts $summary [format "%-24s %.1f ps" "hold WNS (BC)" $hold_wns]
   puts $summary [format "%-24s %.1f ps" "hold TNS (BC)" $hold_tns]
+  puts $summary [format "%-24s %.1f ps" "setup WNS (BC)" $setup_bc_wns]
+  puts $summary [format "%-24s %.1f ps" "setup TNS (BC)" $setup_bc_tns]
+  puts $summary [format "%-24s %.1f ps" "hold WNS (WC)" $hold_wc_wns]
+  puts $summary [format "%-24s %.1f ps" "hold TNS (WC)" $hold_wc_tns]
   puts $summary ""
   puts $summary "worst setup paths (WC, slack and arrival in ps, depth in cells)"
   path_header $summary

@@ -62,6 +62,11 @@ set setup_tns [sta::total_negative_slack -max -corner WC]
 step hold
 set hold_wns [sta::worst_slack -min -corner BC]
 set hold_tns [sta::total_negative_slack -min -corner BC]
+step "other corners"
+set other_slack {}
+foreach {delay corner} {max BC min WC} {
+  lappend other_slack [sta::worst_slack -$delay -corner $corner] [sta::total_negative_slack -$delay -corner $corner]
+}
 
 proc pin_unit { pin } {
   if { [$pin is_top_level_port] } {
@@ -248,7 +253,7 @@ report_checks -path_delay min -scenes BC -sort_by_slack -group_path_count $path_
 
 step reports
 vt_write_summary $reports/summary.txt $design $size \
-  [list $setup_wns $setup_tns $hold_wns $hold_tns] $worst_lines
+  [list $setup_wns $setup_tns $hold_wns $hold_tns {*}$other_slack] $worst_lines
 
 # Crossings and hold, with the units each path runs through
 set across [open $reports/across.txt w]
