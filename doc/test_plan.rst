@@ -688,8 +688,7 @@ credits late.
      - ``AGE_CAP`` 60, ``WATERMARK`` 12 / 4. Twelve write misses and
        fourteen read hits to one open bank arrive together and start a
        drain, then a read miss to a closed bank arrives
-     - the read miss issues within ``AGE_CAP + 320`` cycles (known failure,
-       marked as an expected failure in the bench)
+     - the read miss issues within ``AGE_CAP + 320`` cycles
 
 ``aged_miss_owns_bank`` and ``latency_hit_keeps_row_behind_predecessor``
 failed on the scheduler before ownership and the kept row were added. The
@@ -699,21 +698,23 @@ second saw a PRE three cycles after the predecessor's RD. The bound checker
 aged read misses and has an ACT token, taken over three cycles around the
 point where the pick sees the queue.
 
-``stalled_drain_lets_aged_read_go`` fails on the current scheduler: the
-read miss issues after 1096 cycles, once the writes have passed
-``WR_AGE_CAP`` and closed the row. It passed with the drain-ending change
-described below.
+``stalled_drain_lets_aged_read_go`` failed on the scheduler before the drain
+rule for aged reads: the read miss issued after 1096 cycles, once the
+writes had passed ``WR_AGE_CAP`` and closed the row. It now issues after
+114 cycles.
 
 At the top level, ``top_qos::starvation_bound_at_minimum_weight`` measures
 every request of a port at ``QOS_QUANTUM`` 64 from its AR handshake to its
 RD, while the other ports stream row hits and writes through the same banks,
 against the issue bound (897 cycles in the large build and 849 in the small
-build). It passes in the small build and still fails in the large build
-(2320 cycles, listed in ``dv/tests/known_failures.txt``). A trace of the
-slow reads showed their banks idle and the bus in a write drain for most of
-the wait, with the read already older than ``AGE_CAP``. A drain's write
-misses give way to queued read hits, which cannot issue during the drain, so
-a drain at ``HIGH`` can stall until its writes pass ``WR_AGE_CAP``.
+build). Before the drain rule for aged reads it failed in the large build
+at 2320 cycles. A trace of the slow reads showed their banks idle and the
+bus in a write drain for most of the wait, with the read already older than
+``AGE_CAP``. A drain's write misses gave way to queued read hits, which
+cannot issue during the drain, so a drain at ``HIGH`` could stall until its
+writes passed ``WR_AGE_CAP``. With the rule the large build's worst read
+takes 637 cycles, its worst write 29 cycles from the last W to B and 493
+from B to WR, and the small build's 575, 7 and 1055.
 
 ``top_queue::aged_read_behind_drain_of_row_misses`` builds that stall on the
 small build from the ports. Port 1 reads row hits of one row of a bank with
@@ -727,14 +728,22 @@ was aged. Reads that may be older are those with an AR before the read's
 latest possible insert, so the count errs on the side of a larger bound.
 Every write must get B within 6 + *A* + 1 cycles of its last W beat (or of
 its port's previous WR) and its WR within ``WR_AGE_CAP`` + 320 cycles of B.
-Refresh is pushed out as in the queue cases. The case fails on the current
-design and is listed in ``dv/tests/known_failures.txt``. The third-row read
-took 1134 cycles from AR to RD against 917 and a hit of port 1 took 1107
-against 845. From the B of the write that reached ``HIGH`` to the drain's
-first WR, 1025 cycles later, the slots carried one RD. The 14 WRs then went
-in one run, once the writes had passed ``WR_AGE_CAP``.
+Refresh is pushed out as in the queue cases. Before the drain rule for aged
+reads the third-row read took 1134 cycles from AR to RD against 917 and a
+hit of port 1 took 1107 against 845. From the B of the write that reached
+``HIGH`` to the drain's first WR, 1025 cycles later, the slots carried one
+RD. The 14 WRs then went in one run, once the writes had passed
+``WR_AGE_CAP``. With the rule the third-row read takes 611 cycles.
 
-Three changes were tried and none was kept. With misses giving way only to
+The rule kept is the second of the forms below. While an aged read waits, a
+drain's write miss counts only the hits that can issue in the drain, and a
+drain write may open a bank that a WQ entry closed although an aged read
+owns it. Applied to every drain, the rule made a seeded REFab case of
+``top_latency`` take 492 cycles against 475. In the form kept, the large
+build's REFsb cases of ``top_latency`` miss: seed 1 takes 512 cycles, and
+in the base case none of the alerts comes from the hammer, so the case's
+precondition fails (both in ``dv/tests/known_failures.txt``). Earlier
+changes were tried and not kept. With misses giving way only to
 the hits of the current bus mode the case passed, but the large REFab case
 of ``top_latency`` then saw none of its 12 alerts come from its hammer,
 because the extra row closes added ACTs. Letting drain writes close such
@@ -1183,10 +1192,13 @@ Each load runs on one build, because a whole pass takes 40,000 to 320,000
 cycles. Both cases also pass on a design without the overdue scrub, so the
 scrubber does not starve under these loads: with both queues full, some
 cycles find every port waiting for its reserve, and the scrubber takes them.
-With the overdue scrub, the small-build case fails its share check (ports 0
-and 1 move more than 2 points further from their weights) and is listed in
-``dv/tests/known_failures.txt``. The table below was measured before the
-overdue scrub was added.
+With the first form of the overdue scrub, in which a port holding
+write-queue entries left the scrub's entry only once the scrub was overdue,
+the small-build case failed its share check (ports 0 and 1 moved 3.5 points
+further from their weights). Since write-queue holders leave the scrub its
+room from half its interval on, the shares move 1.5 points (limit 2) and the
+worst scrub wait is 1,061 cycles against 1,350. The table below was
+measured before the overdue scrub was added.
 
 .. list-table:: Results without the overdue scrub
    :header-rows: 1
