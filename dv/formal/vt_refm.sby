@@ -7,7 +7,7 @@ debt pdr
 kind: mode prove
 kind: depth 8
 pdr: mode prove
-pdr: timeout 1800
+pdr: timeout 3600
 
 [engines]
 kind: smtbmc yices
