@@ -3,8 +3,8 @@ Synthesis and timing
 
 We synthesize with OpenROAD-flow-scripts at ASAP7 (config
 ``syn/asap7/config.mk``, constraints ``syn/asap7/constraint.sdc``) up to the
-synthesized netlist, and time that netlist with OpenSTA at the slow corner
-for setup and the fast corner for hold. Nothing is placed, so the clocks are
+synthesized netlist, and time that netlist with OpenSTA for setup and hold
+at both the slow (WC) and the fast (BC) corner. Nothing is placed, so the clocks are
 ideal and there are no wire loads. The clock is 2.5 ns (400 MHz). The
 netlist step stops on any driver conflict in the flow log.
 
@@ -285,11 +285,37 @@ above the sum of the flat unit runs.
 Small build
 -----------
 
-``make synth-small`` on the current design gives 281,286 cells and
-45,253.2 um^2 with 44 RAM tiles. Setup is met with +526.1 ps at the slow
-corner, on ``phy0_alert_n`` into the scheduler. Hold fails by 2.3 ps at the
-fast corner before clock tree synthesis (ideal clocks), on the flop-to-RAM
-paths between units that the layout section below closes. ``make synth-small-units`` synthesizes
+``make synth-small`` on the current design gave these figures:
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - value
+   * - cells
+     - 294,310
+   * - area
+     - 46,683.2 um^2
+   * - RAM macros
+     - 44
+   * - setup WNS / TNS, slow corner
+     - +643.2 ps / 0
+   * - setup WNS / TNS, fast corner
+     - +1,084.1 ps / 0
+   * - hold WNS / TNS, slow corner
+     - +43.5 ps / 0
+   * - hold WNS / TNS, fast corner
+     - -2.3 ps / -2,317.2 ps
+   * - run time
+     - elaboration 73 s, flow synthesis 4,910 s
+
+The worst setup path runs from ``phy0_alert_n`` into the scheduler's idle
+precharge register (``idle_row_q``, 30 cells). Hold fails at the fast corner
+before clock tree synthesis (ideal clocks), from the admit data registers in
+``vt_dmc`` into the write data buffer tiles of ``vt_txq``. These are the
+flop-to-RAM paths between units that the layout section below closes.
+
+``make synth-small-units`` synthesizes
 the small build hierarchically through the direct route
 (``SYNTH_HIERARCHICAL=1``, ASAP7's minimum keep size of 1,000 NAND2
 equivalents) and adds up the kept modules by unit instance. The flow
@@ -354,7 +380,10 @@ extracted parasitics (``syn/pnr_sta.tcl``). ``make pnr`` runs every unit,
 two at a time with ``make -j2``, and ``make pnr-report`` prints the table
 below from the flow's reports (``syn/pnr_report.py``). The report fails when
 a unit's run or one of its figures is missing, and when a unit has a router
-DRC violation, an unrouted net or negative slack at either corner.
+DRC violation, an unrouted net or negative slack at either corner. A run
+that the out-of-memory killer ended part way can go on from its last
+finished step with ``make pnr-<unit> PNR_RESUME=1``, and its run time then
+adds up the attempts.
 
 A unit is elaborated at its reduced parameters, but its interface ports keep
 the interface's default sizes, because slang sizes the interfaces of the top
@@ -371,11 +400,15 @@ The RAMs keep their macros at the reduced sizes. The write data buffer of
 
 ``vt_sched`` is 101,000 cells even with one rank and eight-entry queues, and
 84,000 of them are the timing counters of ``vt_tcheck``, which keeps a set
-for each of the 32 banks of a rank. No parameter makes it smaller. The
-scheduler's run therefore has ``vt_tcheck`` cut out with Yosys ``expose
--evert``, its connections made into pins, and keeps ``vt_bank``. ``make
-pnr-tcheck`` exists but has not been run, because a layout of that size
-needs far more memory than the machine can spare (60,000 cells took 18 GB).
+for each of the 32 banks of a rank. The scheduler's run therefore has
+``vt_tcheck`` cut out with Yosys ``expose -evert``, its connections made into
+pins, and keeps ``vt_bank``. ``vt_tcheck`` is laid out on its own with
+counters for the lowest 8 banks of one rank (``KEPT_BANKS=8``, bank groups 0
+and 1), which makes it 25,910 cells after synthesis. ``KEPT_BANKS`` defaults
+to the 32 banks of a rank and no build sets it. A bank above it is reported
+as never ready, so its outputs are constants and ``syn/pnr_ports.py`` drops
+their pins. A run at 60,000 cells had taken 18 GB, more than the machine can
+spare.
 
 Constraints in layout
 ~~~~~~~~~~~~~~~~~~~~~
@@ -454,9 +487,9 @@ are dropped.
      - 8,485
      - 10%
    * - ``vt_tcheck``
-     - ``NUM_RANKS=1``
-     - not run
-     - none
+     - ``NUM_RANKS=1 KEPT_BANKS=8``
+     - 1,108
+     - 40%
 
 ``vt_init`` has no parameter that shrinks it (its register file and tables
 are the same in both builds), so its run is about 36,000 cells.
@@ -511,11 +544,34 @@ It is not part of CI. Two cases are run (``dv/gls``):
   X everywhere, and fails on any X or Z on the control outputs of the top in
   the 200 cycles after both resets are released: every AXI valid and ready,
   ``pready``, ``irq``, ``dram_reset_n`` and the row, column and write valids
-  of each PHY slot. It passes, in 206 s for 236 cycles.
+  of each PHY slot.
 * ``smoke`` runs the top-level smoke case with its checks as in the RTL run.
-  At about one cycle a second, Icarus would take over an hour for the case's
-  4,722 cycles, so by default it runs on Verilator (``GLS_SIM=icarus`` for
-  the cell models, whose run had not finished when this was written). Verilator takes no UDP tables, so Yosys first flattens
-  the netlist onto the Liberty functions of its cells. The case passes in
-  5.4 s and ends at the same simulation time as the RTL run (11,806 ns).
-  Building the model takes about 20 minutes and 4 GB.
+  By default it runs on Verilator. Verilator takes no UDP tables, so Yosys
+  first flattens the netlist onto the Liberty functions of its cells. The
+  case passes in 5.4 s and ends at the same simulation time as the RTL run
+  (11,806 ns). Building the model takes about 20 minutes and 4 GB. With
+  ``GLS_SIM=icarus`` it runs on Icarus and the ASAP7 cell models like the
+  reset case.
+
+On the netlist of the small build above, ``make gls GLS_SIM=icarus`` passed
+both cases on Icarus and the cell models in 2,003 s, which includes
+compiling the netlist once:
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - cycles
+     - simulated time
+     - simulation run time
+   * - ``reset_known``
+     - 236
+     - 589.5 ns
+     - 669 s
+   * - ``smoke``
+     - 4,722
+     - 11,806.2 ns
+     - 969 s
+
+Icarus ran the smoke case at about five cycles a second while the machine
+was fully loaded, and it ends at the same time as the RTL run.

@@ -75,13 +75,20 @@ pnr_flow = TMPDIR=/tmp VT_LAYOUT_UNIT=vt_$(1) $(MAKE) -j1 --no-print-directory -
   -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(SYNTH_CONFIG) DESIGN_NAME=vt_$(1) WORK_HOME=$(PNR_DIR)/vt_$(1)/flow \
   NUM_CORES=$(PNR_CORES) VERILOG_FILES=$(PNR_DIR)/vt_$(1)/layout.v CORE_UTILIZATION=$(call pnr_util,$(1))
 
+# PNR_RESUME=1 goes on from the last step that a killed run finished, and
+# the run time adds up every attempt.
+PNR_RESUME ?=
+
 $(addprefix pnr-,$(PNR_UNITS)): pnr-%: $(PNR_DIR)/vt_%/layout.v $(SYNTH_CONFIG) $(SYNTH_SDC)
 	@echo "pnr vt_$*: OpenROAD flow to finish ($(pnr_params_$*)), log in $(PNR_DIR)/vt_$*/flow.log"
-	@rm -rf $(PNR_DIR)/vt_$*/flow
+	@$(if $(PNR_RESUME),true,rm -rf $(PNR_DIR)/vt_$*/flow $(PNR_DIR)/vt_$*/flow_attempts $(PNR_DIR)/vt_$*/flow.log)
+	@rm -f $(PNR_DIR)/vt_$*/flow_seconds
 	@start=$$(date +%s); \
-	$(call pnr_flow,$*) finish \
-	  > $(PNR_DIR)/vt_$*/flow.log 2>&1 || { tail -20 $(PNR_DIR)/vt_$*/flow.log >&2; exit 1; }; \
-	echo $$(( $$(date +%s) - start )) > $(PNR_DIR)/vt_$*/flow_seconds
+	$(call pnr_flow,$*) finish >> $(PNR_DIR)/vt_$*/flow.log 2>&1; \
+	status=$$?; \
+	echo $$(( $$(date +%s) - start )) >> $(PNR_DIR)/vt_$*/flow_attempts; \
+	test $$status -eq 0 || { tail -20 $(PNR_DIR)/vt_$*/flow.log >&2; exit 1; }; \
+	awk '{ total += $$1 } END { print total }' $(PNR_DIR)/vt_$*/flow_attempts > $(PNR_DIR)/vt_$*/flow_seconds
 	@$(MAKE) --no-print-directory $(PNR_DIR)/vt_$*/sta/summary.txt
 
 # Both corners on the routed netlist and its extracted parasitics
@@ -107,11 +114,11 @@ pnr-report:
 	@python3 syn/pnr_report.py $(foreach unit,$(PNR_UNITS),$(PNR_DIR)/vt_$(unit))
 
 # Gate-level simulation of the small build's netlist, outside CI. The reset
-# case runs on Icarus and the ASAP7 cell models. The smoke case runs about a
-# clock cycle a second there, so by default it runs on Verilator, on the
-# netlist flattened onto the cells' Liberty functions (GLS_SIM=icarus for the
-# cell models). Internal net names are purged, which keeps Verilator under
-# 4 GB (it passed 6 GB with them).
+# case runs on Icarus and the ASAP7 cell models. By default the smoke case
+# runs on Verilator, on the netlist flattened onto the cells' Liberty
+# functions, and GLS_SIM=icarus runs it on the cell models (16 minutes).
+# Internal net names are purged, which keeps Verilator under 4 GB (it passed
+# 6 GB with them).
 GLS_SIM ?= verilator
 GLS_NETLIST = $(SYNTH_DIR)/vt_dmc_small/netlist.v
 GLS_MODEL = $(BUILD)/gls/vt_dmc_small_cells.v
