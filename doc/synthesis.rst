@@ -81,7 +81,8 @@ SDC. Every unit port gets the SDC's budget: an input arrives at 40% of the
 period and an output must be stable 40% before the edge. A path from an
 input straight to an output therefore gets only 0.5 ns. These budgets do not
 add up across a unit boundary, so the whole build is timed separately (next
-section). Results for one instance of each unit at the slow corner:
+section). Results for one instance of each unit, from ``make synth-large``
+on the current design except where noted:
 
 .. list-table::
    :header-rows: 1
@@ -91,94 +92,124 @@ section). Results for one instance of each unit at the slow corner:
      - cells
      - RAM macros
      - area (um^2)
-     - setup WNS (ps)
-     - worst path
+     - setup WNS, slow / fast (ps)
+     - hold WNS, slow / fast (ps)
    * - ``vt_sched``
      - 2
      - 325,257
      - 0
      - 34,541.8
-     - +196.2
-     - ``cfg.adapt_idle_cyc`` through ``vt_bank`` to ``idle_row_q``, 33 cells
+     - +196.2 / not run
+     - not run / met
    * - ``vt_txq``
      - 2
-     - 103,647
+     - 103,684
      - 17
-     - 16,802.8
-     - +305.0
-     - ``merge.wq_idx`` to the entries' predecessor pointers, 24 cells
+     - 16,800.8
+     - +310.0 / +948.3
+     - +15.1 / +7.2
    * - ``vt_refm``
      - 2
-     - 3,658
+     - 3,888
      - 0
-     - 417.6
-     - +17.1
-     - ``enable`` to ``maint.ref_urgent``, 12 cells (cells, area and path
-       from the run before the refresh-mode change, slack after it)
+     - 442.5
+     - +17.1 / +264.2
+     - +59.0 / +46.9
    * - ``vt_ecc``
      - 2
      - 7,300
      - 0
      - 1,388.8
-     - +376.1
-     - ``cfg`` to ``scrub_valid``
+     - +376.1 / +441.3
+     - +42.2 / +37.2
    * - ``vt_pwr``
      - 2
      - 760
      - 0
      - 85.1
-     - +142.0
-     - ``cfg`` to ``maint.pwr_req``
+     - +142.0 / +329.0
+     - +96.4 / +51.2
    * - ``vt_qos``
      - 1
      - 44,912
      - 0
-     - 5,179.0
-     - +8.6
-     - ``wr_valid`` to ``rd_ready``, 14 cells (area from the run before
-       the overdue scrub)
+     - 5,086.4
+     - +8.6 / +264.2
+     - +58.0 / +46.9
    * - ``vt_rdret``
      - 1
-     - 181,880
+     - 179,833
      - 162
-     - 61,571.9
-     - +476.1
-     - read data queue ``out_tag`` to ``mrr.tag``, 3 cells
+     - 61,442.7
+     - +476.9 / +1,075.7
+     - +15.1 / +7.2
    * - ``vt_port``
      - 8
      - 23,676
      - 0
      - 3,401.4
-     - +395.2
-     - ``cfg`` to ``s_axi_arready``
+     - +395.2 / +449.8
+     - +35.9 / +37.0
    * - ``vt_init``
      - 1
      - 35,876
      - 0
      - 4,920.5
-     - +120.2
-     - ``maint.row_issued`` to ``maint.tbl_req``, 11 cells
+     - +120.2 / +315.6
+     - +59.7 / +46.9
    * - ``vt_actgov``
      - 1
      - 108,920
      - 8
      - 15,736.5
-     - +475.7
-     - ``act.act_port`` to the ACT-cap counters, 25 cells
+     - +475.7 / not run
+     - not run / +1.4
    * - ``vt_ecc_log``
      - 1
      - 2,614
      - 0
      - 431.4
-     - +1,185.4
+     - +1,185.4 / not run
+     - not run / met
+
+The worst setup path of each unit at the slow corner:
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - worst setup path
+   * - ``vt_sched``
+     - ``cfg.adapt_idle_cyc`` through ``vt_bank`` to ``idle_row_q``, 33 cells
+   * - ``vt_txq``
+     - ``merge.wq_idx`` to the ``sched.wq_blocked`` register, 23 cells
+   * - ``vt_refm``
+     - ``maint.row_issued`` to ``maint.ref_urgent``, 10 cells
+   * - ``vt_ecc``
+     - ``cfg`` to ``scrub_valid``, 4 cells
+   * - ``vt_pwr``
+     - ``cfg`` to ``maint.pwr_req``, 12 cells
+   * - ``vt_qos``
+     - ``wr_valid`` to ``rd_ready``, 14 cells
+   * - ``vt_rdret``
+     - read data queue ``out_tag`` to ``mrr.tag``, 3 cells
+   * - ``vt_port``
+     - ``cfg`` to ``s_axi_arready``, 2 cells
+   * - ``vt_init``
+     - ``maint.row_issued`` to ``maint.tbl_req``, 11 cells
+   * - ``vt_actgov``
+     - ``act.act_port`` to the ACT-cap counters, 25 cells
+   * - ``vt_ecc_log``
      - ``clear`` to ``ue_addr``
 
-The ``vt_sched`` figures come from its RTL before the slot engine's write
-decode was given a name of its own, a change that leaves the logic as it
-was. They also come from before bank ownership, the kept latency-class row
-and the drain count that counts the write being picked were added, and
-``vt_sched`` has not been synthesized since. Hold at the fast corner is met in every unit. The tightest is ``vt_actgov``
-at +1.4 ps, from the ACT counter read stage into the counter RAM tiles.
+``vt_sched``, ``vt_actgov`` and ``vt_ecc_log`` show the figures of the
+earlier run, which timed setup at the slow corner and hold at the fast
+corner only. The ``vt_sched`` figures come from its RTL before bank
+ownership, the kept latency-class row and the drain count that counts the
+write being picked were added. Every unit rerun on the current design meets
+setup and hold at both corners. The tightest hold is +7.2 ps at the fast
+corner in ``vt_txq`` and ``vt_rdret``, into the RAM tiles from a unit input
+that arrives 50 ps after the edge.
 
 Four units needed changes to get here, all of them on paths that start at a
 unit input. ``vt_txq`` reports queue releases and partial-write commits from
