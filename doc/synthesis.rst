@@ -162,15 +162,15 @@ on the current design except where noted:
      - 108,920
      - 8
      - 15,736.5
-     - +475.7 / not run
-     - not run / +1.4
+     - +475.7 / +1,000.7
+     - +31.8 / +1.4
    * - ``vt_ecc_log``
      - 1
      - 2,614
      - 0
      - 431.4
-     - +1,185.4 / not run
-     - not run / met
+     - +1,185.4 / +1,349.8
+     - +35.9 / +43.7
 
 The worst setup path of each unit at the slow corner:
 
@@ -202,14 +202,14 @@ The worst setup path of each unit at the slow corner:
    * - ``vt_ecc_log``
      - ``clear`` to ``ue_addr``
 
-``vt_sched``, ``vt_actgov`` and ``vt_ecc_log`` show the figures of the
-earlier run, which timed setup at the slow corner and hold at the fast
-corner only. The ``vt_sched`` figures come from its RTL before bank
+``vt_sched`` shows the figures of the earlier run, which timed setup at the
+slow corner and hold at the fast corner only, on its RTL before bank
 ownership, the kept latency-class row and the drain count that counts the
-write being picked were added. Every unit rerun on the current design meets
-setup and hold at both corners. The tightest hold is +7.2 ps at the fast
-corner in ``vt_txq`` and ``vt_rdret``, into the RAM tiles from a unit input
-that arrives 50 ps after the edge.
+write being picked were added. Every other unit meets setup and hold at both
+corners. The tightest hold is +1.4 ps at the fast corner in ``vt_actgov``,
+from the ACT counter read stage into the counter RAM tiles, then +7.2 ps in
+``vt_txq`` and ``vt_rdret``, into the RAM tiles from a unit input that
+arrives 50 ps after the edge.
 
 Four units needed changes to get here, all of them on paths that start at a
 unit input. ``vt_txq`` reports queue releases and partial-write commits from
@@ -262,7 +262,9 @@ cells by unit instance, and ``sta/across.txt`` the failing endpoints by unit,
 the worst slack of every pair of connected units and the worst paths through
 those crossings.
 
-A run on the unit netlists of the table above gave these figures:
+A run on the unit netlists of the earlier unit run (before the scheduler
+and refresh changes) gave these figures. It has not yet been repeated on the
+current unit netlists.
 
 .. list-table::
    :header-rows: 1
