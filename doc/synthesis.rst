@@ -3,8 +3,8 @@ Synthesis and timing
 
 We synthesize with OpenROAD-flow-scripts at ASAP7 (config
 ``syn/asap7/config.mk``, constraints ``syn/asap7/constraint.sdc``) up to the
-synthesized netlist, and time that netlist with OpenSTA at the slow corner
-for setup and the fast corner for hold. Nothing is placed, so the clocks are
+synthesized netlist, and time that netlist with OpenSTA for setup and hold
+at both the slow (WC) and the fast (BC) corner. Nothing is placed, so the clocks are
 ideal and there are no wire loads. The clock is 2.5 ns (400 MHz). The
 netlist step stops on any driver conflict in the flow log.
 
@@ -81,7 +81,8 @@ SDC. Every unit port gets the SDC's budget: an input arrives at 40% of the
 period and an output must be stable 40% before the edge. A path from an
 input straight to an output therefore gets only 0.5 ns. These budgets do not
 add up across a unit boundary, so the whole build is timed separately (next
-section). Results for one instance of each unit at the slow corner:
+section). Results for one instance of each unit, from ``make synth-large``
+on the current design except where noted:
 
 .. list-table::
    :header-rows: 1
@@ -91,94 +92,124 @@ section). Results for one instance of each unit at the slow corner:
      - cells
      - RAM macros
      - area (um^2)
-     - setup WNS (ps)
-     - worst path
+     - setup WNS, slow / fast (ps)
+     - hold WNS, slow / fast (ps)
    * - ``vt_sched``
      - 2
      - 325,257
      - 0
      - 34,541.8
-     - +196.2
-     - ``cfg.adapt_idle_cyc`` through ``vt_bank`` to ``idle_row_q``, 33 cells
+     - +196.2 / not run
+     - not run / met
    * - ``vt_txq``
      - 2
-     - 103,647
+     - 103,684
      - 17
-     - 16,802.8
-     - +305.0
-     - ``merge.wq_idx`` to the entries' predecessor pointers, 24 cells
+     - 16,800.8
+     - +310.0 / +948.3
+     - +15.1 / +7.2
    * - ``vt_refm``
      - 2
-     - 3,658
+     - 3,888
      - 0
-     - 417.6
-     - +17.1
-     - ``enable`` to ``maint.ref_urgent``, 12 cells (cells, area and path
-       from the run before the refresh-mode change, slack after it)
+     - 442.5
+     - +17.1 / +264.2
+     - +59.0 / +46.9
    * - ``vt_ecc``
      - 2
      - 7,300
      - 0
      - 1,388.8
-     - +376.1
-     - ``cfg`` to ``scrub_valid``
+     - +376.1 / +441.3
+     - +42.2 / +37.2
    * - ``vt_pwr``
      - 2
      - 760
      - 0
      - 85.1
-     - +142.0
-     - ``cfg`` to ``maint.pwr_req``
+     - +142.0 / +329.0
+     - +96.4 / +51.2
    * - ``vt_qos``
      - 1
      - 44,912
      - 0
-     - 5,179.0
-     - +8.6
-     - ``wr_valid`` to ``rd_ready``, 14 cells (area from the run before
-       the overdue scrub)
+     - 5,086.4
+     - +8.6 / +264.2
+     - +58.0 / +46.9
    * - ``vt_rdret``
      - 1
-     - 181,880
+     - 179,833
      - 162
-     - 61,571.9
-     - +476.1
-     - read data queue ``out_tag`` to ``mrr.tag``, 3 cells
+     - 61,442.7
+     - +476.9 / +1,075.7
+     - +15.1 / +7.2
    * - ``vt_port``
      - 8
      - 23,676
      - 0
      - 3,401.4
-     - +395.2
-     - ``cfg`` to ``s_axi_arready``
+     - +395.2 / +449.8
+     - +35.9 / +37.0
    * - ``vt_init``
      - 1
      - 35,876
      - 0
      - 4,920.5
-     - +120.2
-     - ``maint.row_issued`` to ``maint.tbl_req``, 11 cells
+     - +120.2 / +315.6
+     - +59.7 / +46.9
    * - ``vt_actgov``
      - 1
      - 108,920
      - 8
      - 15,736.5
-     - +475.7
-     - ``act.act_port`` to the ACT-cap counters, 25 cells
+     - +475.7 / +1,000.7
+     - +31.8 / +1.4
    * - ``vt_ecc_log``
      - 1
      - 2,614
      - 0
      - 431.4
-     - +1,185.4
+     - +1,185.4 / +1,349.8
+     - +35.9 / +43.7
+
+The worst setup path of each unit at the slow corner:
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - worst setup path
+   * - ``vt_sched``
+     - ``cfg.adapt_idle_cyc`` through ``vt_bank`` to ``idle_row_q``, 33 cells
+   * - ``vt_txq``
+     - ``merge.wq_idx`` to the ``sched.wq_blocked`` register, 23 cells
+   * - ``vt_refm``
+     - ``maint.row_issued`` to ``maint.ref_urgent``, 10 cells
+   * - ``vt_ecc``
+     - ``cfg`` to ``scrub_valid``, 4 cells
+   * - ``vt_pwr``
+     - ``cfg`` to ``maint.pwr_req``, 12 cells
+   * - ``vt_qos``
+     - ``wr_valid`` to ``rd_ready``, 14 cells
+   * - ``vt_rdret``
+     - read data queue ``out_tag`` to ``mrr.tag``, 3 cells
+   * - ``vt_port``
+     - ``cfg`` to ``s_axi_arready``, 2 cells
+   * - ``vt_init``
+     - ``maint.row_issued`` to ``maint.tbl_req``, 11 cells
+   * - ``vt_actgov``
+     - ``act.act_port`` to the ACT-cap counters, 25 cells
+   * - ``vt_ecc_log``
      - ``clear`` to ``ue_addr``
 
-The ``vt_sched`` figures come from its RTL before the slot engine's write
-decode was given a name of its own, a change that leaves the logic as it
-was. They also come from before bank ownership, the kept latency-class row
-and the drain count that counts the write being picked were added, and
-``vt_sched`` has not been synthesized since. Hold at the fast corner is met in every unit. The tightest is ``vt_actgov``
-at +1.4 ps, from the ACT counter read stage into the counter RAM tiles.
+``vt_sched`` shows the figures of the earlier run, which timed setup at the
+slow corner and hold at the fast corner only, on its RTL before bank
+ownership, the kept latency-class row and the drain count that counts the
+write being picked were added. Every other unit meets setup and hold at both
+corners. The tightest hold is +1.4 ps at the fast corner in ``vt_actgov``,
+from the ACT counter read stage into the counter RAM tiles, then +7.2 ps in
+``vt_txq`` and ``vt_rdret``, into the RAM tiles from a unit input that
+arrives 50 ps after the edge.
 
 Four units needed changes to get here, all of them on paths that start at a
 unit input. ``vt_txq`` reports queue releases and partial-write commits from
@@ -231,7 +262,9 @@ cells by unit instance, and ``sta/across.txt`` the failing endpoints by unit,
 the worst slack of every pair of connected units and the worst paths through
 those crossings.
 
-A run on the unit netlists of the table above gave these figures:
+A run on the unit netlists of the earlier unit run (before the scheduler
+and refresh changes) gave these figures. It has not yet been repeated on the
+current unit netlists.
 
 .. list-table::
    :header-rows: 1
@@ -285,11 +318,37 @@ above the sum of the flat unit runs.
 Small build
 -----------
 
-``make synth-small`` on the current design gives 281,286 cells and
-45,253.2 um^2 with 44 RAM tiles. Setup is met with +526.1 ps at the slow
-corner, on ``phy0_alert_n`` into the scheduler. Hold fails by 2.3 ps at the
-fast corner before clock tree synthesis (ideal clocks), on the flop-to-RAM
-paths between units that the layout section below closes. ``make synth-small-units`` synthesizes
+``make synth-small`` on the current design gave these figures:
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - value
+   * - cells
+     - 294,310
+   * - area
+     - 46,683.2 um^2
+   * - RAM macros
+     - 44
+   * - setup WNS / TNS, slow corner
+     - +643.2 ps / 0
+   * - setup WNS / TNS, fast corner
+     - +1,084.1 ps / 0
+   * - hold WNS / TNS, slow corner
+     - +43.5 ps / 0
+   * - hold WNS / TNS, fast corner
+     - -2.3 ps / -2,317.2 ps
+   * - run time
+     - elaboration 73 s, flow synthesis 4,910 s
+
+The worst setup path runs from ``phy0_alert_n`` into the scheduler's idle
+precharge register (``idle_row_q``, 30 cells). Hold fails at the fast corner
+before clock tree synthesis (ideal clocks), from the admit data registers in
+``vt_dmc`` into the write data buffer tiles of ``vt_txq``. These are the
+flop-to-RAM paths between units that the layout section below closes.
+
+``make synth-small-units`` synthesizes
 the small build hierarchically through the direct route
 (``SYNTH_HIERARCHICAL=1``, ASAP7's minimum keep size of 1,000 NAND2
 equivalents) and adds up the kept modules by unit instance. The flow
@@ -354,7 +413,10 @@ extracted parasitics (``syn/pnr_sta.tcl``). ``make pnr`` runs every unit,
 two at a time with ``make -j2``, and ``make pnr-report`` prints the table
 below from the flow's reports (``syn/pnr_report.py``). The report fails when
 a unit's run or one of its figures is missing, and when a unit has a router
-DRC violation, an unrouted net or negative slack at either corner.
+DRC violation, an unrouted net or negative slack at either corner. A run
+that the out-of-memory killer ended part way can go on from its last
+finished step with ``make pnr-<unit> PNR_RESUME=1``, and its run time then
+adds up the attempts.
 
 A unit is elaborated at its reduced parameters, but its interface ports keep
 the interface's default sizes, because slang sizes the interfaces of the top
@@ -371,11 +433,15 @@ The RAMs keep their macros at the reduced sizes. The write data buffer of
 
 ``vt_sched`` is 101,000 cells even with one rank and eight-entry queues, and
 84,000 of them are the timing counters of ``vt_tcheck``, which keeps a set
-for each of the 32 banks of a rank. No parameter makes it smaller. The
-scheduler's run therefore has ``vt_tcheck`` cut out with Yosys ``expose
--evert``, its connections made into pins, and keeps ``vt_bank``. ``make
-pnr-tcheck`` exists but has not been run, because a layout of that size
-needs far more memory than the machine can spare (60,000 cells took 18 GB).
+for each of the 32 banks of a rank. The scheduler's run therefore has
+``vt_tcheck`` cut out with Yosys ``expose -evert``, its connections made into
+pins, and keeps ``vt_bank``. ``vt_tcheck`` is laid out on its own with
+counters for the lowest 8 banks of one rank (``KEPT_BANKS=8``, bank groups 0
+and 1), which makes it 25,910 cells after synthesis. ``KEPT_BANKS`` defaults
+to the 32 banks of a rank and no build sets it. A bank above it is reported
+as never ready, so its outputs are constants and ``syn/pnr_ports.py`` drops
+their pins. A run at 60,000 cells had taken 18 GB, more than the machine can
+spare.
 
 Constraints in layout
 ~~~~~~~~~~~~~~~~~~~~~
@@ -454,9 +520,9 @@ are dropped.
      - 8,485
      - 10%
    * - ``vt_tcheck``
-     - ``NUM_RANKS=1``
-     - not run
-     - none
+     - ``NUM_RANKS=1 KEPT_BANKS=8``
+     - 1,108
+     - 40%
 
 ``vt_init`` has no parameter that shrinks it (its register file and tables
 are the same in both builds), so its run is about 36,000 cells.
@@ -511,11 +577,34 @@ It is not part of CI. Two cases are run (``dv/gls``):
   X everywhere, and fails on any X or Z on the control outputs of the top in
   the 200 cycles after both resets are released: every AXI valid and ready,
   ``pready``, ``irq``, ``dram_reset_n`` and the row, column and write valids
-  of each PHY slot. It passes, in 206 s for 236 cycles.
+  of each PHY slot.
 * ``smoke`` runs the top-level smoke case with its checks as in the RTL run.
-  At about one cycle a second, Icarus would take over an hour for the case's
-  4,722 cycles, so by default it runs on Verilator (``GLS_SIM=icarus`` for
-  the cell models, whose run had not finished when this was written). Verilator takes no UDP tables, so Yosys first flattens
-  the netlist onto the Liberty functions of its cells. The case passes in
-  5.4 s and ends at the same simulation time as the RTL run (11,806 ns).
-  Building the model takes about 20 minutes and 4 GB.
+  By default it runs on Verilator. Verilator takes no UDP tables, so Yosys
+  first flattens the netlist onto the Liberty functions of its cells. The
+  case passes in 5.4 s and ends at the same simulation time as the RTL run
+  (11,806 ns). Building the model takes about 20 minutes and 4 GB. With
+  ``GLS_SIM=icarus`` it runs on Icarus and the ASAP7 cell models like the
+  reset case.
+
+On the netlist of the small build above, ``make gls GLS_SIM=icarus`` passed
+both cases on Icarus and the cell models in 2,003 s, which includes
+compiling the netlist once:
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - cycles
+     - simulated time
+     - simulation run time
+   * - ``reset_known``
+     - 236
+     - 589.5 ns
+     - 669 s
+   * - ``smoke``
+     - 4,722
+     - 11,806.2 ns
+     - 969 s
+
+Icarus ran the smoke case at about five cycles a second while the machine
+was fully loaded, and it ends at the same time as the RTL run.
