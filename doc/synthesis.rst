@@ -578,15 +578,15 @@ It is not part of CI. Two cases are run (``dv/gls``):
   the 200 cycles after both resets are released: every AXI valid and ready,
   ``pready``, ``irq``, ``dram_reset_n`` and the row, column and write valids
   of each PHY slot.
-* ``smoke`` runs the top-level smoke case with its checks as in the RTL run.
-  By default it runs on Verilator. Verilator takes no UDP tables, so Yosys
-  first flattens the netlist onto the Liberty functions of its cells. The
-  case passes in 5.4 s and ends at the same simulation time as the RTL run
-  (11,806 ns). Building the model takes about 20 minutes and 4 GB. With
-  ``GLS_SIM=icarus`` it runs on Icarus and the ASAP7 cell models like the
-  reset case.
+* ``smoke`` runs the top-level smoke case with its checks as in the RTL run,
+  on Icarus and the ASAP7 cell models like the reset case. With
+  ``GLS_SIM=verilator`` it runs on Verilator instead. Verilator takes no UDP
+  tables, so Yosys first flattens the netlist onto the Liberty functions of
+  its cells. The case then passes in 5.4 s and ends at the same simulation
+  time as the RTL run (11,806 ns), and building the model takes about 20
+  minutes and 4 GB.
 
-On the netlist of the small build above, ``make gls GLS_SIM=icarus`` passed
+On the netlist of the small build above, ``make gls`` on Icarus passed
 both cases on Icarus and the cell models in 2,003 s, which includes
 compiling the netlist once:
 

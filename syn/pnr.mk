@@ -113,13 +113,12 @@ pnr-report:
 	done
 	@python3 syn/pnr_report.py $(foreach unit,$(PNR_UNITS),$(PNR_DIR)/vt_$(unit))
 
-# Gate-level simulation of the small build's netlist, outside CI. The reset
-# case runs on Icarus and the ASAP7 cell models. By default the smoke case
-# runs on Verilator, on the netlist flattened onto the cells' Liberty
-# functions, and GLS_SIM=icarus runs it on the cell models (16 minutes).
-# Internal net names are purged, which keeps Verilator under 4 GB (it passed
-# 6 GB with them).
-GLS_SIM ?= verilator
+# Gate-level simulation of the small build's netlist, outside CI. Both cases
+# run on Icarus and the ASAP7 cell models (the smoke case takes about 16
+# minutes). GLS_SIM=verilator runs the smoke case on the netlist flattened
+# onto the cells' Liberty functions instead. Internal net names are purged
+# there, which keeps Verilator under 4 GB (it passed 6 GB with them).
+GLS_SIM ?= icarus
 GLS_NETLIST = $(SYNTH_DIR)/vt_dmc_small/netlist.v
 GLS_MODEL = $(BUILD)/gls/vt_dmc_small_cells.v
 GLS_CELL_LIBS = $(foreach group,AO INVBUF OA SIMPLE SEQ, \

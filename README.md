@@ -46,11 +46,15 @@ header is `sw/vt_dmc_regs.h`.
 - A three-stage FR-FCFS scheduler issuing one row and one column command per
   cycle on DRAM-clock phases, with write-drain watermarks, the drain and
   promotion rules of the specification, bank ownership by the oldest aged
-  read, and a timing checker for every constraint at tCK resolution.
+  read, drains that close rows held only by reads they cannot serve while an
+  aged read waits, and a timing checker for every constraint at tCK
+  resolution.
 - Refresh in REFab or REFsb mode with postpone and pull-in, ALERT_n handling
   with 1, 2 or 4 RFMs per alert, a refresh debt held within the postpone
   limit for any alert spacing and across a change of the refresh mode (the
-  owed refreshes of the old kind go first), power-down and self-refresh.
+  owed refreshes of the old kind go first), the first RFM of every rank
+  within the ALERT_n window also when an alert meets a timing-safe RFM
+  window, power-down and self-refresh.
 - An ACT governor that counts ACTs per port and bank in epochs, charges each
   ABO's recovery time to the ports that built the hot row, steps their ACT
   token rate down to a floor (and back up after quiet epochs), and measures
@@ -64,7 +68,8 @@ header is `sw/vt_dmc_regs.h`.
 - Hsiao (72,64) SEC-DED over each burst, with an error log and interrupt,
   and a patrol scrubber per subchannel that writes corrected lines back. A
   scrub that has waited `SCRUB_INTERVAL` cycles goes ahead of the ports, so
-  a pass ends under any load.
+  a pass ends under any load, and ports holding write-queue entries leave a
+  waiting scrub its room from half that interval on.
 - APB4 registers on their own clock, shadowed timing registers with a commit
   that makes its own quiescent point, and software-loaded init and ZQ tables.
 
@@ -82,7 +87,7 @@ header is `sw/vt_dmc_regs.h`.
 | `make synth` | ORFS synthesis at ASAP7 of the whole small build (`make synth-small`) and of the large build unit by unit (`make synth-large`), then OpenSTA at the slow and fast corners (not part of CI) |
 | `make synth-large-top` | OpenSTA of the whole large build from the unit netlists of `make synth-large` and a synthesized glue netlist (not part of CI) |
 | `make pnr` | place and route of every unit at reduced sizes through the OpenROAD flow, two at a time, and `make pnr-report` for the table of figures (not part of CI) |
-| `make gls` | the small build's synthesized netlist: reset from X on Icarus with the ASAP7 cell models, and the smoke case on Verilator (not part of CI) |
+| `make gls` | the small build's synthesized netlist on Icarus with the ASAP7 cell models: reset from X, and the smoke case (not part of CI) |
 | `make model` | the Murphi models of same-line memory order (needs Debian's `rumur`; not part of CI) |
 
 The test command is `make lint elab test coverage formal mutants`. CI runs it
@@ -118,7 +123,9 @@ logic. Each row names the smallest pytest item shown to kill its fault.
 that test. Only a failing check or the testbench's cycle watchdog counts as a
 kill, never a build error or a wall-clock time-out, and a row whose old text
 no longer matches its line fails the run. Rows that follow a line that moved
-keep their fault on the same expression.
+keep their fault on the same expression. Each test's unmutated run goes
+first, and its mutants build through ccache, so a mutant recompiles only the
+C++ that its one-line change touches.
 
 ## Synthesis and layout
 
@@ -150,13 +157,16 @@ parameterized by unit, with every RAM over 4,096 bits kept as ASAP7
 | `vt_refm` | `NUM_RANKS=2` |
 | `vt_pwr` | `NUM_RANKS=2` |
 | `vt_sched` with `vt_bank`, without `vt_tcheck` | `NUM_PORTS=2 NUM_RANKS=1 RQ_DEPTH=8 WQ_DEPTH=8` |
-| `vt_tcheck` | `NUM_RANKS=1` (84,000 cells, not run) |
+| `vt_tcheck` | `NUM_RANKS=1 KEPT_BANKS=8` (counters for 8 of the 32 banks of a rank, 25,910 cells after synthesis) |
 
 ## Measured results
 
-Simulation figures come from one run of the top-level cases on the final
-design (`make test`, the cases named), the CI figures from one `bash .ci/run`
-on a clean clone.
+Simulation figures come from runs of the cases named (`make test`). The
+latency-class, starvation, row-hit and partial-write figures were taken on
+the scheduler with the drain rule for aged reads, before the last admission,
+refresh and coverage changes were merged, and the final `bash .ci/run` on a
+clean clone passed those cases again without printing their figures. The CI
+figures come from `bash .ci/run` on a clean clone.
 
 | figure | target | measured | make target |
 |---|---|---|---|
@@ -165,11 +175,11 @@ on a clean clone.
 | timing-safe use case, largest difference of a latency bin's share (8-cycle bins) between attacker idle and hammering | at most 2 points | 0.00 points on both builds (400 reads per run); with the mode off 14.25 points (small) and 6.00 points (large) | `make test`, `make safe-histogram` (`top_safe::use_case_histogram`, `top_safe::mode_off_histogram`) |
 | row-hit read streams across bank groups, data-bus use per subchannel, one rank, refresh excluded | at least 90% | 97.6% on both builds | `make test` (`top_perf::row_hit_streams_one_rank`) |
 | the same with streams on both ranks (large) | at least 90% | 94.7% on both subchannels | `make test` (`top_perf::row_hit_streams_two_ranks`) |
-| latency-class worst read under full mixed load, REFab, base case and the four seeds of `dv/tests/cases/latency_seeds.txt` | 120 cycles plus one recovery (474 small, 475 large) | base 393 (small), 461 (large); worst over the seeds 414 (small), 434 (large) | `make test` (`top_latency::worst_read_under_mixed_load_refab`, `_seed_<n>`) |
-| the same, REFsb | 474 small, 475 large | base 377 (small), 470 (large); worst over the seeds 417 (small), 457 (large) | `make test` (`top_latency::worst_read_under_mixed_load_refsb`, `_seed_<n>`) |
-| starved port (quantum 64) against row-hit streams: AR to RD, last W to B, B to WR, in cycles | at most 897, 65, 1344 (large), 849, 17, 1344 (small) | 2320 on the read (large), a miss; 572, 8, 1055 (small) | `make test` (`top_qos::starvation_bound_at_minimum_weight`) |
+| latency-class worst read under full mixed load, REFab, base case and the four seeds of `dv/tests/cases/latency_seeds.txt` | 120 cycles plus one recovery (474 small, 475 large) | base 407 (small), 418 (large); worst over the seeds 416 (small), 431 (large) | `make test` (`top_latency::worst_read_under_mixed_load_refab`, `_seed_<n>`) |
+| the same, REFsb | 474 small, 475 large | base 377 (small); worst over the seeds 417 (small). Large: seeds 2 to 4 worst 436, seed 1 512, a miss, and the base case (worst 376) fails its precondition of a hammer alert (known issues) | `make test` (`top_latency::worst_read_under_mixed_load_refsb`, `_seed_<n>`) |
+| starved port (quantum 64) against row-hit streams: AR to RD, last W to B, B to WR, in cycles | at most 897, 65, 1344 (large), 849, 17, 1344 (small) | 637, 29, 493 (large); 575, 7, 1055 (small) | `make test` (`top_qos::starvation_bound_at_minimum_weight`) |
 | write drain from `WATERMARK.HIGH` | exactly `HIGH - LOW` WRs | 16 WRs and 8 left (large), 8 and 4 (small) at reset watermarks | `make test` (`top_queue::drain_bursts_*`) |
-| patrol scrub under full port load: wait of a line, bound of "Patrol scrub" in the specification | 1,350 cycles at `SCRUB_INTERVAL` 2 | worst 1,034 cycles (small, row-hit streams), every line of a whole pass within the bound on both builds | `make test` (`top_scrub::*`) |
+| patrol scrub under full port load: wait of a line, bound of "Patrol scrub" in the specification | 1,350 cycles at `SCRUB_INTERVAL` 2 | worst 1,061 cycles (small, row-hit streams, port shares 1.5 points further from the weights than with the scrubber off, limit 2), every line of a whole pass within the bound on both builds | `make test` (`top_scrub::*`) |
 | partial-write stream against the same lines sent as a full-line read and a full-line write | at least 95% | 101.4% (small), 112.0% (large) | `make test` (`top_review::dr16_partial_write_stream`) |
 | refresh debt across self-refresh and across changes of `CTRL.REFSB_MODE`, counted by the device model | never above `REF_CFG.POSTPONE` | within the limit on every rank of both builds | `make test` (`top_power::no_refresh_debt_lost_across_self_refresh`, `top_refmode::*`) |
 | timing commit with every rank in self-refresh | the commit bound (161 cycles) | 82 (large), 81 (small) | `make test` (`top_power::timing_commit_in_self_refresh`) |
@@ -177,11 +187,11 @@ on a clean clone.
 | code coverage of `rtl/` over every simulation of `make test` | at least 90% of lines and of branches | 93.8% of lines (865 of 922), 97.3% of branches (1,196 of 1,229), 18 exclusions | `make coverage` |
 | functional cover points of the test plan | every point hit | 50 of 50 points, 356 of 452 bins | `make coverage` |
 | formal proofs | every property proved or held to its stated depth | every property of 11 tasks passes (`dv/formal/README.rst`) | `make formal` |
-| controller clock, small build, setup slack at the ASAP7 slow corner after synthesis | 400 MHz (2.5 ns) | +526.1 ps setup; hold -2.3 ps at the fast corner before clock tree synthesis | `make synth-small` |
-| controller clock, large build by unit | 400 MHz (2.5 ns) | every unit met: worst `vt_qos` +8.6 ps, `vt_refm` +17.1 ps (both on this release's RTL), `vt_init` +120.2 ps, `vt_sched` +196.2 ps (before this release's scheduler changes, not rerun), `vt_txq` +305.0 ps | `make synth-large` |
+| controller clock, small build, setup slack at the ASAP7 slow corner after synthesis | 400 MHz (2.5 ns) | +643.2 ps setup (+1,084.1 ps at the fast corner), 294,310 cells; hold -2.3 ps at the fast corner before clock tree synthesis | `make synth-small` |
+| controller clock, large build by unit | 400 MHz (2.5 ns) | every unit met on this release's RTL, worst `vt_qos` +8.6 ps and `vt_refm` +17.1 ps setup, `vt_actgov` +1.4 ps hold at the fast corner; `vt_sched` +196.2 ps from the previous scheduler (not rerun) | `make synth-large` |
 | controller clock, whole large build from the unit netlists | 400 MHz (2.5 ns) | setup +190.6 ps; hold -2.3 ps before clock tree synthesis on flop-to-RAM paths between units (previous release's RTL, not rerun) | `make synth-large-top` |
 | layout of each unit at reduced sizes | routed, no DRC, no negative slack at WC and BC | `vt_ecc`: 9,750 cells, 47.6% utilization, setup +261.1 / +390.2 ps, hold +44.3 / +14.9 ps (WC / BC), 0 DRC, 0 unrouted. `vt_qos`: 27,771 cells, 24.6%, setup +13.7 / +270.2 ps, hold +63.5 / +12.3 ps, 0 DRC, 0 unrouted. The other units did not finish (known issues) | `make pnr-ecc`, `make pnr-qos`, `make pnr-report` |
-| gate-level small build | reset from X leaves every control output known; one top-level test passes | both pass (reset on Icarus, smoke case on Verilator from the netlist on the Liberty functions) | `make gls` |
+| gate-level small build | reset from X leaves every control output known; one top-level test passes | both pass on Icarus with the ASAP7 cell models: the smoke case (4,722 cycles, 969 s) and the reset case (236 cycles, 669 s) | `make gls` |
 | `bash .ci/run`, 8 cores, with two layouts of 3 threads each running beside it | at most 30 minutes and 150 CPU minutes | 69.1 minutes wall and 216.5 CPU minutes (482 passed, 1 failed that is now a known failure, 2 expected failures, 29 of 30 planted faults killed and 1 waived), a miss | `bash .ci/run` |
 | `bash .ci/run` on 2 cores | within CI's 120 minutes | not measured; from the CPU time above at least 108 minutes | `bash .ci/run` |
 | planted faults killed | 30, at most two waived | 29 killed, 1 waived as equivalent | `make mutants` |
@@ -228,78 +238,84 @@ tFAW 32 and tRC 167 tCK) that is min(7, 8) = 7 ACTs per rank and 1 per bank.
 
 ## Known issues
 
-- In the large build a read of a port at the smallest quantum, sent while
-  the other ports keep both queues full of row hits, waited 2320 cycles from
-  its AR to its RD against the specified 897. The bus stays in a write drain
-  for most of the wait, because the drain's write misses give way to queued
-  read hits, which cannot issue during a drain, until the writes pass
-  `WR_AGE_CAP`. Ending a stalled drain while an aged read waits brought the
-  read under the bound (120 to 695 cycles) but made a seeded latency-class
-  case take 540 cycles against 475, so it was not kept. The scheduler unit
-  case `stalled_drain_lets_aged_read_go` reproduces the stall and is marked
-  as an expected failure in its bench. The small build and every write meet
-  their bounds. Bank ownership by the oldest aged read is in and asserted.
+- In the large build's REFsb cases of the latency class, the case on seed 1
+  (`top_latency::worst_read_under_mixed_load_refsb_seed_1`) saw a read take
+  512 cycles against 475, and in the base REFsb case none of the alerts came
+  from the hammer, so that case's own precondition fails (its worst read was
+  376). Both came with the drain rule for aged reads, which mended the
+  starvation bound. Before the rule the large build's REFsb figures sat
+  within 5 cycles of the bound, because under steady traffic a rank's
+  refresh debt sits one refresh below the critical level, so a recovery that
+  sees the debt rise has to fit a refresh of its own. The changed drain
+  timing moves such a refresh into a recovery. Applying the rule to every
+  drain instead made a REFab seed take 492 cycles. The REFab cases and the
+  small build's REFsb cases meet the bound.
 - With port 0 keeping 32 hammering reads in flight instead of two, ports 3,
-  4 and 7 get 84.3% to 76.1% of their baseline bandwidth against 85%
-  (`top_abo::hammering_tenant_deep_attacker`). Most of port 0's reads are
-  then row hits, so it raises few alerts and the throttle does not engage.
-  The loss comes from its queue share and its row hits holding the bank, not
-  from ABO time. Not mended.
-- With `SCRUB_INTERVAL` 2 and row-hit streams from both ports of the small
-  build, the port shares move more than 2 points further from the weights
-  while the scrubber runs (`top_scrub::scrub_progress_under_row_hit_streams`),
-  because an overdue scrub takes up to one admission cycle in three and a
-  port that holds write-queue entries waits for one more free entry while a
-  scrub is overdue. Every scrub still meets its bound. The two top-level
-  scrub cases also pass on the design without the overdue scrub, because
-  their loads leave cycles with no eligible port. The starvation without it
-  is shown only by the admission unit cases. The scrub bound is derived, not
-  proved.
-- The latency-class figures meet their bounds with little margin (470
-  against 475 in the large build in REFsb mode). Under steady traffic a
-  rank's refresh debt sits one refresh below the critical level, so an alert
-  recovery that sees the debt rise has to fit a refresh of its own.
+  4 and 7 get less than 85% of their baseline bandwidth (lowest 76.1%, port
+  4, `top_abo::hammering_tenant_deep_attacker`). The throttle plays no part
+  (one ABO in the measured window, no victim's `THROTTLE_RATE` below
+  0x3FFF). Port 0 holds about 21 of the 64 entries of its subchannel's read
+  queue, and the victims wait for queue space only in short bursts (1% to
+  10% of the cycles of a 4,000-cycle window). Two admission rules were tried
+  and not kept: leaving a quarter of a read queue free when a port holds
+  twice the even share (port 4 fell to 68.0%), and holding out of a read
+  queue a port with twice its weighted share while another port waits for
+  space (no change, 76.1%). The rest of the loss lies upstream of admission
+  (port 4 has about 5 of its 16 reads in the read queues), in the port
+  front end or the read return, and was not found.
+- In timing-safe mode the RFM and REF windows take over the refresh request.
+  With `REF_CFG.POSTPONE` of 2 or less, a new alert right after a recovery
+  can mark a critical rank to take a REFab before its first RFM, and that
+  REFab would come only with the next REF window, so the first RFM would miss
+  the 180 ns window. This was found by reading the design, is not in the
+  proof's harness and no test covers it.
+- A REFab that a critical rank takes before its first RFM goes ahead of the
+  other rank's refresh. That order was found by the `vt_refm.window` proof,
+  and no simulation case reaches the situation.
 - Postponed refreshes are not requested while the rank has queued entries,
   so every refresh under traffic is an urgent one that closes the rank,
   which the row-hit stream figure (97.6%) pays for. After a refresh issues,
   the other rank's refresh request follows one cycle later.
-- Layout (`make pnr`) finished for `vt_ecc` and `vt_qos` only, both clean.
-  `vt_txq`'s detailed routing was ended by the out-of-memory killer next to
-  the simulations, and the other units were still queued. `vt_tcheck` (84,000 cells at its smallest) has no layout, and the
-  `vt_sched` run has it cut out. `vt_init` cannot be shrunk by parameters
-  (about 36,000 cells). In layout runs the port budgets count from the clock
-  at one of the unit's own flops, which assumes a balanced clock tree at the
-  top. The gate-level smoke case on Icarus with the cell models runs about
-  one cycle a second and was not run to its end.
-- `make synth-large` and `make synth-large-top` were not rerun after this
-  release's scheduler and refresh changes, so the `vt_sched` figure and the
-  whole large build's figures are from the previous RTL. The whole large
-  build fails hold by 2.3 ps at the fast corner before clock tree synthesis
-  on flop-to-RAM paths between units, and the `vt_ecc` and `vt_qos` layouts,
-  which drive those paths, meet hold after it. `vt_qos` meets setup by 8.6 ps and `vt_refm` by 17.1 ps
-  in their unit runs, and `vt_actgov` meets hold by 1.4 ps before clock tree
-  synthesis.
-- `.ci/run` took 69.1 minutes and 216.5 CPU minutes on the shared 8-core
-  machine with two layouts beside it, over the 30-minute and 150-CPU-minute
-  budget. The run on 2 cores was not measured, and its CPU time puts it at
-  108 minutes or more, near CI's 120-minute limit. The longest items are the
-  large build's timing-safe cases.
+- Layout (`make pnr`) has finished for `vt_ecc` and `vt_qos` only, both
+  clean. The runs of `vt_txq` and `vt_sched` (started from the previous
+  release's RTL) and of `vt_tcheck` (with `KEPT_BANKS=8`) were still in
+  routing when this release was cut, and `vt_rdret`, `vt_port`, `vt_actgov`,
+  `vt_init`, `vt_refm` and `vt_pwr` were queued behind them. A first
+  `vt_tcheck` run was ended by the out-of-memory killer in detailed routing
+  (7.06 GB) and resumed with `PNR_RESUME=1`. `vt_init` cannot be shrunk by
+  parameters (about 36,000 cells). In layout runs the port budgets count
+  from the clock at one of the unit's own flops, which assumes a balanced
+  clock tree at the top.
+- The small build's synthesis fails hold by 2.3 ps at the fast corner
+  before clock tree synthesis, on the flop-to-RAM path from `vt_qos`'s
+  admission data into the write data buffer of `vt_txq`. The `vt_qos`
+  layout, which drives that path, meets hold after clock tree synthesis,
+  and the `vt_txq` layout that receives it has not finished. `make
+  synth-large` ran on this release's RTL for every unit but `vt_sched`,
+  whose figure (+196.2 ps) and the whole large build's (`make
+  synth-large-top`, +190.6 ps setup, -2.3 ps hold before clock tree
+  synthesis) are from the previous scheduler. `vt_qos` meets setup by 8.6
+  ps and `vt_refm` by 17.1 ps in their unit runs, and `vt_actgov` meets hold
+  by 1.4 ps at the fast corner before clock tree synthesis.
+CI_KNOWN
 - The proofs are at small sizes: `vt_refm` with one rank and power states,
-  timing commit and timing-safe mode off; `vt_qos` as the admission arbiter
-  alone with two ports and 8-entry queues. The whole `vt_rdret` unit and
-  `vt_txq` at RQ 4 are checked to a bounded depth only (12 and 11 cycles).
-  The `vt_qos` helper invariants in the checker assume a fixed
-  configuration, so a write of `QOS_QUANTUM` while deficits are not zero, or
-  clearing `LAT_EN` with a loaded queue, could fire them in simulation. No
-  test does that.
-- Verilator 5.052 does not count an `if` or `case` arm that ends in
-  `return`, so 64 such points of `vt_tcheck_pkg`, the scheduler, `vt_txq`
-  and `vt_refm` show as missed although they run. Of the cover points, every
-  point is hit but 96 bins are not (MRW and MRR only at phase 0, for
-  example). The runs of known failures leave no coverage data and are left
-  out of the figures.
-- `vt_sched`'s local interface copies `maint_view` and `safe_view` leave 11
-  members undriven that nothing reads.
+  timing commit and timing-safe mode off (`gates`, `debt`), and with two
+  ranks and window RFMabs standing in for the timing-safe windows
+  (`window`); `vt_qos` as the admission arbiter alone with two ports and
+  8-entry queues. The whole `vt_rdret` unit and `vt_txq` at RQ 4 are checked
+  to a bounded depth only (12 and 11 cycles). The `vt_qos` helper invariants
+  in the checker assume a fixed configuration, so a write of `QOS_QUANTUM`
+  while deficits are not zero, or clearing `LAT_EN` with a loaded queue,
+  could fire them in simulation. No test does that. The scrub bound of
+  "Patrol scrub" is derived, not proved.
+- Of the cover points, every point is hit but some bins are not (MRW at odd
+  phases, MRR at phases other than 0, PDE and PDX off phase 0). The runs of
+  known failures leave no coverage data and are left out of the figures.
+  The WRLAT below 3 arm of `vt_txq_wdb` is not reached, because the
+  specification gives no behaviour for it. Verilator 5.052 does not count an
+  `if` or `case` arm that ends in `return`; the functions of `vt_tcheck_pkg`,
+  `vt_txq`, `vt_refm` and the scheduler now return once, except a three-arm
+  `case` in `vt_sched_maint`, whose arms show as missed although they run.
 - With Verilator 5.052, `$past` of a signal declared inside a generate block
   reads the first block's copy, so a checker must keep such a previous value
   in its own register.
