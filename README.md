@@ -164,9 +164,10 @@ parameterized by unit, with every RAM over 4,096 bits kept as ASAP7
 Simulation figures come from runs of the cases named (`make test`). The
 latency-class, starvation, row-hit and partial-write figures were taken on
 the scheduler with the drain rule for aged reads, before the last admission,
-refresh and coverage changes were merged, and the final `bash .ci/run` on a
-clean clone passed those cases again without printing their figures. The CI
-figures come from `bash .ci/run` on a clean clone.
+refresh and coverage changes were merged. The last `bash .ci/run` on a
+clean clone passed those cases again (the REFsb cases of the known issues
+failed as listed) without printing their figures. The CI figures come from
+that run.
 
 | figure | target | measured | make target |
 |---|---|---|---|
@@ -184,16 +185,16 @@ figures come from `bash .ci/run` on a clean clone.
 | refresh debt across self-refresh and across changes of `CTRL.REFSB_MODE`, counted by the device model | never above `REF_CFG.POSTPONE` | within the limit on every rank of both builds | `make test` (`top_power::no_refresh_debt_lost_across_self_refresh`, `top_refmode::*`) |
 | timing commit with every rank in self-refresh | the commit bound (161 cycles) | 82 (large), 81 (small) | `make test` (`top_power::timing_commit_in_self_refresh`) |
 | timing violations seen by the device model | zero | zero in every passing test | `make test` |
-| code coverage of `rtl/` over every simulation of `make test` | at least 90% of lines and of branches | 93.8% of lines (865 of 922), 97.3% of branches (1,196 of 1,229), 18 exclusions | `make coverage` |
-| functional cover points of the test plan | every point hit | 50 of 50 points, 356 of 452 bins | `make coverage` |
-| formal proofs | every property proved or held to its stated depth | every property of 11 tasks passes (`dv/formal/README.rst`) | `make formal` |
+| code coverage of `rtl/` over every simulation of `make test` | at least 90% of lines and of branches | 98.6% of lines (927 of 940), 99.1% of branches (1,202 of 1,213), 24 exclusions | `make coverage` |
+| functional cover points of the test plan | every point hit | 50 of 50 points, 369 of 452 bins | `make coverage` |
+| formal proofs | every property proved or held to its stated depth | every property of 12 tasks passes, the refresh-debt proof alone after it timed out in the loaded CI run (`dv/formal/README.rst`) | `make formal` |
 | controller clock, small build, setup slack at the ASAP7 slow corner after synthesis | 400 MHz (2.5 ns) | +643.2 ps setup (+1,084.1 ps at the fast corner), 294,310 cells; hold -2.3 ps at the fast corner before clock tree synthesis | `make synth-small` |
 | controller clock, large build by unit | 400 MHz (2.5 ns) | every unit met on this release's RTL, worst `vt_qos` +8.6 ps and `vt_refm` +17.1 ps setup, `vt_actgov` +1.4 ps hold at the fast corner; `vt_sched` +196.2 ps from the previous scheduler (not rerun) | `make synth-large` |
 | controller clock, whole large build from the unit netlists | 400 MHz (2.5 ns) | setup +190.6 ps; hold -2.3 ps before clock tree synthesis on flop-to-RAM paths between units (previous release's RTL, not rerun) | `make synth-large-top` |
 | layout of each unit at reduced sizes | routed, no DRC, no negative slack at WC and BC | `vt_ecc`: 9,750 cells, 47.6% utilization, setup +261.1 / +390.2 ps, hold +44.3 / +14.9 ps (WC / BC), 0 DRC, 0 unrouted. `vt_qos`: 27,771 cells, 24.6%, setup +13.7 / +270.2 ps, hold +63.5 / +12.3 ps, 0 DRC, 0 unrouted. The other units did not finish (known issues) | `make pnr-ecc`, `make pnr-qos`, `make pnr-report` |
 | gate-level small build | reset from X leaves every control output known; one top-level test passes | both pass on Icarus with the ASAP7 cell models: the smoke case (4,722 cycles, 969 s) and the reset case (236 cycles, 669 s) | `make gls` |
-| `bash .ci/run`, 8 cores, with two layouts of 3 threads each running beside it | at most 30 minutes and 150 CPU minutes | 69.1 minutes wall and 216.5 CPU minutes (482 passed, 1 failed that is now a known failure, 2 expected failures, 29 of 30 planted faults killed and 1 waived), a miss | `bash .ci/run` |
-| `bash .ci/run` on 2 cores | within CI's 120 minutes | not measured; from the CPU time above at least 108 minutes | `bash .ci/run` |
+| `bash .ci/run`, 6 of 8 cores shared with other runs | at most 30 minutes and 150 CPU minutes on 8 cores | 74.1 minutes wall and 233.4 CPU minutes (489 passed, 3 expected failures, mutants 29 of 30 killed and 1 waived; the refresh-debt proof timed out under the load, see known issues), a miss | `bash .ci/run` |
+| `bash .ci/run` on 2 cores | within CI's 120 minutes | not measured: stopped after 104 minutes with 64 of 492 items done; from the CPU time above at least 117 minutes | `bash .ci/run` |
 | planted faults killed | 30, at most two waived | 29 killed, 1 waived as equivalent | `make mutants` |
 | Murphi line-protocol model | no error, under 5 minutes | 3,639,815 states, no error, 381 s on the loaded machine (49 s on an idle one before) | `make model` |
 | Murphi queue-pipeline model, with the scheduler's write count a cycle late | no error, under 5 minutes | 418,262 states, no error, 536 s on the loaded machine (154 s of CPU) | `make model` |
@@ -278,11 +279,12 @@ tFAW 32 and tRC 167 tCK) that is min(7, 8) = 7 ACTs per rank and 1 per bank.
   the other rank's refresh request follows one cycle later.
 - Layout (`make pnr`) has finished for `vt_ecc` and `vt_qos` only, both
   clean. The runs of `vt_txq` and `vt_sched` (started from the previous
-  release's RTL) and of `vt_tcheck` (with `KEPT_BANKS=8`) were still in
-  routing when this release was cut, and `vt_rdret`, `vt_port`, `vt_actgov`,
+  release's RTL) were still in routing, paused beside the last test run,
+  when this release was cut, and `vt_rdret`, `vt_port`, `vt_actgov`,
   `vt_init`, `vt_refm` and `vt_pwr` were queued behind them. A first
   `vt_tcheck` run was ended by the out-of-memory killer in detailed routing
-  (7.06 GB) and resumed with `PNR_RESUME=1`. `vt_init` cannot be shrunk by
+  (7.06 GB), and its resumed run (`PNR_RESUME=1`) did not finish either.
+  `vt_init` cannot be shrunk by
   parameters (about 36,000 cells). In layout runs the port budgets count
   from the clock at one of the unit's own flops, which assumes a balanced
   clock tree at the top.
@@ -297,7 +299,21 @@ tFAW 32 and tRC 167 tCK) that is min(7, 8) = 7 ACTs per rank and 1 per bank.
   synthesis) are from the previous scheduler. `vt_qos` meets setup by 8.6
   ps and `vt_refm` by 17.1 ps in their unit runs, and `vt_actgov` meets hold
   by 1.4 ps at the fast corner before clock tree synthesis.
-CI_KNOWN
+- `.ci/run` is over its budget. The last run on a clean clone, on 6 of the
+  8 cores while the other two ran the 2-core measurement and other
+  simulations and syntheses shared the six, took 74.1 minutes wall and 233.4
+  CPU minutes (489 passed, 3 expected failures, 29 of 30 planted faults
+  killed and 1 waived). Its refresh-debt proof reached `abc pdr`'s
+  wall-clock limit (then 1,800 s) undecided under that load and so failed
+  the target. Alone it passed in 353 s (149 s of CPU), and the limit is now
+  an hour. The coverage report, which that failure kept from running, was
+  then run on the same simulations and passed once one exclusion had
+  followed its line. The 2-core run with `taskset`, on a tree from before
+  the scheduler, admission and refresh fixes, had finished 64 of 492 items
+  after 104 minutes and was stopped, so the 2-core figure was not measured.
+  From the CPU time above it is at least 117 minutes. Mutant builds now go
+  through ccache and the large build compiles in twelve groups, which cut
+  the mutants' CPU time by about 15%; nothing else was cut.
 - The proofs are at small sizes: `vt_refm` with one rank and power states,
   timing commit and timing-safe mode off (`gates`, `debt`), and with two
   ranks and window RFMabs standing in for the timing-safe windows
