@@ -655,6 +655,34 @@ async def timing_commit(dut):
     bench.close_delay = None
 
 
+async def start_commit(bench, dut, name, new):
+    """Write one timing field and commit it, returning once the commit claims the ranks."""
+    await bench.write(HDR.value("VT_" + name), new)
+    bench.timing_changes.clear()
+    bench.injected.clear()
+    await bench.write(HDR.VT_TIMING_COMMIT, HDR.VT_TIMING_COMMIT_COMMIT)
+    while int(dut.tbl_block_act.value) == 0:
+        await RisingEdge(dut.clk)
+
+
+async def check_held_by_command(bench, dut, trial, live, name, new):
+    """The injected command holds the new set back for the larger of the old and new value of name."""
+    for _ in range(4000):
+        if bench.timing_changes:
+            break
+        await RisingEdge(dut.clk)
+    assert bench.timing_changes, f"trial {trial}: commit never applied"
+    issued_at = bench.injected[0][0]
+    need = max(live[name], new)
+    applied_at = bench.timing_changes[0][0]
+    assert applied_at - issued_at >= need / PHASES * CLK_NS, \
+        f"trial {trial}: applied {applied_at - issued_at} ns after the command, {name} is {need} tCK"
+    assert timing_fields(bench.timing_changes[0][1])[[n for n, _ in TIMING].index(name)] == new
+    await bench.clk_cycles(2)
+    assert await bench.read(HDR.VT_TIMING_COMMIT) == 0
+    live[name] = new
+
+
 @cocotb.test()
 async def commit_waits_for_rank_commands(dut):
     """A REFab or RFMab that starts during the settle wait delays the new set until it has run
@@ -665,30 +693,11 @@ async def commit_waits_for_rank_commands(dut):
     for trial, (cmd, name, late) in enumerate(((ROW_REFAB, "T_RFC", 60), (ROW_RFMAB, "T_RFM", 40),
                                                (ROW_REFAB, "T_RFC", 5))):
         new = live[name] + 48 if trial != 1 else live[name] - 200
-        await bench.write(HDR.value("VT_" + name), new)
-        bench.timing_changes.clear()
-        bench.injected.clear()
-        await bench.write(HDR.VT_TIMING_COMMIT, HDR.VT_TIMING_COMMIT_COMMIT)
-        while int(dut.tbl_block_act.value) == 0:
-            await RisingEdge(dut.clk)
+        await start_commit(bench, dut, name, new)
         await bench.clk_cycles(late)
         assert not bench.timing_changes, f"trial {trial}: applied {late} cycles into the commit"
-        k = trial % CFG["subch"]
-        bench.inject.append((k, cmd, CFG["ranks"] - 1))
-        for _ in range(4000):
-            if bench.timing_changes:
-                break
-            await RisingEdge(dut.clk)
-        assert bench.timing_changes, "commit never applied"
-        issued_at = bench.injected[0][0]
-        need = max(live[name], new)
-        applied_at = bench.timing_changes[0][0]
-        assert applied_at - issued_at >= need / PHASES * CLK_NS, \
-            f"trial {trial}: applied {applied_at - issued_at} ns after the command, {name} is {need} tCK"
-        assert timing_fields(bench.timing_changes[0][1])[[n for n, _ in TIMING].index(name)] == new
-        await bench.clk_cycles(2)
-        assert await bench.read(HDR.VT_TIMING_COMMIT) == 0
-        live[name] = new
+        bench.inject.append((trial % CFG["subch"], cmd, CFG["ranks"] - 1))
+        await check_held_by_command(bench, dut, trial, live, name, new)
 
 
 @cocotb.test()
@@ -703,27 +712,9 @@ async def commit_waits_for_power_commands(dut):
     for trial, (cmd, name) in enumerate(trials):
         # Longer than T_RP + T_RFC, so the command and not the settle wait decides
         new = 1200 + 8 * trial
-        await bench.write(HDR.value("VT_" + name), new)
-        bench.timing_changes.clear()
-        bench.injected.clear()
-        await bench.write(HDR.VT_TIMING_COMMIT, HDR.VT_TIMING_COMMIT_COMMIT)
-        while int(dut.tbl_block_act.value) == 0:
-            await RisingEdge(dut.clk)
+        await start_commit(bench, dut, name, new)
         bench.inject.append((trial % CFG["subch"], cmd, trial % CFG["ranks"]))
-        for _ in range(4000):
-            if bench.timing_changes:
-                break
-            await RisingEdge(dut.clk)
-        assert bench.timing_changes, f"trial {trial}: commit never applied"
-        issued_at = bench.injected[0][0]
-        need = max(live[name], new)
-        applied_at = bench.timing_changes[0][0]
-        assert applied_at - issued_at >= need / PHASES * CLK_NS, \
-            f"trial {trial}: applied {applied_at - issued_at} ns after the command, {name} is {need} tCK"
-        assert timing_fields(bench.timing_changes[0][1])[[n for n, _ in TIMING].index(name)] == new
-        await bench.clk_cycles(2)
-        assert await bench.read(HDR.VT_TIMING_COMMIT) == 0
-        live[name] = new
+        await check_held_by_command(bench, dut, trial, live, name, new)
 
 
 @cocotb.test()
