@@ -82,7 +82,7 @@ period and an output must be stable 40% before the edge. A path from an
 input straight to an output therefore gets only 0.5 ns. These budgets do not
 add up across a unit boundary, so the whole build is timed separately (next
 section). Results for one instance of each unit, from ``make synth-large``
-on the current design except where noted:
+on the current design:
 
 .. list-table::
    :header-rows: 1
@@ -96,25 +96,25 @@ on the current design except where noted:
      - hold WNS, slow / fast (ps)
    * - ``vt_sched``
      - 2
-     - 325,257
+     - 372,444
      - 0
-     - 34,541.8
-     - +196.2 / not run
-     - not run / met
+     - 39,667.6
+     - +318.1 / +927.6
+     - +55.2 / +46.9
    * - ``vt_txq``
      - 2
-     - 103,684
+     - 103,149
      - 17
-     - 16,800.8
-     - +310.0 / +948.3
+     - 16,770.0
+     - +274.6 / +924.0
      - +15.1 / +7.2
    * - ``vt_refm``
      - 2
-     - 3,888
+     - 3,914
      - 0
-     - 442.5
-     - +17.1 / +264.2
-     - +59.0 / +46.9
+     - 447.1
+     - +38.3 / +276.2
+     - +60.2 / +46.9
    * - ``vt_ecc``
      - 2
      - 7,300
@@ -131,11 +131,11 @@ on the current design except where noted:
      - +96.4 / +51.2
    * - ``vt_qos``
      - 1
-     - 44,912
+     - 44,770
      - 0
-     - 5,086.4
-     - +8.6 / +264.2
-     - +58.0 / +46.9
+     - 5,109.5
+     - +30.5 / +275.7
+     - +59.2 / +46.9
    * - ``vt_rdret``
      - 1
      - 179,833
@@ -180,17 +180,17 @@ The worst setup path of each unit at the slow corner:
    * - unit
      - worst setup path
    * - ``vt_sched``
-     - ``cfg.adapt_idle_cyc`` through ``vt_bank`` to ``idle_row_q``, 33 cells
+     - ``cfg`` to the idle precharge register ``idle_row_q``, 32 cells
    * - ``vt_txq``
-     - ``merge.wq_idx`` to the ``sched.wq_blocked`` register, 23 cells
+     - ``merge.wq_idx`` to the ``sched.rq_blocked`` register, 22 cells
    * - ``vt_refm``
-     - ``maint.row_issued`` to ``maint.ref_urgent``, 10 cells
+     - ``maint.row_issued`` to ``maint.ref_urgent``, 12 cells
    * - ``vt_ecc``
      - ``cfg`` to ``scrub_valid``, 4 cells
    * - ``vt_pwr``
      - ``cfg`` to ``maint.pwr_req``, 12 cells
    * - ``vt_qos``
-     - ``wr_valid`` to ``rd_ready``, 14 cells
+     - ``wr_valid`` to ``wr_ready``, 14 cells
    * - ``vt_rdret``
      - read data queue ``out_tag`` to ``mrr.tag``, 3 cells
    * - ``vt_port``
@@ -202,11 +202,8 @@ The worst setup path of each unit at the slow corner:
    * - ``vt_ecc_log``
      - ``clear`` to ``ue_addr``
 
-``vt_sched`` shows the figures of the earlier run, which timed setup at the
-slow corner and hold at the fast corner only, on its RTL before bank
-ownership, the kept latency-class row and the drain count that counts the
-write being picked were added. Every other unit meets setup and hold at both
-corners. The tightest hold is +1.4 ps at the fast corner in ``vt_actgov``,
+Every unit meets setup and hold at both corners. ``vt_sched`` took 2,204 s
+of flow synthesis, the other units together about 25 minutes. The tightest hold is +1.4 ps at the fast corner in ``vt_actgov``,
 from the ACT counter read stage into the counter RAM tiles, then +7.2 ps in
 ``vt_txq`` and ``vt_rdret``, into the RAM tiles from a unit input that
 arrives 50 ps after the edge.
@@ -262,9 +259,7 @@ cells by unit instance, and ``sta/across.txt`` the failing endpoints by unit,
 the worst slack of every pair of connected units and the worst paths through
 those crossings.
 
-A run on the unit netlists of the earlier unit run (before the scheduler
-and refresh changes) gave these figures. It has not yet been repeated on the
-current unit netlists.
+On the unit netlists of the ``make synth-large`` run above it gave:
 
 .. list-table::
    :header-rows: 1
@@ -272,24 +267,28 @@ current unit netlists.
    * - figure
      - value
    * - cells
-     - 1,446,293 (the unit runs' counts and 620 glue cells)
+     - 1,537,175 (the unit runs' counts and 620 glue cells)
    * - area
-     - 221,603.3 um^2
+     - 231,649.8 um^2
    * - RAM macros
      - 204
    * - setup WNS / TNS (slow corner)
-     - +190.6 ps / 0
+     - +292.0 ps / 0
+   * - setup WNS / TNS (fast corner)
+     - +910.6 ps / 0
+   * - hold WNS / TNS (slow corner)
+     - +43.1 ps / 0
    * - hold WNS / TNS (fast corner)
      - -2.3 ps / -4,634.4 ps, 2,036 endpoints
    * - run time
-     - glue elaboration 82 s, glue synthesis 10 s, OpenSTA 334 s at 6.5 GB
+     - glue elaboration 32 s, glue synthesis 8 s, OpenSTA 259 s at 6.9 GB
 
 The worst setup path starts at ``phy0_alert_n``, a top-level input with the
 SDC's input budget, and runs through ``vt_refm`` into the scheduler's idle
-precharge register (38 cells). The tightest crossing between two units is
-``vt_refm`` to ``vt_sched`` at +190.6 ps, then ``vt_pwr`` to ``vt_sched``
-(+372.1 ps) and ``vt_rdret`` to ``vt_txq`` (+415.7 ps). Every other crossing
-has more than 700 ps.
+precharge register (46 cells). The tightest crossing between two units is
+``vt_refm`` to ``vt_sched`` at +292.0 ps, then ``vt_pwr`` to ``vt_sched``
+(+358.8 ps) and ``vt_rdret`` to ``vt_txq`` (+395.5 ps). Every other crossing
+has more than 800 ps.
 
 Hold fails only where a flop in one unit drives the data input of a RAM tile
 in another with no logic between: the admit data of ``vt_qos`` into the write
