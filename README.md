@@ -164,10 +164,10 @@ parameterized by unit, with every RAM over 4,096 bits kept as ASAP7
 Simulation figures come from runs of the cases named (`make test`). The
 latency-class, starvation, row-hit and partial-write figures were taken on
 the scheduler with the drain rule for aged reads, before the last admission,
-refresh and coverage changes were merged. The last `bash .ci/run` on a
-clean clone passed those cases again (the REFsb cases of the known issues
-failed as listed) without printing their figures. The CI figures come from
-that run.
+refresh and coverage changes were merged. The last two `bash .ci/run` on
+clean clones of the current tree passed those cases again (the REFsb cases
+of the known issues failed as listed) without printing their figures. The
+CI, coverage, formal and mutant figures come from those runs.
 
 | figure | target | measured | make target |
 |---|---|---|---|
@@ -187,14 +187,14 @@ that run.
 | timing violations seen by the device model | zero | zero in every passing test | `make test` |
 | code coverage of `rtl/` over every simulation of `make test` | at least 90% of lines and of branches | 98.6% of lines (927 of 940), 99.1% of branches (1,202 of 1,213), 24 exclusions | `make coverage` |
 | functional cover points of the test plan | every point hit | 50 of 50 points, 369 of 452 bins | `make coverage` |
-| formal proofs | every property proved or held to its stated depth | every property of 12 tasks passes, the refresh-debt proof alone after it timed out in the loaded CI run (`dv/formal/README.rst`) | `make formal` |
+| formal proofs | every property proved or held to its stated depth | every property of 12 tasks passes in both CI runs; the slowest task, the refresh-debt proof by `abc pdr`, took 182 s on 8 idle cores and 533 s on 2 (`dv/formal/README.rst`) | `make formal` |
 | controller clock, small build, setup slack at the ASAP7 slow corner after synthesis | 400 MHz (2.5 ns) | +643.2 ps setup (+1,084.1 ps at the fast corner), 294,310 cells; hold -2.3 ps at the fast corner before clock tree synthesis | `make synth-small` |
-| controller clock, large build by unit | 400 MHz (2.5 ns) | every unit met on this release's RTL, worst `vt_qos` +8.6 ps and `vt_refm` +17.1 ps setup, `vt_actgov` +1.4 ps hold at the fast corner; `vt_sched` +196.2 ps from the previous scheduler (not rerun) | `make synth-large` |
-| controller clock, whole large build from the unit netlists | 400 MHz (2.5 ns) | setup +190.6 ps; hold -2.3 ps before clock tree synthesis on flop-to-RAM paths between units (previous release's RTL, not rerun) | `make synth-large-top` |
+| controller clock, large build by unit | 400 MHz (2.5 ns) | every unit met at both corners, worst setup `vt_qos` +30.5 ps and `vt_refm` +38.3 ps, `vt_sched` +318.1 ps (372,444 cells), worst hold `vt_actgov` +1.4 ps at the fast corner | `make synth-large` |
+| controller clock, whole large build from the unit netlists | 400 MHz (2.5 ns) | setup +292.0 ps (slow corner), +910.6 ps (fast), 1,537,175 cells; hold -2.3 ps at the fast corner before clock tree synthesis on 2,036 flop-to-RAM endpoints between units | `make synth-large-top` |
 | layout of each unit at reduced sizes | routed, no DRC, no negative slack at WC and BC | `vt_ecc`: 9,750 cells, 47.6% utilization, setup +261.1 / +390.2 ps, hold +44.3 / +14.9 ps (WC / BC), 0 DRC, 0 unrouted. `vt_qos`: 27,771 cells, 24.6%, setup +13.7 / +270.2 ps, hold +63.5 / +12.3 ps, 0 DRC, 0 unrouted. The other units did not finish (known issues) | `make pnr-ecc`, `make pnr-qos`, `make pnr-report` |
 | gate-level small build | reset from X leaves every control output known; one top-level test passes | both pass on Icarus with the ASAP7 cell models: the smoke case (4,722 cycles, 969 s) and the reset case (236 cycles, 669 s) | `make gls` |
-| `bash .ci/run`, 6 of 8 cores shared with other runs | at most 30 minutes and 150 CPU minutes on 8 cores | 74.1 minutes wall and 233.4 CPU minutes (489 passed, 3 expected failures, mutants 29 of 30 killed and 1 waived; the refresh-debt proof timed out under the load, see known issues), a miss | `bash .ci/run` |
-| `bash .ci/run` on 2 cores | within CI's 120 minutes | not measured: stopped after 104 minutes with 64 of 492 items done; from the CPU time above at least 117 minutes | `bash .ci/run` |
+| `bash .ci/run` on 8 idle cores | at most 30 minutes and 150 CPU minutes, lint, elab and test near ten minutes | 21.5 minutes wall and 139.9 CPU minutes (489 passed, 3 expected failures, 29 of 30 planted faults killed and 1 waived); the tests took 20.1 minutes of it, so lint, elab and test are about twice the ten minutes aimed at; the longest case alone takes 734 s | `bash .ci/run` |
+| `bash .ci/run` on 2 cores (`taskset` on two cores that ran nothing else, with layouts and syntheses on the other six) | within CI's 120 minutes | 57.7 minutes wall and 113.8 CPU minutes, same results | `bash .ci/run` |
 | planted faults killed | 30, at most two waived | 29 killed, 1 waived as equivalent | `make mutants` |
 | Murphi line-protocol model | no error, under 5 minutes | 3,639,815 states, no error, 381 s on the loaded machine (49 s on an idle one before) | `make model` |
 | Murphi queue-pipeline model, with the scheduler's write count a cycle late | no error, under 5 minutes | 418,262 states, no error, 536 s on the loaded machine (154 s of CPU) | `make model` |
@@ -299,21 +299,15 @@ tFAW 32 and tRC 167 tCK) that is min(7, 8) = 7 ACTs per rank and 1 per bank.
   synthesis) are from the previous scheduler. `vt_qos` meets setup by 8.6
   ps and `vt_refm` by 17.1 ps in their unit runs, and `vt_actgov` meets hold
   by 1.4 ps at the fast corner before clock tree synthesis.
-- `.ci/run` is over its budget. The last run on a clean clone, on 6 of the
-  8 cores while the other two ran the 2-core measurement and other
-  simulations and syntheses shared the six, took 74.1 minutes wall and 233.4
-  CPU minutes (489 passed, 3 expected failures, 29 of 30 planted faults
-  killed and 1 waived). Its refresh-debt proof reached `abc pdr`'s
-  wall-clock limit (then 1,800 s) undecided under that load and so failed
-  the target. Alone it passed in 353 s (149 s of CPU), and the limit is now
-  an hour. The coverage report, which that failure kept from running, was
-  then run on the same simulations and passed once one exclusion had
-  followed its line. The 2-core run with `taskset`, on a tree from before
-  the scheduler, admission and refresh fixes, had finished 64 of 492 items
-  after 104 minutes and was stopped, so the 2-core figure was not measured.
-  From the CPU time above it is at least 117 minutes. Mutant builds now go
-  through ccache and the large build compiles in twelve groups, which cut
-  the mutants' CPU time by about 15%; nothing else was cut.
+- `bash .ci/run` meets its budgets, but its lint, elab and test take about
+  21 minutes on 8 cores, twice the ten minutes aimed at. The longest case
+  (`top_safe::open_row_of_bank_5`, 734 s on 8 cores) and the two cover cases
+  of `top_cover` (466 s and 427 s) set that floor. How their time splits
+  between the simulation and the Python testbench was not measured, and no
+  test was shortened for time.
+  The 2-core figure was taken with two cores that ran nothing else, while
+  layouts and syntheses loaded the other six and so shared the memory
+  system.
 - The proofs are at small sizes: `vt_refm` with one rank and power states,
   timing commit and timing-safe mode off (`gates`, `debt`), and with two
   ranks and window RFMabs standing in for the timing-safe windows
