@@ -325,24 +325,24 @@ Small build
    * - figure
      - value
    * - cells
-     - 294,310
+     - 294,521
    * - area
-     - 46,683.2 um^2
+     - 46,735.6 um^2
    * - RAM macros
      - 44
    * - setup WNS / TNS, slow corner
-     - +643.2 ps / 0
+     - +520.5 ps / 0
    * - setup WNS / TNS, fast corner
-     - +1,084.1 ps / 0
+     - +1,024.2 ps / 0
    * - hold WNS / TNS, slow corner
      - +43.5 ps / 0
    * - hold WNS / TNS, fast corner
      - -2.3 ps / -2,317.2 ps
    * - run time
-     - elaboration 73 s, flow synthesis 4,910 s
+     - elaboration 11 s, flow synthesis 968 s
 
 The worst setup path runs from ``phy0_alert_n`` into the scheduler's idle
-precharge register (``idle_row_q``, 30 cells). Hold fails at the fast corner
+precharge register (``idle_row_q``, 31 cells). Hold fails at the fast corner
 before clock tree synthesis (ideal clocks), from the admit data registers in
 ``vt_dmc`` into the write data buffer tiles of ``vt_txq``. These are the
 flop-to-RAM paths between units that the layout section below closes.

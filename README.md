@@ -188,7 +188,7 @@ CI, coverage, formal and mutant figures come from those runs.
 | code coverage of `rtl/` over every simulation of `make test` | at least 90% of lines and of branches | 98.6% of lines (927 of 940), 99.1% of branches (1,202 of 1,213), 24 exclusions | `make coverage` |
 | functional cover points of the test plan | every point hit | 50 of 50 points, 369 of 452 bins | `make coverage` |
 | formal proofs | every property proved or held to its stated depth | every property of 12 tasks passes in both CI runs; the slowest task, the refresh-debt proof by `abc pdr`, took 182 s on 8 idle cores and 533 s on 2 (`dv/formal/README.rst`) | `make formal` |
-| controller clock, small build, setup slack at the ASAP7 slow corner after synthesis | 400 MHz (2.5 ns) | +643.2 ps setup (+1,084.1 ps at the fast corner), 294,310 cells; hold -2.3 ps at the fast corner before clock tree synthesis | `make synth-small` |
+| controller clock, small build, setup slack at the ASAP7 slow corner after synthesis | 400 MHz (2.5 ns) | +520.5 ps setup (+1,024.2 ps at the fast corner), 294,521 cells; hold -2.3 ps at the fast corner before clock tree synthesis | `make synth-small` |
 | controller clock, large build by unit | 400 MHz (2.5 ns) | every unit met at both corners, worst setup `vt_qos` +30.5 ps and `vt_refm` +38.3 ps, `vt_sched` +318.1 ps (372,444 cells), worst hold `vt_actgov` +1.4 ps at the fast corner | `make synth-large` |
 | controller clock, whole large build from the unit netlists | 400 MHz (2.5 ns) | setup +292.0 ps (slow corner), +910.6 ps (fast), 1,537,175 cells; hold -2.3 ps at the fast corner before clock tree synthesis on 2,036 flop-to-RAM endpoints between units | `make synth-large-top` |
 | layout of each unit at reduced sizes | routed, no DRC, no negative slack at WC and BC | `vt_ecc`: 9,750 cells, 47.6% utilization, setup +261.1 / +390.2 ps, hold +44.3 / +14.9 ps (WC / BC), 0 DRC, 0 unrouted. `vt_qos`: 27,771 cells, 24.6%, setup +13.7 / +270.2 ps, hold +63.5 / +12.3 ps, 0 DRC, 0 unrouted. The other units did not finish (known issues) | `make pnr-ecc`, `make pnr-qos`, `make pnr-report` |
