@@ -27,10 +27,22 @@ pnr_util_rdret = 30
 pnr_util_pwr = 30
 pnr_util_sched = 10
 
+# Other flow settings by unit. vt_txq's global route ended one track short on
+# M4 with the platform's 25% layer adjustment, and at 30% utilization its
+# detailed placement found no room beside the write data buffer's tiles, so
+# it keeps 35% and routes with a 20% adjustment.
+pnr_flow_args_txq = FASTROUTE_TCL=$(CURDIR)/syn/asap7/fastroute.tcl ROUTING_LAYER_ADJUSTMENT=0.20
+# vt_rdret's RAM tiles sit in blocks wider than the legalizer's reach, so a
+# buffer that repair puts over a block found no row, and at 25% utilization
+# its global route overflowed. Wider halos leave rows between the tiles.
+pnr_flow_args_rdret = MACRO_PLACE_HALO='5 5'
+
 .PHONY: pnr pnr-report $(addprefix pnr-,$(PNR_UNITS))
 .PRECIOUS: $(PNR_DIR)/vt_%/elab.v $(PNR_DIR)/vt_%/layout.v
 
-# Two layouts side by side at most (make -j2)
+# Two layouts side by side at most (make -j2), and on a 24 GB machine only
+# with nothing else running, because one unit's detailed routing takes up to
+# 11 GB
 pnr: $(addprefix pnr-,$(PNR_UNITS))
 	@$(MAKE) --no-print-directory pnr-report
 
@@ -73,7 +85,7 @@ $(PNR_DIR)/vt_%/layout.v: $(PNR_DIR)/vt_%/elab.v syn/pnr_ports.py
 # shares the jobserver of a parallel make.
 pnr_flow = TMPDIR=/tmp VT_LAYOUT_UNIT=vt_$(1) $(MAKE) -j1 --no-print-directory -C $(PNR_DIR)/vt_$(1) \
   -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(SYNTH_CONFIG) DESIGN_NAME=vt_$(1) WORK_HOME=$(PNR_DIR)/vt_$(1)/flow \
-  NUM_CORES=$(PNR_CORES) VERILOG_FILES=$(PNR_DIR)/vt_$(1)/layout.v CORE_UTILIZATION=$(call pnr_util,$(1))
+  NUM_CORES=$(PNR_CORES) VERILOG_FILES=$(PNR_DIR)/vt_$(1)/layout.v CORE_UTILIZATION=$(call pnr_util,$(1)) $(pnr_flow_args_$(1))
 
 # PNR_RESUME=1 goes on from the last step that a killed run finished, and
 # the run time adds up every attempt.
