@@ -462,7 +462,10 @@ synthesis: ``vt_qos`` into the write data buffer of ``vt_txq`` and ``vt_ecc``
 into the read data queues of ``vt_rdret``. The driving unit's run now buffers
 the output and the receiving unit's run meets the RAM's 50 ps hold time
 with its input arriving at 50 ps. Hold is repaired after clock tree synthesis
-with a margin of 10 ps (``HOLD_SLACK_MARGIN``).
+with a margin of 10 ps (``HOLD_SLACK_MARGIN``). In the ``vt_txq`` layout the
+admit data inputs meet hold into the write data buffer tiles by 9.4 ps at the
+fast corner, and the ``vt_qos`` and ``vt_ecc`` layouts meet hold at their
+outputs.
 
 Units and results
 ~~~~~~~~~~~~~~~~~
@@ -523,12 +526,78 @@ are dropped.
      - 1,108
      - 40%
 
+``vt_txq`` is globally routed with a layer adjustment of 20% instead of the
+platform's 25%, because with 25% one M4 track overflowed, and at 30%
+utilization its detailed placement found no row beside the write data
+buffer's tiles. ``vt_rdret``'s RAM tiles get halos of 5 um instead of 2 um,
+because a buffer that repair put over a block of tiles was out of the
+legalizer's reach, and at 25% utilization its global route overflowed.
+
 ``vt_init`` has no parameter that shrinks it (its register file and tables
 are the same in both builds), so its run is about 36,000 cells.
 
-Figures of the routed units, timed on the extracted parasitics with
-propagated clocks. Cells leave out taps and fillers, and the area includes
-the RAM macros.
+Figures of the routed units from ``make pnr-report``, timed on the extracted
+parasitics with propagated clocks. Cells leave out taps and fillers, and the
+area includes the RAM macros. Every run below is on the current RTL. A unit's
+detailed routing takes up to 11 GB, so on the 24 GB machine the runs waited
+for each other's routing, and the run time of a resumed run includes its
+waits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - cells
+     - area (um^2)
+     - utilization
+     - setup WNS WC / BC (ps)
+     - hold WNS WC / BC (ps)
+     - DRC / unrouted
+     - run time
+   * - ``vt_refm``
+     - 4,023
+     - 462.9
+     - 43.2%
+     - +12.1 / +276.0
+     - +69.0 / +12.8
+     - 0 / 0
+     - 8 min
+   * - ``vt_pwr``
+     - 776
+     - 85.2
+     - 33.3%
+     - +70.3 / +306.1
+     - +100.9 / +29.3
+     - 0 / 0
+     - 4 min
+   * - ``vt_actgov``
+     - 18,306
+     - 2,479.3
+     - 41.1%
+     - +87.8 / +870.3
+     - +70.0 / +13.5
+     - 0 / 0
+     - 33 min
+   * - ``vt_port``
+     - 25,109
+     - 3,644.6
+     - 43.1%
+     - +235.8 / +379.1
+     - +44.8 / +14.3
+     - 0 / 0
+     - 53 min
+   * - ``vt_txq``
+     - 29,302
+     - 7,517.2
+     - 37.9%
+     - +152.0 / +871.4
+     - +60.3 / +2.2
+     - 0 / 0
+     - 73 min
+
+``vt_ecc`` and ``vt_qos`` come from earlier runs. ``vt_ecc``'s RTL has not
+changed since, and ``vt_qos``'s run predates the scrub room of the admission
+arbiter:
 
 .. list-table::
    :header-rows: 1
@@ -558,12 +627,8 @@ the RAM macros.
      - 0 / 0
      - 162 min
 
-The other units had not finished when this table was written. The
-detailed routing of ``vt_txq`` was ended by the out-of-memory killer while
-simulations shared the machine, and ``vt_rdret``, ``vt_port``,
-``vt_actgov``, ``vt_init``, ``vt_refm``, ``vt_pwr`` and ``vt_sched`` were
-queued in that order. Their figures come from ``make pnr-report`` once they
-have run.
+The layouts of ``vt_init``, ``vt_rdret``, ``vt_sched`` and ``vt_tcheck`` did
+not finish in time. The README lists them under known issues.
 
 Gate-level simulation
 ---------------------
@@ -578,16 +643,29 @@ It is not part of CI. Two cases are run (``dv/gls``):
   ``pready``, ``irq``, ``dram_reset_n`` and the row, column and write valids
   of each PHY slot.
 * ``smoke`` runs the top-level smoke case with its checks as in the RTL run,
-  on Icarus and the ASAP7 cell models like the reset case. With
-  ``GLS_SIM=verilator`` it runs on Verilator instead. Verilator takes no UDP
+  on Icarus and the ASAP7 cell models like the reset case, once on each of
+  two seeds. Every flop without a reset starts from a random bit of the seed
+  (``+vt_randinit=<seed>``), which ``dv/gls/gls_randinit.py`` applies by
+  forcing the flop's D net over the first clock edge. From an all-X start
+  the cell models keep some of these flops X for good, although a real
+  circuit would load a known value. The beat counter ``left`` of
+  ``vt_port_wr`` is one. It is loaded when a burst starts, but synthesis
+  mapped its bit 0 to an AO22 that mixes Q and its inverse, and Icarus then
+  gives X for either value of Q. From all-X the smoke case failed at
+  1,507 ns with ``s0_axi_wready`` X, and it passes with that flop forced to
+  0 or to 1. The reset case keeps the all-X start, so a missing reset still
+  shows there. With ``GLS_SIM=verilator`` the smoke case runs on Verilator
+  instead, which starts from its own random state. Verilator takes no UDP
   tables, so Yosys first flattens the netlist onto the Liberty functions of
   its cells. The case then passes in 5.4 s and ends at the same simulation
   time as the RTL run (11,806 ns), and building the model takes about 20
   minutes and 4 GB.
 
-On the netlist of the small build above, ``make gls`` on Icarus passed
-both cases on Icarus and the cell models in 2,003 s, which includes
-compiling the netlist once:
+On the netlist of the small build above, ``make gls`` passed all three
+items in 865 s, which includes compiling the netlist once. 14,261 flops
+without a reset were started from random bits, and 512 more take their D
+straight from the read data inputs, which the testbench drives before the
+clocks start.
 
 .. list-table::
    :header-rows: 1
@@ -599,11 +677,15 @@ compiling the netlist once:
    * - ``reset_known``
      - 236
      - 589.5 ns
-     - 669 s
-   * - ``smoke``
+     - 107 s
+   * - ``smoke``, seed 1
      - 4,722
      - 11,806.2 ns
-     - 969 s
+     - 334 s
+   * - ``smoke``, seed 2
+     - 4,722
+     - 11,806.2 ns
+     - 331 s
 
-Icarus ran the smoke case at about five cycles a second while the machine
-was fully loaded, and it ends at the same time as the RTL run.
+Both smoke runs end at the same time as the RTL run. The Verilator route was
+not run on this netlist.
