@@ -594,6 +594,14 @@ waits.
      - +60.3 / +2.2
      - 0 / 0
      - 73 min
+   * - ``vt_init``
+     - 33,363
+     - 4,630.6
+     - 41.9%
+     - +137.7 / +338.3
+     - +84.8 / +14.0
+     - 0 / 0
+     - 134 min
 
 ``vt_ecc`` and ``vt_qos`` come from earlier runs. ``vt_ecc``'s RTL has not
 changed since, and ``vt_qos``'s run predates the scrub room of the admission
@@ -627,8 +635,8 @@ arbiter:
      - 0 / 0
      - 162 min
 
-The layouts of ``vt_init``, ``vt_rdret``, ``vt_sched`` and ``vt_tcheck`` did
-not finish in time. The README lists them under known issues.
+The layouts of ``vt_rdret``, ``vt_sched`` and ``vt_tcheck`` did not finish
+in time. The README lists them under known issues.
 
 Gate-level simulation
 ---------------------
