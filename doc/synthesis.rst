@@ -464,8 +464,8 @@ the output and the receiving unit's run meets the RAM's 50 ps hold time
 with its input arriving at 50 ps. Hold is repaired after clock tree synthesis
 with a margin of 10 ps (``HOLD_SLACK_MARGIN``). In the ``vt_txq`` layout the
 admit data inputs meet hold into the write data buffer tiles by 9.4 ps at the
-fast corner, and the ``vt_qos`` and ``vt_ecc`` layouts meet hold at their
-outputs.
+fast corner, every hold path of the ``vt_rdret`` layout has 14.0 ps or more
+there, and the ``vt_qos`` and ``vt_ecc`` layouts meet hold at their outputs.
 
 Units and results
 ~~~~~~~~~~~~~~~~~
@@ -602,6 +602,14 @@ waits.
      - +84.8 / +14.0
      - 0 / 0
      - 134 min
+   * - ``vt_rdret``
+     - 28,484
+     - 10,203.9
+     - 32.3%
+     - +429.4 / +994.5
+     - +63.0 / +14.0
+     - 0 / 0
+     - 127 min
 
 ``vt_ecc`` and ``vt_qos`` come from earlier runs. ``vt_ecc``'s RTL has not
 changed since, and ``vt_qos``'s run predates the scrub room of the admission
@@ -635,8 +643,8 @@ arbiter:
      - 0 / 0
      - 162 min
 
-The layouts of ``vt_rdret``, ``vt_sched`` and ``vt_tcheck`` did not finish
-in time. The README lists them under known issues.
+The layouts of ``vt_sched`` and ``vt_tcheck`` did not finish in time. The
+README lists them under known issues.
 
 Gate-level simulation
 ---------------------

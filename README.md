@@ -191,7 +191,7 @@ CI, coverage, formal and mutant figures come from those runs.
 | controller clock, small build, setup slack at the ASAP7 slow corner after synthesis | 400 MHz (2.5 ns) | +520.5 ps setup (+1,024.2 ps at the fast corner), 294,521 cells; hold -2.3 ps at the fast corner before clock tree synthesis | `make synth-small` |
 | controller clock, large build by unit | 400 MHz (2.5 ns) | every unit met at both corners, worst setup `vt_qos` +30.5 ps and `vt_refm` +38.3 ps, `vt_sched` +318.1 ps (372,444 cells), worst hold `vt_actgov` +1.4 ps at the fast corner | `make synth-large` |
 | controller clock, whole large build from the unit netlists | 400 MHz (2.5 ns) | setup +292.0 ps (slow corner), +910.6 ps (fast), 1,537,175 cells; hold -2.3 ps at the fast corner before clock tree synthesis on 2,036 flop-to-RAM endpoints between units | `make synth-large-top` |
-| layout of each unit at reduced sizes | routed, no DRC, no negative slack at WC and BC | routed clean on the current RTL, 0 DRC and 0 unrouted nets each (WC / BC): `vt_refm` 4,023 cells, setup +12.1 / +276.0 ps, hold +69.0 / +12.8 ps; `vt_pwr` 776 cells, setup +70.3 / +306.1 ps, hold +100.9 / +29.3 ps; `vt_actgov` 18,306 cells, setup +87.8 / +870.3 ps, hold +70.0 / +13.5 ps; `vt_port` 25,109 cells, setup +235.8 / +379.1 ps, hold +44.8 / +14.3 ps; `vt_txq` 29,302 cells and 17 RAM macros, setup +152.0 / +871.4 ps, hold +60.3 / +2.2 ps; `vt_init` 33,363 cells, setup +137.7 / +338.3 ps, hold +84.8 / +14.0 ps. `vt_ecc` and `vt_qos` clean in earlier runs (`doc/synthesis.rst`). `vt_rdret`, `vt_sched` and `vt_tcheck` did not finish, a miss (known issues) | `make pnr-<unit>`, `make pnr-report` |
+| layout of each unit at reduced sizes | routed, no DRC, no negative slack at WC and BC | routed clean on the current RTL, 0 DRC and 0 unrouted nets each (WC / BC): `vt_refm` 4,023 cells, setup +12.1 / +276.0 ps, hold +69.0 / +12.8 ps; `vt_pwr` 776 cells, setup +70.3 / +306.1 ps, hold +100.9 / +29.3 ps; `vt_actgov` 18,306 cells, setup +87.8 / +870.3 ps, hold +70.0 / +13.5 ps; `vt_port` 25,109 cells, setup +235.8 / +379.1 ps, hold +44.8 / +14.3 ps; `vt_txq` 29,302 cells and 17 RAM macros, setup +152.0 / +871.4 ps, hold +60.3 / +2.2 ps; `vt_init` 33,363 cells, setup +137.7 / +338.3 ps, hold +84.8 / +14.0 ps; `vt_rdret` 28,484 cells and 27 RAM macros, setup +429.4 / +994.5 ps, hold +63.0 / +14.0 ps. `vt_ecc` and `vt_qos` clean in earlier runs (`doc/synthesis.rst`). `vt_sched` and `vt_tcheck` did not finish, a miss (known issues) | `make pnr-<unit>`, `make pnr-report` |
 | gate-level small build | reset from X leaves every control output known; one top-level test passes | both pass on Icarus with the ASAP7 cell models on the current netlist: the reset case from X (236 cycles, 107 s) and the smoke case (4,722 cycles, 334 s and 331 s) on two seeds of random start values for the flops without reset, whose X the cell models would otherwise keep (`doc/synthesis.rst`) | `make gls` |
 | `bash .ci/run` on 8 idle cores | at most 30 minutes and 150 CPU minutes, lint, elab and test near ten minutes | 21.5 minutes wall and 139.9 CPU minutes (489 passed, 3 expected failures, 29 of 30 planted faults killed and 1 waived); the tests took 20.1 minutes of it, so lint, elab and test are about twice the ten minutes aimed at; the longest case alone takes 734 s | `bash .ci/run` |
 | `bash .ci/run` on 2 cores (`taskset` on two cores that ran nothing else, with layouts and syntheses on the other six) | within CI's 120 minutes | 57.7 minutes wall and 113.8 CPU minutes, same results | `bash .ci/run` |
@@ -277,12 +277,11 @@ tFAW 32 and tRC 167 tCK) that is min(7, 8) = 7 ACTs per rank and 1 per bank.
   so every refresh under traffic is an urgent one that closes the rank,
   which the row-hit stream figure (97.6%) pays for. After a refresh issues,
   the other rank's refresh request follows one cycle later.
-- Layout (`make pnr`) did not finish for `vt_rdret`, `vt_sched` and
-  `vt_tcheck`, a miss of the requirement that every unit goes through
-  layout. Detailed routing takes up to 11 GB per unit, so on the 24 GB
-  machine only one unit routes at a time. Each of the three passed global
-  routing on the current RTL and was waiting for, or in, detailed routing
-  when this release was cut. Earlier attempts at `vt_sched` and `vt_tcheck`
+- Layout (`make pnr`) did not finish for `vt_sched` and `vt_tcheck`, a miss
+  of the requirement that every unit goes through layout. Detailed routing
+  takes up to 11 GB per unit, so on the 24 GB machine only one unit routes
+  at a time. Both passed global routing on the current RTL and were waiting
+  for detailed routing when this release was cut. Earlier attempts at both
   did not finish either (the first `vt_tcheck` run was ended by the
   out-of-memory killer). `vt_qos`'s clean layout predates its last change
   (the scrub room of the admission arbiter), and its rerun was waiting for
@@ -294,10 +293,10 @@ tFAW 32 and tRC 167 tCK) that is min(7, 8) = 7 ACTs per rank and 1 per bank.
   synthesis, on flop-to-RAM paths between units: `vt_qos`'s admission data
   into the write data buffer of `vt_txq`, and `vt_ecc`'s read line into the
   read data queues of `vt_rdret`. After clock tree synthesis the `vt_qos`,
-  `vt_ecc` and `vt_txq` layouts meet hold on their ends of these paths
-  (`vt_txq`'s admit inputs by 9.4 ps at the fast corner); the `vt_rdret`
-  end is not shown, because its layout did not finish. `vt_actgov` meets
-  hold by 1.4 ps at the fast corner in its unit synthesis.
+  `vt_ecc`, `vt_txq` and `vt_rdret` layouts meet hold on their ends of these
+  paths (`vt_txq`'s admit inputs by 9.4 ps at the fast corner, every path of
+  `vt_rdret` by 14.0 ps). `vt_actgov` meets hold by 1.4 ps at the fast
+  corner in its unit synthesis.
 - `bash .ci/run` meets its budgets, but its lint, elab and test take about
   21 minutes on 8 cores, twice the ten minutes aimed at. The longest case
   (`top_safe::open_row_of_bank_5`, 734 s on 8 cores) and the two cover cases
