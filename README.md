@@ -290,13 +290,15 @@ tFAW 32 and tRC 167 tCK) that is min(7, 8) = 7 ACTs per rank and 1 per bank.
   unit's own flops, which assumes a balanced clock tree at the top.
 - The small build's synthesis (+520.5 ps setup) and the whole large build's
   (+292.0 ps) fail hold by 2.3 ps at the fast corner before clock tree
-  synthesis, on flop-to-RAM paths between units: `vt_qos`'s admission data
-  into the write data buffer of `vt_txq`, and `vt_ecc`'s read line into the
-  read data queues of `vt_rdret`. After clock tree synthesis the `vt_qos`,
-  `vt_ecc`, `vt_txq` and `vt_rdret` layouts meet hold on their ends of these
-  paths (`vt_txq`'s admit inputs by 9.4 ps at the fast corner, every path of
-  `vt_rdret` by 14.0 ps). `vt_actgov` meets hold by 1.4 ps at the fast
-  corner in its unit synthesis.
+  synthesis, on flop-to-RAM paths between units: in both, `vt_qos`'s
+  admission data into the write data buffer of `vt_txq`, and in the large
+  build also `vt_ecc`'s read line into the read data queues of `vt_rdret`
+  (the small build's report lists its 20 worst endpoints, all of the first
+  kind). After clock tree synthesis the `vt_qos`, `vt_ecc`, `vt_txq` and
+  `vt_rdret` layouts meet hold on their ends of these paths (`vt_txq`'s
+  admit inputs by 9.4 ps at the fast corner, every path of `vt_rdret` by
+  14.0 ps). `vt_actgov` meets hold by 1.4 ps at the fast corner in its unit
+  synthesis.
 - `bash .ci/run` meets its budgets, but its lint, elab and test take about
   21 minutes on 8 cores, twice the ten minutes aimed at. The longest case
   (`top_safe::open_row_of_bank_5`, 734 s on 8 cores) and the two cover cases
