@@ -7,7 +7,7 @@ from cocotb.triggers import ClockCycles
 
 from tb.vt_cases import seeded
 from tb.vt_cover import sample_latency_across_recovery
-from tb.vt_env import RFM_COUNTS
+from tb.vt_env import RFM_COUNTS, only_on
 from tb.vt_model import LINE_BYTES
 from tb.vt_probe import ColumnWatch, PortProbe, clock_cycle, line_key
 from tb.vt_traffic import (Bench, HammerTraffic, LoopTraffic, RandomTraffic, fill_lines, latency_report,
@@ -234,6 +234,20 @@ async def worst_read_under_mixed_load_refab_seed(dut, seed):
 @seeded("latency_seeds.txt")
 async def worst_read_under_mixed_load_refsb_seed(dut, seed):
     await worst_read_under_mixed_load(dut, f"lat-worst-refsb-seed{seed}", refsb=True)
+
+
+# Large build only, listed in dv/tests/cases/latency_seeds_large.txt
+
+@seeded("latency_seeds_large.txt")
+@only_on("large")
+async def worst_read_under_mixed_load_refab_large_seed(dut, seed):
+    await worst_read_under_mixed_load(dut, f"lat-worst-refab-large-seed{seed}", refsb=False)
+
+
+@seeded("latency_seeds_large.txt")
+@only_on("large")
+async def worst_read_under_mixed_load_refsb_large_seed(dut, seed):
+    await worst_read_under_mixed_load(dut, f"lat-worst-refsb-large-seed{seed}", refsb=True)
 
 
 # Same-line predecessor. An ordinary port reads line X on row R of bank B and
