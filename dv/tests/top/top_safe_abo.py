@@ -1,0 +1,288 @@
+"""Timing-safe mode: an alert right after a recovery while both ranks are critical."""
+
+import random
+
+import cocotb
+from cocotb.triggers import ClockCycles
+
+from tb.vt_ddr5 import ABO_WINDOW_TCK, ROW_COMMANDS, Command
+from tb.vt_env import only_on
+from tb.vt_traffic import PortSet, named_seed
+from top_safe import ACT_CAP, LEAD, READ, SLOT_LEN, SafeBench, check_table, owned, preload_zero, slot_word
+
+RFM_COUNT_FIELD = 0
+REF_LENGTH = 128
+RFM_LENGTH = 200
+
+# The REF windows are placed so that their REFab comes this many cycles after
+# a tick of the refresh timers. The debt then sits at one, which is critical
+# with POSTPONE 1 or 2, from each tick until that REFab.
+REF_AFTER_TICK = 380
+
+# The first alert is raised this long before a tick, so that its recovery
+# ends before the tick, and the second one this long after it
+FIRST_BEFORE_TICK = 200
+SECOND_AFTER_TICK = 4
+SECOND_SPAN = 240
+
+READS_PER_PORT = 8
+ROWS = range(0x600, 0x610)
+
+
+class RowLog:
+    """Row commands of one subchannel as the device model takes them."""
+
+    def __init__(self, device):
+        self.device = device
+        self.commands = []
+        device.step = self._step
+
+    def _step(self, cycle, row=None, column=None):
+        if row is not None:
+            code, rank, bg, bank, address, phase = row
+            name = ROW_COMMANDS.get(code, f"row{code}")
+            self.commands.append(Command(cycle, phase, name, rank, bg, bank, address))
+        return type(self.device).step(self.device, cycle, row, column)
+
+    def find(self, name, rank=None, first=0, last=None):
+        return [command for command in self.commands
+                if command.name == name and rank in (None, command.rank)
+                and command.cycle >= first and (last is None or command.cycle <= last)]
+
+    def stop(self):
+        del self.device.step
+
+
+class CriticalBench(SafeBench):
+    """Timing-safe mode with one RFM per alert and the REF windows well after each timer tick."""
+
+    async def start(self, postpone):
+        env = self.env
+        await env.start(seed=named_seed(self.name))
+
+        # PULLIN 0 from the start, so the ranks build no credit before entry
+        await env.reg_write("REF_CFG", postpone)
+        await self.init(ctrl={"RFM_COUNT": RFM_COUNT_FIELD})
+        self.timing = dict(env.dev[0].timing)
+        self.ports = PortSet(env, self.model)
+        self.device = env.dev[0]
+        self.log = RowLog(self.device)
+        self.lead = await self.timer_lead()
+        self.correction = 0
+
+        # The entry's own latency is only known once the first windows are
+        # seen, so a phase that leaves no room is corrected by one re-entry
+        interval = self.timing["T_REFI"]
+        for _ in range(2):
+            await self.enter()
+            ref, rfm = await self.first_windows()
+            self.tick = self.quiet_tick(ref, rfm)
+            if self.tick is not None:
+                return self
+            self.correction += (ref.cycle - self.device.ranks[0].next_due) % interval - REF_AFTER_TICK
+            await self.leave()
+            self.configured = False
+        raise AssertionError(f"no timer tick with room for both alerts after re-entry (REFab at {ref.cycle}, "
+                             f"RFMab at {rfm.cycle}, tick at {self.device.ranks[0].next_due})")
+
+    async def until(self, cycle):
+        if cycle > self.env.cycle:
+            await ClockCycles(self.dut.clk, cycle - self.env.cycle)
+
+    async def next_command(self, name, rank, first, cycles):
+        end = self.env.cycle + cycles
+        while self.env.cycle < end:
+            found = self.log.find(name, rank, first)
+            if found:
+                return found[0]
+            await ClockCycles(self.dut.clk, 1)
+        raise AssertionError(f"no {name} to rank {rank} of subchannel 0 from cycle {first} within {cycles} cycles")
+
+    async def timer_lead(self):
+        """Cycles by which an idle rank's REFab comes before the model's tick of its timer."""
+        due = self.device.ranks[0].next_due
+        refab = await self.next_command("REFab", 0, self.env.cycle, due + 200 - self.env.cycle)
+        return due - refab.cycle
+
+    async def configure(self):
+        env = self.env
+        _, close = check_table(self.table, self.timing, self.build.ranks)
+        interval = self.timing["T_REFI"]
+        assert LEAD >= close + 1 + -(-self.timing["T_RP"] // 8)
+        assert REF_LENGTH >= LEAD + 16 + -(-self.timing["T_RFC"] // 8)
+        assert RFM_LENGTH >= LEAD + 16 + -(-self.timing["T_RFM"] // 8) + 2 * self.build.ranks
+        assert REF_AFTER_TICK - LEAD + REF_LENGTH + 12 + RFM_LENGTH <= interval
+        self.cadence = 2 * interval
+        self.configured = True
+        await env.reg_write("SAFE_FRAME", SLOT_LEN | len(self.table) << 16)
+        await env.reg_write("SAFE_LEAD", LEAD)
+        await env.reg_write("CADENCE", self.cadence)
+        for slot, entry in enumerate(self.table):
+            await env.reg_write(env.regs["SAFE_SLOT"](slot), slot_word(entry))
+
+        # Window offsets last, from the timers' phase. Entry waits 80 cycles
+        # after a refresh, so we enter well clear of a tick, and early enough
+        # in the interval that the first REF window opens within T_REFI.
+        while not 200 <= self.device.ranks[0].next_due - env.cycle <= 320:
+            await ClockCycles(self.dut.clk, 16)
+        start = env.cycle
+        await env.reg_write("SAFE_ACT_CAP", ACT_CAP)
+        write = env.cycle - start
+        entry = env.cycle + 3 * write + 8
+        ref_offset = self.device.ranks[0].next_due - entry + REF_AFTER_TICK - LEAD - self.correction
+        rfm_offset = ref_offset + REF_LENGTH + 12
+        await env.reg_write("SAFE_REF_WIN", ref_offset | REF_LENGTH << 16)
+        await env.reg_write("SAFE_RFM_WIN", rfm_offset | RFM_LENGTH << 16)
+        self.entry_written = env.cycle
+        self.dut._log.info("%s: REF window offset %d, RFM window offset %d, cadence %d, REFab %d cycles "
+                           "ahead of the model's tick", self.name, ref_offset, rfm_offset, self.cadence, self.lead)
+
+    async def first_windows(self):
+        interval = self.timing["T_REFI"]
+        ref = await self.next_command("REFab", 0, self.entry_written, 3 * interval)
+        rfm = await self.next_command("RFMab", 0, self.entry_written, 3 * interval)
+        self.dut._log.info("%s: entered by cycle %d, first REF window REFab at %d and cadence RFMab at %d, "
+                           "model's tick at %d", self.name, self.on_cycle, ref.cycle, rfm.cycle,
+                           self.device.ranks[0].next_due)
+        return ref, rfm
+
+    def quiet_tick(self, ref, rfm):
+        """A tick with no window from the first alert to the end of the second recovery, or None."""
+        env = self.env
+        interval = self.timing["T_REFI"]
+        busy = [(ref.cycle + k * interval - LEAD - 4, ref.cycle + k * interval - LEAD + REF_LENGTH + 4)
+                for k in range(-1, 12)]
+        busy += [(rfm.cycle + k * self.cadence - LEAD - 4, rfm.cycle + k * self.cadence - LEAD + RFM_LENGTH + 4)
+                 for k in range(-1, 6)]
+        before = self.before_tick()
+        due = self.device.ranks[0].next_due
+        for tick in range(due, due + 8 * interval, interval):
+            first, last = tick - before - 16, tick + SECOND_SPAN
+            if first > env.cycle + 16 and all(end < first or begin > last for begin, end in busy):
+                return tick
+        return None
+
+    def before_tick(self):
+        return FIRST_BEFORE_TICK + max(self.lead, 0)
+
+    def reads(self, rng):
+        """Reads on subchannel 0 from port 0 (rank 0 slots) and port 2 (rank 1 slots)."""
+        requests = []
+        amap = self.model.map
+        for port in (0, 2):
+            places = owned(self.table, port, READ)
+            lines = set()
+            while len(lines) < READS_PER_PORT:
+                rank, bg = rng.choice(places)
+                lines.add(amap.address(subchannel=0, rank=rank, bank_group=bg, bank=rng.randrange(4),
+                                       row=rng.choice(ROWS), column=rng.randrange(64)))
+            preload_zero(self, sorted(lines))
+            requests += [self.ports[port].issue_read(line, ident=index % 4) for index, line in enumerate(sorted(lines))]
+        return requests
+
+
+def recovery_faults(log, alert, label):
+    """The first RFM of every rank within 180 ns of the alert at the device, no ACT until the release."""
+    faults = []
+    for rank in alert.ranks:
+        first = alert.first_rfm[rank]
+        if first is None:
+            faults.append(f"{label}: no RFM to rank {rank}")
+        elif first - 8 * alert.cycle > ABO_WINDOW_TCK:
+            faults.append(f"{label}: first RFM to rank {rank} {first - 8 * alert.cycle} tCK after the alert, "
+                          f"window {ABO_WINDOW_TCK}")
+    if alert.release is None:
+        return faults + [f"{label}: not released"]
+    acts = [command for command in log.find("ACT", first=alert.gate_cycle + 1)
+            if command.time < alert.release]
+    if acts:
+        faults.append(f"{label}: ACT before the release at {alert.release} tCK: {acts[:4]}")
+    return faults
+
+
+def describe(log, alert, start):
+    """Row commands from the alert to the first ACT after its release."""
+    commands = []
+    for command in log.commands:
+        if command.cycle < start or command.name not in ("REFab", "RFMab", "PREab", "ACT", "PDX"):
+            continue
+        commands.append(command)
+        if command.name == "ACT" and alert.release is not None and command.time >= alert.release:
+            break
+    listed = ", ".join(f"{command.name} r{command.rank} {command.time - 8 * alert.cycle:+d}" for command in commands)
+    return f"alert at cycle {alert.cycle}, release {alert.release}: tCK from the alert {listed or 'none'}"
+
+
+async def critical_refab_before_first_rfm(dut, postpone):
+    name = f"safe-abo-critical-postpone{postpone}"
+    bench = CriticalBench(dut, name)
+    env = bench.env
+    env.watchdog(200_000)
+    await bench.start(postpone)
+    device = bench.device
+    log = bench.log
+    rng = random.Random(named_seed(name))
+    critical = max(postpone - 1, 1)
+    tick = bench.tick
+    before = bench.before_tick()
+
+    # First alert, with its recovery over before the tick
+    await bench.until(tick - before)
+    device.force_alert()
+    await ClockCycles(dut.clk, 2)
+    first = device.alert
+    for _ in range(2000):
+        if first.release is not None and 8 * env.cycle >= first.release:
+            break
+        await ClockCycles(dut.clk, 1)
+    released = env.cycle
+    assert released < tick - max(bench.lead, 0), (
+        f"the first recovery ended at cycle {released}, after the refresh tick at {tick}")
+
+    # Second alert right after it, with both ranks critical and idle
+    await bench.until(max(tick + SECOND_AFTER_TICK, released + 4))
+    debts = [device.debt(rank) for rank in range(env.rank_count)]
+    assert all(debt >= critical for debt in debts), f"debts {debts} at the second alert, critical level {critical}"
+    assert not [command for command in log.find("ACT", first=released)], "ACT between the two alerts"
+    device.force_alert()
+    await ClockCycles(dut.clk, 2)
+    second = device.alert
+    assert second is not first
+    requests = bench.reads(rng)
+    for request in requests:
+        await request.wait()
+    await ClockCycles(dut.clk, 200)
+
+    faults = recovery_faults(log, first, "first alert") + recovery_faults(log, second, "second alert")
+    resumed = log.find("ACT", first=second.gate_cycle + 1)
+    for rank in second.ranks:
+        rfm = second.first_rfm[rank]
+        refabs = log.find("REFab", rank, second.cycle)
+        if rfm is None or any(command.time < rfm for command in refabs):
+            continue
+        later = [f"{command.time - 8 * second.cycle:+d} tCK" for command in refabs
+                 if not resumed or command.cycle < resumed[0].cycle]
+        faults.append(f"second alert: no REFab to critical rank {rank} before its first RFM "
+                      f"(before ACTs resumed: {', '.join(later) or 'none'})")
+    windows = (log.find("RFMab", first=first.cycle - LEAD, last=second.cycle - 1)
+               + log.find("REFab", first=first.cycle - LEAD, last=second.cycle - 1))
+    dut._log.info("%s: POSTPONE %d, tick at %d, debts %s at the second alert, gap %d cycles after the first "
+                  "release\n  first: %s\n  second: %s", name, postpone, tick, debts,
+                  second.cycle - released, describe(log, first, first.cycle), describe(log, second, second.cycle))
+    assert len(windows) == len(first.ranks), f"other refreshes or RFMs around the first recovery: {windows}"
+    assert resumed, "no ACT after the second recovery"
+    log.stop()
+    await bench.finish()
+    assert not faults, "\n".join(faults)
+
+
+@cocotb.test()
+@only_on("large")
+async def critical_refab_before_first_rfm_postpone_1(dut):
+    await critical_refab_before_first_rfm(dut, 1)
+
+
+@cocotb.test()
+@only_on("large")
+async def critical_refab_before_first_rfm_postpone_2(dut):
+    await critical_refab_before_first_rfm(dut, 2)
