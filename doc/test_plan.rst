@@ -440,6 +440,10 @@ the small build. Latency is counted from the AR handshake to the last R
 beat. A seeded case repeats its base case under the seed name
 ``lat-worst-<mode>-seed<n>``, with ``n`` from
 ``dv/tests/cases/latency_seeds.txt`` (1 to 4), one pytest item per seed.
+The large build also runs seeds 5 to 8 of
+``dv/tests/cases/latency_seeds_large.txt`` under the seed name
+``lat-worst-<mode>-large-seed<n>``. These were chosen and committed before
+any of them was run, and they are never replaced.
 The seeded cases are expanded from the files when the tests are collected
 (``seeded`` in ``dv/tb/vt_cases.py``), so a seed added to a file adds its
 cases and a seed taken out removes them, with no change to the code.
@@ -463,6 +467,10 @@ cases and a seed taken out removes them, with no change to the code.
        ``worst_read_under_mixed_load_refsb_seed_<n>``
      - as above, under each seed of the file
      - as above
+   * - ``worst_read_under_mixed_load_refab_large_seed_<n>``,
+       ``worst_read_under_mixed_load_refsb_large_seed_<n>``
+     - as above, under each seed of the large build's file, large build only
+     - as above
    * - ``same_line_predecessor_keeps_row``
      - ``AGE_CAP`` 64 and 16 row hits to row R of one bank in flight from
        port 3. In each of 32 trials port 2 reads another row of the bank,
@@ -474,6 +482,30 @@ cases and a seed taken out removes them, with no change to the code.
        before the first RD (8 cycles after its AR, plus two), the bound, and
        at least four trials in which the miss was older than ``AGE_CAP``
        and still queued at the first RD
+
+The large build's seeds 5 to 8 were run once each on the current design,
+and all eight cases passed. Their worst latency-class reads, against the
+bound of 475 cycles, and the alerts raised by the hammer in the measured
+time were:
+
+.. list-table::
+   :header-rows: 1
+
+   * - seed
+     - REFab mode
+     - REFsb mode
+   * - 5
+     - 386 cycles, 2 hammer alerts of 8
+     - 371 cycles, 3 of 10
+   * - 6
+     - 402 cycles, 2 of 8
+     - 423 cycles, 2 of 9
+   * - 7
+     - 427 cycles, 2 of 7
+     - 369 cycles, 3 of 10
+   * - 8
+     - 431 cycles, 1 of 7
+     - 437 cycles, 2 of 9
 
 Queues and write drains
 -----------------------
@@ -874,6 +906,43 @@ specification's rules before they are loaded.
      - as above. Out of the mode, a rank whose RFMab still runs when the
        controller sees the alert gets ``RFM_COUNT`` - 1 more RFMab and every
        other rank ``RFM_COUNT``.
+
+``dv/tests/top/top_safe_abo.py`` checks the rule for alerts that follow
+each other closely while the mode is on, on the large build. It uses the
+slot table above with one RFM per alert and per cadence window, and
+``REF_CFG.PULLIN`` is 0 from reset. The REF windows are placed about 380
+cycles after each tick of the refresh timers, so both ranks owe one REFab
+from every tick until the next REF window, which is critical with
+``POSTPONE`` 1 or 2. The placement uses the controller's timer phase, taken
+from an idle rank's REFab before entry, and the case re-enters once if the
+first windows it sees leave no room for the two alerts.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus
+     - checks
+   * - ``critical_refab_before_first_rfm_postpone_1``,
+       ``critical_refab_before_first_rfm_postpone_2``
+     - ``POSTPONE`` 1 and 2, no traffic on subchannel 0. An alert is forced
+       there about 230 cycles before a tick, in a cadence period without an
+       RFM window, and a second one 4 cycles after the tick, about 80
+       cycles after the first release, with both ranks idle and critical.
+       Reads to both ranks of subchannel 0 are issued right after the
+       second alert.
+     - for both alerts, the first RFM of each rank within 576 tCK of the
+       alert at the device and no ACT from ``a + 5`` until the release. For
+       the second alert, a REFab to each rank before its first RFM. The
+       case also checks that both ranks were critical in the device model
+       at the second alert, that the first recovery ended before the tick,
+       that no window command came between the alerts and that ACTs resumed.
+
+Both cases fail on the current design and are listed as known failures.
+The second alert's RFMab go to rank 0 at +104 tCK and to rank 1 at +136 tCK
+with no REFab ahead of them, and ACTs resume at +1808 tCK with both ranks
+still critical. The first-RFM window and the ACT block were met for both
+alerts. Each case simulates about 9,600 cycles, including one re-entry.
 
 The device model also has cases of its own for the running-RFMab rule
 (``dv/tests/models/test_ddr5_model.py``): an alert from rank 1 during a
