@@ -933,16 +933,26 @@ first windows it sees leave no room for the two alerts.
        second alert.
      - for both alerts, the first RFM of each rank within 576 tCK of the
        alert at the device and no ACT from ``a + 5`` until the release. For
-       the second alert, a REFab to each rank before its first RFM. The
-       case also checks that both ranks were critical in the device model
-       at the second alert, that the first recovery ended before the tick,
-       that no window command came between the alerts and that ACTs resumed.
+       the second alert, a REFab to each rank after the first recovery's
+       RFMs and before its own first RFM. The case also checks that both
+       ranks were critical in the device model at the second alert, that
+       the first recovery ended before the tick, that no window command
+       came between the alerts and that ACTs resumed.
+   * - ``critical_refab_as_recovery_ends_postpone_1``,
+       ``critical_refab_as_recovery_ends_postpone_2``
+     - as above, but the first alert comes 110 cycles before the tick, so
+       the ranks turn critical during the tRFM of its RFMs, and the second
+       alert comes in the cycle that tRFM ends at the device
+     - as above, with the ranks critical in the device model from the tick
+       on and no RFMab running at the second alert
 
-Both cases fail on the current design and are listed as known failures.
-The second alert's RFMab go to rank 0 at +104 tCK and to rank 1 at +136 tCK
-with no REFab ahead of them, and ACTs resume at +1808 tCK with both ranks
-still critical. The first-RFM window and the ACT block were met for both
-alerts. Each case simulates about 9,600 cycles, including one re-entry.
+All four cases fail on the current design and are listed as known
+failures. In each of them the second alert's RFMab go to rank 0 at +104 tCK
+and to rank 1 at +136 tCK with no REFab ahead of them, and ACTs resume
+(at +1808 and +2280 tCK) with both ranks still critical. The first-RFM
+window and the ACT block were met for every alert. A case simulates 6,600
+to 9,800 cycles, including a re-entry where the first windows leave no
+room.
 
 The device model also has cases of its own for the running-RFMab rule
 (``dv/tests/models/test_ddr5_model.py``): an alert from rank 1 during a

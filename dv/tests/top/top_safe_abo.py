@@ -19,11 +19,17 @@ RFM_LENGTH = 200
 # with POSTPONE 1 or 2, from each tick until that REFab.
 REF_AFTER_TICK = 380
 
-# The first alert is raised this long before a tick, so that its recovery
-# ends before the tick, and the second one this long after it
-FIRST_BEFORE_TICK = 200
+# Two timings of the second alert. After the release: the first alert comes
+# early enough before a tick that its recovery ends before the controller's
+# tick, and the second one just after the model's tick. As the recovery ends:
+# the tick falls in the tRFM of the first recovery's RFMs, and the second
+# alert comes in the cycle that tRFM ends at the device. The first alert's
+# lead on the tick is counted from the controller's tick in the first case
+# and from the model's in the second. The span is what the second recovery
+# needs after the tick.
+AFTER_RELEASE = dict(name="safe-abo-critical", before=200, span=240)
+AS_RECOVERY_ENDS = dict(name="safe-abo-critical-recovery-end", before=110, span=300)
 SECOND_AFTER_TICK = 4
-SECOND_SPAN = 240
 
 READS_PER_PORT = 8
 ROWS = range(0x600, 0x610)
@@ -55,6 +61,10 @@ class RowLog:
 
 class CriticalBench(SafeBench):
     """Timing-safe mode with one RFM per alert and the REF windows well after each timer tick."""
+
+    def __init__(self, dut, name, timing):
+        super().__init__(dut, name)
+        self.second = timing
 
     async def start(self, postpone):
         env = self.env
@@ -157,13 +167,15 @@ class CriticalBench(SafeBench):
         before = self.before_tick()
         due = self.device.ranks[0].next_due
         for tick in range(due, due + 8 * interval, interval):
-            first, last = tick - before - 16, tick + SECOND_SPAN
+            first, last = tick - before - 16, tick + self.second["span"]
             if first > env.cycle + 16 and all(end < first or begin > last for begin, end in busy):
                 return tick
         return None
 
     def before_tick(self):
-        return FIRST_BEFORE_TICK + max(self.lead, 0)
+        if self.second is AFTER_RELEASE:
+            return self.second["before"] + max(self.lead, 0)
+        return self.second["before"]
 
     def reads(self, rng):
         """Reads on subchannel 0 from port 0 (rank 0 slots) and port 2 (rank 1 slots)."""
@@ -213,9 +225,17 @@ def describe(log, alert, start):
     return f"alert at cycle {alert.cycle}, release {alert.release}: tCK from the alert {listed or 'none'}"
 
 
-async def critical_refab_before_first_rfm(dut, postpone):
-    name = f"safe-abo-critical-postpone{postpone}"
-    bench = CriticalBench(dut, name)
+async def release_of(bench, alert):
+    for _ in range(2000):
+        if alert.release is not None and 8 * bench.env.cycle >= alert.release:
+            return bench.env.cycle
+        await ClockCycles(bench.dut.clk, 1)
+    raise AssertionError(f"the alert at cycle {alert.cycle} was not released")
+
+
+async def critical_refab_before_first_rfm(dut, postpone, timing):
+    name = f"{timing['name']}-postpone{postpone}"
+    bench = CriticalBench(dut, name, timing)
     env = bench.env
     env.watchdog(200_000)
     await bench.start(postpone)
@@ -224,40 +244,49 @@ async def critical_refab_before_first_rfm(dut, postpone):
     rng = random.Random(named_seed(name))
     critical = max(postpone - 1, 1)
     tick = bench.tick
-    before = bench.before_tick()
+    ranks = range(env.rank_count)
 
-    # First alert, with its recovery over before the tick
-    await bench.until(tick - before)
+    await bench.until(tick - bench.before_tick())
     device.force_alert()
     await ClockCycles(dut.clk, 2)
     first = device.alert
-    for _ in range(2000):
-        if first.release is not None and 8 * env.cycle >= first.release:
-            break
-        await ClockCycles(dut.clk, 1)
-    released = env.cycle
-    assert released < tick - max(bench.lead, 0), (
-        f"the first recovery ended at cycle {released}, after the refresh tick at {tick}")
 
-    # Second alert right after it, with both ranks critical and idle
-    await bench.until(max(tick + SECOND_AFTER_TICK, released + 4))
-    debts = [device.debt(rank) for rank in range(env.rank_count)]
-    assert all(debt >= critical for debt in debts), f"debts {debts} at the second alert, critical level {critical}"
-    assert not [command for command in log.find("ACT", first=released)], "ACT between the two alerts"
+    # After the release, with both ranks idle and critical
+    if timing is AFTER_RELEASE:
+        released = await release_of(bench, first)
+        assert released < tick - max(bench.lead, 0), (
+            f"the first recovery ended at cycle {released}, after the refresh tick at {tick}")
+        await bench.until(max(tick + SECOND_AFTER_TICK, released + 4))
+        debts = [device.debt(rank) for rank in ranks]
+        assert not log.find("ACT", first=released), "ACT between the two alerts"
+
+    # As the last tRFM of the first recovery ends, with both ranks critical since the tick
+    else:
+        await bench.until(tick + 1)
+        debts = [device.debt(rank) for rank in ranks]
+        while first.release is None:
+            await ClockCycles(dut.clk, 1)
+        released = -(-first.release // 8)
+        assert first.last_rfm.cycle < tick - max(bench.lead, 0), (
+            f"the first recovery's last RFM at cycle {first.last_rfm.cycle} came after the refresh tick at {tick}")
+        await bench.until(released - 2)
+    assert all(debt >= critical for debt in debts), f"debts {debts} before the second alert, critical level {critical}"
+
     device.force_alert()
     await ClockCycles(dut.clk, 2)
     second = device.alert
-    assert second is not first
+    assert second is not first and not second.running_rfm
     requests = bench.reads(rng)
     for request in requests:
         await request.wait()
     await ClockCycles(dut.clk, 200)
 
+    # A REFab to every rank between the first recovery's RFMs and the second one's
     faults = recovery_faults(log, first, "first alert") + recovery_faults(log, second, "second alert")
     resumed = log.find("ACT", first=second.gate_cycle + 1)
     for rank in second.ranks:
         rfm = second.first_rfm[rank]
-        refabs = log.find("REFab", rank, second.cycle)
+        refabs = log.find("REFab", rank, first.last_rfm.cycle + 1)
         if rfm is None or any(command.time < rfm for command in refabs):
             continue
         later = [f"{command.time - 8 * second.cycle:+d} tCK" for command in refabs
@@ -265,9 +294,9 @@ async def critical_refab_before_first_rfm(dut, postpone):
         faults.append(f"second alert: no REFab to critical rank {rank} before its first RFM "
                       f"(before ACTs resumed: {', '.join(later) or 'none'})")
     windows = (log.find("RFMab", first=first.cycle - LEAD, last=second.cycle - 1)
-               + log.find("REFab", first=first.cycle - LEAD, last=second.cycle - 1))
-    dut._log.info("%s: POSTPONE %d, tick at %d, debts %s at the second alert, gap %d cycles after the first "
-                  "release\n  first: %s\n  second: %s", name, postpone, tick, debts,
+               + log.find("REFab", first=first.cycle - LEAD, last=first.last_rfm.cycle))
+    dut._log.info("%s: POSTPONE %d, tick at %d, debts %s before the second alert, which came %d cycles after "
+                  "the first release\n  first: %s\n  second: %s", name, postpone, tick, debts,
                   second.cycle - released, describe(log, first, first.cycle), describe(log, second, second.cycle))
     assert len(windows) == len(first.ranks), f"other refreshes or RFMs around the first recovery: {windows}"
     assert resumed, "no ACT after the second recovery"
@@ -279,10 +308,22 @@ async def critical_refab_before_first_rfm(dut, postpone):
 @cocotb.test()
 @only_on("large")
 async def critical_refab_before_first_rfm_postpone_1(dut):
-    await critical_refab_before_first_rfm(dut, 1)
+    await critical_refab_before_first_rfm(dut, 1, AFTER_RELEASE)
 
 
 @cocotb.test()
 @only_on("large")
 async def critical_refab_before_first_rfm_postpone_2(dut):
-    await critical_refab_before_first_rfm(dut, 2)
+    await critical_refab_before_first_rfm(dut, 2, AFTER_RELEASE)
+
+
+@cocotb.test()
+@only_on("large")
+async def critical_refab_as_recovery_ends_postpone_1(dut):
+    await critical_refab_before_first_rfm(dut, 1, AS_RECOVERY_ENDS)
+
+
+@cocotb.test()
+@only_on("large")
+async def critical_refab_as_recovery_ends_postpone_2(dut):
+    await critical_refab_before_first_rfm(dut, 2, AS_RECOVERY_ENDS)
