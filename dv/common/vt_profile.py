@@ -29,6 +29,9 @@ async def bounded_case(dut):
 
 
 def main():
+    # Verilator's jobs are part of its command line, so they must match make
+    # test's, or the build is verilated and compiled again
+    os.environ.setdefault("VT_JOBS", "2")
     from common.vt_sim import BUILD, cpu_seconds, run
     from tests.top.test_top import BUILD_ARGS, sources
 

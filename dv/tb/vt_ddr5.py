@@ -497,6 +497,10 @@ class Ddr5Subchannel:
     def step(self, cycle, row=None, column=None):
         """Decode one cycle of slots, each (code, rank, bg, bank, addr, phase) or None."""
         self.cycle = cycle
+        if row is None and column is None:
+            self._tick(cycle)
+            self._alert_tick(cycle)
+            return []
         commands = []
         if row is not None:
             name = ROW_COMMANDS.get(row[0])

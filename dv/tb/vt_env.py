@@ -1,6 +1,7 @@
 """cocotb environment of vt_dmc_large and vt_dmc_small."""
 
 import functools
+import gc
 import logging
 import random
 from asyncio import CancelledError
@@ -24,6 +25,7 @@ PCLK_PERIOD_NS = 7.3
 WIDE_TIMINGS = ("T_REFI", "T_REFISB")
 RFM_COUNTS = (1, 2, 4, 4)
 PORT_REGION = 1 << 24
+GC_YOUNG_THRESHOLD = 50000
 
 
 class ApbAccessDropped(Exception):
@@ -90,17 +92,18 @@ class Slots:
         self.rd_ecc = signal("rd_ecc")
         self.alert_n = signal("alert_n")
 
+        self._row_fields = [handle._handle.get_signal_val_binstr for handle in (
+            self.row_cmd, self.row_rank, self.row_bg, self.row_bank, self.row_addr, self.row_phase)]
+        self._column_fields = [handle._handle.get_signal_val_binstr for handle in (
+            self.col_cmd, self.col_rank, self.col_bg, self.col_bank, self.col_addr, self.col_phase)]
+
     def row(self):
-        return (
-            read(self.row_cmd), read(self.row_rank), read(self.row_bg),
-            read(self.row_bank), read(self.row_addr), read(self.row_phase),
-        )
+        code, rank, bg, bank, addr, phase = self._row_fields
+        return int(code(), 2), int(rank(), 2), int(bg(), 2), int(bank(), 2), int(addr(), 2), int(phase(), 2)
 
     def column(self):
-        return (
-            read(self.col_cmd), read(self.col_rank), read(self.col_bg),
-            read(self.col_bank), read(self.col_addr), read(self.col_phase),
-        )
+        code, rank, bg, bank, addr, phase = self._column_fields
+        return int(code(), 2), int(rank(), 2), int(bg(), 2), int(bank(), 2), int(addr(), 2), int(phase(), 2)
 
 
 class DmcEnv:
@@ -244,6 +247,14 @@ class DmcEnv:
         dut = self.dut
         self.rng = random.Random(seed)
 
+        # The models and the request records live for the whole run, and with
+        # the default thresholds the collector rescanned them every few
+        # thousand allocations. We freeze what the set-up built and collect
+        # the young generation less often. Only the moment cyclic garbage is
+        # freed changes.
+        gc.freeze()
+        gc.set_threshold(GC_YOUNG_THRESHOLD, 10, 10)
+
         # Power-on reset edge: the reset synchronizers assert asynchronously,
         # so both domains are in reset before the first clock edge
         dut.rst_n.value = 1
@@ -277,26 +288,30 @@ class DmcEnv:
     async def _monitor(self):
         """Sample the slots at every falling clk edge and drive the PHY inputs for that cycle."""
         dut = self.dut
-        dram_reset_n = dut.dram_reset_n
+        falling = FallingEdge(dut.clk)
+        reset_value = dut.dram_reset_n._handle.get_signal_val_binstr
+        cover = self.cover
+        channels = []
+        for k, slots in enumerate(self.slots):
+            valid = [handle._handle.get_signal_val_binstr for handle in (slots.row_valid, slots.col_valid, slots.wr_valid)]
+            channels.append((k, self.dev[k], self.phy[k], slots, *valid))
         in_reset = False
         while True:
-            await FallingEdge(dut.clk)
+            await falling
             self.cycle += 1
             cycle = self.cycle
-            reset_n = read(dram_reset_n)
+            reset_n = int(reset_value(), 2)
             if not reset_n and not in_reset:
                 for device, phy in zip(self.dev, self.phy):
                     device.reset()
                     phy.reset()
-                self.cover.reset_banks()
+                cover.reset_banks()
             in_reset = not reset_n
 
-            for k, slots in enumerate(self.slots):
-                device = self.dev[k]
-                phy = self.phy[k]
-                row_valid = read(slots.row_valid)
-                column_valid = read(slots.col_valid)
-                wr_valid = read(slots.wr_valid)
+            for k, device, phy, slots, row_value, column_value, write_value in channels:
+                row_valid = int(row_value(), 2)
+                column_valid = int(column_value(), 2)
+                wr_valid = int(write_value(), 2)
                 if in_reset:
                     device.idle_in_reset(cycle, row_valid, column_valid)
                     phy.sample(cycle, [], wr_valid)
@@ -304,15 +319,17 @@ class DmcEnv:
                     row = slots.row() if row_valid else None
                     column = slots.column() if column_valid else None
                     events = device.step(cycle, row, column)
-                    self.cover.slots(k, cycle, row, column, events)
+                    if events or row is not None or column is not None:
+                        cover.slots(k, cycle, row, column, events)
                     if wr_valid:
                         phy.sample(cycle, events, 1, read(slots.wr_data), read(slots.wr_ecc))
                     else:
                         phy.sample(cycle, events, 0)
                 self._drive(k, *phy.drive(cycle))
-                self._report(k)
-            if self.cover.waiting:
-                self.cover.poll_ready()
+                if device.violations or phy.violations:
+                    self._report(k)
+            if cover.waiting:
+                cover.poll_ready()
 
     def _drive(self, k, rd_valid, rd_data, rd_ecc, alert_n):
         slots = self.slots[k]
