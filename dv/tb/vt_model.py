@@ -424,21 +424,36 @@ class TransactionModel:
 
         Returns None when any value is allowed, otherwise the set of allowed values.
         """
-        line = byte_address - byte_address % LINE_BYTES
         offset = byte_address % LINE_BYTES
-        bit = 1 << offset
-        versions = [v for v in self.lines.get(line, ()) if v.live & bit]
+        return self.beat_candidates(byte_address - offset, [offset], issued, returned)[0]
+
+    def beat_candidates(self, line, offsets, issued, returned):
+        """`candidates` of several bytes of one line, one entry per offset.
+
+        Which write hides which does not depend on the byte, so we work it out
+        once per beat.
+        """
+        versions = self.lines.get(line, ())
         committed = [v for v in versions if v.committed is not None and v.committed < issued]
         if not committed:
-            return None
-        values = set()
+            return [None] * len(offsets)
+        visible = []
         for version in versions:
-            if version.issued >= returned:
+            if version.issued < returned:
+                hiders = [other for other in committed if other is not version and other.after(version)]
+                visible.append((version, hiders))
+        results = []
+        for offset in offsets:
+            bit = 1 << offset
+            if not any(other.live & bit for other in committed):
+                results.append(None)
                 continue
-            if any(other is not version and other.after(version) for other in committed):
-                continue
-            values.add(version.data[offset])
-        return values
+            values = set()
+            for version, hiders in visible:
+                if version.live & bit and not any(other.live & bit for other in hiders):
+                    values.add(version.data[offset])
+            results.append(values)
+        return results
 
     def _oldest_read(self):
         oldest = self.sequence
@@ -602,13 +617,16 @@ class TransactionModel:
                       f"expected {names}")
 
         received = bytearray()
+        if response == Resp.OKAY:
+            offsets = [(first + byte) % LINE_BYTES for byte in range(count)]
+            allowed_values = self.beat_candidates(line, offsets, transaction.issued, access.returned)
         for byte in range(count):
             byte_address = first + byte
             value = (data >> (8 * (byte_address % BEAT_BYTES))) & 0xFF
             received.append(value)
             if response != Resp.OKAY:
                 continue
-            values = self.candidates(byte_address, transaction.issued, access.returned)
+            values = allowed_values[byte]
             if values is not None and value not in values:
                 expected = "/".join(f"{v:02x}" for v in sorted(values)) or "none"
                 self.fail(f"{transaction}: beat {beat} byte {byte_address:#x} is {value:02x}, "
