@@ -247,11 +247,10 @@ class DmcEnv:
         dut = self.dut
         self.rng = random.Random(seed)
 
-        # The models and the request records live for the whole run, and with
-        # the default thresholds the collector rescanned them every few
-        # thousand allocations. We freeze what the set-up built and collect
-        # the young generation less often. Only the moment cyclic garbage is
-        # freed changes.
+        # The collector's passes rescan the models and request records that
+        # live for the whole run. We freeze what the set-up built and collect
+        # the young generation less often, which changes only the moment
+        # cyclic garbage is freed.
         gc.freeze()
         gc.set_threshold(GC_YOUNG_THRESHOLD, 10, 10)
 
