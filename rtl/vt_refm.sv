@@ -1,14 +1,14 @@
 // Refresh manager of one subchannel.
 // Every rank has a refresh timer and a debt. Refreshes are pulled in while the
-// rank has no queued entry, postponed while its traffic waits, and forced (ACT
-// block and close) once the debt reaches the urgent level. Alert back-off runs in
-// vt_refm_abo, which also holds a rank's refresh starts until its first RFM.
-// In REFsb mode the refreshes owed after an alert's RFMs are paid as catch-up
-// REFsb, which claim only their bank index and let latency-class reads go first.
-// A critical debt is paid inside a recovery with REFab in both modes, because
-// back-to-back alerts can leave room for only one refresh per RFM. Each rank
-// follows a change of REFSB_MODE on its own, once it has paid its debt in the
-// old mode (see vt_refm_rank).
+// rank has no queued entry. Under traffic a due refresh waits for the soft level,
+// where it goes whenever no latency-class read of the rank waits, and the urgent
+// level forces it (ACT block and close). Both levels sit low enough that the
+// ticks of one alert recovery cannot take the debt to the critical level. Alert
+// back-off runs in vt_refm_abo, which also holds a rank's refresh starts until
+// its first RFM. In REFsb mode a soft refresh and the refreshes owed after an
+// alert's RFMs close only their bank index, and a critical debt is paid inside a
+// recovery with REFab in both modes. Each rank follows a change of REFSB_MODE on
+// its own, once it has paid its debt in the old mode (see vt_refm_rank).
 module vt_refm
   import vt_pkg::*;
 #(
@@ -36,10 +36,14 @@ module vt_refm
 );
 
   localparam int unsigned DEBT_W = 8;
-  localparam int unsigned URGENT_MARGIN_AB = 2;
-  localparam int unsigned URGENT_MARGIN_SB = 4;
   localparam int unsigned CRITICAL_MARGIN_AB = 1;
   localparam int unsigned CRITICAL_MARGIN_SB = 2;
+  // The soft level sits two refreshes below the urgent level
+  localparam int unsigned SOFT_MARGIN = 2;
+  // Interval ticks that one recovery may span, counted up to SPAN_MAX
+  localparam int unsigned SPAN_MAX = 7;
+  localparam int unsigned SPAN_W = $clog2(SPAN_MAX + 1);
+  localparam int unsigned MULT_W = CYC_W + SPAN_W;
   // 180 ns alert window at 2.5 ns per cycle
   localparam int unsigned ABO_WINDOW_CYC = 72;
   // ACTs already past the pick still reach the device up to four cycles after
@@ -65,6 +69,13 @@ module vt_refm
     CLASS_URGENT = 2'd2
   } vt_ref_class_e;
 
+  logic          [   MULT_W-1:0]             rfm_cyc;
+  logic          [   MULT_W-1:0]             rfm_span;
+  logic          [   MULT_W-1:0]             recovery_cyc;
+  logic          [   SPAN_W-1:0]             span_ab;
+  logic          [   SPAN_W-1:0]             span_sb;
+  logic signed   [   DEBT_W-1:0]             soft_ab;
+  logic signed   [   DEBT_W-1:0]             soft_sb;
   logic signed   [   DEBT_W-1:0]             urgent_ab;
   logic signed   [   DEBT_W-1:0]             urgent_sb;
   logic signed   [   DEBT_W-1:0]             critical_ab;
@@ -82,6 +93,9 @@ module vt_refm
   logic          [NUM_RANKS-1:0]             rank_refsb;
   logic          [NUM_RANKS-1:0]             changing;
   logic          [NUM_RANKS-1:0]             due;
+  logic          [NUM_RANKS-1:0]             soft_due;
+  logic          [NUM_RANKS-1:0]             soft_go;
+  logic          [NUM_RANKS-1:0]             light;
   logic          [NUM_RANKS-1:0]             urgent;
   logic          [NUM_RANKS-1:0]             pull;
   logic          [NUM_RANKS-1:0]             ready;
@@ -121,14 +135,62 @@ module vt_refm
   logic          [NUM_RANKS-1:0]             served;
   logic                                      refresh_due_served;
 
+  // Interval ticks that one recovery can span
+  // A recovery lasts 72 + N * (ceil(T_RFM / 8) + 1) + NUM_RANKS - 1 cycles, and
+  // H is the least k with k intervals at least that long. Both steps are
+  // registered, because these registers change only at a commit.
+  function automatic logic [SPAN_W-1:0] span_of(logic [MULT_W-1:0] length,
+                                                logic [CYC_W-1:0] interval);
+    logic [SPAN_W-1:0] span;
+    span = SPAN_W'(1);
+    for (int unsigned k = 1; k < SPAN_MAX; k++) begin
+      if (MULT_W'(interval) * MULT_W'(k) < length) span = span + 1'b1;
+    end
+    return span;
+  endfunction
+
+  assign rfm_cyc = ((MULT_W'(cfg.timing.t_rfm) + MULT_W'(PHASES - 1)) >> PHASE_W) + 1'b1;
+
+  always_comb begin
+    unique case (cfg.rfm_count)
+      2'd0:    rfm_span = rfm_cyc;
+      2'd1:    rfm_span = rfm_cyc << 1;
+      default: rfm_span = rfm_cyc << 2;
+    endcase
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      recovery_cyc <= '0;
+      span_ab      <= SPAN_W'(1);
+      span_sb      <= SPAN_W'(1);
+    end else begin
+      recovery_cyc <= MULT_W'(ABO_WINDOW_CYC + NUM_RANKS - 1) + rfm_span;
+      span_ab      <= span_of(recovery_cyc, cfg.timing.t_refi_cyc);
+      span_sb      <= span_of(recovery_cyc, cfg.timing.t_refisb_cyc);
+    end
+  end
+
   // Refresh mode and debt levels
   // Every output to the scheduler must stay clear of cfg, so we keep our own
   // copy of REFSB_MODE as the ranks' target mode, one cycle after the write.
   // The ranks compare their next debt with the levels of their next mode.
-  assign urgent_ab   = postpone_less(DEBT_W'(cfg.ref_postpone), DEBT_W'(URGENT_MARGIN_AB));
-  assign urgent_sb   = postpone_less(DEBT_W'(cfg.ref_postpone), DEBT_W'(URGENT_MARGIN_SB));
+  // Urgent is C - H and soft C - H - 2, so a recovery that starts below the
+  // urgent level ends below C.
   assign critical_ab = postpone_less(DEBT_W'(cfg.ref_postpone), DEBT_W'(CRITICAL_MARGIN_AB));
   assign critical_sb = postpone_less(DEBT_W'(cfg.ref_postpone), DEBT_W'(CRITICAL_MARGIN_SB));
+  assign urgent_ab = postpone_less(
+      DEBT_W'(cfg.ref_postpone), DEBT_W'(CRITICAL_MARGIN_AB) + DEBT_W'(span_ab)
+  );
+  assign urgent_sb = postpone_less(
+      DEBT_W'(cfg.ref_postpone), DEBT_W'(CRITICAL_MARGIN_SB) + DEBT_W'(span_sb)
+  );
+  assign soft_ab = postpone_less(
+      DEBT_W'(cfg.ref_postpone), DEBT_W'(CRITICAL_MARGIN_AB + SOFT_MARGIN) + DEBT_W'(span_ab)
+  );
+  assign soft_sb = postpone_less(
+      DEBT_W'(cfg.ref_postpone), DEBT_W'(CRITICAL_MARGIN_SB + SOFT_MARGIN) + DEBT_W'(span_sb)
+  );
   assign floor_level = -DEBT_W'(cfg.ref_pullin);
 
   always_ff @(posedge clk) begin
@@ -200,6 +262,8 @@ module vt_refm
         .self_refresh  (self_refresh[r]),
         .refresh_issued(refresh_issued[r]),
         .refab_issued  (refab_issued),
+        .soft_ab       (soft_ab),
+        .soft_sb       (soft_sb),
         .urgent_ab     (urgent_ab),
         .urgent_sb     (urgent_sb),
         .critical_ab   (critical_ab),
@@ -209,6 +273,7 @@ module vt_refm
         .changing      (changing[r]),
         .debt          (debt[r]),
         .due           (due[r]),
+        .soft_due      (soft_due[r]),
         .urgent        (urgent[r]),
         .critical      (critical[r]),
         .above_floor   (above_floor[r]),
@@ -249,17 +314,22 @@ module vt_refm
     assign lat_gate[r]  = catch_up[r] && !abo_active && !critical[r] && !lat_passed_q[r];
     assign lat_first[r] = lat_gate[r] && maint.lat_wait[r][sb_bank[r]];
 
+    // Soft refreshes yield to every latency-class read of the rank. In REFsb
+    // mode they close only their bank index, like a catch-up REFsb.
+    assign soft_go[r] = soft_due[r] && !(|maint.lat_wait[r]);
+    assign light[r] = catch_up[r] || (rank_refsb[r] && !changing[r] && soft_go[r] && !urgent[r]);
+
     // During a recovery only a critical refresh goes, and pull-ins stop in
     // timing-safe mode. No refresh for a rank in power-down or self-refresh;
     // vt_pwr wakes one that owes it.
-    // A due refresh is not requested at all while the rank has queued entries.
-    // Once an urgent REFab has closed the rank, any request would be paid at
-    // once, and the whole debt would go back to back ahead of the waiting
-    // traffic. The refresh owed at SRX still goes, because the rank leaves
-    // self-refresh closed, and so does the debt ahead of a mode change, which
-    // the rank flags as urgent.
+    // Below the soft level a due refresh is not requested while the rank has
+    // queued entries. Once an urgent REFab has closed the rank, any request
+    // would be paid at once, and the whole debt would go back to back ahead of
+    // the waiting traffic. The refresh owed at SRX still goes, because the rank
+    // leaves self-refresh closed, and so does the debt ahead of a mode change,
+    // which the rank flags as urgent.
     assign owed[r] = abo_active ? critical[r] :
-        (urgent[r] || catch_up[r] || (srx_owed[r] && due[r]) ||
+        (urgent[r] || catch_up[r] || soft_go[r] || (srx_owed[r] && due[r]) ||
          (due[r] && !maint.rank_demand[r]));
     assign wanted[r] = owed[r] || (!abo_active && pull[r] && safe_off);
 
@@ -270,7 +340,7 @@ module vt_refm
     assign want[r] = enable && ready[r];
 
     always_comb begin
-      if (urgent[r] || catch_up[r] || abo_active) rank_class[r] = CLASS_URGENT;
+      if (urgent[r] || catch_up[r] || soft_go[r] || abo_active) rank_class[r] = CLASS_URGENT;
       else if (due[r]) rank_class[r] = CLASS_DUE;
       else rank_class[r] = CLASS_PULL;
     end
@@ -331,10 +401,14 @@ module vt_refm
   // a claim raised before the alert has already stopped ACTs and columns there.
   assign alert_stop = !alert_n && |alert_hold;
 
-  // While the timing-safe windows run they own the refresh request and claims
+  // While the timing-safe windows run they own the refresh request and claims,
+  // except in a recovery while the window has no command ready. A critical rank
+  // then takes its REFab from us, ahead of its next RFM or, after a new alert,
+  // ahead of its first. The next REF window could come too late for either.
   logic window_active;
   vt_maint_req_t window_req;
   logic [NUM_RANKS-1:0] window_claim;
+  logic own_turn;
 
   vt_refm_window #(
       .NUM_RANKS(NUM_RANKS)
@@ -350,6 +424,8 @@ module vt_refm
       .claim     (window_claim)
   );
 
+  assign own_turn = !window_active || (abo_active && !window_req.valid);
+
   // A timing commit holds the request until its set is applied. The debt keeps
   // counting meanwhile, so an owed refresh goes right after the commit.
   always_comb begin
@@ -360,24 +436,24 @@ module vt_refm
     maint.ref_req.rank    = req_rank;
     maint.ref_req.bank    = sb_bank[req_rank];
     maint.ref_urgent      = req_urgent && !alert_stop && !maint.commit_hold;
-    if (window_active) begin
+    if (!own_turn) begin
       maint.ref_req    = window_req;
       maint.ref_urgent = window_req.valid;
     end
   end
 
   // Claim a rank when the refresh must close it: always when urgent, otherwise
-  // only for the picked rank, which is idle or just out of self-refresh. A
-  // catch-up REFsb makes no claim, so the scheduler closes only its bank index.
+  // only for the picked rank. A catch-up or soft REFsb makes no claim, so the
+  // scheduler closes only its bank index.
   // A claim stays up in the cycle its refresh issues, which costs nothing
   // because the rank is closed and busy with the refresh, and keeps the issue
   // off the claim path.
   for (genvar r = 0; r < NUM_RANKS; r++) begin : g_claim
-    assign claim[r] = want[r] && (abo_active || !catch_up[r]) &&
+    assign claim[r] = want[r] && (abo_active || !light[r]) &&
         (urgent[r] || abo_active || pick == RANK_W'(r));
   end
-  assign maint.ref_block_act = window_active ? window_claim : claim;
-  assign maint.ref_close     = window_active ? window_claim : claim;
+  assign maint.ref_block_act = own_turn ? claim | (window_active ? window_claim : '0) : window_claim;
+  assign maint.ref_close = own_turn ? claim | (window_active ? window_claim : '0) : window_claim;
 
   // Alert back-off. A critical refresh at the end of the RFMs goes before ACTs
   // resume, and the rest is paid after them (as catch-up in REFsb mode). In

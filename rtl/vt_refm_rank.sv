@@ -18,6 +18,8 @@ module vt_refm_rank
     input  logic                     self_refresh,
     input  logic                     refresh_issued,
     input  logic                     refab_issued,
+    input  logic signed [DEBT_W-1:0] soft_ab,
+    input  logic signed [DEBT_W-1:0] soft_sb,
     input  logic signed [DEBT_W-1:0] urgent_ab,
     input  logic signed [DEBT_W-1:0] urgent_sb,
     input  logic signed [DEBT_W-1:0] critical_ab,
@@ -27,6 +29,7 @@ module vt_refm_rank
     output logic                     changing,
     output logic signed [DEBT_W-1:0] debt,
     output logic                     due,
+    output logic                     soft_due,
     output logic                     urgent,
     output logic                     critical,
     output logic                     above_floor,
@@ -57,6 +60,7 @@ module vt_refm_rank
   logic signed [ SUM_W-1:0] scaled;
   logic signed [DEBT_W-1:0] debt_next;
   logic signed [DEBT_W-1:0] debt_d;
+  logic signed [DEBT_W-1:0] soft_level;
   logic signed [DEBT_W-1:0] urgent_level;
   logic signed [DEBT_W-1:0] critical_level;
 
@@ -137,6 +141,7 @@ module vt_refm_rank
   // Levels of the next cycle's mode. While a change waits for the debt, every
   // owed refresh is urgent.
   assign changing_d     = mode_d != target_next;
+  assign soft_level     = changing_d ? DEBT_ONE : (mode_d ? soft_sb : soft_ab);
   assign urgent_level   = changing_d ? DEBT_ONE : (mode_d ? urgent_sb : urgent_ab);
   assign critical_level = mode_d ? critical_sb : critical_ab;
 
@@ -146,12 +151,14 @@ module vt_refm_rank
     if (!rst_n) begin
       debt        <= '0;
       due         <= 1'b0;
+      soft_due    <= 1'b0;
       urgent      <= 1'b0;
       critical    <= 1'b0;
       above_floor <= 1'b0;
     end else begin
       debt        <= debt_d;
       due         <= debt_d >= DEBT_ONE;
+      soft_due    <= debt_d >= soft_level;
       urgent      <= debt_d >= urgent_level;
       critical    <= debt_d >= critical_level;
       above_floor <= debt_d > floor_level;

@@ -35,6 +35,7 @@ class Bench:
         self.max_delay = max_delay
         self.act_prob = act_prob
         self.log = logging.getLogger("refm_bench")
+        self.cfg.num_ranks = self.n
         self.model = RefmModel(self.cfg, self.n, self.log)
         self.cycle = 0
         self.enable = 0
@@ -49,6 +50,8 @@ class Bench:
         self.prev = None
         self.issued = []
         self.hold_row = None
+        # Refresh requests left waiting, as a busy scheduler may leave them
+        self.ref_stall = False
         self.cfg_dirty = False
         # Timing commit under way: every rank claimed, maintenance requests held
         self.commit_hold = 0
@@ -180,6 +183,8 @@ class Bench:
         if not p["ref_req_valid"]:
             self.seen.pop("ref", None)
         for key, cmd, rank, bank in cands:
+            if key == "ref" and self.ref_stall:
+                continue
             if self.ready(key, (cmd, rank, bank)) and self.legal(cmd, rank):
                 self.seen.pop(key, None)
                 phase = self.rng.randint(0, 7) if cmd == ROW["RFMAB"] else 0

@@ -3,12 +3,16 @@
 Written from the specification's "Refresh, ABO and power rules". It follows the
 commands on the row slot and the inputs, keeps its own refresh debt per rank,
 and reports every cycle in which the unit's requests or claims break a rule.
-While a rank has queued entries, nothing is requested for it below the urgent
-level, so a postponed debt is never paid back to back ahead of its traffic. The
-one refresh owed at SRX is requested at once all the same.
-In REFsb mode the ranks an alert served owe catch-up REFsb from the alert until
-their debt is paid; those are urgent, claim no rank, and wait while a
-latency-class read holds a bank of the next index (below the critical level).
+While a rank has queued entries, nothing is requested for it below the soft
+level, and at the soft level only while no latency-class read of the rank
+waits. The urgent level forces the refresh. Both sit below the critical level
+by the interval ticks of one recovery (and the soft level by two more), so a
+postponed debt is never paid back to back ahead of its traffic. The one
+refresh owed at SRX is requested at once all the same.
+In REFsb mode a soft REFsb claims no rank, and the ranks an alert served owe
+catch-up REFsb from the alert until their debt is paid; those are urgent, claim
+no rank, and wait while a latency-class read holds a bank of the next index
+(below the critical level).
 Inside a recovery only a critical refresh goes (a REFab in both modes), ahead of
 the rank's next RFM or before ACTs resume. An RFMab still in its tRFM when an
 alert is seen is the rank's first RFM for that alert.
@@ -18,7 +22,6 @@ its debt is at or below zero: its timer restarts and its credit is restated
 (n REFab become 4n REFsb, m REFsb become floor(m / 4) REFab). A rank in
 self-refresh switches after the refresh owed at SRX.
 """
-
 from dataclasses import dataclass, field
 
 ROW = dict(ACT=0, PRE=1, PREAB=2, REFAB=3, REFSB=4, RFMAB=5, MRW=6,
@@ -28,6 +31,8 @@ ROW_NAME = {v: k for k, v in ROW.items()}
 PHASES = 8
 # 180 ns at 2.5 ns per clk cycle
 ABO_WINDOW_CYC = 72
+# Cycles from a register change to the soft and urgent levels that use it
+LEVEL_LAG = 2
 
 
 def cycles(tck, phase=0):
@@ -65,6 +70,7 @@ class Cfg:
     ref_len: int = 128
     rfm_offset: int = 352
     rfm_len: int = 400
+    num_ranks: int = 2
 
     @property
     def rfm_num(self):
@@ -85,13 +91,37 @@ class Cfg:
     def interval_in(self, refsb_mode):
         return self.t_refisb_cyc if refsb_mode else self.t_refi_cyc
 
+    @property
+    def soft_level(self):
+        return self.soft_level_in(self.refsb_mode)
+
+    @property
+    def recovery_cycles(self):
+        """One ABO recovery: the window, N RFMs per rank, the ranks a cycle apart."""
+        return ABO_WINDOW_CYC + self.rfm_num * (cycles(self.t_rfm) + 1) + self.num_ranks - 1
+
+    def span_in(self, refsb_mode):
+        """H, the least number of intervals that covers one recovery, at most 7."""
+        interval = self.interval_in(refsb_mode)
+        span = 1
+        while span < 7 and span * interval < self.recovery_cycles:
+            span += 1
+        return span
+
+    @staticmethod
+    def critical_margin(refsb_mode):
+        return 2 if refsb_mode else 1
+
     def urgent_level_in(self, refsb_mode):
-        margin = 4 if refsb_mode else 2
+        margin = self.critical_margin(refsb_mode) + self.span_in(refsb_mode)
+        return max(self.ref_postpone - margin, 1)
+
+    def soft_level_in(self, refsb_mode):
+        margin = self.critical_margin(refsb_mode) + self.span_in(refsb_mode) + 2
         return max(self.ref_postpone - margin, 1)
 
     def critical_level_in(self, refsb_mode):
-        margin = 2 if refsb_mode else 1
-        return max(self.ref_postpone - margin, 1)
+        return max(self.ref_postpone - self.critical_margin(refsb_mode), 1)
 
     @property
     def drain_bound(self):
@@ -138,6 +168,9 @@ class RefmModel:
         self.n = nranks
         self.log = log
         self.errors = []
+        # The unit takes the recovery length and the span H from the registers in
+        # two registered steps, so its levels follow a change that much later
+        self.levels = [self.level_set()] * LEVEL_LAG
         self.debt = [0] * nranks
         # A release decided in the cycle a tick lands is allowed
         self.prev_debt = [0] * nranks
@@ -183,11 +216,30 @@ class RefmModel:
     def changing(self, r):
         return self.mode[r] != self.refsb_mode
 
+    def level_set(self):
+        return {mode: (self.cfg.soft_level_in(mode), self.cfg.urgent_level_in(mode)) for mode in (0, 1)}
+
     def urgent_level(self, r):
         """Ahead of a mode change every owed refresh is urgent."""
         if self.changing(r):
             return 1
-        return self.cfg.urgent_level_in(self.mode[r])
+        return self.levels[0][self.mode[r]][1]
+
+    def soft_level(self, r):
+        if self.changing(r):
+            return 1
+        return self.levels[0][self.mode[r]][0]
+
+    def soft_go(self, r, lat_wait):
+        """At the soft level a refresh goes while no latency-class read of the rank waits."""
+        return self.debt[r] >= self.soft_level(r) and not any(lat_wait[r])
+
+    def light(self, r, lat_wait):
+        """A REFsb that closes only its bank index: catch-up, or soft below the urgent level."""
+        if self.catching(r):
+            return True
+        return (bool(self.mode[r]) and not self.changing(r) and self.soft_go(r, lat_wait)
+                and self.debt[r] < self.urgent_level(r))
 
     def critical_level(self, r):
         return self.cfg.critical_level_in(self.mode[r])
@@ -199,13 +251,13 @@ class RefmModel:
     def pull_ok(self, r, demand):
         return not demand[r] and self.debt[r] > -self.cfg.ref_pullin
 
-    def requestable(self, r, demand):
-        """A due refresh waits for the urgent level while the rank has traffic queued,
+    def requestable(self, r, demand, lat_wait):
+        """A due refresh waits for the soft level while the rank has traffic queued,
         except the one owed at SRX. A catch-up REFsb is urgent."""
         if self.pull_ok(r, demand):
             return True
         return self.due(r) and (not demand[r] or self.debt[r] >= self.urgent_level(r)
-                                or self.catching(r) or self.srx_owed[r])
+                                or self.catching(r) or self.srx_owed[r] or self.soft_go(r, lat_wait))
 
     def avail(self, r):
         return not self.pd[r] and not self.sr[r]
@@ -270,6 +322,7 @@ class RefmModel:
 
         self.refsb_mode = self.refsb_mode_next
         self.refsb_mode_next = cfg.refsb_mode
+        self.levels = self.levels[1:] + [self.level_set()]
 
         if not enable:
             self.enabled = False
@@ -377,10 +430,12 @@ class RefmModel:
                 if self.lat_first(r, lat_wait):
                     self.error(k, f"REFsb requested for rank {r} index {self.sb_index[r]} while a "
                                   "latency-class read waits there")
-                urgent = self.debt[r] >= self.urgent_level(r) or self.catching(r) or abo_on
+                urgent = (self.debt[r] >= self.urgent_level(r) or self.catching(r) or abo_on
+                          or self.soft_go(r, lat_wait))
                 if demand[r] and not urgent and not self.srx_owed[r]:
                     self.error(k, f"refresh requested for rank {r} at debt {self.debt[r]} "
-                                  "below the urgent level while traffic waits")
+                                  "below the soft level, or at it with a latency-class read "
+                                  "waiting, while traffic waits")
                 if bool(out["ref_urgent"]) != urgent:
                     self.error(k, f"ref_urgent {out['ref_urgent']} at debt {self.debt[r]}, "
                                   f"catch-up {self.catching(r)}")
@@ -393,7 +448,7 @@ class RefmModel:
                 # The request drops in the cycle its refresh is issued
                 continue
             urgent = self.debt[r] >= self.urgent_level(r)
-            wants = self.requestable(r, demand)
+            wants = self.requestable(r, demand, lat_wait)
             if self.avail(r) and not hold(r) and wants and not self.lat_first(r, lat_wait):
                 any_want = True
             claimed = out["ref_block_act"][r] or out["ref_close"][r]
@@ -407,14 +462,14 @@ class RefmModel:
                         and not claimed):
                     self.error(k, f"rank {r} critical at debt {self.debt[r]} during a recovery "
                                   "but not claimed")
-            elif self.catching(r):
+            elif self.light(r, lat_wait):
                 if claimed:
-                    self.error(k, f"rank {r} claimed for a catch-up REFsb")
+                    self.error(k, f"rank {r} claimed for a catch-up or soft REFsb")
             elif self.avail(r) and not hold(r) and urgent and not claimed:
                 self.error(k, f"rank {r} urgent at debt {self.debt[r]} but not claimed")
             if claimed and not wants:
                 self.error(k, f"rank {r} claimed with no refresh owed or pulled in")
-            if claimed and not urgent and demand[r] and not self.srx_owed[r]:
+            if claimed and not urgent and demand[r] and not self.srx_owed[r] and not self.soft_go(r, lat_wait):
                 self.error(k, f"rank {r} claimed for a postponed refresh while traffic waits")
         # During an ABO the unit may hold pulled-in refreshes back, and the other
         # rank's request may follow a refresh only a cycle after it issues

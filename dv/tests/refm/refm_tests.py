@@ -111,7 +111,10 @@ async def change_with_debt(bench, mode, owed, alert_at=None):
     before it). Returns the write cycle and the debts at the write."""
     model = bench.model
     set_demand(bench, 1)
+    # Latency-class reads on every rank hold the soft refreshes back
+    bench.lat_wait = [[1] * 4 for _ in range(bench.n)]
     await wait_for(bench, lambda: min(model.debt) >= owed, 20 * bench.cfg.interval * owed, "owed refreshes")
+    bench.lat_wait = [[0] * 4 for _ in range(bench.n)]
     if alert_at is not None and alert_at < 0:
         bench.alert_n = 0
         await bench.run(-alert_at)
@@ -132,7 +135,7 @@ def refreshes(bench, r, since=0):
 def check_paid_then_switched(bench, at, debts, old, new, interval, level, ticks=1):
     """Every rank paid its debt with refreshes of the old kind, then switched with no
     debt, and took its first refresh of the new kind when the restarted timer brought
-    the debt to the urgent level. The old timer runs on until the switch, and may
+    the debt to the soft level (no latency-class read waits). The old timer runs on until the switch, and may
     add up to `ticks` refreshes to those owed at the change."""
     model = bench.model
     for r in range(bench.n):
@@ -158,7 +161,7 @@ async def mode_change_pays_refab_debt(dut):
     cfg = bench.cfg
     await bench.run(4 * cfg.t_refisb_cyc + 600)
     check_paid_then_switched(bench, at, debts, ROW["REFAB"], ROW["REFSB"], cfg.t_refisb_cyc,
-                             cfg.urgent_level_in(1))
+                             cfg.soft_level_in(1))
     bench.check()
 
 
@@ -171,7 +174,7 @@ async def mode_change_pays_refsb_debt(dut):
     cfg = bench.cfg
     await bench.run(6 * cfg.t_refi_cyc + 400)
     check_paid_then_switched(bench, at, debts, ROW["REFSB"], ROW["REFAB"], cfg.t_refi_cyc,
-                             cfg.urgent_level_in(0))
+                             cfg.soft_level_in(0))
     bench.check()
 
 
@@ -272,7 +275,7 @@ async def mode_change_alert_after(dut):
         early = [c for c, _ in refreshes(bench, r, at) if c < first_rfm]
         assert len(early) <= 1, early
     check_paid_then_switched(bench, at, debts, ROW["REFAB"], ROW["REFSB"], cfg.t_refisb_cyc,
-                             cfg.urgent_level_in(1))
+                             cfg.soft_level_in(1))
     bench.check()
 
 
@@ -292,7 +295,7 @@ async def mode_change_alert_before(dut):
     await bench.run(6 * cfg.t_refi_cyc + 400)
     # The recovery (about 360 cycles) holds the owed REFsb, and T_REFISB ticks on
     check_paid_then_switched(bench, at, debts, ROW["REFSB"], ROW["REFAB"], cfg.t_refi_cyc,
-                             cfg.urgent_level_in(0), ticks=3)
+                             cfg.soft_level_in(0), ticks=3)
     bench.check()
 
 
@@ -360,13 +363,14 @@ async def mode_change_random_postpone_eight(dut):
 
 @cocotb.test()
 async def refab_postpone_under_demand(dut):
-    """With traffic waiting on open rows, REFab waits until the urgent level."""
+    """With traffic waiting on open rows and no latency-class read, REFab waits until
+    the soft level."""
     bench = await started(dut, t_refi_cyc=100, ref_postpone=8)
     set_demand(bench, 1)
     await bench.run(100 * 40)
     bench.check()
     for r in range(bench.n):
-        assert bench.model.stats.max_debt[r] == Cfg(ref_postpone=8).urgent_level, bench.model.stats.max_debt
+        assert bench.model.stats.max_debt[r] == bench.cfg.soft_level, bench.model.stats.max_debt
         issued = bench.model.stats.ref_debt_at_issue[r]
         assert issued and all(d >= 1 for d in issued), issued
         assert bench.count(ROW["REFAB"], r) >= 40 - 8
@@ -374,23 +378,24 @@ async def refab_postpone_under_demand(dut):
 
 @cocotb.test()
 async def refsb_postpone_under_demand(dut):
-    """REFsb becomes urgent at POSTPONE - 4."""
+    """REFsb goes at the soft level, which a recovery of six intervals takes down to one."""
     bench = await started(dut, refsb_mode=1, t_refisb_cyc=60, ref_postpone=8)
     set_demand(bench, 1)
     await bench.run(60 * 40)
     bench.check()
-    level = Cfg(refsb_mode=1, ref_postpone=8).urgent_level
+    level = bench.cfg.soft_level
+    assert level == 1, level
     for r in range(bench.n):
         assert bench.model.stats.max_debt[r] == level, (bench.model.stats.max_debt, level)
 
 
-async def urgent_one_at_a_time(dut, mode, interval):
+async def soft_one_at_a_time(dut, mode, interval):
     bench = await started(dut, refsb_mode=mode, t_refi_cyc=interval, t_refisb_cyc=interval,
                           ref_postpone=8, ref_pullin=4)
     command = ROW["REFSB"] if mode else ROW["REFAB"]
     set_demand(bench, 1)
     await bench.run(interval * 30)
-    level = bench.cfg.urgent_level
+    level = bench.cfg.soft_level
     for r in range(bench.n):
         debts = bench.model.stats.ref_debt_at_issue[r]
         assert debts and all(d == level for d in debts), debts
@@ -410,14 +415,14 @@ async def urgent_one_at_a_time(dut, mode, interval):
 
 @cocotb.test()
 async def refab_no_burst_under_demand(dut):
-    """Steady traffic: every REFab goes at the urgent level, one per interval, none back to back."""
-    await urgent_one_at_a_time(dut, 0, 300)
+    """Steady traffic: every REFab goes at the soft level, one per interval, none back to back."""
+    await soft_one_at_a_time(dut, 0, 300)
 
 
 @cocotb.test()
 async def refsb_no_burst_under_demand(dut):
-    """Steady traffic in REFsb mode: the same, at the REFsb urgent level."""
-    await urgent_one_at_a_time(dut, 1, 150)
+    """Steady traffic in REFsb mode: the same, at the REFsb soft level."""
+    await soft_one_at_a_time(dut, 1, 150)
 
 
 async def random_demand(dut, mode, interval, seed):
@@ -701,9 +706,11 @@ async def abo_refresh_owed_at_alert(dut):
     # One interval must cover a whole recovery (four RFMs on two ranks here)
     bench = await started(dut, seed=25, t_refi_cyc=700, ref_postpone=4, ref_pullin=0)
     set_demand(bench, 1)
+    bench.lat_wait = [[1] * 4 for _ in range(bench.n)]
     await wait_for(bench, lambda: min(bench.model.debt) >= 2, 3000, "refresh debt")
     # A short alert pulse, so that only the unit's own hold keeps refreshes back
     start = await alert_pulse(bench, low_cycles=2)
+    bench.lat_wait = [[0] * 4 for _ in range(bench.n)]
     await bench.run(300)
     first_rfm = min(c for c, x, _ in bench.issued if x == ROW["RFMAB"] and c >= start)
     refs = [c for c, x, _ in bench.issued if x == ROW["REFAB"] and c > start]
@@ -795,8 +802,11 @@ async def refsb_alert_at_urgent(dut, seed, lat_rank=None):
     bench = await started(dut, seed=seed, refsb_mode=1, rfm_count=1, t_refisb_cyc=200,
                           ref_postpone=8, ref_pullin=0)
     set_demand(bench, 1)
+    # Latency-class reads on every rank hold the soft REFsb back
+    bench.lat_wait = [[1] * 4 for _ in range(bench.n)]
     level = bench.cfg.urgent_level
     await wait_for(bench, lambda: min(bench.model.debt) >= level, 200 * (level + 2), "urgent debt")
+    bench.lat_wait = [[0] * 4 for _ in range(bench.n)]
     if lat_rank is not None:
         bench.lat_wait[lat_rank] = [1] * 4
     await alert_pulse(bench)
@@ -1067,8 +1077,10 @@ async def commit_over_urgent_refresh(dut, mode, seed):
     bench = await started(dut, seed=seed, refsb_mode=mode, t_refi_cyc=interval,
                           t_refisb_cyc=interval, ref_postpone=8)
     set_demand(bench, 1)
+    bench.lat_wait = [[1] * 4 for _ in range(bench.n)]
     level = bench.cfg.urgent_level
     await wait_for(bench, lambda: bench.model.debt[0] >= level, interval * 12, "urgent level")
+    bench.lat_wait = [[0] * 4 for _ in range(bench.n)]
     bench.commit_hold = 1
     start = bench.cycle
     await bench.run(commit_cycles(bench.cfg))
@@ -1269,3 +1281,151 @@ async def safe_alert_during_window_rfm(dut):
                     default=None)
         assert first is not None and first <= deadline, f"rank {r} first RFM at {first}, deadline {deadline}"
     await safe_leave(bench)
+
+
+# A new alert right after a recovery, with a critical rank free
+
+
+ABO_WAIT = 3
+RFM_WAIT_W = 10
+
+
+def abo_view(bench):
+    """Sequencer state, and per rank: free of RFM and refresh timers, inside an RFMab, critical."""
+    abo = bench.dut.u_refm.u_abo
+    busy = int(abo.busy_left.value)
+    rfm = int(abo.busy_rfm.value)
+    critical = int(bench.dut.u_refm.critical.value)
+    left = [(busy >> (RFM_WAIT_W * r)) & ((1 << RFM_WAIT_W) - 1) for r in range(bench.n)]
+    return dict(state=int(abo.state.value), high=int(abo.high_since_rfm.value),
+                free=[left[r] == 0 for r in range(bench.n)],
+                in_rfm=[left[r] != 0 and bool((rfm >> r) & 1) for r in range(bench.n)],
+                critical=[bool((critical >> r) & 1) for r in range(bench.n)])
+
+
+async def second_alert_on_critical_rank(bench, attempts, want_order):
+    """Alerts whose RFMs are followed, once a critical rank is free again and before ACTs
+    resume, by a new alert. Refreshes are left waiting from the end of the RFMs to that
+    alert, so a critical rank is still owed its refresh. With `want_order` the alert is
+    raised only while another critical rank is still inside its RFMab. Returns the hits,
+    each with the alert cycle, the ranks that took a refresh first and the ranks inside
+    an RFMab at the alert."""
+    hits = []
+    ref_first = bench.dut.u_refm.u_abo.ref_first
+    for _ in range(attempts):
+        await bench.run(bench.rng.randint(1, 300))
+        bench.alert_n = 0
+        await wait_for(bench, lambda: abo_view(bench)["state"] == ABO_WAIT, 3000, "RFMs")
+        bench.ref_stall = True
+        bench.alert_n = 1
+        alert = None
+        while alert is None:
+            view = abo_view(bench)
+            if view["state"] != ABO_WAIT:
+                break
+            ready = [view["free"][r] and view["critical"][r] for r in range(bench.n)]
+            busy_critical = [view["in_rfm"][r] and view["critical"][r] for r in range(bench.n)]
+            if want_order and not any(view["in_rfm"]):
+                break
+            if view["high"] and any(ready) and (any(busy_critical) or not want_order):
+                bench.alert_n = 0
+                alert = bench.cycle
+                running = view["in_rfm"]
+            await bench.step()
+        bench.ref_stall = False
+        if alert is None:
+            continue
+        # The alert is registered at the end of its cycle
+        await bench.step()
+        first = [False] * bench.n
+        for _ in range(3000):
+            taken = int(ref_first.value)
+            first = [first[r] or bool((taken >> r) & 1) for r in range(bench.n)]
+            if abo_view(bench)["state"] == ABO_WAIT:
+                break
+            await bench.step()
+        else:
+            raise AssertionError("no RFMs for the new alert")
+        if any(first):
+            bench.dut._log.info("alert at %d: refresh first %s, inside an RFMab %s", alert, first, running)
+        bench.alert_n = 1
+        await wait_for(bench, lambda: abo_view(bench)["state"] == 0, 3000, "release")
+        if any(first):
+            hits.append((alert, first, running))
+    return hits
+
+
+def check_first_rfms(bench, hits):
+    """Every rank not inside an RFMab at the alert starts its first RFM within 180 ns of the
+    alert at the device, and a rank that took a refresh first took it before that RFM and
+    ahead of the refresh of every rank that did not."""
+    deadline_after = ABO_WINDOW_CYC - bench.cfg.alert_lat
+    for alert, first, running in hits:
+        for r in range(bench.n):
+            if running[r]:
+                continue
+            rfm = min((c for c, x, rr in bench.issued if x == ROW["RFMAB"] and rr == r and c >= alert),
+                      default=None)
+            assert rfm is not None and rfm <= alert + deadline_after, \
+                f"alert at {alert}: rank {r} first RFM at {rfm}, deadline {alert + deadline_after}"
+            if not first[r]:
+                continue
+            refab = min((c for c, x, rr in bench.issued if x == ROW["REFAB"] and rr == r and c >= alert),
+                        default=None)
+            assert refab is not None and refab < rfm, (alert, r, refab, rfm)
+            others = [c for c, x, rr in bench.issued if rr != r and not first[rr] and c >= alert
+                      and x in (ROW["REFAB"], ROW["REFSB"])]
+            assert all(c > refab for c in others), (alert, r, refab, others)
+
+
+async def started_prompt(dut, seed, **cfg):
+    """A bench whose scheduler issues every request as soon as it is legal. The first-RFM
+    window after a refresh taken first has no room for the stand-in's random delays."""
+    bench = Bench(dut, Cfg(**cfg), seed=seed, max_delay=0)
+    await bench.start()
+    return bench
+
+
+@cocotb.test()
+async def abo_refresh_first_ahead_of_rank_in_rfm(dut):
+    """A new alert with one critical rank free and another critical rank still inside its last
+    RFMab: the free rank's REFab goes first and its RFM starts within 180 ns, and the other
+    rank's refresh follows. With one rank, the REFab and the RFM alone."""
+    bench = await started_prompt(dut, 81, rfm_count=0, t_refi_cyc=300, ref_postpone=1, ref_pullin=0)
+    await bench.run(50)
+    hits = await second_alert_on_critical_rank(bench, 40, want_order=bench.n > 1)
+    await bench.run(300)
+    bench.check()
+    assert hits, "no new alert met a free critical rank"
+    if bench.n > 1:
+        assert any(any(running) for _, _, running in hits), hits
+    check_first_rfms(bench, hits)
+    dut._log.info("%d alerts with a refresh taken first: %s", len(hits), hits)
+
+
+async def safe_second_alert(dut, postpone, seed):
+    # The REF windows pay each rank just before its timer ticks, so the rank owes one
+    # refresh, the critical level at POSTPONE 1 and 2, for most of each interval
+    bench = await started_prompt(dut, seed, rfm_count=0, ref_postpone=postpone, ref_pullin=0,
+                                 t_refi_cyc=600, cadence_cyc=1200, safe_lead=40, ref_offset=480,
+                                 ref_len=128, rfm_offset=640, rfm_len=360)
+    await bench.run(50)
+    await safe_run(bench, 0)
+    hits = await second_alert_on_critical_rank(bench, 40, want_order=False)
+    assert hits, "no new alert met a free critical rank"
+    check_first_rfms(bench, hits)
+    dut._log.info("%d alerts with a refresh taken first: %s", len(hits), hits)
+    await safe_leave(bench)
+
+
+@cocotb.test()
+async def safe_refresh_first_postpone_one(dut):
+    """Timing-safe mode at POSTPONE 1: a new alert right after a recovery finds a critical
+    rank, which takes its REFab from the refresh manager and starts its RFM within 180 ns."""
+    await safe_second_alert(dut, 1, 82)
+
+
+@cocotb.test()
+async def safe_refresh_first_postpone_two(dut):
+    """The same at POSTPONE 2, where the REFab critical level is still one owed refresh."""
+    await safe_second_alert(dut, 2, 83)
