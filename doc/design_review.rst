@@ -267,9 +267,11 @@ and ACT-governor rules and found six more cases.
        refresh intervals, so the refresh debt passes the postpone limit and the
        latency-class bound is broken.
      - high
-     - The urgent level is ``POSTPONE - 4`` in REFsb mode. After the RFMs, ACTs
-       are released to banks outside the REFsb in progress, and waiting
-       latency-class reads go before their banks are refreshed.
+     - Under traffic the refresh waits only for a soft level and is forced at
+       an urgent level, both below the critical level by the interval ticks
+       one recovery can span (RF1 below). After the RFMs, ACTs are released
+       to banks outside the REFsb in progress, and waiting latency-class
+       reads go before their banks are refreshed.
      - ``top_review::refsb_alert_recovery``
    * - R2-5
      - A throttled tenant reads back its own held writes. The writes become
@@ -412,8 +414,55 @@ review and read once more against these cases.
        has one. Likewise, a REFab that a critical rank takes before its first
        RFM goes ahead of every other rank's refresh, which may wait for a
        running ``T_RFM``.
-     - The refm unit case ``safe_alert_during_window_rfm`` and the formal
-       task ``vt_refm.window``
+     - The refm unit cases ``safe_alert_during_window_rfm`` and
+       ``abo_refresh_first_ahead_of_rank_in_rfm`` (a critical rank free at a
+       new alert takes its REFab ahead of a critical rank still inside its
+       RFMab, and both meet the window) and the formal task
+       ``vt_refm.window``
+
+Refresh review
+--------------
+
+Two cases came up in the refresh manager once the latency-class target was
+measured in REFsb mode and the timing-safe alert rules were read again.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covering test or run
+   * - RF1
+     - Under steady traffic a rank's debt sat at the urgent level, one
+       refresh below critical in REFab mode and two in REFsb mode. A
+       recovery of 355 cycles spans two REFsb intervals, so it could see the
+       rank turn critical and had to fit a REFab of its own. In the large
+       build a latency-class read took 512 cycles against 475.
+     - high
+     - The refresh under traffic goes from a soft level ``C - H - 2``
+       whenever no latency-class read of the rank waits, and is forced at
+       the urgent level ``C - H``, where ``H`` is the number of intervals one
+       recovery can span. A recovery that starts below the urgent level ends
+       below ``C``. A soft REFsb closes only its own bank index. Under steady
+       traffic the number of refreshes per interval does not change.
+     - ``top_latency::worst_read_under_mixed_load_refsb`` and its seeds,
+       ``top_perf::row_hit_streams_one_rank``, the refm unit cases
+       ``refab_postpone_under_demand``, ``refsb_postpone_under_demand``,
+       ``refab_no_burst_under_demand`` and ``refsb_no_burst_under_demand``
+   * - RF2
+     - In timing-safe mode with ``POSTPONE`` of 2 or less, a new alert right
+       after a recovery marks a critical rank to take a REFab before its
+       first RFM. The windows own the refresh request, so that REFab waits
+       for the next REF window and the first RFM misses 180 ns.
+     - high
+     - During a recovery the refresh manager's own critical REFab goes
+       whenever no window has a command ready, the one taken first included.
+     - The refm unit cases ``safe_refresh_first_postpone_one`` and
+       ``safe_refresh_first_postpone_two`` (the bound checker flags the
+       first RFM as late without the fix)
 
 Scheduler review
 ----------------

@@ -862,22 +862,52 @@ Refresh
    A rank with no queued entry takes a refresh as soon as one is due, and
    pulls refreshes in while the debt is above ``-REF_CFG.PULLIN``. A rank in
    power-down leaves it for any refresh it wants, a pulled-in one included.
-   While an entry for the rank is queued, its refreshes are postponed and no
-   refresh is requested for it until the debt reaches the urgent level
-   ``REF_CFG.POSTPONE - U``, where ``U`` is 2 in REFab mode and 4 in REFsb
-   mode, and never below one owed refresh. An urgent refresh blocks new ACTs
-   to the rank and closes its banks. Each refresh pays one, so under steady
-   traffic the rank takes one urgent refresh per interval and its debt moves
-   between the urgent level and one below it. The postponed refreshes are
-   paid once the rank has no queued entry. A rank that is closed while its
-   entries wait, for example right after an urgent REFab, does not take the
-   rest of its debt ahead of them. The one refresh owed at SRX is one
-   exception. It is requested at once, entries queued or not, because the
-   rank leaves self-refresh with its banks closed. The debt owed at a change
-   of refresh mode is the other (see refresh mode change). The urgent level sits
-   below the critical level defined next, by one refresh in REFab mode and
-   two in REFsb mode. Under steady traffic a recovery during which the debt
-   rises can therefore have to fit a refresh of its own.
+
+   While entries for the rank are queued, its refreshes are postponed to two
+   levels that sit below the critical level ``C`` (defined below) by what one
+   ABO recovery can add to the debt. Let ``H`` be the least ``k`` from 1 to 7
+   for which ``k`` refresh intervals are at least one recovery ``R`` (as
+   defined under ALERT_n and ABO, with every rank of the subchannel counted),
+   and 7 if none is. ``H`` is taken with ``T_REFI`` in REFab mode and with
+   ``T_REFISB`` in REFsb mode. The levels, never below one owed refresh, are:
+
+   .. list-table::
+      :header-rows: 1
+
+      * - level
+        - debt
+        - REFab, reset values
+        - REFsb, reset values
+      * - soft
+        - ``C - H - 2``
+        - 4
+        - 2
+      * - urgent
+        - ``C - H``
+        - 6
+        - 4
+
+   With the reset values ``H`` is 1 in REFab mode and 2 in REFsb mode. With
+   four RFMs per alert it is 4 in REFsb mode, so the levels are 1 and 2. From
+   the soft level a refresh is requested whenever no latency-class read of the
+   rank is queued (the bank reservation under admission and scheduling), and
+   from the urgent level whatever waits. Such a refresh blocks new ACTs to the
+   rank and closes its banks, except a REFsb below the urgent level, which
+   closes only the banks of its own bank index like a catch-up REFsb (below).
+   Each refresh pays one, so under steady traffic the rank takes one refresh
+   per interval whatever the level, and its debt moves between the soft level
+   and one below it. A recovery that starts below the urgent level spans at
+   most ``H`` ticks, so it ends below ``C`` and no critical refresh falls into
+   it. For example, in REFsb mode with the reset values the debt under traffic
+   stays at 1 or 2 while no latency-class read holds the refresh back, and a
+   recovery of 355 cycles can add 2, which leaves it below 6.
+
+   The postponed refreshes are paid once the rank has no queued entry. A rank
+   that is closed while its entries wait, for example right after an urgent
+   REFab, does not take the rest of its debt ahead of them. The one refresh
+   owed at SRX is one exception. It is requested at once, entries queued or
+   not, because the rank leaves self-refresh with its banks closed. The debt
+   owed at a change of refresh mode is the other (see refresh mode change).
 
    In REFsb mode every rank that an alert served owes catch-up REFsb from the
    alert until its debt is back at zero, and ACTs resume after the RFMs
@@ -988,10 +1018,11 @@ ALERT_n and ABO
    REFsb mode it restarts the bank walk at index 0.
 
    Alerts that follow each other closely need one more rule. When a new
-   alert is seen after the RFMs of the previous one, a critical rank that is
-   running neither a refresh nor an RFMab takes one REFab before its first
-   RFM. That REFab goes ahead of every other rank's refresh. A refresh
-   issued in the cycle the alert is seen counts as running.
+   alert is seen after the RFMs of the previous one and before ACTs resume,
+   a critical rank that is running neither a refresh nor an RFMab takes one
+   REFab before its first RFM. That REFab goes ahead of every other rank's
+   refresh. A refresh issued in the cycle the alert is seen counts as
+   running.
    If the rank is idle, its banks are already closed and the RFM starts
    inside the window as long as ``ALERT_LAT + 6 + ceil(T_RFC / 8)`` is at
    most 72 cycles (72 with the reset values). Without this rule, alerts
@@ -1000,6 +1031,14 @@ ALERT_n and ABO
    already has its first RFM for the new alert, so its critical REFab goes
    ahead of its next RFM, or before ACTs resume when ``CTRL.RFM_COUNT``
    gives one RFM.
+
+   In timing-safe mode the critical REFabs of a recovery go as in normal
+   operation (taken first, ahead of a rank's next RFM, or before ACTs
+   resume) whenever no window has a command ready. They do not wait for the
+   next REF window, which could come after the 180 ns window has passed.
+   Outside a recovery the windows own the refresh request (see the
+   timing-safe windows). An alert seen after ACTs have resumed is a fresh
+   alert, so a critical rank then takes its first RFM before its REFab.
 
    For the latency-class target, one ABO recovery lasts
    ``R = 72 + N * (ceil(T_RFM / 8) + 1) + ranks - 1`` cycles, where ``N`` is
@@ -1884,7 +1923,8 @@ sets ``CONFIG_ERR``. If its commands are not all issued by ``W + LENGTH``
 the window stays open until they are, and ``CONFIG_ERR`` is set too.
 
 Postpone and pull-in are off while the mode is on. The refresh debt keeps
-counting and each REFab pays one as usual. While ``STATE`` is not off, a ZQ
+counting and each REFab pays one as usual. During an ABO recovery a critical
+rank also takes its REFab outside the windows, as ALERT_n and ABO describes. While ``STATE`` is not off, a ZQ
 table run that falls due waits until every subchannel has a REF window open
 with its REFab issued, and then runs in that window. The window stays open
 until the run ends, so the run must fit in ``LENGTH`` to avoid

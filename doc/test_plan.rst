@@ -1102,7 +1102,9 @@ bound in every cycle. Every case runs with two ranks and with one.
        (4 REFsb) are owed
      - the owed refreshes go as urgent refreshes of the old kind with
        entries queued, then the switch, then the first refresh of the new
-       kind at the urgent level of the restarted timer
+       kind at the soft level of the restarted timer (latency-class reads
+       hold the soft refreshes back until the change, so the debt can reach
+       the urgent level)
    * - ``mode_change_postpone_one``
      - ``POSTPONE`` 1 under traffic, the scheduler held for three cycles
        so that one refresh is still owed at the change, both directions
@@ -1132,6 +1134,41 @@ critical REFab of the last recovery issued made the rank wait for a second
 REFab before its RFMs, which never came, so ACTs stayed blocked.
 ``abo_new_alert_as_critical_refab_issues`` issues that REFab in the alert
 cycle and checks that the RFM follows and the gate lifts.
+
+The levels under traffic and the refresh taken first after a new alert have
+their own cases. In the cases with a refresh taken first the stand-in
+issues each request as soon as it is legal, because the first-RFM window
+leaves no room for its random delays. It holds refreshes back from the end
+of the RFMs until the new alert, so that a critical rank is still owed one.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - stimulus
+     - checks
+   * - ``refab_postpone_under_demand``, ``refsb_postpone_under_demand``
+     - traffic on every rank, no latency-class read, ``T_REFI`` 100 and
+       ``T_REFISB`` 60
+     - the highest debt is the soft level, which one recovery of four (six)
+       intervals takes down to one owed refresh
+   * - ``refab_no_burst_under_demand``, ``refsb_no_burst_under_demand``
+     - steady traffic for 30 intervals, then none
+     - every refresh at the soft level, none back to back, the rest paid and
+       pulled in once the traffic stops
+   * - ``abo_refresh_first_ahead_of_rank_in_rfm``
+     - ``POSTPONE`` 1, one RFM per alert, a new alert once a critical rank is
+       free after the RFMs and, with two ranks, another critical rank is
+       still inside its RFMab
+     - every rank not inside an RFMab starts its first RFM within 180 ns of
+       the alert at the device, the rank that takes a REFab first takes it
+       before that RFM and ahead of the refresh of every rank that does not
+   * - ``safe_refresh_first_postpone_one``, ``safe_refresh_first_postpone_two``
+     - timing-safe mode at ``POSTPONE`` 1 and 2, REF windows placed just
+       before each tick so a rank is critical for most of an interval, a new
+       alert once a critical rank is free after the RFMs
+     - the same window and order checks; the bound checker's window
+       assertion fails on the design before the fix
 
 Patrol scrub under load
 -----------------------

@@ -456,9 +456,9 @@ module vt_refm
   assign maint.ref_close = own_turn ? claim | (window_active ? window_claim : '0) : window_claim;
 
   // Alert back-off. A critical refresh at the end of the RFMs goes before ACTs
-  // resume, and the rest is paid after them (as catch-up in REFsb mode). In
-  // timing-safe mode the REF windows pay the debt, so recovery does not wait for it.
-  assign refresh_due_served = |(ref_critical & served & ~self_refresh) && !window_active;
+  // resume, and the rest is paid after them (as catch-up in REFsb mode, or by
+  // the REF windows in timing-safe mode).
+  assign refresh_due_served = |(ref_critical & served & ~self_refresh);
 
   vt_refm_abo #(
       .NUM_RANKS(NUM_RANKS)
