@@ -442,12 +442,14 @@ measured in REFsb mode and the timing-safe alert rules were read again.
        rank turn critical and had to fit a REFab of its own. In the large
        build a latency-class read took 512 cycles against 475.
      - high
-     - The refresh under traffic goes from a soft level ``C - H - 2``
-       whenever no latency-class read of the rank waits, and is forced at
-       the urgent level ``C - H``, where ``H`` is the number of intervals one
-       recovery can span. A recovery that starts below the urgent level ends
-       below ``C``. A soft REFsb closes only its own bank index. Under steady
-       traffic the number of refreshes per interval does not change.
+     - The refresh under traffic is forced at the urgent level ``C - H``,
+       where ``H`` is the number of intervals one recovery can span, so a
+       recovery that starts below it ends below ``C``. In REFsb mode a soft
+       REFsb goes from ``C - H - 2`` whenever no latency-class read of the
+       rank waits, and closes only its own bank index. Under steady traffic
+       the number of refreshes per interval does not change. A REFab soft
+       level of ``C - H - 2`` was tried and dropped, because it put REFabs
+       right behind recoveries and a large-build REFab seed took 487 cycles.
      - ``top_latency::worst_read_under_mixed_load_refsb`` and its seeds,
        ``top_perf::row_hit_streams_one_rank``, the refm unit cases
        ``refab_postpone_under_demand``, ``refsb_postpone_under_demand``,

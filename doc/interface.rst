@@ -879,8 +879,8 @@ Refresh
         - REFab, reset values
         - REFsb, reset values
       * - soft
-        - ``C - H - 2``
-        - 4
+        - ``C - H - 2`` (REFsb), ``C - H`` (REFab)
+        - 6
         - 2
       * - urgent
         - ``C - H``
@@ -901,6 +901,12 @@ Refresh
    it. For example, in REFsb mode with the reset values the debt under traffic
    stays at 1 or 2 while no latency-class read holds the refresh back, and a
    recovery of 355 cycles can add 2, which leaves it below 6.
+
+   In REFab mode the two levels are the same. A REFab closes the whole rank
+   at any level, so a lower level makes no refresh cheaper. It only moves
+   REFabs to the cycles right after a recovery, where reads held by the
+   recovery wait, latency-class reads behind a same-line predecessor among
+   them, which do not hold a bank reservation.
 
    The postponed refreshes are paid once the rank has no queued entry. A rank
    that is closed while its entries wait, for example right after an urgent

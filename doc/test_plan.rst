@@ -1151,7 +1151,7 @@ of the RFMs until the new alert, so that a critical rank is still owed one.
      - traffic on every rank, no latency-class read, ``T_REFI`` 100 and
        ``T_REFISB`` 60
      - the highest debt is the soft level, which one recovery of four (six)
-       intervals takes down to one owed refresh
+       intervals takes down to three (one) owed refreshes
    * - ``refab_no_burst_under_demand``, ``refsb_no_burst_under_demand``
      - steady traffic for 30 intervals, then none
      - every refresh at the soft level, none back to back, the rest paid and

@@ -38,7 +38,7 @@ module vt_refm
   localparam int unsigned DEBT_W = 8;
   localparam int unsigned CRITICAL_MARGIN_AB = 1;
   localparam int unsigned CRITICAL_MARGIN_SB = 2;
-  // The soft level sits two refreshes below the urgent level
+  // The REFsb soft level sits two refreshes below the urgent level
   localparam int unsigned SOFT_MARGIN = 2;
   // Interval ticks that one recovery may span, counted up to SPAN_MAX
   localparam int unsigned SPAN_MAX = 7;
@@ -175,8 +175,11 @@ module vt_refm
   // Every output to the scheduler must stay clear of cfg, so we keep our own
   // copy of REFSB_MODE as the ranks' target mode, one cycle after the write.
   // The ranks compare their next debt with the levels of their next mode.
-  // Urgent is C - H and soft C - H - 2, so a recovery that starts below the
-  // urgent level ends below C.
+  // Urgent is C - H, so a recovery that starts below it ends below C. In REFsb
+  // mode the soft level is two refreshes lower. A REFab closes the whole rank
+  // at any level, and a lower REFab level only moved refreshes right behind
+  // recoveries, where chained latency-class reads that lat_wait does not show
+  // were waiting, so in REFab mode the soft level is the urgent level.
   assign critical_ab = postpone_less(DEBT_W'(cfg.ref_postpone), DEBT_W'(CRITICAL_MARGIN_AB));
   assign critical_sb = postpone_less(DEBT_W'(cfg.ref_postpone), DEBT_W'(CRITICAL_MARGIN_SB));
   assign urgent_ab = postpone_less(
@@ -185,9 +188,7 @@ module vt_refm
   assign urgent_sb = postpone_less(
       DEBT_W'(cfg.ref_postpone), DEBT_W'(CRITICAL_MARGIN_SB) + DEBT_W'(span_sb)
   );
-  assign soft_ab = postpone_less(
-      DEBT_W'(cfg.ref_postpone), DEBT_W'(CRITICAL_MARGIN_AB + SOFT_MARGIN) + DEBT_W'(span_ab)
-  );
+  assign soft_ab = urgent_ab;
   assign soft_sb = postpone_less(
       DEBT_W'(cfg.ref_postpone), DEBT_W'(CRITICAL_MARGIN_SB + SOFT_MARGIN) + DEBT_W'(span_sb)
   );

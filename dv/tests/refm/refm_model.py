@@ -6,8 +6,8 @@ and reports every cycle in which the unit's requests or claims break a rule.
 While a rank has queued entries, nothing is requested for it below the soft
 level, and at the soft level only while no latency-class read of the rank
 waits. The urgent level forces the refresh. Both sit below the critical level
-by the interval ticks of one recovery (and the soft level by two more), so a
-postponed debt is never paid back to back ahead of its traffic. The one
+by the interval ticks of one recovery, and in REFsb mode the soft level by two
+more, so a postponed debt is never paid back to back ahead of its traffic. The one
 refresh owed at SRX is requested at once all the same.
 In REFsb mode a soft REFsb claims no rank, and the ranks an alert served owe
 catch-up REFsb from the alert until their debt is paid; those are urgent, claim
@@ -117,6 +117,9 @@ class Cfg:
         return max(self.ref_postpone - margin, 1)
 
     def soft_level_in(self, refsb_mode):
+        """Two below the urgent level in REFsb mode, the urgent level in REFab mode."""
+        if not refsb_mode:
+            return self.urgent_level_in(refsb_mode)
         margin = self.critical_margin(refsb_mode) + self.span_in(refsb_mode) + 2
         return max(self.ref_postpone - margin, 1)
 
