@@ -1807,7 +1807,8 @@ moves through four states.
 
 Clearing ``TIMING_SAFE`` while entering returns to off at once. Setting it
 again while leaving has no effect until off is reached. Because no refresh
-is postponed while the mode is on, the debt never rises above one. Entry is
+is postponed while the mode is on and the first REF window comes within one
+``T_REFI`` of entry (rules for the windows), the debt never rises above one. Entry is
 not a timing commit, because a commit blocks ACTs before the queues are
 empty and would never finish.
 
@@ -1945,6 +1946,11 @@ Rules for the windows
      2 * NUM_RANKS``, with ``N`` the RFMs per rank.
    * ``CADENCE`` is a whole multiple of ``T_REFI``, and each RFM window
      lies between two REF windows, so no two windows ever overlap.
+   * ``SAFE_REF_WIN.OFFSET`` plus the REF window's ``LENGTH`` is at most
+     ``T_REFI``, so the first REF window pays the tick that can follow entry
+     before the next one comes. With a later first window a rank's timer
+     can tick twice before its first REFab in the mode, and with
+     ``POSTPONE`` 1 the debt would reach two.
 
    With the reset values a REF window is 128 cycles every 780 and an RFM
    window (two RFMs per rank, two ranks) 400 cycles every 1560, from

@@ -923,8 +923,8 @@ first windows it sees leave no room for the two alerts.
    * - test
      - stimulus
      - checks
-   * - ``critical_refab_before_first_rfm_postpone_1``,
-       ``critical_refab_before_first_rfm_postpone_2``
+   * - ``critical_rank_alert_after_release_postpone_1``,
+       ``critical_rank_alert_after_release_postpone_2``
      - ``POSTPONE`` 1 and 2, no traffic on subchannel 0. An alert is forced
        there about 230 cycles before a tick, in a cadence period without an
        RFM window, and a second one 4 cycles after the tick, about 80
@@ -932,27 +932,30 @@ first windows it sees leave no room for the two alerts.
        Reads to both ranks of subchannel 0 are issued right after the
        second alert.
      - for both alerts, the first RFM of each rank within 576 tCK of the
-       alert at the device and no ACT from ``a + 5`` until the release. For
-       the second alert, a REFab to each rank after the first recovery's
-       RFMs and before its own first RFM. The case also checks that both
-       ranks were critical in the device model at the second alert, that
-       the first recovery ended before the tick, that no window command
-       came between the alerts and that ACTs resumed.
+       alert at the device and no ACT from ``a + 5`` until the release. The
+       second alert comes after ACTs resumed, so it is a fresh one: each
+       rank takes its first RFM and then a REFab before ACTs resume, with
+       no REFab ahead of the RFM. The case also checks that both ranks were
+       critical in the device model at the second alert, that the first
+       recovery ended before the tick, that no window command came between
+       the alerts and that ACTs resumed.
    * - ``critical_refab_as_recovery_ends_postpone_1``,
        ``critical_refab_as_recovery_ends_postpone_2``
      - as above, but the first alert comes 110 cycles before the tick, so
        the ranks turn critical during the tRFM of its RFMs, and the second
-       alert comes in the cycle that tRFM ends at the device
+       alert comes in the cycle that tRFM ends at the device, before ACTs
+       resume
      - as above, with the ranks critical in the device model from the tick
-       on and no RFMab running at the second alert
+       on and no RFMab running at the second alert, and a REFab to each rank
+       after the first recovery's RFMs and before its own first RFM
 
-All four cases fail on the current design and are listed as known
-failures. In each of them the second alert's RFMab go to rank 0 at +104 tCK
-and to rank 1 at +136 tCK with no REFab ahead of them, and ACTs resume
-(at +1808 and +2280 tCK) with both ranks still critical. The first-RFM
-window and the ACT block were met for every alert. A case simulates 6,600
-to 9,800 cycles, including a re-entry where the first windows leave no
-room.
+Before the refresh manager took the critical REFabs of a timing-safe
+recovery itself, all four cases failed. The second alert's RFMab went to
+rank 0 at +104 tCK and to rank 1 at +136 tCK with no REFab ahead of them,
+and ACTs resumed with both ranks still critical, because the REFab waited
+for the next REF window. All four pass on the current design. A case
+simulates 6,600 to 9,800 cycles, including a re-entry where the first
+windows leave no room.
 
 The device model also has cases of its own for the running-RFMab rule
 (``dv/tests/models/test_ddr5_model.py``): an alert from rank 1 during a

@@ -1,4 +1,4 @@
-"""Timing-safe mode: an alert right after a recovery while both ranks are critical."""
+"""Timing-safe mode: an alert right after a recovery, or right after its release, while both ranks are critical."""
 
 import random
 
@@ -233,7 +233,7 @@ async def release_of(bench, alert):
     raise AssertionError(f"the alert at cycle {alert.cycle} was not released")
 
 
-async def critical_refab_before_first_rfm(dut, postpone, timing):
+async def critical_rank_second_alert(dut, postpone, timing):
     name = f"{timing['name']}-postpone{postpone}"
     bench = CriticalBench(dut, name, timing)
     env = bench.env
@@ -281,18 +281,23 @@ async def critical_refab_before_first_rfm(dut, postpone, timing):
         await request.wait()
     await ClockCycles(dut.clk, 200)
 
-    # A REFab to every rank between the first recovery's RFMs and the second one's
+    # A critical rank takes a REFab before its first RFM when the alert comes
+    # before ACTs resume. An alert after the release is a fresh one, so the
+    # rank's REFab then follows its first RFM and still goes before ACTs resume.
     faults = recovery_faults(log, first, "first alert") + recovery_faults(log, second, "second alert")
     resumed = log.find("ACT", first=second.gate_cycle + 1)
     for rank in second.ranks:
         rfm = second.first_rfm[rank]
         refabs = log.find("REFab", rank, first.last_rfm.cycle + 1)
-        if rfm is None or any(command.time < rfm for command in refabs):
-            continue
-        later = [f"{command.time - 8 * second.cycle:+d} tCK" for command in refabs
-                 if not resumed or command.cycle < resumed[0].cycle]
-        faults.append(f"second alert: no REFab to critical rank {rank} before its first RFM "
-                      f"(before ACTs resumed: {', '.join(later) or 'none'})")
+        before_rfm = [command for command in refabs if rfm is not None and command.time < rfm]
+        before_acts = [command for command in refabs if not resumed or command.cycle < resumed[0].cycle]
+        listed = ", ".join(f"{command.time - 8 * second.cycle:+d} tCK" for command in before_acts) or "none"
+        if timing is AS_RECOVERY_ENDS and not before_rfm:
+            faults.append(f"second alert: no REFab to critical rank {rank} before its first RFM "
+                          f"(before ACTs resumed: {listed})")
+        if timing is AFTER_RELEASE and (before_rfm or not before_acts):
+            faults.append(f"second alert, a fresh one: critical rank {rank} must take its first RFM and then "
+                          f"a REFab before ACTs resume (REFabs before ACTs resumed: {listed})")
     windows = (log.find("RFMab", first=first.cycle - LEAD, last=second.cycle - 1)
                + log.find("REFab", first=first.cycle - LEAD, last=first.last_rfm.cycle))
     dut._log.info("%s: POSTPONE %d, tick at %d, debts %s before the second alert, which came %d cycles after "
@@ -307,23 +312,23 @@ async def critical_refab_before_first_rfm(dut, postpone, timing):
 
 @cocotb.test()
 @only_on("large")
-async def critical_refab_before_first_rfm_postpone_1(dut):
-    await critical_refab_before_first_rfm(dut, 1, AFTER_RELEASE)
+async def critical_rank_alert_after_release_postpone_1(dut):
+    await critical_rank_second_alert(dut, 1, AFTER_RELEASE)
 
 
 @cocotb.test()
 @only_on("large")
-async def critical_refab_before_first_rfm_postpone_2(dut):
-    await critical_refab_before_first_rfm(dut, 2, AFTER_RELEASE)
+async def critical_rank_alert_after_release_postpone_2(dut):
+    await critical_rank_second_alert(dut, 2, AFTER_RELEASE)
 
 
 @cocotb.test()
 @only_on("large")
 async def critical_refab_as_recovery_ends_postpone_1(dut):
-    await critical_refab_before_first_rfm(dut, 1, AS_RECOVERY_ENDS)
+    await critical_rank_second_alert(dut, 1, AS_RECOVERY_ENDS)
 
 
 @cocotb.test()
 @only_on("large")
 async def critical_refab_as_recovery_ends_postpone_2(dut):
-    await critical_refab_before_first_rfm(dut, 2, AS_RECOVERY_ENDS)
+    await critical_rank_second_alert(dut, 2, AS_RECOVERY_ENDS)
