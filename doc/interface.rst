@@ -1250,6 +1250,13 @@ table.
 The timing-safe registers (0x0240 to 0x0258 and the slot table at 0x1400)
 are listed under timing-safe mode.
 
+The QoS fields (the per-port block below, ``CTRL.LAT_EN``, ``CTRL.LAT_PORT``
+and ``SCHED_CFG.LAT_RESERVE``) may be written under traffic. A write is in
+force in admission from the second ``clk`` cycle after the register file
+takes it, which is before its APB access completes. What it does to a
+deficit, a bucket level, a port above its cap and queued latency-class
+entries is given under Writes under traffic in Admission and scheduling.
+
 .. list-table:: Per-port QoS, port ``n`` at ``0x0400 + 0x20 * n``
    :header-rows: 1
 

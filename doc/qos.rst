@@ -97,8 +97,7 @@ The grant reaches the requester's ``ready`` in the cycle it is made, so the
 arbiter takes everything except the valid bits and the timing-safe turn from
 registers. It works from its own copies of ``CTRL.LAT_EN``, ``CTRL.LAT_PORT``,
 ``LAT_RESERVE``, ``QOS_QUANTUM``, ``QOS_QCAP`` and ``SCRUB_INTERVAL``, which reset
-to the registers' reset values, and a change of these
-reaches admission one cycle after it reaches the arbiter. The queue's free
+to the registers' reset values (Writes under traffic below). The queue's free
 counts are rebuilt in the arbiter from the previous cycle's ``rq_free`` and
 ``wq_free``, insert and reported release. This relies on the counts being
 registered and counting every insert and every reported release before the
@@ -180,8 +179,9 @@ port) is eligible to the cycle in which it is granted, while it stays
 eligible. By the reserve rule above, a request whose port holds no entry of
 that queue stays eligible as long as it has byte tokens and is within its
 cap, so for the oldest request of a port the bound covers its whole wait for
-admission. It assumes every quantum is at least 64 bytes and that the
-configuration does not change during the wait.
+admission. It assumes every quantum is at least 64 bytes. A wait that spans
+a write of the configuration is counted from the write (Writes under
+traffic).
 
 While port *n* is eligible, some port is granted in every cycle. Every other
 port gets at most one turn before port *n*, the one under way included, and
@@ -245,9 +245,102 @@ large build, 6, 10 and 132 in the small build.
 
 The admission checker counts, per port and direction, the cycles that an
 eligible request waits and the latency-class and overdue scrub grants among
-them. It asserts the cycles without either against ``E_n``, the bucket
+them, and starts the counts again in the cycle a write is in force. It asserts the cycles without either against ``E_n``, the bucket
 inequality for the latency port, the spacing of the overdue scrubs and the
 closed form ``W_n``, each as a one-expression property for the formal proof,
 and ``W_n`` again as a concurrent property. It also asserts, with ``LAT_EN``
-clear, that a request whose port holds no entry of its queue and has tokens
-and cap room is eligible.
+clear and the reserve in place, that a request whose port holds no entry of
+its queue and has tokens and cap room is eligible.
+
+Writes under traffic
+~~~~~~~~~~~~~~~~~~~~
+
+Software may write every QoS field while traffic runs: ``QOS_QUANTUM``,
+``QOS_BYTE_RATE``, ``QOS_BYTE_BURST``, ``QOS_ACT_RATE``, ``QOS_ACT_BURST``,
+``QOS_QCAP``, ``CTRL.LAT_EN``, ``CTRL.LAT_PORT``, ``LAT_RESERVE`` and
+``SCRUB_INTERVAL``. A write never drops, repeats or withdraws a request. A
+request granted in some cycle is admitted once, with the class and the
+values in force in that cycle, and every other request stays at its port
+until a later grant.
+
+If the register file takes a write in ``clk`` cycle *w*, admission works
+with the new value from cycle *w* + 2 on. The byte bucket fills at a new
+rate and is capped at a new burst from its update at the end of cycle
+*w* + 1, the ACT governor loads a new ``QOS_ACT_RATE`` into the rate in
+force at that edge, and the arbiters load their copies of the other fields
+at the same edge. The APB bridge raises ``PREADY`` only after the register
+file's acknowledge has passed two ``pclk`` synchronizer stages, so a write
+is in force before its APB access completes. The cycle of the write, from
+which the rules below count, is therefore at the latest the first ``clk``
+cycle after the access completes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - field written
+     - state in flight at cycle *w* + 2
+   * - ``QOS_QUANTUM``
+     - The port's deficit is cut to less than the new quantum, or to less
+       than one line (64 bytes) if the new quantum is smaller. A raised
+       quantum adds to the deficit from the port's next turn.
+   * - ``QOS_BYTE_RATE``, ``QOS_BYTE_BURST``
+     - A level above the new burst is cut to the burst. A raised burst adds
+       no tokens, and a level below zero is paid back at the new rate.
+   * - ``QOS_ACT_RATE``, ``QOS_ACT_BURST``
+     - As for the byte bucket. ACTs already past the scheduler's pick (at
+       most three per subchannel) are still debited, so the level can go
+       below zero after a lowered burst. In a window of *T* cycles that starts
+       with the write the port gets at most ``max(ACT_BURST, 3 S) + rate * T``
+       ACTs.
+   * - ``QOS_QCAP``
+     - A port that holds more entries of a queue than its new cap keeps
+       them. They are scheduled and released as usual, and the port is
+       admitted into that queue again once it holds fewer entries than the
+       cap. A cap of zero keeps the port out of the queue until it is raised.
+   * - ``LAT_RESERVE``
+     - Applies to the next grant. Entries already queued stay.
+   * - ``CTRL.LAT_EN``, ``CTRL.LAT_PORT``
+     - The new latency-class port has strict priority, and a port that lost
+       the class takes its turns in the round-robin again. Queued entries keep
+       the class they were admitted with (see below).
+   * - ``SCRUB_INTERVAL``
+     - A waiting scrub that has waited the new interval, or half of it, is
+       overdue, or past its halfway mark, from cycle *w* + 2. An overdue scrub
+       stays overdue. When lines are offered is given under Patrol scrub.
+
+For example, port 3 at quantum 512 is current with 448 bytes of deficit,
+seven more lines of its turn. Software writes 128 to its ``QOS_QUANTUM``.
+From cycle *w* + 2 the port has 127 bytes, takes one more line and passes
+the turn on with 63 bytes, which it keeps for its next turn.
+
+A latency-class read keeps its class in the queue until it issues, whatever
+``LAT_EN`` and ``LAT_PORT`` do after its admission. It goes ahead of every
+other entry in the pick, and its line's predecessors are promoted as before.
+Its bank reservation, and the hold of an ordinary refresh on a bank whose
+open row it hits, apply only while ``LAT_EN`` is set, so clearing ``LAT_EN``
+ends them in cycle *w* + 2. The condition on the ACT token of a read that
+misses (Admission and scheduling) is on the read's own port, so moving
+``LAT_PORT`` leaves the reservations of reads already queued as they were.
+Without that rule, a queued read of the former latency-class port would hold
+its bank reserved on the new port's token while its own port waits for one.
+
+The latency-class port may hold entries of a queue that the reserve of one
+entry per port keeps free for the others. After ``LAT_EN`` clears, a port
+that holds none of a queue can therefore find it full and waits for a free
+entry like any port. A port that holds entries of a queue is admitted into
+it only while that leaves an entry for every other port that holds none, so
+the reserve comes back as entries leave. It is in place again at the latest
+when every entry that was in the queue at cycle *w* + 2 has left. Every
+entry that leaves brings the free count one closer to the number of ports
+that hold none, except the last entry of each port, and every queue has at
+least ``2 P - 1`` entries. Each of those entries leaves within the issue
+bound.
+
+The starvation bound holds with the new values for a wait counted from
+cycle *w* + 2, also for a request that was already waiting then. For
+example, in the large build with every quantum at 256 and ``LAT_EN`` clear,
+a request of port 5 that has waited 20 cycles when port 2's quantum drops
+to 64 is granted within ``W_5`` of the new values (27 cycles with the
+scrubber off, ``E_5`` = 26) counted from cycle *w* + 2. A quantum of zero,
+a byte burst below 64 bytes or a cap of zero stops the port's admission for
+as long as it is in force, but no write stops another port.
