@@ -63,26 +63,34 @@ module vt_qos_arb
   localparam logic [DEFICIT_W-1:0] LINE_COST = DEFICIT_W'(LINE_BYTES);
 
   // Configuration copies
-  logic                                 lat_en;
-  logic [ NUM_PORTS-1:0]                is_lat;
-  logic [ RESERVE_W-1:0]                lat_reserve;
-  logic [ NUM_PORTS-1:0][QUANTUM_W-1:0] quantum;
-  logic [ NUM_PORTS-1:0][ RQ_CAP_W-1:0] rq_cap;
-  logic [ NUM_PORTS-1:0][ WQ_CAP_W-1:0] wq_cap;
-  logic [LONG_CYC_W-1:0]                scrub_limit;
+  logic                                lat_en;
+  logic [NUM_PORTS-1:0]                is_lat;
+  logic [RESERVE_W-1:0]                lat_reserve;
+  logic [NUM_PORTS-1:0][QUANTUM_W-1:0] quantum;
+  logic [NUM_PORTS-1:0][ RQ_CAP_W-1:0] rq_cap;
+  logic [NUM_PORTS-1:0][ WQ_CAP_W-1:0] wq_cap;
 
-  // Register reset values (CTRL.LAT_EN clear, SCHED_CFG 0x410, QOS_QUANTUM 256, whole queues,
-  // SCRUB_INTERVAL 4096)
+  // Register reset values (CTRL.LAT_EN clear, SCHED_CFG 0x410, QOS_QUANTUM 256, whole queues)
   localparam logic [RESERVE_W-1:0] RESERVE_RESET = RESERVE_W'(4);
   localparam logic [QUANTUM_W-1:0] QUANTUM_RESET = QUANTUM_W'(256);
-  localparam logic [LONG_CYC_W-1:0] SCRUB_LIMIT_RESET = LONG_CYC_W'(4096 - 1);
+
+  // The scrub limit and the deficit caps are taken from cfg itself, so that a write leaves
+  // neither the overdue timer nor a deficit past its new limit in the cycle the copies load
+  logic [LONG_CYC_W-1:0] scrub_limit_next;
+  logic [NUM_PORTS-1:0][DEFICIT_W-1:0] deficit_cap;
+
+  assign scrub_limit_next = cfg.scrub_interval_cyc == '0 ? '0 : cfg.scrub_interval_cyc - 1'b1;
+
+  for (genvar n = 0; n < NUM_PORTS; n++) begin : g_cap
+    assign deficit_cap[n] = cfg.port[n].quantum > QUANTUM_W'(LINE_BYTES) ?
+        DEFICIT_W'(cfg.port[n].quantum) - 1'b1 : LINE_COST - 1'b1;
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       lat_en      <= 1'b0;
       lat_reserve <= RESERVE_RESET;
       is_lat      <= '0;
-      scrub_limit <= SCRUB_LIMIT_RESET;
       for (int n = 0; n < NUM_PORTS; n++) begin
         quantum[n] <= QUANTUM_RESET;
         rq_cap[n]  <= RQ_CAP_W'(RQ_DEPTH);
@@ -91,7 +99,6 @@ module vt_qos_arb
     end else begin
       lat_en      <= cfg.lat_en;
       lat_reserve <= cfg.lat_reserve;
-      scrub_limit <= cfg.scrub_interval_cyc == '0 ? '0 : cfg.scrub_interval_cyc - 1'b1;
       for (int n = 0; n < NUM_PORTS; n++) begin
         is_lat[n]  <= cfg.lat_en && cfg.lat_port == PORT_W'(n);
         quantum[n] <= cfg.port[n].quantum;
@@ -128,21 +135,27 @@ module vt_qos_arb
     end
   end
 
-  // Overdue scrub, flagged at the end of its SCRUB_INTERVAL-th cycle of waiting
+  // Overdue scrub, flagged at the end of its SCRUB_INTERVAL-th cycle of waiting. The age
+  // stops one past the limit. Both compare with the limit being loaded, so a lowered
+  // interval makes a long wait overdue at once, and an overdue scrub stays overdue.
   logic [LONG_CYC_W-1:0] scrub_age;
   logic scrub_waits;
   logic scrub_overdue;
   logic scrub_halfway;
+  logic scrub_due;
 
   assign scrub_waits = scrub_valid && !scrub_ready;
+  assign scrub_due   = scrub_age >= scrub_limit_next;
 
   always_ff @(posedge clk) begin
     if (!rst_n || !scrub_waits) begin
       scrub_age     <= '0;
       scrub_overdue <= 1'b0;
-    end else if (!scrub_overdue) begin
-      scrub_age     <= scrub_age + 1'b1;
-      scrub_overdue <= scrub_age >= scrub_limit;
+    end else if (scrub_overdue || scrub_due) begin
+      scrub_age     <= scrub_limit_next + 1'b1;
+      scrub_overdue <= 1'b1;
+    end else begin
+      scrub_age <= scrub_age + 1'b1;
     end
   end
 
@@ -151,7 +164,7 @@ module vt_qos_arb
     if (!rst_n || !scrub_waits) begin
       scrub_halfway <= 1'b0;
     end else if (!scrub_halfway) begin
-      scrub_halfway <= scrub_age >= (scrub_limit >> 1);
+      scrub_halfway <= scrub_age >= (scrub_limit_next >> 1);
     end
   end
 
@@ -295,9 +308,25 @@ module vt_qos_arb
   logic [PORT_IDX_W-1:0] next_index;
   logic current_continues;
 
+  // Candidate deficits, each cut to the cap of the quantum being loaded, so that the late
+  // selects below only choose among them
+  logic [NUM_PORTS-1:0][DEFICIT_W-1:0] kept;
+  logic [NUM_PORTS-1:0][DEFICIT_W-1:0] spent;
+  logic [NUM_PORTS-1:0][DEFICIT_W-1:0] started;
+
+  function automatic logic [DEFICIT_W-1:0] capped(logic [DEFICIT_W-1:0] value,
+                                                  logic [DEFICIT_W-1:0] cap);
+    return value > cap ? cap : value;
+  endfunction
+
   for (genvar n = 0; n < NUM_PORTS; n++) begin : g_refill
     assign refilled[n] = deficit[n] + DEFICIT_W'(quantum[n]);
     assign refilled_ok[n] = refilled[n] >= LINE_COST;
+    assign kept[n] = capped(deficit[n], deficit_cap[n]);
+    assign spent[n] = capped(deficit[n] - LINE_COST, deficit_cap[n]);
+    assign started[n] = capped(
+        refilled_ok[n] ? refilled[n] - LINE_COST : refilled[n], deficit_cap[n]
+    );
   end
 
   assign current_ok = deficit[current] >= LINE_COST;
@@ -335,14 +364,16 @@ module vt_qos_arb
     if (!rst_n) begin
       current <= '0;
       deficit <= '0;
-    end else if (!lat_grant && !safe_mode && !scrub_first) begin
-      if (current_continues) begin
-        deficit[current] <= deficit[current] - LINE_COST;
-      end else if (next_found) begin
-        current <= next_index;
-        if (!drr_eligible[current]) deficit[current] <= '0;
-        deficit[next_index] <= refilled_ok[next_index] ?
-            refilled[next_index] - LINE_COST : refilled[next_index];
+    end else begin
+      deficit <= kept;
+      if (!lat_grant && !safe_mode && !scrub_first) begin
+        if (current_continues) begin
+          deficit[current] <= spent[current];
+        end else if (next_found) begin
+          current <= next_index;
+          if (!drr_eligible[current]) deficit[current] <= '0;
+          deficit[next_index] <= started[next_index];
+        end
       end
     end
   end

@@ -37,10 +37,10 @@ module vt_qos_chk
     input logic                                    scrub_overdue,
     input logic                                    scrub_halfway,
     input logic                                    scrub_first,
-    input logic    [LONG_CYC_W-1:0]                scrub_limit,
     input logic    [LONG_CYC_W-1:0]                scrub_age,
     input logic    [PORT_IDX_W-1:0]                current,
     input logic    [ NUM_PORTS-1:0][DEFICIT_W-1:0] deficit,
+    input logic    [ NUM_PORTS-1:0][         15:0] quantum,
     input logic    [ NUM_PORTS-1:0]                last_was_read,
     input logic    [ NUM_PORTS-1:0][   RQ_IDX_W:0] rq_count,
     input logic    [ NUM_PORTS-1:0][   WQ_IDX_W:0] wq_count,
@@ -67,6 +67,41 @@ module vt_qos_chk
   localparam int unsigned TURN_W = 16;
   localparam int unsigned LINE_FP = LINE_BYTES << 8;
   localparam int unsigned OVERDRAFT = (NUM_SUBCH - 1) * LINE_FP;
+
+  // Configuration in force. The arbiter loads its copies one cycle after cfg moves, and
+  // the byte buckets fill with cfg in the same cycle, so a level in cycle t was made with
+  // the values of cycle t - 1. A write that changes a value the bound depends on starts
+  // every wait count again, so waits are counted from the cycle the write is in force.
+  logic [NUM_PORTS-1:0][15:0] byte_rate_q;
+  logic [NUM_PORTS-1:0][15:0] byte_burst_q;
+  logic lat_en_q;
+  logic [PORT_W-1:0] lat_port_q;
+  logic [LONG_CYC_W-1:0] scrub_interval_q;
+  logic [NUM_PORTS-1:0][15:0] quantum_q;
+  logic ran_q;
+  logic restart;
+
+  // The copies hold the register reset values in the first cycle out of reset
+  always_ff @(posedge clk) begin
+    ran_q <= rst_n;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      byte_rate_q[p]  <= cfg.port[p].byte_rate;
+      byte_burst_q[p] <= cfg.port[p].byte_burst;
+      quantum_q[p]    <= cfg.port[p].quantum;
+    end
+    lat_en_q         <= cfg.lat_en;
+    lat_port_q       <= cfg.lat_port;
+    scrub_interval_q <= cfg.scrub_interval_cyc;
+  end
+
+  always_comb begin
+    restart = !ran_q || cfg.lat_en != lat_en_q || cfg.lat_port != lat_port_q ||
+        cfg.scrub_interval_cyc != scrub_interval_q;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      restart |= cfg.port[p].byte_rate != byte_rate_q[p] ||
+          cfg.port[p].byte_burst != byte_burst_q[p] || cfg.port[p].quantum != quantum_q[p];
+    end
+  end
 
   // The arbiter's own free counts follow the queue's
   f_rq_free_copy :
@@ -126,14 +161,38 @@ module vt_qos_chk
     end
   end
 
+  // The latency-class port may take the reserve, so after LAT_EN clears the reserve is
+  // owed until the releases bring it back. From then on it is kept.
+  logic rq_reserve_ok;
+  logic wq_reserve_ok;
+  logic rq_kept;
+  logic wq_kept;
+  logic rq_kept_q;
+  logic wq_kept_q;
+
+  assign rq_reserve_ok = rq_empty + rq_insert <= TALLY_W'(rq_free);
+  assign wq_reserve_ok = wq_empty + wq_insert <= TALLY_W'(wq_free);
+  assign rq_kept = !lat_en && (rq_kept_q || rq_reserve_ok);
+  assign wq_kept = !lat_en && (wq_kept_q || wq_reserve_ok);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rq_kept_q <= 1'b1;
+      wq_kept_q <= 1'b1;
+    end else begin
+      rq_kept_q <= rq_kept;
+      wq_kept_q <= wq_kept;
+    end
+  end
+
   f_rq_fill :
   assert property (@(posedge clk) !rst_n || rq_held + TALLY_W'(rq_free) <= TALLY_W'(RQ_DEPTH) + rq_insert);
   f_wq_fill :
   assert property (@(posedge clk) !rst_n || wq_held + TALLY_W'(wq_free) <= TALLY_W'(WQ_DEPTH) + wq_insert);
   f_rq_reserve :
-  assert property (@(posedge clk) !rst_n || lat_en || rq_empty + rq_insert <= TALLY_W'(rq_free));
+  assert property (@(posedge clk) !rst_n || lat_en || !rq_kept_q || rq_reserve_ok);
   f_wq_reserve :
-  assert property (@(posedge clk) !rst_n || lat_en || wq_empty + wq_insert <= TALLY_W'(wq_free));
+  assert property (@(posedge clk) !rst_n || lat_en || !wq_kept_q || wq_reserve_ok);
   f_rq_share :
   assert property (@(posedge clk) !rst_n || !safe_on || rq_unused_share + rq_insert <= TALLY_W'(rq_free));
   f_wq_share :
@@ -148,17 +207,27 @@ module vt_qos_chk
 
   // Overdue scrub: set after SCRUB_INTERVAL cycles of waiting, and then admitted in the
   // first cycle with room, whatever the ports ask
-  logic [LONG_CYC_W:0] scrub_waited;
-  logic [LONG_CYC_W:0] scrub_interval;
+  logic [  LONG_CYC_W:0] scrub_waited;
+  logic [  LONG_CYC_W:0] scrub_interval;
+  logic [  LONG_CYC_W:0] scrub_interval_next;
+  logic [LONG_CYC_W-1:0] scrub_limit;
 
-  assign scrub_interval = cfg.scrub_interval_cyc == '0 ? (LONG_CYC_W + 1)'(1) :
+  // Interval in force and the one being loaded, at least one cycle
+  assign scrub_interval = scrub_interval_q == '0 ? (LONG_CYC_W + 1)'(1) :
+      (LONG_CYC_W + 1)'(scrub_interval_q);
+  assign scrub_limit = LONG_CYC_W'(scrub_interval - 1'b1);
+  assign scrub_interval_next = cfg.scrub_interval_cyc == '0 ? (LONG_CYC_W + 1)'(1) :
       (LONG_CYC_W + 1)'(cfg.scrub_interval_cyc);
 
-  // Counted up to one past the limit, which is all the check needs
+  // Counted up to one past the limit, which is all the check needs. A new interval moves
+  // that point, and a scrub that was already overdue stays there.
   always_ff @(posedge clk) begin
     if (!rst_n || !scrub_valid || scrub_pick) begin
       scrub_waited <= '0;
-    end else if (scrub_waited <= (LONG_CYC_W + 1)'(scrub_limit)) begin
+    end else if (scrub_waited > (LONG_CYC_W + 1)'(scrub_limit) ||
+                 scrub_waited + 1'b1 >= scrub_interval_next) begin
+      scrub_waited <= scrub_interval_next;
+    end else begin
       scrub_waited <= scrub_waited + 1'b1;
     end
   end
@@ -179,7 +248,7 @@ module vt_qos_chk
 `ifndef FORMAL
   a_scrub_overdue :
   assert property (@(posedge clk) disable iff (!rst_n)
-      scrub_valid && !scrub_pick && !safe_mode && scrub_waited + 1'b1 >= scrub_interval
+      scrub_valid && !scrub_pick && !safe_mode && scrub_waited + 1'b1 >= scrub_interval_next
       |=> !scrub_valid || scrub_overdue)
   else $error("scrub waited %0d cycles and is not overdue", scrub_waited + 1'b1);
   a_scrub_first :
@@ -191,7 +260,7 @@ module vt_qos_chk
   logic [NUM_PORTS-1:0][TURN_W-1:0] turn;
 
   for (genvar n = 0; n < NUM_PORTS; n++) begin : g_turn
-    assign turn[n] = TURN_W'(({1'b0, cfg.port[n].quantum} + 17'(LINE_BYTES - 1)) >> 6);
+    assign turn[n] = TURN_W'(({1'b0, quantum[n]} + 17'(LINE_BYTES - 1)) >> 6);
   end
 
   // Place of a port in the turn order that starts at the current port
@@ -204,7 +273,7 @@ module vt_qos_chk
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_deficit
     f_deficit :
     assert property (@(posedge clk) !rst_n || deficit[p] < DEFICIT_W'(LINE_BYTES) ||
-                     PORT_IDX_W'(p) == current && deficit[p] < DEFICIT_W'(cfg.port[p].quantum));
+                     PORT_IDX_W'(p) == current && deficit[p] < DEFICIT_W'(quantum[p]));
   end
 
   // Latency-class bucket: rate and burst with the overdraft of the other subchannels, 8.8
@@ -216,8 +285,8 @@ module vt_qos_chk
     lat_budget = '0;
     for (int m = 0; m < NUM_PORTS; m++) begin
       if (is_lat[m]) begin
-        lat_rate   = PRODUCT_W'(cfg.port[m].byte_rate);
-        lat_budget = (PRODUCT_W'(cfg.port[m].byte_burst) << 8) + PRODUCT_W'(OVERDRAFT);
+        lat_rate   = PRODUCT_W'(byte_rate_q[m]);
+        lat_budget = (PRODUCT_W'(byte_burst_q[m]) << 8) + PRODUCT_W'(OVERDRAFT);
       end
     end
   end
@@ -264,12 +333,12 @@ module vt_qos_chk
       if (own_turn) begin
         if (deficit[n] < DEFICIT_W'(LINE_BYTES)) begin
           before_turn = drr_bound;
-          after_other = deficit[n] + DEFICIT_W'(cfg.port[n].quantum) >= DEFICIT_W'(2 * LINE_BYTES);
+          after_other = deficit[n] + DEFICIT_W'(quantum[n]) >= DEFICIT_W'(2 * LINE_BYTES);
         end else begin
           after_other = deficit[n] >= DEFICIT_W'(2 * LINE_BYTES);
         end
       end else begin
-        after_other = deficit[n] + DEFICIT_W'(cfg.port[n].quantum) >= DEFICIT_W'(2 * LINE_BYTES);
+        after_other = deficit[n] + DEFICIT_W'(quantum[n]) >= DEFICIT_W'(2 * LINE_BYTES);
         if (!is_lat[current]) before_turn = TURN_W'(deficit[current] >> 6);
         for (int m = 0; m < NUM_PORTS; m++) begin
           if (!is_lat[m] && place(m) > 0 && place(m) < place(n)) before_turn += turn[m];
@@ -281,7 +350,7 @@ module vt_qos_chk
     // direction of the same port may go once in the port's turn. Both fit in
     // one turn only from a quantum of 128 bytes, below that a whole round of
     // the other ports can come twice.
-    assign cycle_bound = (cfg.port[n].quantum >= 16'd128) ? drr_bound + 1'b1 : 2 * drr_bound + 1'b1;
+    assign cycle_bound = (quantum[n] >= 16'd128) ? drr_bound + 1'b1 : 2 * drr_bound + 1'b1;
 
     // Closed form W_n <= wait_num / wait_den, kept as a product so that no divider is needed
     assign wait_num = (interval + 1'b1) *
@@ -291,11 +360,10 @@ module vt_qos_chk
     // Grants to other ports since this port's request became eligible. The
     // bounds hold for the round-robin only, not for the fixed admission cycles
     // of timing-safe mode.
-    assign waiting = eligible[n] && !is_lat[n] && cfg.port[n].quantum >= 16'(LINE_BYTES) &&
-        !safe_mode;
+    assign waiting = eligible[n] && !is_lat[n] && quantum[n] >= 16'(LINE_BYTES) && !safe_mode;
 
     always_ff @(posedge clk) begin
-      if (!rst_n || !waiting || grant[n]) begin
+      if (!rst_n || !waiting || grant[n] || restart) begin
         other_count <= '0;
       end else if (other_count != '1) begin
         other_count <= other_count + COUNT_W'(|grant && !lat_grant);
@@ -319,11 +387,11 @@ module vt_qos_chk
       logic [COUNT_W-1:0] wait_scrub;
 
       assign dir_waiting = (d == 0 ? rd_eligible[n] : wr_eligible[n]) && !is_lat[n] &&
-          cfg.port[n].quantum >= 16'(LINE_BYTES) && !safe_mode;
+          quantum[n] >= 16'(LINE_BYTES) && !safe_mode;
       assign dir_granted = d == 0 ? rq_grant[n] : wq_grant[n];
 
       always_ff @(posedge clk) begin
-        if (!rst_n || !dir_waiting || dir_granted) begin
+        if (!rst_n || !dir_waiting || dir_granted || restart) begin
           wait_cycles <= '0;
           wait_lat    <= '0;
           wait_scrub  <= '0;
@@ -383,13 +451,13 @@ module vt_qos_chk
 `endif
     end
 
-    // With the latency class off, a port holding no entry of a queue always has
-    // room in it, so the wait above starts with the request
+    // With the latency class off and the reserve in place, a port holding no entry of a
+    // queue always has room in it, so the wait above starts with the request
     f_room_rd :
-    assert property (@(posedge clk) !rst_n || lat_en || safe_mode ||
+    assert property (@(posedge clk) !rst_n || !rq_kept || safe_mode ||
                      !(rd_valid[n] && rq_room[n] && byte_ok[n] && !rq_holds[n]) || rd_eligible[n]);
     f_room_wr :
-    assert property (@(posedge clk) !rst_n || lat_en || safe_mode ||
+    assert property (@(posedge clk) !rst_n || !wq_kept || safe_mode ||
                      !(wr_valid[n] && wq_room[n] && byte_ok[n] && !wq_holds[n]) || wr_eligible[n]);
 
     // From half the scrub's interval on, a holder of the write queue leaves its room
@@ -431,10 +499,10 @@ bind vt_qos_arb vt_qos_chk #(
     .scrub_overdue(scrub_overdue),
     .scrub_halfway(scrub_halfway),
     .scrub_first  (scrub_first),
-    .scrub_limit  (scrub_limit),
     .scrub_age    (scrub_age),
     .current      (current),
     .deficit      (deficit),
+    .quantum      (quantum),
     .last_was_read(last_was_read),
     .rq_count     (rq_count),
     .wq_count     (wq_count),

@@ -1,26 +1,30 @@
-// Formal harness for the admission arbiter of vt_qos, shrunk, with vt_qos_chk bound in it
+// Formal harness for the admission arbiter of vt_qos, shrunk, with vt_qos_chk bound in it.
+// Every configuration field that admission reads is a free input in every cycle.
 module vt_qos_formal
   import vt_pkg::*;
 #(
     parameter  int unsigned NUM_PORTS      = 2,
     parameter  int unsigned RQ_DEPTH       = 8,
     parameter  int unsigned WQ_DEPTH       = 8,
-    // Latency-class port, or -1 with the latency class off
-    parameter  int          LAT_PORT       = -1,
+    // With LAT_WRITES clear, CTRL.LAT_EN stays clear
+    parameter  bit          LAT_WRITES     = 1'b1,
+    // SCRUB_INTERVAL, or 0 for a free choice of 1 or 2 in every cycle
     parameter  int unsigned SCRUB_INTERVAL = 2,
-    // Latency-class byte bucket: 16 bytes per cycle (8.8) and a burst of two lines
-    parameter  int unsigned LAT_RATE       = 'h1000,
-    parameter  int unsigned LAT_BURST      = 128,
-    localparam int unsigned LAT_BURST_W    = 8,
+    localparam int unsigned BURST_W        = 8,
     localparam int unsigned PORT_IDX_W     = NUM_PORTS > 1 ? $clog2(NUM_PORTS) : 1
 ) (
-    input logic                             clk,
-    input logic                             rst_n,
-    input logic [NUM_PORTS-1:0]             short_quantum,
-    input logic [NUM_PORTS-1:0][RQ_IDX_W:0] rq_cap,
-    input logic [NUM_PORTS-1:0][WQ_IDX_W:0] wq_cap,
-    input logic [          3:0]             lat_reserve,
-    input logic [NUM_PORTS-1:0]             byte_ok_in,
+    input logic                              clk,
+    input logic                              rst_n,
+    input logic [ NUM_PORTS-1:0]             short_quantum,
+    input logic [ NUM_PORTS-1:0][RQ_IDX_W:0] rq_cap,
+    input logic [ NUM_PORTS-1:0][WQ_IDX_W:0] wq_cap,
+    input logic [           3:0]             lat_reserve,
+    input logic                              lat_en,
+    input logic [PORT_IDX_W-1:0]             lat_port,
+    input logic [ NUM_PORTS-1:0]             slow_rate,
+    input logic [ NUM_PORTS-1:0]             short_burst,
+    input logic                              short_interval,
+    input logic [ NUM_PORTS-1:0]             byte_ok_in,
 
     input logic           [ NUM_PORTS-1:0]                 rd_valid,
     input vt_req_t        [ NUM_PORTS-1:0]                 rd_req,
@@ -93,96 +97,95 @@ module vt_qos_formal
       .grant      (grant)
   );
 
-  // Byte tokens. Only the latency-class port's bucket enters the bound, so the
-  // other ports' ok is free.
-  if (LAT_PORT >= 0) begin : g_lat_bucket
-    logic lat_ok;
+  // Byte buckets of every port, each of which may be the latency-class port's. The
+  // free ok on top stands for anything else that holds a port back.
+  localparam logic signed [32:0] LINE_FP = 33'(LINE_BYTES) <<< 8;
+
+  logic [NUM_PORTS-1:0] bucket_ok;
+
+  assign byte_ok = bucket_ok & byte_ok_in;
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_bucket
     // verilator lint_off UNUSEDSIGNAL
-    logic lat_units;
+    logic whole_lines;
     // verilator lint_on UNUSEDSIGNAL
+    logic [15:0] rate_q;
+    logic [15:0] burst_q;
 
     vt_qos_bucket #(
         .RATE_W    (16),
         .FRAC_W    (8),
-        .BURST_W   (LAT_BURST_W),
+        .BURST_W   (BURST_W),
         .UNIT      (LINE_BYTES),
         .MAX_DEBITS(1),
         .UNITS_W   (1)
     ) u_bucket (
         .clk   (clk),
         .rst_n (rst_n),
-        .rate  (16'(LAT_RATE)),
-        .burst (LAT_BURST_W'(LAT_BURST)),
-        .debits(grant[LAT_PORT]),
-        .ok    (lat_ok),
-        .units (lat_units)
+        .rate  (cfg.port[p].byte_rate),
+        .burst (BURST_W'(cfg.port[p].byte_burst)),
+        .debits(grant[p]),
+        .ok    (bucket_ok[p]),
+        .units (whole_lines)
     );
 
-    always_comb begin
-      byte_ok = byte_ok_in;
-      byte_ok[LAT_PORT] = lat_ok;
+    // The level of this cycle was made with the previous cycle's settings
+    always_ff @(posedge clk) begin
+      rate_q  <= cfg.port[p].byte_rate;
+      burst_q <= cfg.port[p].byte_burst;
     end
 
     // Helpers for the induction: the level stays between zero and the burst, ok
-    // follows it, and during a wait the level plus the lines already spent stays
-    // within the budget of the latency-class bound
-    localparam logic signed [32:0] LINE_FP = 33'(LINE_BYTES) <<< 8;
-    localparam logic signed [32:0] BURST_FP = 33'(LAT_BURST) <<< 8;
-
+    // follows it, and while the port is the latency-class port the level plus the
+    // lines already spent during another port's wait stays within the budget of the
+    // latency-class bound
     always_comb begin
       if (rst_n) begin
-        assert (33'(u_bucket.level) >= 0 && 33'(u_bucket.level) <= BURST_FP);
-        assert (lat_ok == (33'(u_bucket.level) >= LINE_FP));
+        assert (33'(u_bucket.level) >= 0 && 33'(u_bucket.level) <= 33'(burst_q) <<< 8);
+        assert (bucket_ok[p] == (33'(u_bucket.level) >= LINE_FP));
       end
     end
 
-    for (genvar p = 0; p < NUM_PORTS; p++) begin : g_spent
-      if (p != LAT_PORT) begin : g_other
+    for (genvar m = 0; m < NUM_PORTS; m++) begin : g_spent
+      if (m != p) begin : g_other
         for (genvar d = 0; d < 2; d++) begin : g_dir
           always_comb begin
-            if (rst_n && u_arb.u_qos_chk.g_wait[p].g_dir[d].dir_waiting) begin
-              assert (33'(u_arb.u_qos_chk.g_wait[p].g_dir[d].wait_lat) * LINE_FP + 33'(u_bucket.level) <=
-                      BURST_FP + 33'(LAT_RATE) * (33'(u_arb.u_qos_chk.g_wait[p].g_dir[d].wait_cycles) + 1));
+            if (rst_n && u_arb.is_lat[p] && u_arb.u_qos_chk.g_wait[m].g_dir[d].dir_waiting) begin
+              assert (33'(u_arb.u_qos_chk.g_wait[m].g_dir[d].wait_lat) * LINE_FP + 33'(u_bucket.level) <=
+                      (33'(burst_q) <<< 8) +
+                      33'(rate_q) * (33'(u_arb.u_qos_chk.g_wait[m].g_dir[d].wait_cycles) + 1));
             end
           end
         end
       end
     end
-  end else begin : g_no_lat
-    assign byte_ok = byte_ok_in;
   end
 
-  // Reset in the first cycle only, then configuration held
+  // Reset in the first cycle only
   logic started = 1'b0;
-  logic settled = 1'b0;
 
   always_ff @(posedge clk) begin
     started <= 1'b1;
-    settled <= started;
   end
 
   always_comb begin
     assume (rst_n == started);
   end
 
-  always_ff @(posedge clk) begin
-    if (started) begin
-      assume (short_quantum == $past(short_quantum) && rq_cap == $past(rq_cap) &&
-              wq_cap == $past(wq_cap) && lat_reserve == $past(lat_reserve));
-    end
-  end
-
-  // Quanta of 64 or 128 bytes, one on each side of the 128-byte rule of E_n
+  // Configuration, free in every cycle: quanta of 64 or 128 bytes, one on each side of
+  // the 128-byte rule of E_n, byte rates of 8 or 16 bytes per cycle and bursts of one or
+  // two lines, any caps and LAT_RESERVE, and the latency class on any port or off
   always_comb begin
     cfg = '0;
-    cfg.lat_en = LAT_PORT >= 0;
-    cfg.lat_port = LAT_PORT >= 0 ? PORT_W'(LAT_PORT) : '0;
+    cfg.lat_en = LAT_WRITES && lat_en;
+    cfg.lat_port = PORT_W'(lat_port);
     cfg.lat_reserve = lat_reserve;
-    cfg.scrub_interval_cyc = LONG_CYC_W'(SCRUB_INTERVAL);
+    cfg.scrub_interval_cyc = SCRUB_INTERVAL != 0 ? LONG_CYC_W'(SCRUB_INTERVAL) :
+        short_interval ? LONG_CYC_W'(1) : LONG_CYC_W'(2);
     for (int p = 0; p < NUM_PORTS; p++) begin
       cfg.port[p].quantum    = short_quantum[p] ? 16'd64 : 16'd128;
-      cfg.port[p].byte_rate  = 16'(LAT_RATE);
-      cfg.port[p].byte_burst = 16'(LAT_BURST);
+      cfg.port[p].byte_rate  = slow_rate[p] ? 16'h0800 : 16'h1000;
+      cfg.port[p].byte_burst = short_burst[p] ? 16'd64 : 16'd128;
       cfg.port[p].rq_cap     = rq_cap[p];
       cfg.port[p].wq_cap     = wq_cap[p];
     end
@@ -266,13 +269,6 @@ module vt_qos_formal
 
   always_comb begin
     if (!rst_n) assume (safe_state == SAFE_OFF);
-  end
-
-  // No request in the first cycle out of reset. The arbiter's configuration copies still
-  // hold the register reset values then, while the harness configuration differs from
-  // them from the start, which the product's registers cannot do.
-  always_comb begin
-    if (!settled) assume (!scrub_valid && rd_valid == '0 && wr_valid == '0);
   end
 
   // Requests name their own port

@@ -2,6 +2,7 @@
 buckets, weighted shares, round-robin order and latency-class priority, against models
 written from the admission section of the specification."""
 
+import copy
 import math
 import random
 from collections import deque
@@ -69,7 +70,46 @@ class QosBench:
         self.scrub_waits = [[] for _ in range(self.subch)]
         self.lat_checks = 0
         self.release_prob = 0.5
+        self.release_oldest = False
         self.act_prob = 0.0
+        # Values the arbiter's copies hold in this cycle, and writes for the next cycle
+        self.arb_cfg = copy.deepcopy(cfg)
+        self.writes = []
+        self.now = 0
+        self.in_force = 0
+        self.released = [[None, None] for _ in range(self.subch)]
+        # Per port, subchannel and direction: cycle the head request arrived at the arbiter
+        self.head_since = [[[0, 0] for _ in range(self.subch)] for _ in range(self.ports)]
+        self.waits = []
+
+    def write(self, name, value, port=None):
+        """A register write that reaches cfg at the start of the next cycle, which the
+        arbiter's copies hold one cycle later."""
+        self.writes.append((name, value, port))
+
+    def apply_writes(self):
+        if not self.writes:
+            return
+        widths = {"quantum": 16, "byte_rate": 16, "byte_burst": 16, "act_rate": 16,
+                  "act_burst": 8, "rq_cap": 7, "wq_cap": 6}
+        for name, value, port in self.writes:
+            if port is None:
+                self.cfg[name] = value
+                getattr(self.dut, name).value = value
+            else:
+                self.cfg[name][port] = value
+                v = 0
+                for n in range(self.ports):
+                    v = put(v, n, widths[name], self.cfg[name][n])
+                getattr(self.dut, name).value = v
+        self.writes = []
+        self.in_force = self.now + 1
+
+    def e_bound(self, n):
+        """E_n of the specification with the quanta in force, LAT_EN clear."""
+        q = self.arb_cfg["quantum"]
+        d = sum((q[m] + 63) // 64 for m in range(self.ports) if m != n)
+        return d + 1 if q[n] >= 128 else 2 * d + 1
 
     def offer(self, port, subch, write):
         self.seq += 1
@@ -78,6 +118,8 @@ class QosBench:
         data = self.rng.getrandbits(512) if write else 0
         strb = ((1 << 64) - 1) if self.rng.random() < 0.7 else self.rng.getrandbits(64)
         partial = int(write and strb != (1 << 64) - 1)
+        if not self.heads[port][subch][write]:
+            self.head_since[port][subch][write] = self.now + 1
         self.heads[port][subch][write].append(
             (pack_req(port, write, partial, tag, addr), data, strb if write else 0))
 
@@ -124,6 +166,9 @@ class QosBench:
         dut = self.dut
         rng = self.rng
         await FallingEdge(dut.clk)
+        self.now += 1
+        self.arb_cfg = copy.deepcopy(self.cfg)
+        self.apply_writes()
 
         # Admission registered in the previous cycle goes into the queue model now
         admit_valid = int(dut.admit_valid.value)
@@ -137,7 +182,7 @@ class QosBench:
             wq_free = put(wq_free, k, 6, self.wq_depth - len(self.wq[k]))
             if (admit_valid >> k) & 1:
                 assert self.admit_expect[k], f"subch {k}: admission without a grant"
-                exp_req, exp_data, exp_strb, scrub = self.admit_expect[k].popleft()
+                exp_req, exp_data, exp_strb, scrub, exp_lat = self.admit_expect[k].popleft()
                 got = unpack_req(field(admit_req, k, REQ_W))
                 if scrub:
                     assert got["scrub"] == 1 and got["write"] == 1
@@ -146,7 +191,7 @@ class QosBench:
                     exp = unpack_req(exp_req)
                     for key in ("port", "write", "partial", "addr", "tag"):
                         assert got[key] == exp[key], f"subch {k}: admitted {key} {got[key]} != {exp[key]}"
-                    assert got["lat"] == int(self.cfg["lat_en"] and exp["port"] == self.cfg["lat_port"])
+                    assert got["lat"] == exp_lat, f"subch {k}: port {exp['port']} admitted with class {got['lat']}"
                     if exp["write"]:
                         assert field(admit_data, k, 512) == exp_data
                         assert field(admit_strb, k, 64) == exp_strb
@@ -155,16 +200,16 @@ class QosBench:
                         self.rq[k].append(exp["port"])
                 assert len(self.rq[k]) <= self.rq_depth, f"subch {k}: RQ overfilled"
                 assert len(self.wq[k]) <= self.wq_depth, f"subch {k}: WQ overfilled"
-                for n in range(self.ports):
-                    assert self.rq[k].count(n) <= self.cfg["rq_cap"][n], f"port {n}: RQ cap exceeded"
-                    assert self.wq[k].count(n) <= self.cfg["wq_cap"][n], f"port {n}: WQ cap exceeded"
-            # Releases, one per queue, out of order
+            # Releases, one per queue, out of order unless told otherwise
+            self.released[k] = [None, None]
             if self.rq[k] and rng.random() < self.release_prob:
-                port = self.rq[k].pop(rng.randrange(len(self.rq[k])))
+                port = self.rq[k].pop(0 if self.release_oldest else rng.randrange(len(self.rq[k])))
+                self.released[k][0] = port
                 rq_rel |= 1 << k
                 rq_rel_port = put(rq_rel_port, k, 3, port)
             if self.wq[k] and rng.random() < self.release_prob:
-                port = self.wq[k].pop(rng.randrange(len(self.wq[k])))
+                port = self.wq[k].pop(0 if self.release_oldest else rng.randrange(len(self.wq[k])))
+                self.released[k][1] = port
                 wq_rel |= 1 << k
                 if port is None:
                     wq_rel_scrub |= 1 << k
@@ -238,8 +283,20 @@ class QosBench:
                 for write, ready in ((0, rd_ready), (1, wr_ready)):
                     if (ready >> i) & 1:
                         assert self.heads[n][k][write], f"port {n}: ready without valid"
+                        # The port's entries as the arbiter counts them, releases of this
+                        # cycle included, are below the cap in force
+                        queue = self.wq[k] if write else self.rq[k]
+                        held = queue.count(n) + self.pending_port(k, n, write) + \
+                            int(self.released[k][write] == n)
+                        cap = self.arb_cfg["wq_cap" if write else "rq_cap"][n]
+                        assert held < cap, f"port {n}, subch {k}: granted holding {held} against cap {cap}"
                         req, data, strb = self.heads[n][k][write].popleft()
-                        self.admit_expect[k].append((req, data, strb, False))
+                        lat = int(bool(self.arb_cfg["lat_en"]) and n == self.arb_cfg["lat_port"])
+                        self.admit_expect[k].append((req, data, strb, False, lat))
+                        self.waits.append((n, k, write, self.now - max(self.head_since[n][k][write],
+                                                                       self.in_force) + 1,
+                                           self.e_bound(n)))
+                        self.head_since[n][k][write] = self.now + 1
                         count += 1
                         granted[n] += 1
                         self.grants[n] += 1
@@ -248,7 +305,7 @@ class QosBench:
                 assert self.scrub_pending[k]
                 assert count == 0, f"subch {k}: scrub granted beside a port"
                 self.scrub_pending[k] -= 1
-                self.admit_expect[k].append((0, 0, 0, True))
+                self.admit_expect[k].append((0, 0, 0, True, 0))
                 self.scrub_admits += 1
                 self.scrub_waits[k].append(self.scrub_age[k])
                 self.scrub_age[k] = 0
@@ -258,10 +315,12 @@ class QosBench:
             assert count <= 1, f"subch {k}: {count} grants in one cycle"
 
             # Latency-class port: granted whenever it asks with room, tokens ample
-            lat = self.cfg["lat_port"]
-            if self.cfg["lat_en"] and lat < self.ports and self.cfg["lat_check"]:
-                rq_room = (self.rq_depth - len(self.rq[k]) - self.pending_inserts(k, 0) > 0
-                           and self.rq[k].count(lat) + self.pending_port(k, lat, 0) < self.cfg["rq_cap"][lat])
+            lat = self.arb_cfg["lat_port"]
+            if self.arb_cfg["lat_en"] and lat < self.ports and self.cfg["lat_check"]:
+                rq_room = (self.rq_depth - len(self.rq[k]) - self.pending_inserts(k, 0)
+                           - int(self.released[k][0] is not None) > 0
+                           and self.rq[k].count(lat) + self.pending_port(k, lat, 0) + int(self.released[k][0] == lat)
+                           < self.arb_cfg["rq_cap"][lat])
                 asked = (rd_ready >> (lat * self.subch + k)) & 1 or (wr_ready >> (lat * self.subch + k)) & 1
                 lat_rd_waiting = bool(self.heads[lat][k][0]) and not asked
                 if lat_rd_waiting and rq_room:
@@ -706,4 +765,410 @@ async def scrubs_leave_entry_per_port(dut):
             assert not bench.heads[n][k][1], f"port {n}, subch {k}: write not admitted with its reserve"
     bench.scrub_pending = [0] * subch
     bench.release_prob = 1.0
+    await drain(bench)
+
+
+def check_waits(bench, since=0, ports=None):
+    """Every admitted request waited at most E_n + 1 cycles, grant cycle included, counted
+    from its arrival at the arbiter or from the last write in force, whichever is later."""
+    worst = {}
+    for n, k, write, wait, bound in bench.waits[since:]:
+        if ports is not None and n not in ports:
+            continue
+        assert wait <= bound + 1, f"port {n}, subch {k}, {'write' if write else 'read'}: waited {wait} cycles, bound {bound + 1}"
+        worst[n] = max(worst.get(n, 0), wait)
+    return worst
+
+
+async def turn_lengths(bench, port, other, cycles):
+    """Grants of `port` in each of its turns on subchannel 0, with the cycle each turn began."""
+    turns = []
+    previous = None
+    for _ in range(cycles):
+        seen = len(bench.order[0])
+        await bench.cycle()
+        for granted in bench.order[0][seen:]:
+            if granted == port:
+                if previous != port:
+                    turns.append([bench.now, 0])
+                turns[-1][1] += 1
+            previous = granted
+        bench.keep_backlogged(port, writes=False)
+        bench.keep_backlogged(other, writes=False)
+    return turns
+
+
+@cocotb.test()
+async def quantum_write_mid_turn(dut):
+    """A quantum written during the port's turn cuts its deficit: port 0 at 512 bytes, one
+    line into its turn, is cut to 128 and takes exactly one more line from the cycle the
+    write is in force. A raised quantum counts from the port's next turn."""
+    ports = int(dut.NUM_PORTS.value)
+    subch = int(dut.NUM_SUBCH.value)
+    quantum = [64] * ports
+    quantum[0] = 512
+    cfg = ample_cfg(ports, subch, quantum)
+    cfg["rq_cap"] = [64] * ports
+    await start(dut, cfg)
+    bench = QosBench(dut, random.Random(13), cfg)
+    bench.release_prob = 1.0
+    for _ in range(40):
+        bench.keep_backlogged(0, writes=False)
+        bench.keep_backlogged(1, writes=False)
+        await bench.cycle()
+
+    # Wait for a turn of port 0 to begin, then write in the next cycle
+    for _ in range(3):
+        while True:
+            seen = len(bench.order[0])
+            bench.keep_backlogged(0, writes=False)
+            bench.keep_backlogged(1, writes=False)
+            await bench.cycle()
+            new = bench.order[0][seen:]
+            if new == [0] and bench.order[0][-2] == 1:
+                break
+        bench.write("quantum", 128, 0)
+        bench.keep_backlogged(0, writes=False)
+        bench.keep_backlogged(1, writes=False)
+        await bench.cycle()
+        assert bench.order[0][-1] == 0
+        # From the cycle in force: one line of the cut deficit, then port 1
+        grants = []
+        while len(grants) < 2:
+            seen = len(bench.order[0])
+            bench.keep_backlogged(0, writes=False)
+            bench.keep_backlogged(1, writes=False)
+            await bench.cycle()
+            grants += bench.order[0][seen:]
+        assert grants == [0, 1], f"after the cut port 0 took {grants}, expected one more line"
+        bench.write("quantum", 512, 0)
+        for _ in range(40):
+            bench.keep_backlogged(0, writes=False)
+            bench.keep_backlogged(1, writes=False)
+            await bench.cycle()
+
+    # Raised from 64 to 512: turns of one line until the write, eight lines after it
+    bench.write("quantum", 64, 0)
+    turns = await turn_lengths(bench, 0, 1, 40)
+    bench.write("quantum", 512, 0)
+    written = bench.now + 1
+    turns = await turn_lengths(bench, 0, 1, 60)
+    full = [length for began, length in turns[:-1] if began > written]
+    assert full and all(length == 8 for length in full), f"turns after the raise {turns}"
+    assert all(length in (1, 8) for _, length in turns[:-1]), f"turns after the raise {turns}"
+    withdraw_requests(bench)
+    await drain(bench)
+
+
+@cocotb.test()
+async def quantum_writes_under_load(dut):
+    """Quanta written at random under full load: every request is admitted within E_n + 1
+    cycles of the quanta in force, counted from its arrival or from the last write."""
+    ports = int(dut.NUM_PORTS.value)
+    subch = int(dut.NUM_SUBCH.value)
+    rng = random.Random(14)
+    choices = (64, 100, 128, 192, 256, 512)
+    cfg = ample_cfg(ports, subch, [rng.choice(choices) for _ in range(ports)])
+    cfg["rq_cap"] = [64] * ports
+    cfg["wq_cap"] = [32] * ports
+    await start(dut, cfg)
+    bench = QosBench(dut, rng, cfg)
+    bench.release_prob = 1.0
+    writes = 0
+    for cycle in range(5000):
+        for n in range(ports):
+            bench.keep_backlogged(n)
+        if rng.random() < 0.03:
+            bench.write("quantum", rng.choice(choices), rng.randrange(ports))
+            writes += 1
+        await bench.cycle()
+    worst = check_waits(bench)
+    dut._log.info("%d quantum writes, %d grants, worst waits %s", writes, len(bench.waits), worst)
+    assert writes > 100 and len(bench.waits) > 4000 * subch
+    withdraw_requests(bench)
+    await drain(bench)
+
+
+@cocotb.test()
+async def byte_bucket_writes_under_load(dut):
+    """Byte rates and bursts written at random under load: no port spends more than its
+    bucket allows with a level cut to a lowered burst, and every port keeps going."""
+    ports = int(dut.NUM_PORTS.value)
+    subch = int(dut.NUM_SUBCH.value)
+    rng = random.Random(15)
+    cfg = base_cfg(ports, subch)
+    cfg["byte_rate"] = [0x0800 + 0x0400 * n for n in range(ports)]
+    cfg["byte_burst"] = [1024] * ports
+    await start(dut, cfg)
+    bench = QosBench(dut, rng, cfg)
+    bench.release_prob = 0.8
+    writes = 0
+    for cycle in range(6000):
+        for n in range(ports):
+            bench.keep_backlogged(n)
+        if rng.random() < 0.02:
+            n = rng.randrange(ports)
+            if rng.random() < 0.5:
+                bench.write("byte_rate", rng.choice((0x0100, 0x0800, 0x2000, 0x4000)), n)
+            else:
+                bench.write("byte_burst", rng.choice((64, 128, 512, 4096)), n)
+            writes += 1
+        await bench.cycle()
+
+    # Every port gets its rate once the writes stop
+    for n in range(ports):
+        bench.write("byte_rate", 0x0800, n)
+        bench.write("byte_burst", 256, n)
+    for _ in range(100):
+        for n in range(ports):
+            bench.keep_backlogged(n)
+        await bench.cycle()
+    before = list(bench.grants)
+    for _ in range(2000):
+        for n in range(ports):
+            bench.keep_backlogged(n)
+        await bench.cycle()
+    for n in range(ports):
+        got = bench.grants[n] - before[n]
+        # 8 bytes per cycle for 2000 cycles, 250 lines, less what the queue and the
+        # arbitration keep back
+        assert 200 <= got <= 250 + 4 + subch, f"port {n}: {got} lines in 2000 cycles at 8 bytes per cycle"
+    dut._log.info("%d bucket writes, grants per port %s", writes, bench.grants)
+    withdraw_requests(bench)
+    await drain(bench)
+
+
+@cocotb.test()
+async def act_bucket_writes_under_load(dut):
+    """ACT rates and bursts written at random while ACTs are reported: every cycle's
+    act_hold matches the bucket model with the level cut to a lowered burst."""
+    ports = int(dut.NUM_PORTS.value)
+    subch = int(dut.NUM_SUBCH.value)
+    rng = random.Random(16)
+    cfg = base_cfg(ports, subch)
+    cfg["act_rate"] = [0x0800 * (n + 1) for n in range(ports)]
+    cfg["act_burst"] = [4 + n for n in range(ports)]
+    await start(dut, cfg)
+    bench = QosBench(dut, rng, cfg)
+    bench.act_prob = 0.6
+    bench.pick_prob = 0.5
+    writes = 0
+    for cycle in range(5000):
+        for n in range(ports):
+            for k in range(subch):
+                if rng.random() < 0.1:
+                    bench.offer(n, k, int(rng.random() < 0.5))
+        if rng.random() < 0.03:
+            n = rng.randrange(ports)
+            if rng.random() < 0.5:
+                bench.write("act_rate", rng.choice((0, 0x0400, 0x2000, 0x8000, 0xFFFF)), n)
+            else:
+                bench.write("act_burst", rng.choice((0, 1, 2, 8, 32, 255)), n)
+            writes += 1
+        await bench.cycle()
+    dut._log.info("%d ACT bucket writes, ACTs per port %s", writes, bench.act_total)
+    assert writes > 100
+    bench.act_prob = 0.0
+    bench.pick_prob = 0.0
+    bench.release_prob = 1.0
+    await drain(bench)
+
+
+@cocotb.test()
+async def cap_writes_under_load(dut):
+    """Queue caps written at random under load, to values below what a port holds and to
+    zero: no port is granted at or above the cap in force, a port above a new cap keeps
+    its entries, and every request is admitted once the caps are back."""
+    ports = int(dut.NUM_PORTS.value)
+    subch = int(dut.NUM_SUBCH.value)
+    rng = random.Random(17)
+    cfg = ample_cfg(ports, subch, [128] * ports)
+    await start(dut, cfg)
+    bench = QosBench(dut, rng, cfg)
+    bench.release_prob = 0.3
+    writes = 0
+    above = 0
+    for cycle in range(5000):
+        for n in range(ports):
+            bench.keep_backlogged(n)
+        if rng.random() < 0.03:
+            n = rng.randrange(ports)
+            if rng.random() < 0.5:
+                value = rng.choice((0, 1, 2, 4, 16, bench.rq_depth))
+                above += int(sum(bench.rq[k].count(n) for k in range(subch)) > value)
+                bench.write("rq_cap", value, n)
+            else:
+                value = rng.choice((0, 1, 2, 4, 8, bench.wq_depth))
+                above += int(sum(bench.wq[k].count(n) for k in range(subch)) > value)
+                bench.write("wq_cap", value, n)
+            writes += 1
+        await bench.cycle()
+    dut._log.info("%d cap writes, %d below what the port held, grants per port %s", writes, above,
+                  bench.grants)
+    assert writes > 100 and above > 10
+    for n in range(ports):
+        bench.write("rq_cap", bench.rq_depth, n)
+        bench.write("wq_cap", bench.wq_depth, n)
+    withdraw_requests(bench)
+    bench.release_prob = 1.0
+    await drain(bench)
+
+
+@cocotb.test()
+async def latency_class_writes_under_load(dut):
+    """LAT_EN and LAT_PORT written at random under load: each request is admitted with the
+    class in force in its grant cycle, and the latency-class port in force is admitted
+    whenever it asks with room."""
+    ports = int(dut.NUM_PORTS.value)
+    subch = int(dut.NUM_SUBCH.value)
+    rng = random.Random(18)
+    cfg = ample_cfg(ports, subch, [256] * ports)
+    cfg["lat_check"] = True
+    await start(dut, cfg)
+    bench = QosBench(dut, rng, cfg)
+    bench.release_prob = 0.5
+    writes = 0
+    classes = 0
+    for cycle in range(5000):
+        for n in range(ports):
+            if bench.cfg["lat_en"] and n == bench.cfg["lat_port"]:
+                for k in range(subch):
+                    if rng.random() < 0.2:
+                        bench.offer(n, k, 0)
+            else:
+                bench.keep_backlogged(n)
+        if rng.random() < 0.02:
+            if rng.random() < 0.4:
+                bench.write("lat_en", 1 - bench.cfg["lat_en"])
+            elif rng.random() < 0.5:
+                bench.write("lat_port", rng.randrange(ports))
+            else:
+                bench.write("lat_reserve", rng.randrange(8))
+            writes += 1
+        await bench.cycle()
+    classes = bench.lat_checks
+    dut._log.info("%d latency-class writes, %d latency grants, grants per port %s", writes, classes,
+                  bench.grants)
+    assert writes > 50 and classes > 100
+    withdraw_requests(bench)
+    bench.release_prob = 1.0
+    await drain(bench)
+
+
+@cocotb.test()
+async def latency_class_cleared_with_full_queue(dut):
+    """The latency-class port fills the read queue, then LAT_EN clears. The other ports send
+    a read whenever they hold none of the queue. None is lost or refused for good, and once
+    every entry queued when the clear took effect has left, each is admitted within
+    E_n + 1 cycles."""
+    ports = int(dut.NUM_PORTS.value)
+    subch = int(dut.NUM_SUBCH.value)
+    lat = ports - 1
+    cfg = ample_cfg(ports, subch, [256] * ports)
+    cfg["lat_en"] = 1
+    cfg["lat_port"] = lat
+    cfg["rq_cap"] = [64] * ports
+    await start(dut, cfg)
+    rng = random.Random(19)
+    bench = QosBench(dut, rng, cfg)
+    bench.release_prob = 0.0
+    bench.release_oldest = True
+    for _ in range(3 * bench.rq_depth):
+        bench.keep_backlogged(lat, writes=False)
+        await bench.cycle()
+    for k in range(subch):
+        assert len(bench.rq[k]) == bench.rq_depth, f"subch {k}: latency port left {bench.rq_depth - len(bench.rq[k])} entries"
+
+    bench.write("lat_en", 0)
+    await bench.cycle()
+    queued = [len(bench.rq[k]) + bench.pending_inserts(k, 0) for k in range(subch)]
+    bench.release_prob = 1.0
+    released = [0] * subch
+    restored = [None] * subch
+    since = None
+    others = set(range(ports)) - {lat}
+    for _ in range(3000):
+        bench.keep_backlogged(lat, writes=False)
+        for n in others:
+            for k in range(subch):
+                idle = not bench.heads[n][k][0] and not bench.rq[k].count(n) and \
+                    not bench.pending_port(k, n, 0)
+                if idle and rng.random() < 0.3:
+                    bench.offer(n, k, 0)
+        await bench.cycle()
+        for k in range(subch):
+            released[k] += int(bench.released[k][0] is not None)
+            if restored[k] is None and released[k] >= queued[k]:
+                restored[k] = bench.now
+        # Waits count from the cycle the last release reaches the arbiter
+        if since is None and all(r is not None for r in restored):
+            since = len(bench.waits)
+            bench.in_force = bench.now + 1
+    assert since is not None
+    worst = check_waits(bench, since, others)
+    assert len(bench.waits) - since > 200
+    for n in others:
+        assert worst.get(n, 0) > 0, f"port {n} got no read in after the reserve came back"
+    dut._log.info("reserve back in cycles %s, worst waits after it %s", restored, worst)
+    withdraw_requests(bench)
+    await drain(bench)
+
+
+@cocotb.test()
+async def scrub_interval_writes(dut):
+    """A scrub waiting behind steady traffic goes in the cycle a lowered SCRUB_INTERVAL is in
+    force once it has waited that long, and an overdue scrub stays overdue when the interval
+    is raised, going as soon as the write queue has room."""
+    ports = int(dut.NUM_PORTS.value)
+    subch = int(dut.NUM_SUBCH.value)
+    cfg = ample_cfg(ports, subch, [256] * ports)
+    cfg["scrub_interval"] = 300
+    await start(dut, cfg)
+    bench = QosBench(dut, random.Random(20), cfg)
+    bench.release_prob = 1.0
+
+    async def busy(cycles):
+        for _ in range(cycles):
+            for n in range(ports):
+                bench.keep_backlogged(n)
+            await bench.cycle()
+
+    # Lowered while waiting
+    await busy(20)
+    for waited in (40, 9, 3):
+        bench.scrub_waits = [[] for _ in range(subch)]
+        for k in range(subch):
+            bench.scrub_pending[k] = 1
+        await busy(waited)
+        assert all(bench.scrub_pending), "a scrub went while ports were eligible"
+        bench.write("scrub_interval", 10)
+        await busy(1)
+        forced = bench.now + 1
+        while any(bench.scrub_pending):
+            await busy(1)
+        for k in range(subch):
+            want = waited + 1 if waited >= 9 else 10
+            assert bench.scrub_waits[k] == [want], \
+                f"subch {k}: scrub waited {bench.scrub_waits[k]}, expected {want} (in force at {forced})"
+        bench.write("scrub_interval", 300)
+        await busy(5)
+
+    # Raised while overdue and without room: the scrub goes with the first room
+    bench.release_prob = 0.0
+    await busy(3 * bench.wq_depth)
+    bench.write("scrub_interval", 4)
+    await busy(1)
+    bench.scrub_waits = [[] for _ in range(subch)]
+    for k in range(subch):
+        bench.scrub_pending[k] = 1
+    await busy(12)
+    assert all(bench.scrub_pending), "a scrub went without room"
+    bench.write("scrub_interval", 5000)
+    await busy(20)
+    bench.release_prob = 1.0
+    await busy(12)
+    assert not any(bench.scrub_pending), "an overdue scrub waited for the raised interval"
+    for k in range(subch):
+        assert bench.scrub_waits[k][0] < 60, f"subch {k}: scrub waited {bench.scrub_waits[k]}"
+    withdraw_requests(bench)
     await drain(bench)
