@@ -330,6 +330,34 @@ These cases came up in the admission rules after the design work.
      - ``top_scrub::scrub_progress_under_row_hit_streams`` (small), unit
        test ``vt_qos_tests::scrub_progress_under_load``, checker property
        ``f_wq_scrub_room``, formal ``vt_qos`` starvation tasks
+   * - AD3
+     - QoS registers written under traffic. A quantum cut below a port's
+       deficit left the rest of its turn at the old quantum, so the other
+       ports waited longer than the bound of the new values. A lowered
+       ``SCRUB_INTERVAL`` reached the overdue timer a cycle after the
+       arbiter's copies, and the timer could stop past its new limit. The
+       checker's invariants assumed a fixed configuration, so such writes, or
+       clearing ``LAT_EN`` while the latency-class port held the reserve,
+       could fire them. A queued latency-class read of a former
+       latency-class port kept its bank reserved on the new port's ACT
+       token.
+     - medium
+     - Every write is in force from the second cycle after the register file
+       takes it, before its APB access completes. A deficit is cut to less
+       than the new quantum (or a line), buckets are cut to a new burst, a
+       port above a new cap keeps its entries, the overdue timer compares
+       with the interval being loaded, and queued entries keep the class
+       they were admitted with. The starvation bound holds with the new
+       values from the write, and after ``LAT_EN`` clears the reserve is
+       back once the entries queued then have left. The reservation follows
+       the read's own port's token, a scheduler change not yet made
+       (Writes under traffic in the specification).
+     - Unit tests ``vt_qos_tests::quantum_write_mid_turn``,
+       ``quantum_writes_under_load``, ``byte_bucket_writes_under_load``,
+       ``act_bucket_writes_under_load``, ``cap_writes_under_load``,
+       ``latency_class_writes_under_load``,
+       ``latency_class_cleared_with_full_queue``, ``scrub_interval_writes``;
+       formal ``vt_qos`` tasks with the configuration free in every cycle
 
 Timing-safe review
 ------------------

@@ -649,6 +649,74 @@ All three cases pass on both builds, together with the bench's other
 cases. The formal proof of the admission bound is described in
 ``dv/formal/README.rst``.
 
+The next cases write the QoS fields under load (Writes under traffic in the
+specification). The bench applies each write to ``cfg`` at the start of a
+cycle and takes the arbiter's copies to hold it from the next cycle, so a
+grant is checked against the class and the cap in force in its own cycle.
+Every grant is checked against its port's cap as the arbiter counts it, and
+every admission against the class in force at its grant. The waits below
+are counted, grant cycle included, from the request's arrival at the
+arbiter or from the cycle the last write is in force, whichever is later.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus
+     - checks
+   * - ``quantum_write_mid_turn``
+     - ports 0 and 1 backlogged with reads, port 0 at quantum 512; the
+       quantum is cut to 128 one line into a turn, three times, and later
+       raised from 64 to 512
+     - after the cut port 0 takes exactly one more line and the turn passes
+       to port 1; after the raise, every whole turn of port 0 that starts
+       once the write is in force has eight lines and every earlier one has
+       one
+   * - ``quantum_writes_under_load``
+     - every port backlogged, quanta of 64 to 512 bytes written to random
+       ports in about 3 % of 5,000 cycles
+     - every request admitted within ``E_n + 1`` cycles of the quanta in
+       force (latency class and scrubber off)
+   * - ``byte_bucket_writes_under_load``
+     - every port backlogged, ``QOS_BYTE_RATE`` (1 to 64 bytes per cycle)
+       and ``QOS_BYTE_BURST`` (64 to 4,096) written at random, then 8 bytes
+       per cycle and 256 bytes on every port
+     - no port spends more than a bucket model that is cut to a lowered
+       burst allows, and at the end each port gets between 200 and
+       ``254 + S`` lines in 2,000 cycles
+   * - ``act_bucket_writes_under_load``
+     - random ACT reports and picks, ``QOS_ACT_RATE`` (0 to 0xFFFF) and
+       ``QOS_ACT_BURST`` (0 to 255) written at random
+     - ``act_hold`` equals the bucket model in every cycle
+   * - ``cap_writes_under_load``
+     - every port backlogged, releases in three cycles of ten, ``RQ_CAP``
+       and ``WQ_CAP`` written at random to values from 0 to the whole queue,
+       more than ten of them below what the port held
+     - no grant to a port at or above its cap in force, and every request is
+       admitted after the caps return to the whole queue
+   * - ``latency_class_writes_under_load``
+     - the other ports backlogged, the latency-class port reading at random,
+       ``LAT_EN``, ``LAT_PORT`` and ``LAT_RESERVE`` written at random
+     - each admission carries the class in force at its grant, and the
+       latency-class port in force is admitted whenever it has a read and
+       read-queue room
+   * - ``latency_class_cleared_with_full_queue``
+     - the latency-class port fills the read queue, ``LAT_EN`` clears, the
+       queue releases its oldest entry every cycle, the other ports send a
+       read whenever they hold none of the queue
+     - once every entry queued at the clear has left, each of those reads is
+       admitted within ``E_n + 1`` cycles
+   * - ``scrub_interval_writes``
+     - every port backlogged, a scrub waiting 40, 9 or 3 cycles at
+       ``SCRUB_INTERVAL`` 300 when 10 is written, then an overdue scrub
+       without write-queue room when the interval is raised to 5,000
+     - the scrub goes in the cycle the write is in force if it has waited
+       10 cycles, otherwise after 10; the overdue scrub goes within a few
+       cycles of the first room
+
+The eight cases pass on both builds, together with the bench's other cases,
+and the checker asserted its properties in every cycle of them.
+
 Scheduler rules
 ---------------
 
