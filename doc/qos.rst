@@ -305,8 +305,9 @@ cycle after the access completes.
        the class they were admitted with (see below).
    * - ``SCRUB_INTERVAL``
      - A waiting scrub that has waited the new interval, or half of it, is
-       overdue, or past its halfway mark, from cycle *w* + 2. An overdue scrub
-       stays overdue. When lines are offered is given under Patrol scrub.
+       overdue, or past its halfway mark, from cycle *w* + 2. A scrub that is
+       overdue or past its halfway mark stays so. When lines are offered is
+       given under Patrol scrub.
 
 For example, port 3 at quantum 512 is current with 448 bytes of deficit,
 seven more lines of its turn. Software writes 128 to its ``QOS_QUANTUM``.
