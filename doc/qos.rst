@@ -270,9 +270,10 @@ rate and is capped at a new burst from its update at the end of cycle
 force at that edge, and the arbiters load their copies of the other fields
 at the same edge. The APB bridge raises ``PREADY`` only after the register
 file's acknowledge has passed two ``pclk`` synchronizer stages, so a write
-is in force before its APB access completes. The cycle of the write, from
-which the rules below count, is therefore at the latest the first ``clk``
-cycle after the access completes.
+is in force before its APB access completes. Cycle *w* + 2, from which the
+rules below count, therefore comes no later than the first ``clk`` cycle
+after the access completes, and every bound below also holds when counted
+from that cycle.
 
 .. list-table::
    :header-rows: 1
