@@ -74,16 +74,20 @@ module vt_qos_arb
   localparam logic [RESERVE_W-1:0] RESERVE_RESET = RESERVE_W'(4);
   localparam logic [QUANTUM_W-1:0] QUANTUM_RESET = QUANTUM_W'(256);
 
-  // The scrub limit and the deficit caps are taken from cfg itself, so that a write leaves
-  // neither the overdue timer nor a deficit past its new limit in the cycle the copies load
-  logic [LONG_CYC_W-1:0] scrub_limit_next;
+  // The scrub interval and the deficit caps are taken from cfg itself, so that a write
+  // leaves neither the overdue timer nor a deficit past its new limit in the cycle the
+  // copies load. Both are compared without a subtraction in front, which would sit in the
+  // path from cfg to the timer and the deficits.
+  logic [LONG_CYC_W-1:0] scrub_interval;
+  logic [NUM_PORTS-1:0][DEFICIT_W-1:0] deficit_top;
   logic [NUM_PORTS-1:0][DEFICIT_W-1:0] deficit_cap;
 
-  assign scrub_limit_next = cfg.scrub_interval_cyc == '0 ? '0 : cfg.scrub_interval_cyc - 1'b1;
+  assign scrub_interval = cfg.scrub_interval_cyc == '0 ? LONG_CYC_W'(1) : cfg.scrub_interval_cyc;
 
   for (genvar n = 0; n < NUM_PORTS; n++) begin : g_cap
+    assign deficit_top[n] = DEFICIT_W'(cfg.port[n].quantum);
     assign deficit_cap[n] = cfg.port[n].quantum > QUANTUM_W'(LINE_BYTES) ?
-        DEFICIT_W'(cfg.port[n].quantum) - 1'b1 : LINE_COST - 1'b1;
+        deficit_top[n] - 1'b1 : LINE_COST - 1'b1;
   end
 
   always_ff @(posedge clk) begin
@@ -136,23 +140,26 @@ module vt_qos_arb
   end
 
   // Overdue scrub, flagged at the end of its SCRUB_INTERVAL-th cycle of waiting. The age
-  // stops one past the limit. Both compare with the limit being loaded, so a lowered
-  // interval makes a long wait overdue at once, and an overdue scrub stays overdue.
+  // counts the cycles waited before this one and stops at the interval. Both compare with
+  // the interval being loaded, so a lowered interval makes a long wait overdue at once,
+  // and an overdue scrub stays overdue.
   logic [LONG_CYC_W-1:0] scrub_age;
+  logic [LONG_CYC_W:0] scrub_waited;
   logic scrub_waits;
   logic scrub_overdue;
   logic scrub_halfway;
   logic scrub_due;
 
-  assign scrub_waits = scrub_valid && !scrub_ready;
-  assign scrub_due   = scrub_age >= scrub_limit_next;
+  assign scrub_waits  = scrub_valid && !scrub_ready;
+  assign scrub_waited = (LONG_CYC_W + 1)'(scrub_age) + 1'b1;
+  assign scrub_due    = scrub_waited >= (LONG_CYC_W + 1)'(scrub_interval);
 
   always_ff @(posedge clk) begin
     if (!rst_n || !scrub_waits) begin
       scrub_age     <= '0;
       scrub_overdue <= 1'b0;
     end else if (scrub_overdue || scrub_due) begin
-      scrub_age     <= scrub_limit_next + 1'b1;
+      scrub_age     <= scrub_interval;
       scrub_overdue <= 1'b1;
     end else begin
       scrub_age <= scrub_age + 1'b1;
@@ -164,7 +171,7 @@ module vt_qos_arb
     if (!rst_n || !scrub_waits) begin
       scrub_halfway <= 1'b0;
     end else if (!scrub_halfway) begin
-      scrub_halfway <= scrub_age >= (scrub_limit_next >> 1);
+      scrub_halfway <= {scrub_waited, 1'b0} >= (LONG_CYC_W + 2)'(scrub_interval);
     end
   end
 
@@ -314,19 +321,26 @@ module vt_qos_arb
   logic [NUM_PORTS-1:0][DEFICIT_W-1:0] spent;
   logic [NUM_PORTS-1:0][DEFICIT_W-1:0] started;
 
-  function automatic logic [DEFICIT_W-1:0] capped(logic [DEFICIT_W-1:0] value,
-                                                  logic [DEFICIT_W-1:0] cap);
-    return value > cap ? cap : value;
-  endfunction
+  // A deficit at or above both the new quantum and a line is cut to the larger less one.
+  // Where a line is taken off, the compare is made before the subtraction.
+  localparam logic [DEFICIT_W-1:0] TWO_LINES = DEFICIT_W'(2 * LINE_BYTES);
+
+  logic [NUM_PORTS-1:0][DEFICIT_W-1:0] top_plus_line;
+  logic [NUM_PORTS-1:0] kept_over;
+  logic [NUM_PORTS-1:0] spent_over;
+  logic [NUM_PORTS-1:0] started_over;
 
   for (genvar n = 0; n < NUM_PORTS; n++) begin : g_refill
     assign refilled[n] = deficit[n] + DEFICIT_W'(quantum[n]);
     assign refilled_ok[n] = refilled[n] >= LINE_COST;
-    assign kept[n] = capped(deficit[n], deficit_cap[n]);
-    assign spent[n] = capped(deficit[n] - LINE_COST, deficit_cap[n]);
-    assign started[n] = capped(
-        refilled_ok[n] ? refilled[n] - LINE_COST : refilled[n], deficit_cap[n]
-    );
+    assign top_plus_line[n] = deficit_top[n] + LINE_COST;
+    assign kept_over[n] = deficit[n] >= deficit_top[n] && deficit[n] >= LINE_COST;
+    assign spent_over[n] = deficit[n] >= top_plus_line[n] && deficit[n] >= TWO_LINES;
+    assign started_over[n] = refilled[n] >= top_plus_line[n] && refilled[n] >= TWO_LINES;
+    assign kept[n] = kept_over[n] ? deficit_cap[n] : deficit[n];
+    assign spent[n] = spent_over[n] ? deficit_cap[n] : deficit[n] - LINE_COST;
+    assign started[n] = !refilled_ok[n] ? refilled[n] :
+        started_over[n] ? deficit_cap[n] : refilled[n] - LINE_COST;
   end
 
   assign current_ok = deficit[current] >= LINE_COST;
