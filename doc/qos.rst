@@ -51,10 +51,11 @@ increasing port order, wrapping from the highest port to port 0.
 A port held back only for lack of queue room counts as not eligible, like an
 idle one. While both queues stay full, so that each grant waits for a
 release, the port whose turn it is often has no request that the freed entry
-can take, and its turn ends after one line or none. The shares then lie
-between those of the quanta and an even split. The quanta set the shares in
-full only while the queues have room for the requests of the port whose turn
-it is.
+can take, and its turn ends after one line or none. The shares then follow
+which ports' requests the released entries can take, mostly closer to an
+even split than the quanta, and admission gives no figure for them. The
+quanta set the shares only while the queues have room for the requests of
+the port whose turn it is.
 
 The scrubber is granted in every cycle in which it has a request, no port is
 eligible and the write queue has room beyond ``P`` reserved entries.
