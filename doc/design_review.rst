@@ -353,7 +353,8 @@ These cases came up in the admission rules after the design work.
        the read's own port's token, a scheduler change not yet made
        (Writes under traffic in the specification).
      - Unit tests ``vt_qos_tests::quantum_write_mid_turn``,
-       ``quantum_writes_under_load``, ``byte_bucket_writes_under_load``,
+       ``quantum_writes_under_load``, ``quantum_zero_and_back_under_load``,
+       ``byte_bucket_writes_under_load``,
        ``act_bucket_writes_under_load``, ``cap_writes_under_load``,
        ``latency_class_writes_under_load``,
        ``latency_class_cleared_with_full_queue``, ``scrub_interval_writes``;

@@ -354,4 +354,7 @@ a request of port 5 that has waited 20 cycles when port 2's quantum drops
 to 64 is granted within ``W_5`` of the new values (27 cycles with the
 scrubber off, ``E_5`` = 26) counted from cycle *w* + 2. A quantum of zero,
 a byte burst below 64 bytes or a cap of zero stops the port's admission for
-as long as it is in force, but no write stops another port.
+as long as it is in force, but no write stops another port. While any
+quantum below 64 bytes is in force the other ports have no bound either,
+because a turn that ends without a line costs a cycle, and the bound holds
+again counted from the write that ends it.

@@ -677,6 +677,12 @@ arbiter or from the cycle the last write is in force, whichever is later.
        ports in about 3 % of 5,000 cycles
      - every request admitted within ``E_n + 1`` cycles of the quanta in
        force (latency class and scrubber off)
+   * - ``quantum_zero_and_back_under_load``
+     - every port backlogged at quanta of 384 and 128 bytes, one port's
+       quantum written to 0, 5 to 30 cycles later to 64 and then back, 40
+       times
+     - from the write of 64 on, every request admitted within ``E_n + 1``
+       cycles of the quanta in force
    * - ``byte_bucket_writes_under_load``
      - every port backlogged, ``QOS_BYTE_RATE`` (1 to 64 bytes per cycle)
        and ``QOS_BYTE_BURST`` (64 to 4,096) written at random, then 8 bytes
@@ -714,7 +720,7 @@ arbiter or from the cycle the last write is in force, whichever is later.
        10 cycles, otherwise after 10; the overdue scrub goes within a few
        cycles of the first room
 
-The eight cases pass on both builds, together with the bench's other cases,
+The nine cases pass on both builds, together with the bench's other cases,
 and the checker asserted its properties in every cycle of them.
 
 Scheduler rules

@@ -256,6 +256,17 @@ module vt_qos_chk
       !safe_mode && scrub_valid && scrub_overdue && scrub_room |-> scrub_pick && grant == '0);
 `endif
 
+  // The bound holds while every quantum of the round-robin is at least a line. A turn
+  // below that can end without a grant, and the cycle is lost to every port.
+  logic line_quanta;
+
+  always_comb begin
+    line_quanta = 1'b1;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (!is_lat[p] && quantum[p] < 16'(LINE_BYTES)) line_quanta = 1'b0;
+    end
+  end
+
   // Turn length of each port in grants: floor((quantum + 63) / 64)
   logic [NUM_PORTS-1:0][TURN_W-1:0] turn;
 
@@ -360,7 +371,7 @@ module vt_qos_chk
     // Grants to other ports since this port's request became eligible. The
     // bounds hold for the round-robin only, not for the fixed admission cycles
     // of timing-safe mode.
-    assign waiting = eligible[n] && !is_lat[n] && quantum[n] >= 16'(LINE_BYTES) && !safe_mode;
+    assign waiting = eligible[n] && !is_lat[n] && line_quanta && !safe_mode;
 
     always_ff @(posedge clk) begin
       if (!rst_n || !waiting || grant[n] || restart) begin
@@ -387,7 +398,7 @@ module vt_qos_chk
       logic [COUNT_W-1:0] wait_scrub;
 
       assign dir_waiting = (d == 0 ? rd_eligible[n] : wr_eligible[n]) && !is_lat[n] &&
-          quantum[n] >= 16'(LINE_BYTES) && !safe_mode;
+          line_quanta && !safe_mode;
       assign dir_granted = d == 0 ? rq_grant[n] : wq_grant[n];
 
       always_ff @(posedge clk) begin

@@ -106,8 +106,11 @@ class QosBench:
         self.in_force = self.now + 1
 
     def e_bound(self, n):
-        """E_n of the specification with the quanta in force, LAT_EN clear."""
+        """E_n of the specification with the quanta in force, LAT_EN clear, or None while a
+        quantum below a line is in force, which the bound leaves out."""
         q = self.arb_cfg["quantum"]
+        if min(q) < LINE:
+            return None
         d = sum((q[m] + 63) // 64 for m in range(self.ports) if m != n)
         return d + 1 if q[n] >= 128 else 2 * d + 1
 
@@ -773,7 +776,7 @@ def check_waits(bench, since=0, ports=None):
     from its arrival at the arbiter or from the last write in force, whichever is later."""
     worst = {}
     for n, k, write, wait, bound in bench.waits[since:]:
-        if ports is not None and n not in ports:
+        if bound is None or ports is not None and n not in ports:
             continue
         assert wait <= bound + 1, f"port {n}, subch {k}, {'write' if write else 'read'}: waited {wait} cycles, bound {bound + 1}"
         worst[n] = max(worst.get(n, 0), wait)
@@ -885,6 +888,43 @@ async def quantum_writes_under_load(dut):
     worst = check_waits(bench)
     dut._log.info("%d quantum writes, %d grants, worst waits %s", writes, len(bench.waits), worst)
     assert writes > 100 and len(bench.waits) > 4000 * subch
+    withdraw_requests(bench)
+    await drain(bench)
+
+
+@cocotb.test()
+async def quantum_zero_and_back_under_load(dut):
+    """A port's quantum written to 0 under full load and, 5 to 30 cycles later, to 64 and
+    back: from the write of 64 on, every request is admitted within E_n + 1 cycles."""
+    ports = int(dut.NUM_PORTS.value)
+    subch = int(dut.NUM_SUBCH.value)
+    rng = random.Random(21)
+    quantum = [384 if n % 2 == 0 else 128 for n in range(ports)]
+    cfg = ample_cfg(ports, subch, list(quantum))
+    cfg["rq_cap"] = [64] * ports
+    cfg["wq_cap"] = [32] * ports
+    await start(dut, cfg)
+    bench = QosBench(dut, rng, cfg)
+    bench.release_prob = 1.0
+
+    async def busy(cycles):
+        for _ in range(cycles):
+            for n in range(ports):
+                bench.keep_backlogged(n)
+            await bench.cycle()
+
+    for trial in range(40):
+        port = trial % ports
+        await busy(rng.randrange(50, 200))
+        bench.write("quantum", 0, port)
+        await busy(rng.randrange(5, 30))
+        bench.write("quantum", 64, port)
+        await busy(rng.randrange(20, 100))
+        bench.write("quantum", quantum[port], port)
+    await busy(100)
+    worst = check_waits(bench)
+    dut._log.info("worst waits %s", worst)
+    assert sum(1 for w in bench.waits if w[4] is not None) > 1000
     withdraw_requests(bench)
     await drain(bench)
 
