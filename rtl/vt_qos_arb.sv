@@ -63,26 +63,38 @@ module vt_qos_arb
   localparam logic [DEFICIT_W-1:0] LINE_COST = DEFICIT_W'(LINE_BYTES);
 
   // Configuration copies
-  logic                                 lat_en;
-  logic [ NUM_PORTS-1:0]                is_lat;
-  logic [ RESERVE_W-1:0]                lat_reserve;
-  logic [ NUM_PORTS-1:0][QUANTUM_W-1:0] quantum;
-  logic [ NUM_PORTS-1:0][ RQ_CAP_W-1:0] rq_cap;
-  logic [ NUM_PORTS-1:0][ WQ_CAP_W-1:0] wq_cap;
-  logic [LONG_CYC_W-1:0]                scrub_limit;
+  logic                                lat_en;
+  logic [NUM_PORTS-1:0]                is_lat;
+  logic [RESERVE_W-1:0]                lat_reserve;
+  logic [NUM_PORTS-1:0][QUANTUM_W-1:0] quantum;
+  logic [NUM_PORTS-1:0][ RQ_CAP_W-1:0] rq_cap;
+  logic [NUM_PORTS-1:0][ WQ_CAP_W-1:0] wq_cap;
 
-  // Register reset values (CTRL.LAT_EN clear, SCHED_CFG 0x410, QOS_QUANTUM 256, whole queues,
-  // SCRUB_INTERVAL 4096)
+  // Register reset values (CTRL.LAT_EN clear, SCHED_CFG 0x410, QOS_QUANTUM 256, whole queues)
   localparam logic [RESERVE_W-1:0] RESERVE_RESET = RESERVE_W'(4);
   localparam logic [QUANTUM_W-1:0] QUANTUM_RESET = QUANTUM_W'(256);
-  localparam logic [LONG_CYC_W-1:0] SCRUB_LIMIT_RESET = LONG_CYC_W'(4096 - 1);
+
+  // The scrub interval and the deficit caps are taken from cfg itself, so that a write
+  // leaves neither the overdue timer nor a deficit past its new limit in the cycle the
+  // copies load. Both are compared without a subtraction in front, which would sit in the
+  // path from cfg to the timer and the deficits.
+  logic [LONG_CYC_W-1:0] scrub_interval;
+  logic [NUM_PORTS-1:0][DEFICIT_W-1:0] deficit_top;
+  logic [NUM_PORTS-1:0][DEFICIT_W-1:0] deficit_cap;
+
+  assign scrub_interval = cfg.scrub_interval_cyc == '0 ? LONG_CYC_W'(1) : cfg.scrub_interval_cyc;
+
+  for (genvar n = 0; n < NUM_PORTS; n++) begin : g_cap
+    assign deficit_top[n] = DEFICIT_W'(cfg.port[n].quantum);
+    assign deficit_cap[n] = cfg.port[n].quantum > QUANTUM_W'(LINE_BYTES) ?
+        deficit_top[n] - 1'b1 : LINE_COST - 1'b1;
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       lat_en      <= 1'b0;
       lat_reserve <= RESERVE_RESET;
       is_lat      <= '0;
-      scrub_limit <= SCRUB_LIMIT_RESET;
       for (int n = 0; n < NUM_PORTS; n++) begin
         quantum[n] <= QUANTUM_RESET;
         rq_cap[n]  <= RQ_CAP_W'(RQ_DEPTH);
@@ -91,7 +103,6 @@ module vt_qos_arb
     end else begin
       lat_en      <= cfg.lat_en;
       lat_reserve <= cfg.lat_reserve;
-      scrub_limit <= cfg.scrub_interval_cyc == '0 ? '0 : cfg.scrub_interval_cyc - 1'b1;
       for (int n = 0; n < NUM_PORTS; n++) begin
         is_lat[n]  <= cfg.lat_en && cfg.lat_port == PORT_W'(n);
         quantum[n] <= cfg.port[n].quantum;
@@ -128,21 +139,30 @@ module vt_qos_arb
     end
   end
 
-  // Overdue scrub, flagged at the end of its SCRUB_INTERVAL-th cycle of waiting
+  // Overdue scrub, flagged at the end of its SCRUB_INTERVAL-th cycle of waiting. The age
+  // counts the cycles waited before this one and stops at the interval. Both compare with
+  // the interval being loaded, so a lowered interval makes a long wait overdue at once,
+  // and an overdue scrub stays overdue.
   logic [LONG_CYC_W-1:0] scrub_age;
+  logic [LONG_CYC_W:0] scrub_waited;
   logic scrub_waits;
   logic scrub_overdue;
   logic scrub_halfway;
+  logic scrub_due;
 
-  assign scrub_waits = scrub_valid && !scrub_ready;
+  assign scrub_waits  = scrub_valid && !scrub_ready;
+  assign scrub_waited = (LONG_CYC_W + 1)'(scrub_age) + 1'b1;
+  assign scrub_due    = scrub_waited >= (LONG_CYC_W + 1)'(scrub_interval);
 
   always_ff @(posedge clk) begin
     if (!rst_n || !scrub_waits) begin
       scrub_age     <= '0;
       scrub_overdue <= 1'b0;
-    end else if (!scrub_overdue) begin
-      scrub_age     <= scrub_age + 1'b1;
-      scrub_overdue <= scrub_age >= scrub_limit;
+    end else if (scrub_overdue || scrub_due) begin
+      scrub_age     <= scrub_interval;
+      scrub_overdue <= 1'b1;
+    end else begin
+      scrub_age <= scrub_age + 1'b1;
     end
   end
 
@@ -151,7 +171,7 @@ module vt_qos_arb
     if (!rst_n || !scrub_waits) begin
       scrub_halfway <= 1'b0;
     end else if (!scrub_halfway) begin
-      scrub_halfway <= scrub_age >= (scrub_limit >> 1);
+      scrub_halfway <= {scrub_waited, 1'b0} >= (LONG_CYC_W + 2)'(scrub_interval);
     end
   end
 
@@ -295,9 +315,32 @@ module vt_qos_arb
   logic [PORT_IDX_W-1:0] next_index;
   logic current_continues;
 
+  // Candidate deficits, each cut to the cap of the quantum being loaded, so that the late
+  // selects below only choose among them
+  logic [NUM_PORTS-1:0][DEFICIT_W-1:0] kept;
+  logic [NUM_PORTS-1:0][DEFICIT_W-1:0] spent;
+  logic [NUM_PORTS-1:0][DEFICIT_W-1:0] started;
+
+  // A deficit at or above both the new quantum and a line is cut to the larger less one.
+  // Where a line is taken off, the compare is made before the subtraction.
+  localparam logic [DEFICIT_W-1:0] TWO_LINES = DEFICIT_W'(2 * LINE_BYTES);
+
+  logic [NUM_PORTS-1:0][DEFICIT_W-1:0] top_plus_line;
+  logic [NUM_PORTS-1:0] kept_over;
+  logic [NUM_PORTS-1:0] spent_over;
+  logic [NUM_PORTS-1:0] started_over;
+
   for (genvar n = 0; n < NUM_PORTS; n++) begin : g_refill
     assign refilled[n] = deficit[n] + DEFICIT_W'(quantum[n]);
     assign refilled_ok[n] = refilled[n] >= LINE_COST;
+    assign top_plus_line[n] = deficit_top[n] + LINE_COST;
+    assign kept_over[n] = deficit[n] >= deficit_top[n] && deficit[n] >= LINE_COST;
+    assign spent_over[n] = deficit[n] >= top_plus_line[n] && deficit[n] >= TWO_LINES;
+    assign started_over[n] = refilled[n] >= top_plus_line[n] && refilled[n] >= TWO_LINES;
+    assign kept[n] = kept_over[n] ? deficit_cap[n] : deficit[n];
+    assign spent[n] = spent_over[n] ? deficit_cap[n] : deficit[n] - LINE_COST;
+    assign started[n] = !refilled_ok[n] ? refilled[n] :
+        started_over[n] ? deficit_cap[n] : refilled[n] - LINE_COST;
   end
 
   assign current_ok = deficit[current] >= LINE_COST;
@@ -335,14 +378,16 @@ module vt_qos_arb
     if (!rst_n) begin
       current <= '0;
       deficit <= '0;
-    end else if (!lat_grant && !safe_mode && !scrub_first) begin
-      if (current_continues) begin
-        deficit[current] <= deficit[current] - LINE_COST;
-      end else if (next_found) begin
-        current <= next_index;
-        if (!drr_eligible[current]) deficit[current] <= '0;
-        deficit[next_index] <= refilled_ok[next_index] ?
-            refilled[next_index] - LINE_COST : refilled[next_index];
+    end else begin
+      deficit <= kept;
+      if (!lat_grant && !safe_mode && !scrub_first) begin
+        if (current_continues) begin
+          deficit[current] <= spent[current];
+        end else if (next_found) begin
+          current <= next_index;
+          if (!drr_eligible[current]) deficit[current] <= '0;
+          deficit[next_index] <= started[next_index];
+        end
       end
     end
   end
