@@ -30,7 +30,6 @@ module vt_sched
 
   localparam int unsigned BANKS = NUM_RANKS * BANKS_PER_RANK;
   localparam int unsigned BI_W = $clog2(BANKS);
-  localparam int unsigned HOLD_W = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1;
 
   // Look-ahead limits: stage 1 looks two cycles ahead, stage 2 one
   localparam logic [LOOK_W-1:0] AHEAD2 = LOOK_W'(3 * PHASES - 1);
@@ -45,20 +44,8 @@ module vt_sched
 
   typedef logic [BI_W-1:0] bank_idx_t;
 
-  function automatic logic port_held(logic [NUM_PORTS-1:0] hold, logic [PORT_W-1:0] port);
-    return (32'(port) < NUM_PORTS) ? hold[HOLD_W'(port)] : 1'b0;
-  endfunction
-
   // verilator lint_off UNUSEDSIGNAL
   // Struct arguments: each helper reads only a few fields
-  function automatic bank_idx_t bank_of(vt_line_addr_t a);
-    return BI_W'({a.rank, a.bg, a.bank});
-  endfunction
-
-  function automatic bank_idx_t row_bank_of(vt_row_pick_t p);
-    return BI_W'({p.rank, p.bg, p.bank});
-  endfunction
-
   function automatic bank_idx_t col_bank_of(vt_col_pick_t p);
     return BI_W'({p.rank, p.bg, p.bank});
   endfunction
@@ -228,24 +215,11 @@ module vt_sched
     bank_busy = '0;
     rank_row_busy = '0;
     col_flight_bank = '0;
-    if (w2_row.valid) begin
-      if (row_is_bank_cmd(w2_row.cmd)) bank_busy[row_bank_of(w2_row)] = 1'b1;
-      rank_row_busy[w2_row.rank] = 1'b1;
-    end
-    if (slot_row.valid) begin
-      if (row_is_bank_cmd(slot_row.cmd)) bank_busy[row_bank_of(slot_row)] = 1'b1;
-      rank_row_busy[slot_row.rank] = 1'b1;
-    end
+    if (w2_row.valid) rank_row_busy[w2_row.rank] = 1'b1;
+    if (slot_row.valid) rank_row_busy[slot_row.rank] = 1'b1;
     if (w2_col.valid && w2_col.cmd != COL_MRR) col_flight_bank[col_bank_of(w2_col)] = 1'b1;
     for (int unsigned b = 0; b < BANKS; b++) begin
-      // A rank-level row command in flight stops everything on its rank
-      if ((w2_row.valid && !row_is_bank_cmd(
-              w2_row.cmd
-          ) && w2_row.rank == RANK_W'(b / BANKS_PER_RANK)) || (slot_row.valid && !row_is_bank_cmd(
-              slot_row.cmd
-          ) && slot_row.rank == RANK_W'(b / BANKS_PER_RANK))) begin
-        bank_busy[b] = 1'b1;
-      end
+      bank_busy[b] = row_touches(w2_row, vt_bank_idx_t'(b)) || row_touches(slot_row, vt_bank_idx_t'(b));
     end
   end
 
@@ -325,8 +299,13 @@ module vt_sched
   logic [BANKS-1:0] lat_wait_hit_d;
   logic lat_held;
 
-  // ACT-token holds of the previous cycle
+  // ACT-token holds of this and the previous cycle
   logic [NUM_PORTS-1:0] act_hold_q;
+  logic [MAX_PORTS-1:0] act_hold;
+  logic [MAX_PORTS-1:0] act_hold_prev;
+
+  assign act_hold = MAX_PORTS'(act.act_hold);
+  assign act_hold_prev = MAX_PORTS'(act_hold_q);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -398,11 +377,7 @@ module vt_sched
       wq_closed_q <= '0;
     end else begin
       for (int unsigned b = 0; b < BANKS; b++) begin
-        if (slot_row.valid && slot_row.rank == RANK_W'(b / BANKS_PER_RANK) && (!row_is_bank_cmd(
-                slot_row.cmd
-            ) || row_bank_of(
-                slot_row
-            ) == BI_W'(b))) begin
+        if (row_touches(slot_row, vt_bank_idx_t'(b))) begin
           wq_closed_q[b] <= slot_row.cmd == ROW_PRE && slot_row.src == SRC_QUEUE && slot_row.from_wq;
         end
       end
@@ -429,11 +404,11 @@ module vt_sched
     lat_wait_hit_d = '0;
     rank_demand_d = '0;
     lat_hit_rank = '0;
-    lat_held = port_held(act.act_hold, cfg.lat_port);
+    lat_held = port_held(act_hold, cfg.lat_port);
 
     for (int unsigned i = 0; i < RQ_DEPTH; i++) begin
       automatic vt_line_addr_t a = q.rq_addr[i];
-      automatic bank_idx_t b = bank_of(a);
+      automatic bank_idx_t b = bank_idx_t'(bank_of(a));
       automatic
       logic
       pend = (w2_col.valid && w2_col.src == SRC_QUEUE && !w2_col.from_wq && w2_col.idx == IDX_W'(i))
@@ -443,8 +418,8 @@ module vt_sched
       automatic logic first = q.rq_lat[i] || q.rq_promote[i];
       automatic logic urgent = first || q.rq_aged[i];
       automatic logic mode_ok = mode_q == MODE_READ || first;
-      automatic logic held = port_held(act.act_hold, q.rq_port[i]);
-      automatic logic held_q = port_held(act_hold_q, q.rq_port[i]);
+      automatic logic held = port_held(act_hold, q.rq_port[i]);
+      automatic logic held_q = port_held(act_hold_prev, q.rq_port[i]);
       automatic
       logic
       miss = ready && !q.rq_row_hit[i] && mode_ok && !bank_busy[b] && !block_any[a.rank]
@@ -477,7 +452,7 @@ module vt_sched
 
     for (int unsigned j = 0; j < WQ_DEPTH; j++) begin
       automatic vt_line_addr_t a = q.wq_addr[j];
-      automatic bank_idx_t b = bank_of(a);
+      automatic bank_idx_t b = bank_idx_t'(bank_of(a));
       automatic
       logic
       pend = (w2_col.valid && w2_col.src == SRC_QUEUE && w2_col.from_wq && w2_col.idx == IDX_W'(j))
@@ -490,8 +465,8 @@ module vt_sched
       automatic logic mode_ok = rmw || mode_q == MODE_DRAIN;
       automatic logic [PORT_W-1:0] payer = q.wq_promote[j] ? q.wq_promote_port[j] : q.wq_port[j];
       automatic logic tenant = q.wq_promote[j] || !q.wq_scrub[j];
-      automatic logic held = tenant && port_held(act.act_hold, payer);
-      automatic logic held_q = tenant && port_held(act_hold_q, payer);
+      automatic logic held = tenant && port_held(act_hold, payer);
+      automatic logic held_q = tenant && port_held(act_hold_prev, payer);
       automatic
       logic
       miss = ready && !q.wq_row_hit[j] && mode_ok && !bank_busy[b] && !block_any[a.rank]
@@ -572,8 +547,8 @@ module vt_sched
       wq_write_q <= wq_write_d;
       wq_prom_q  <= q.wq_promote;
       wq_aged_q  <= q.wq_aged;
-      for (int unsigned i = 0; i < RQ_DEPTH; i++) rq_bank_q[i] <= bank_of(q.rq_addr[i]);
-      for (int unsigned j = 0; j < WQ_DEPTH; j++) wq_bank_q[j] <= bank_of(q.wq_addr[j]);
+      for (int unsigned i = 0; i < RQ_DEPTH; i++) rq_bank_q[i] <= BI_W'(bank_of(q.rq_addr[i]));
+      for (int unsigned j = 0; j < WQ_DEPTH; j++) wq_bank_q[j] <= BI_W'(bank_of(q.wq_addr[j]));
       faw_ok0_q <= faw_ok0;
       faw_ok1_q <= faw_ok1;
       hit_pending_q <= hit_pending_d;

@@ -6,6 +6,7 @@
 // registered and stage 1 applies them a cycle later.
 module vt_sched_owner
   import vt_pkg::*;
+  import vt_sched_pkg::*;
 #(
     parameter int unsigned NUM_PORTS = 8,
     parameter int unsigned NUM_RANKS = 2,
@@ -31,19 +32,11 @@ module vt_sched_owner
 );
 
   localparam int unsigned BI_W = $clog2(BANKS);
-  localparam int unsigned HOLD_W = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1;
-
   typedef logic [BI_W-1:0] bank_idx_t;
 
-  // verilator lint_off UNUSEDSIGNAL
-  function automatic bank_idx_t bank_of(vt_line_addr_t a);
-    return BI_W'({a.rank, a.bg, a.bank});
-  endfunction
-  // verilator lint_on UNUSEDSIGNAL
+  logic [MAX_PORTS-1:0] hold;
 
-  function automatic logic port_held(logic [NUM_PORTS-1:0] hold, logic [PORT_W-1:0] port);
-    return (32'(port) < NUM_PORTS) ? hold[HOLD_W'(port)] : 1'b0;
-  endfunction
+  assign hold = MAX_PORTS'(act_hold);
 
   // A read whose port has no ACT token owns nothing, so a throttled port
   // cannot stop another port's hits
@@ -58,16 +51,16 @@ module vt_sched_owner
     owned_d = '0;
     for (int unsigned i = 0; i < RQ_DEPTH; i++) begin
       aged_miss[i] = rq_valid[i] && rq_aged[i] && !rq_row_hit[i] &&
-          !port_held(act_hold, rq_port[i]);
+          !port_held(hold, rq_port[i]);
       aged_hit[i] = rq_valid[i] && rq_aged[i] && rq_row_hit[i];
-      if (aged_miss[i]) owned_d[bank_of(rq_addr[i])] = 1'b1;
+      if (aged_miss[i]) owned_d[bank_idx_t'(bank_of(rq_addr[i]))] = 1'b1;
     end
 
     // One compare per pair, mirrored
     same_bank = '0;
     for (int unsigned i = 0; i < RQ_DEPTH; i++) begin
       for (int unsigned j = 0; j < i; j++) begin
-        same_bank[i][j] = bank_of(rq_addr[i]) == bank_of(rq_addr[j]);
+        same_bank[i][j] = bank_idx_t'(bank_of(rq_addr[i])) == bank_idx_t'(bank_of(rq_addr[j]));
         same_bank[j][i] = same_bank[i][j];
       end
     end

@@ -45,6 +45,32 @@ package vt_sched_pkg;
     logic [COL_ADDR_W-1:0] addr;
   } vt_col_pick_t;
 
+  // Bank index over every rank: rank, bank group, bank
+  localparam int unsigned BANK_IDX_W = RANK_W + BANK_W;
+
+  typedef logic [BANK_IDX_W-1:0] vt_bank_idx_t;
+
+  // verilator lint_off UNUSEDSIGNAL
+  // Struct arguments: each helper reads only a few fields
+  function automatic vt_bank_idx_t bank_of(vt_line_addr_t a);
+    return {a.rank, a.bg, a.bank};
+  endfunction
+
+  // A row command touches bank b when it is that bank's ACT or PRE, or a
+  // rank-level command of b's rank
+  function automatic logic row_touches(vt_row_pick_t p, vt_bank_idx_t b);
+    logic touch;
+    touch = p.rank == b[BANK_IDX_W-1-:RANK_W];
+    if (vt_tcheck_pkg::row_is_bank_cmd(p.cmd)) touch = {p.rank, p.bg, p.bank} == b;
+    return p.valid && touch;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  // Ports beyond the build's count are never held
+  function automatic logic port_held(logic [MAX_PORTS-1:0] hold, logic [PORT_W-1:0] port);
+    return hold[port];
+  endfunction
+
   // Column-to-column rules by the earlier command's kind (read or write), the
   // later one's kind, and whether they share the rank and bank group. Index
   // {prev_write, write, same_rank, same_bg}.

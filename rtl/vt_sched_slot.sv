@@ -95,12 +95,6 @@ module vt_sched_slot
     vt_slot_win_t     win;
   } vt_slot_rec_t;
 
-  // verilator lint_off UNUSEDSIGNAL
-  function automatic logic [BI_W-1:0] bank_of(vt_line_addr_t a);
-    return BI_W'({a.rank, a.bg, a.bank});
-  endfunction
-  // verilator lint_on UNUSEDSIGNAL
-
   function automatic logic [IDX_W-1:0] encode(logic [MAX_RQ-1:0] onehot);
     logic [IDX_W-1:0] idx;
     idx = '0;
@@ -222,7 +216,7 @@ module vt_sched_slot
       automatic logic just_won = winner_q.valid && !winner_q.from_wq && winner_q.idx == IDX_W'(i);
       rq_cand[i] = reading && rq_valid[i] && !rq_blocked[i] && !rq_taken[i] && !just_won &&
           rq_port[i] == entry_q.owner && rq_addr[i].rank == entry_q.rank &&
-          rq_addr[i].bg == entry_q.bg && !owner_held && !owner_capped[bank_of(rq_addr[i])];
+          rq_addr[i].bg == entry_q.bg && !owner_held && !owner_capped[BI_W'(bank_of(rq_addr[i]))];
     end
     for (int unsigned j = 0; j < WQ_DEPTH; j++) begin
       automatic logic just_won = winner_q.valid && winner_q.from_wq && winner_q.idx == IDX_W'(j);
@@ -231,7 +225,7 @@ module vt_sched_slot
       kind_ok = reading ? wq_need_rmw_rd[j] : (writing && wq_wr_ready[j] && !wq_need_rmw_rd[j]);
       wq_cand[j] = kind_ok && wq_valid[j] && !wq_blocked[j] && !wq_scrub[j] && !wq_taken[j] &&
           !just_won && wq_port[j] == entry_q.owner && wq_addr[j].rank == entry_q.rank &&
-          wq_addr[j].bg == entry_q.bg && !owner_held && !owner_capped[bank_of(wq_addr[j])];
+          wq_addr[j].bg == entry_q.bg && !owner_held && !owner_capped[BI_W'(bank_of(wq_addr[j]))];
     end
   end
 
