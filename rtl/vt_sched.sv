@@ -30,7 +30,6 @@ module vt_sched
 
   localparam int unsigned BANKS = NUM_RANKS * BANKS_PER_RANK;
   localparam int unsigned BI_W = $clog2(BANKS);
-  localparam int unsigned HOLD_W = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1;
 
   // Look-ahead limits: stage 1 looks two cycles ahead, stage 2 one
   localparam logic [LOOK_W-1:0] AHEAD2 = LOOK_W'(3 * PHASES - 1);
@@ -45,20 +44,8 @@ module vt_sched
 
   typedef logic [BI_W-1:0] bank_idx_t;
 
-  function automatic logic port_held(logic [NUM_PORTS-1:0] hold, logic [PORT_W-1:0] port);
-    return (32'(port) < NUM_PORTS) ? hold[HOLD_W'(port)] : 1'b0;
-  endfunction
-
   // verilator lint_off UNUSEDSIGNAL
   // Struct arguments: each helper reads only a few fields
-  function automatic bank_idx_t bank_of(vt_line_addr_t a);
-    return BI_W'({a.rank, a.bg, a.bank});
-  endfunction
-
-  function automatic bank_idx_t row_bank_of(vt_row_pick_t p);
-    return BI_W'({p.rank, p.bg, p.bank});
-  endfunction
-
   function automatic bank_idx_t col_bank_of(vt_col_pick_t p);
     return BI_W'({p.rank, p.bg, p.bank});
   endfunction
@@ -228,24 +215,12 @@ module vt_sched
     bank_busy = '0;
     rank_row_busy = '0;
     col_flight_bank = '0;
-    if (w2_row.valid) begin
-      if (row_is_bank_cmd(w2_row.cmd)) bank_busy[row_bank_of(w2_row)] = 1'b1;
-      rank_row_busy[w2_row.rank] = 1'b1;
-    end
-    if (slot_row.valid) begin
-      if (row_is_bank_cmd(slot_row.cmd)) bank_busy[row_bank_of(slot_row)] = 1'b1;
-      rank_row_busy[slot_row.rank] = 1'b1;
-    end
+    if (w2_row.valid) rank_row_busy[w2_row.rank] = 1'b1;
+    if (slot_row.valid) rank_row_busy[slot_row.rank] = 1'b1;
     if (w2_col.valid && w2_col.cmd != COL_MRR) col_flight_bank[col_bank_of(w2_col)] = 1'b1;
     for (int unsigned b = 0; b < BANKS; b++) begin
-      // A rank-level row command in flight stops everything on its rank
-      if ((w2_row.valid && !row_is_bank_cmd(
-              w2_row.cmd
-          ) && w2_row.rank == RANK_W'(b / BANKS_PER_RANK)) || (slot_row.valid && !row_is_bank_cmd(
-              slot_row.cmd
-          ) && slot_row.rank == RANK_W'(b / BANKS_PER_RANK))) begin
-        bank_busy[b] = 1'b1;
-      end
+      bank_busy[b] = row_touches(w2_row, vt_bank_idx_t'(b)) ||
+          row_touches(slot_row, vt_bank_idx_t'(b));
     end
   end
 
@@ -316,6 +291,7 @@ module vt_sched
   logic [BANKS-1:0] wq_closed_q;
   logic [BANKS-1:0] first_hit_d, first_hit_q;
   logic [BANKS-1:0] want_close_d, want_close_q;
+  logic [BANKS-1:0] turn_wait_d, turn_wait_q, turn_q;
   logic [BANKS-1:0] reserved_d;
   logic [BANKS-1:0] lat_hit_d;
   logic [NUM_RANKS-1:0] rank_demand_d;
@@ -325,8 +301,13 @@ module vt_sched
   logic [BANKS-1:0] lat_wait_hit_d;
   logic lat_held;
 
-  // ACT-token holds of the previous cycle
+  // ACT-token holds of this and the previous cycle
   logic [NUM_PORTS-1:0] act_hold_q;
+  logic [MAX_PORTS-1:0] act_hold;
+  logic [MAX_PORTS-1:0] act_hold_prev;
+
+  assign act_hold = MAX_PORTS'(act.act_hold);
+  assign act_hold_prev = MAX_PORTS'(act_hold_q);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -372,6 +353,9 @@ module vt_sched
   logic [RQ_DEPTH-1:0] behind_miss_q;
   logic [RQ_DEPTH-1:0] behind_hit_q;
   logic [BANKS-1:0] owned_q;
+  logic [RQ_DEPTH-1:0] row_own_q;
+  logic [RQ_DEPTH-1:0] row_other_q;
+  logic [BANKS-1:0] turn_due;
 
   vt_sched_owner #(
       .NUM_PORTS(NUM_PORTS),
@@ -387,9 +371,17 @@ module vt_sched
       .rq_port(q.rq_port),
       .rq_older(q.rq_older),
       .act_hold(act_hold_q),
+      .slot_row(slot_row),
+      .slot_col(slot_col),
+      .act_open(act.act_valid && !slot_row.from_wq),
+      .act_port(act.act_port),
+      .turn_wait(turn_wait_q),
       .behind_miss(behind_miss_q),
       .behind_hit(behind_hit_q),
-      .owned(owned_q)
+      .owned(owned_q),
+      .row_own(row_own_q),
+      .row_other(row_other_q),
+      .turn_due(turn_due)
   );
 
   // Banks whose last row command was a WQ entry's PRE
@@ -398,11 +390,7 @@ module vt_sched
       wq_closed_q <= '0;
     end else begin
       for (int unsigned b = 0; b < BANKS; b++) begin
-        if (slot_row.valid && slot_row.rank == RANK_W'(b / BANKS_PER_RANK) && (!row_is_bank_cmd(
-                slot_row.cmd
-            ) || row_bank_of(
-                slot_row
-            ) == BI_W'(b))) begin
+        if (row_touches(slot_row, vt_bank_idx_t'(b))) begin
           wq_closed_q[b] <= slot_row.cmd == ROW_PRE && slot_row.src == SRC_QUEUE && slot_row.from_wq;
         end
       end
@@ -425,15 +413,16 @@ module vt_sched
     drain_hit_d = '0;
     first_hit_d = '0;
     want_close_d = '0;
+    turn_wait_d = '0;
     lat_wait_d = '0;
     lat_wait_hit_d = '0;
     rank_demand_d = '0;
     lat_hit_rank = '0;
-    lat_held = port_held(act.act_hold, cfg.lat_port);
+    lat_held = port_held(act_hold, cfg.lat_port);
 
     for (int unsigned i = 0; i < RQ_DEPTH; i++) begin
       automatic vt_line_addr_t a = q.rq_addr[i];
-      automatic bank_idx_t b = bank_of(a);
+      automatic bank_idx_t b = bank_idx_t'(bank_of(a));
       automatic
       logic
       pend = (w2_col.valid && w2_col.src == SRC_QUEUE && !w2_col.from_wq && w2_col.idx == IDX_W'(i))
@@ -443,8 +432,9 @@ module vt_sched
       automatic logic first = q.rq_lat[i] || q.rq_promote[i];
       automatic logic urgent = first || q.rq_aged[i];
       automatic logic mode_ok = mode_q == MODE_READ || first;
-      automatic logic held = port_held(act.act_hold, q.rq_port[i]);
-      automatic logic held_q = port_held(act_hold_q, q.rq_port[i]);
+      automatic logic held = port_held(act_hold, q.rq_port[i]);
+      automatic logic held_q = port_held(act_hold_prev, q.rq_port[i]);
+      automatic logic give_way = turn_q[b] && row_own_q[i] && !urgent;
       automatic
       logic
       miss = ready && !q.rq_row_hit[i] && mode_ok && !bank_busy[b] && !block_any[a.rank]
@@ -465,19 +455,24 @@ module vt_sched
       if (miss && !held_q && urgent) want_close_d[b] = 1'b1;
       if (ready && q.rq_lat[i] && q.rq_row_hit[i] && !bank_busy[b] && !col_mask[a.rank])
         lat_hit_rank[a.rank] = 1'b1;
+      // Another port's miss waiting for the row's turn
+      if (ready && !q.rq_row_hit[i] && mode_ok && !block_any[a.rank] && (!reserved_q[b] || first)
+          && !held_q && row_other_q[i])
+        turn_wait_d[b] = 1'b1;
 
       rq_col_d[i] = ready && q.rq_row_hit[i] && mode_ok && !bank_busy[b] && !col_mask[a.rank]
           && rd_soon[b] && col_follow_ok(w2_col, 1'b0, a, col_ok16_q) &&
-          !(want_close_q[b] && !urgent) && !(behind_miss_q[i] && !first);
+          !(want_close_q[b] && !urgent) && !(behind_miss_q[i] && !first) && !give_way;
       rq_act_d[i] = miss && !bank_open[b] && act_soon[b] && act_follow_ok(w2_row, a, act_ok16_q) &&
-          faw_ok0[a.rank] && !held && !(behind_miss_q[i] && !first);
+          faw_ok0[a.rank] && !held && !(behind_miss_q[i] && !first) && !give_way;
       rq_pre_d[i] = miss && bank_open[b] && pre_soon[b] && !col_flight_bank[b]
-          && (!hit_pending_q[b] || urgent) && !first_hit_q[b] && !held && !(behind_hit_q[i] && !first);
+          && (!hit_pending_q[b] || urgent || (turn_q[b] && row_other_q[i])) && !first_hit_q[b] && !held
+          && !(behind_hit_q[i] && !first);
     end
 
     for (int unsigned j = 0; j < WQ_DEPTH; j++) begin
       automatic vt_line_addr_t a = q.wq_addr[j];
-      automatic bank_idx_t b = bank_of(a);
+      automatic bank_idx_t b = bank_idx_t'(bank_of(a));
       automatic
       logic
       pend = (w2_col.valid && w2_col.src == SRC_QUEUE && w2_col.from_wq && w2_col.idx == IDX_W'(j))
@@ -490,8 +485,8 @@ module vt_sched
       automatic logic mode_ok = rmw || mode_q == MODE_DRAIN;
       automatic logic [PORT_W-1:0] payer = q.wq_promote[j] ? q.wq_promote_port[j] : q.wq_port[j];
       automatic logic tenant = q.wq_promote[j] || !q.wq_scrub[j];
-      automatic logic held = tenant && port_held(act.act_hold, payer);
-      automatic logic held_q = tenant && port_held(act_hold_q, payer);
+      automatic logic held = tenant && port_held(act_hold, payer);
+      automatic logic held_q = tenant && port_held(act_hold_prev, payer);
       automatic
       logic
       miss = ready && !q.wq_row_hit[j] && mode_ok && !bank_busy[b] && !block_any[a.rank]
@@ -556,6 +551,8 @@ module vt_sched
       aged_wait_q <= 1'b0;
       first_hit_q <= '0;
       want_close_q <= '0;
+      turn_wait_q <= '0;
+      turn_q <= '0;
       reserved_q <= '0;
       lat_hit_q <= '0;
       rank_demand_q <= '0;
@@ -572,8 +569,8 @@ module vt_sched
       wq_write_q <= wq_write_d;
       wq_prom_q  <= q.wq_promote;
       wq_aged_q  <= q.wq_aged;
-      for (int unsigned i = 0; i < RQ_DEPTH; i++) rq_bank_q[i] <= bank_of(q.rq_addr[i]);
-      for (int unsigned j = 0; j < WQ_DEPTH; j++) wq_bank_q[j] <= bank_of(q.wq_addr[j]);
+      for (int unsigned i = 0; i < RQ_DEPTH; i++) rq_bank_q[i] <= BI_W'(bank_of(q.rq_addr[i]));
+      for (int unsigned j = 0; j < WQ_DEPTH; j++) wq_bank_q[j] <= BI_W'(bank_of(q.wq_addr[j]));
       faw_ok0_q <= faw_ok0;
       faw_ok1_q <= faw_ok1;
       hit_pending_q <= hit_pending_d;
@@ -581,6 +578,8 @@ module vt_sched
       aged_wait_q <= |(q.rq_valid & q.rq_aged);
       first_hit_q <= first_hit_d;
       want_close_q <= want_close_d;
+      turn_wait_q <= turn_wait_d;
+      turn_q <= turn_wait_d & turn_due;
       reserved_q <= reserved_d;
       lat_hit_q <= lat_hit_d;
       rank_demand_q <= rank_demand_d;
