@@ -1,0 +1,709 @@
+"""QoS register writes while every port keeps admission busy."""
+
+import random
+from pathlib import Path
+
+import cocotb
+from cocotb.triggers import ClockCycles
+
+from tb.vt_model import LINE_BYTES
+from tb.vt_probe import ColumnWatch, PortProbe, clock_cycle, line_key
+from tb.vt_traffic import (Bench, RandomTraffic, SequentialTraffic, Traffic, fill_lines, latency_report,
+                           named_seed)
+from top_latency import TARGET_CYCLES, LatencyReads, abo_recovery_cycles, spread_lines
+from top_qos import ISSUE_SLACK, READ_FRONT_END, READ_INSERT, WRITE_COMMIT, admission_bound
+
+# A QoS write is in force from the second clk cycle after the register file
+# takes it, at the latest the first cycle after its APB access completes
+APPLY_CYCLES = 3
+
+BYTE_RATE_MAX = 0xFFFF
+THROTTLE_EN = 1 << 24
+FIGURES = "qos_writes.txt"
+
+
+def report(dut, text):
+    """Log the figures of a case and keep them in its run folder."""
+    dut._log.info("%s", text)
+    Path(FIGURES).write_text(text + "\n")
+
+
+def row_hit_streams(bench, name, ports, write_fraction=0.5, burst_lines=2, depth=24):
+    """Each port walks whole rows of its own bank, reads and writes mixed."""
+    amap = bench.model.map
+    build = bench.build
+    span = 1 << amap.fields["bank"][0]
+    streams = []
+    for port in ports:
+        base = amap.address(rank=port % build.ranks, bank=port % 4, row=0x60 + port)
+        base -= base % span
+        streams.append(SequentialTraffic(bench.ports[port], f"{name}-port{port}", base, span // LINE_BYTES,
+                                         write_fraction=write_fraction, burst_lines=burst_lines, depth=depth,
+                                         ids=8))
+    return streams
+
+
+async def open_byte_rates(env, ports):
+    for port in ports:
+        await env.reg_write(f"QOS_BYTE_RATE({port})", BYTE_RATE_MAX)
+
+
+def start_all(generators):
+    return [cocotb.start_soon(generator.run(count=10 ** 7)) for generator in generators]
+
+
+async def stop_all(generators, tasks):
+    for generator in generators:
+        generator.stop()
+    for task in tasks:
+        await task
+
+
+def port_bytes(bench):
+    return [stats.read_bytes + stats.write_bytes for stats in bench.model.stats]
+
+
+async def window_shares(bench, cycles):
+    """Each port's part of the bytes completed over the next `cycles` cycles."""
+    before = port_bytes(bench)
+    await ClockCycles(bench.dut.clk, cycles)
+    moved = [after - start for after, start in zip(port_bytes(bench), before)]
+    total = sum(moved) or 1
+    return [value / total for value in moved], total / cycles
+
+
+def weight_shares(quanta):
+    return [quantum / sum(quanta) for quantum in quanta]
+
+
+async def write_quanta(env, quanta):
+    for port, quantum in enumerate(quanta):
+        await env.reg_write(f"QOS_QUANTUM({port})", quantum)
+
+
+# Weights. Every port walks row hits of its own bank with half its requests
+# writes, so that no port is held by its own R or W channel at the share its
+# weight gives it. The byte buckets are open. Shares are those of the bytes
+# completed in a window that starts a settling time after the last write.
+
+SHARE_WEIGHTS = {
+    "large": ((256, 128, 256, 128, 256, 128, 256, 128), (128, 256, 128, 256, 128, 256, 128, 256)),
+    "small": ((384, 128), (128, 384)),
+}
+SHARE_TOLERANCE = {"large": 0.03, "small": 0.05}
+SHARE_SETTLE = 1000
+SHARE_WINDOW = 3000
+
+
+@cocotb.test()
+async def quantum_writes_move_shares(dut):
+    name = "qos-writes-shares"
+    bench = await Bench(dut, name).start()
+    env = bench.env
+    build = bench.build
+    env.watchdog(200000)
+    first, second = SHARE_WEIGHTS[bench.build_name]
+    tolerance = SHARE_TOLERANCE[bench.build_name]
+    ports = range(build.ports)
+
+    await open_byte_rates(env, ports)
+    await write_quanta(env, first)
+    streams = row_hit_streams(bench, name, ports)
+    tasks = start_all(streams)
+    await ClockCycles(dut.clk, SHARE_SETTLE)
+
+    windows = []
+
+    async def measure(label, quanta):
+        shares, rate = await window_shares(bench, SHARE_WINDOW)
+        windows.append((label, quanta, shares, rate))
+
+    await measure("first weights", first)
+
+    await write_quanta(env, second)
+    await ClockCycles(dut.clk, SHARE_SETTLE)
+    await measure("second weights", second)
+
+    # Port 0 down to a quantum of zero and back, three writes back to back
+    for quantum in (0, 64, second[0]):
+        await env.reg_write("QOS_QUANTUM(0)", quantum)
+    await ClockCycles(dut.clk, SHARE_SETTLE)
+    await measure("port 0 through 0 and 64", second)
+
+    # Every port to 64 and straight back to the first weights
+    await write_quanta(env, [64] * build.ports)
+    await write_quanta(env, first)
+    await ClockCycles(dut.clk, SHARE_SETTLE)
+    await measure("every port through 64", first)
+
+    await stop_all(streams, tasks)
+    rows = []
+    for label, quanta, shares, rate in windows:
+        expected = weight_shares(quanta)
+        rows.append(f"{label}: {rate:.1f} bytes per cycle, " + ", ".join(
+            f"{port}: {share:.1%} ({weight:.1%})" for port, (share, weight) in enumerate(zip(shares, expected))))
+    report(dut, f"{name}: port shares (weight shares)\n" + "\n".join(rows) + "\n" + latency_report(bench.model))
+    await bench.finish()
+    for label, quanta, shares, _ in windows:
+        expected = weight_shares(quanta)
+        off = [port for port in ports if abs(shares[port] - expected[port]) > tolerance]
+        assert not off, (f"{label}: ports {off} more than {tolerance:.0%} from their weight's share, "
+                         + ", ".join(f"{shares[port]:.1%} against {expected[port]:.1%}" for port in off))
+
+
+# Starvation bound from quantum writes. Port 0 is written down to 64 bytes
+# while its first request waits, and port 1 is moved between 256 and 512
+# bytes while later ones wait. A wait that spans a write counts from the cycle
+# the write is in force, with the quanta written.
+
+STARVED_PORT = 0
+STARVED_REQUESTS = 16
+STARVED_QUANTUM = 64
+RAISED_QUANTUM = 512
+
+
+class OneRequest:
+    def __init__(self, kind, line, key):
+        self.kind = kind
+        self.line = line
+        self.key = key
+        self.started = None
+        self.last_beat = None
+        self.response = None
+        self.issued = None
+        self.in_force = None
+        self.quanta = None
+
+    def start(self):
+        """AR handshake or last W beat, or the cycle the last write was in force if that came later."""
+        begin = self.started if self.kind == "read" else self.last_beat
+        return begin if self.in_force is None else max(begin, self.in_force)
+
+
+@cocotb.test()
+async def starvation_bound_from_quantum_write(dut):
+    name = "qos-writes-starved"
+    bench = await Bench(dut, name).start()
+    env = bench.env
+    build = bench.build
+    env.watchdog(600000)
+    rng = random.Random(named_seed(name))
+    amap = bench.model.map
+    others = [port for port in range(build.ports) if port != STARVED_PORT]
+    flipped = others[0]
+
+    quanta = [(await env.reg_read(f"QOS_QUANTUM({port})")) & 0xFFFF for port in range(build.ports)]
+    reset_quantum = quanta[flipped]
+    age_cap = (await env.reg_read("AGE_CAP")) & 0xFFFF
+    write_age_cap = (await env.reg_read("WR_AGE_CAP")) & 0xFFFF
+    write_issue_bound = write_age_cap + ISSUE_SLACK
+
+    def bounds(request):
+        admission = admission_bound(request.quanta, STARVED_PORT)
+        if request.kind == "read":
+            return READ_FRONT_END + admission + READ_INSERT + age_cap + ISSUE_SLACK
+        return admission + WRITE_COMMIT
+
+    await open_byte_rates(env, others)
+    streams = row_hit_streams(bench, name, others)
+    targets = []
+    for index in range(STARVED_REQUESTS):
+        owner = others[index % len(others)]
+        targets.append(amap.address(subchannel=index % build.subchannels, rank=owner % build.ranks,
+                                    bank_group=rng.randrange(8), bank=owner % 4, row=0x400 + index,
+                                    column=rng.randrange(64)))
+    await fill_lines(bench.ports[STARVED_PORT], targets, f"{name}-fill")
+    tasks = start_all(streams)
+    await ClockCycles(dut.clk, 2000)
+
+    probe = PortProbe(dut, STARVED_PORT)
+    current = [None]
+
+    def port_event(kind, cycle, _):
+        request = current[0]
+        if request is None:
+            return
+        if kind == "ar":
+            request.started = cycle
+        elif kind == "w":
+            request.last_beat = cycle
+        elif kind == "b":
+            request.response = cycle
+
+    def column_event(kind, cycle, key):
+        request = current[0]
+        if request is not None and request.issued is None and key == request.key:
+            if kind == ("RD" if request.kind == "read" else "WR"):
+                request.issued = cycle
+
+    async def write_quantum(request, port, quantum):
+        await env.reg_write(f"QOS_QUANTUM({port})", quantum)
+        quanta[port] = quantum
+        request.in_force = clock_cycle() + APPLY_CYCLES
+
+    probe.listeners.append(port_event)
+    watch = ColumnWatch(env, column_event)
+    done = []
+    driver = bench.ports[STARVED_PORT]
+    for index, line in enumerate(targets):
+        kind = "read" if index % 2 == 0 else "write"
+        request = OneRequest(kind, line, line_key(env, line))
+        current[0] = request
+        if kind == "read":
+            pending = driver.issue_read(line, length=2, ident=index % 4)
+        else:
+            pending = driver.issue_write(line, rng.randbytes(LINE_BYTES), length=2, ident=index % 4)
+
+        # The writes land while the request waits at admission
+        if index == 0:
+            await write_quantum(request, STARVED_PORT, STARVED_QUANTUM)
+        elif index % 4 == 1:
+            await write_quantum(request, flipped, RAISED_QUANTUM)
+            await write_quantum(request, flipped, reset_quantum)
+        elif index % 4 == 3:
+            await write_quantum(request, flipped, RAISED_QUANTUM)
+        request.quanta = list(quanta)
+        await pending.wait()
+        for _ in range(write_issue_bound // 8 + 64):
+            if request.issued is not None:
+                break
+            await ClockCycles(dut.clk, 8)
+        assert request.issued is not None, f"{kind} of 0x{line:x} not seen at the device"
+        done.append(request)
+    current[0] = None
+    watch.stop()
+    probe.stop()
+    await stop_all(streams, tasks)
+
+    def wait(request):
+        return (request.issued if request.kind == "read" else request.response) - request.start()
+
+    listing = "\n".join(
+        f"{request.kind} 0x{request.line:x}, quanta {request.quanta[STARVED_PORT]} and {request.quanta[flipped]}"
+        + ("" if request.in_force is None else f", written {request.in_force - request.started:+d} from the AR")
+        + (f": AR to RD {wait(request)} (bound {bounds(request)})" if request.kind == "read" else
+           f": last W to B {wait(request)} (bound {bounds(request)}), B to WR {request.issued - request.response}")
+        for request in done)
+    over = [request for request in done if wait(request) > bounds(request)]
+    write_issues = [request.issued - request.response for request in done if request.kind == "write"]
+    report(dut, f"{name}: port {STARVED_PORT}'s requests, counted from the AR or last W or from the "
+                f"last write in force\n{listing}\n" + latency_report(bench.model))
+    await bench.finish()
+    assert not over, "requests over the bound: " + ", ".join(
+        f"{request.kind} 0x{request.line:x} {wait(request)} against {bounds(request)}" for request in over)
+    assert max(write_issues) <= write_issue_bound, (
+        f"write waited {max(write_issues)} cycles from B to its WR, bound {write_issue_bound}")
+
+
+# Caps. Port 0 writes full lines to a new row of one bank each time, so its
+# writes pile up in the write queue, and reads back one line in four. B
+# comes at admission and the WR at the device comes before the entry is
+# freed, so B less WR at each B never exceeds the port's true occupancy.
+
+CAP_BANK = 3
+CAP_WQ = 3
+CAP_RQ = 4
+CAP_WINDOW = 3000
+
+
+class PileUp(Traffic):
+    """One-line writes, each to a row of its own, and a read of an earlier line every fourth request."""
+
+    def __init__(self, driver, name, amap, **kwargs):
+        super().__init__(driver, name, **kwargs)
+        self.amap = amap
+        self.written = []
+        self.lines = set()
+
+    def line(self, number):
+        return self.amap.address(bank_group=number % 8, bank=CAP_BANK, row=0x300 + number // 8)
+
+    def next_request(self):
+        if self.issued % 4 == 3 and self.written:
+            address = self.rng.choice(self.written[-32:])
+            return self.driver.issue_read(address, length=2, ident=4 + self.issued % 4)
+        address = self.line(len(self.written))
+        self.written.append(address)
+        self.lines.add(address)
+        return self.driver.issue_write(address, self.random_line_data(), length=2, ident=self.issued % 4)
+
+
+class Occupancy:
+    """B less WR of port 0's writes at every B, with the cycle of the B."""
+
+    def __init__(self, env, probe, keys):
+        self.samples = []
+        self.b = 0
+        self.wr = 0
+        self.keys = keys
+        probe.listeners.append(self._port)
+        self.watch = ColumnWatch(env, self._column)
+
+    def _port(self, kind, cycle, _):
+        if kind == "b":
+            self.b += 1
+            self.samples.append((cycle, self.b - self.wr))
+
+    def _column(self, kind, cycle, key):
+        if kind == "WR" and key in self.keys:
+            self.wr += 1
+
+    def worst(self, start, end=None):
+        held = [count for cycle, count in self.samples if cycle >= start and (end is None or cycle <= end)]
+        return max(held, default=0)
+
+
+@cocotb.test()
+async def queue_caps_rewritten_under_traffic(dut):
+    name = "qos-writes-caps"
+    bench = await Bench(dut, name).start()
+    env = bench.env
+    build = bench.build
+    env.watchdog(200000)
+    others = list(range(1, build.ports))
+    reset_caps = build.qcap_reset
+
+    await open_byte_rates(env, range(build.ports))
+    await env.reg_write("QOS_QUANTUM(0)", 1024)
+    pile = PileUp(bench.ports[0], f"{name}-port0", bench.model.map, depth=24, ids=8)
+    keys = {line_key(env, pile.line(number)) for number in range(4096)}
+    probe = PortProbe(dut, 0)
+    occupancy = Occupancy(env, probe, keys)
+    generators = [pile] + row_hit_streams(bench, name, others)
+    tasks = start_all(generators)
+    await ClockCycles(dut.clk, 2000)
+    piled = occupancy.worst(0)
+
+    offset = clock_cycle() - env.cycle
+    await env.reg_write("QOS_QCAP(0)", CAP_WQ << 8 | CAP_RQ)
+    capped = env.cycle + offset + APPLY_CYCLES
+    await ClockCycles(dut.clk, CAP_WINDOW)
+    held = occupancy.worst(capped)
+
+    await env.reg_write("QOS_QCAP(0)", reset_caps)
+    opened = env.cycle + offset + APPLY_CYCLES
+    await ClockCycles(dut.clk, CAP_WINDOW)
+    reopened = occupancy.worst(opened)
+
+    # Cap to zero, up to 8 and back to the reset caps, back to back
+    for caps in (0, 8 << 8 | 8, reset_caps):
+        await env.reg_write("QOS_QCAP(0)", caps)
+    await ClockCycles(dut.clk, CAP_WINDOW)
+    await stop_all(generators, tasks)
+    occupancy.watch.stop()
+    probe.stop()
+
+    report(dut, "%s: port 0 held up to %d write-queue entries at the reset caps, %d under WQ_CAP %d, "
+                "%d after the caps were reset; %d B in all\n%s" % (name, piled, held, CAP_WQ, reopened,
+                occupancy.b, latency_report(bench.model)))
+    await bench.finish()
+    assert piled > CAP_WQ, f"port 0 held only {piled} write-queue entries before the cap, so the cap was not tested"
+    assert held <= CAP_WQ, f"port 0 held {held} write-queue entries after WQ_CAP {CAP_WQ} was written"
+    assert reopened > CAP_WQ, f"port 0 held at most {reopened} write-queue entries after the caps were reset"
+
+
+# Byte bucket. Port 0 walks row hits with one-line requests. A read is
+# admitted between its AR and its last R beat and a write between its last W
+# beat and its B, so the requests that lie wholly in a window are a lower
+# count of the lines admitted in it.
+
+BUCKET_WINDOW = 3000
+LOW_BYTE_RATE = 0x0200
+LOW_BYTE_BURST = 256
+
+
+def lines_within(probe, start, end):
+    reads = sum(1 for begin, finish, _ in probe.read_log if begin >= start and finish <= end)
+    writes = sum(1 for last, response in zip(probe.w_last, probe.b) if last >= start and response <= end)
+    return reads + writes
+
+
+def byte_bound(level, rate, cycles, subchannels):
+    """Lines a port may be admitted in `cycles` cycles from a bucket level of `level` bytes."""
+    return (level + 64 * (subchannels - 1) + rate / 256 * cycles) / 64
+
+
+@cocotb.test()
+async def byte_bucket_rewritten_under_traffic(dut):
+    name = "qos-writes-bytes"
+    bench = await Bench(dut, name).start()
+    env = bench.env
+    build = bench.build
+    env.watchdog(200000)
+    reset_burst = (await env.reg_read("QOS_BYTE_BURST(0)")) & 0xFFFF
+
+    await open_byte_rates(env, range(build.ports))
+    streams = row_hit_streams(bench, name, range(build.ports), burst_lines=1)
+    probe = PortProbe(dut, 0)
+    offset = clock_cycle() - env.cycle
+    tasks = start_all(streams)
+    await ClockCycles(dut.clk, 2000)
+    start = env.cycle + offset
+    await ClockCycles(dut.clk, BUCKET_WINDOW)
+    open_lines = lines_within(probe, start, env.cycle + offset)
+
+    await env.reg_write("QOS_BYTE_BURST(0)", LOW_BYTE_BURST)
+    await env.reg_write("QOS_BYTE_RATE(0)", LOW_BYTE_RATE)
+    start = env.cycle + offset + APPLY_CYCLES
+    await ClockCycles(dut.clk, BUCKET_WINDOW + APPLY_CYCLES)
+    end = env.cycle + offset
+    low_lines = lines_within(probe, start, end)
+    low_bound = byte_bound(LOW_BYTE_BURST, LOW_BYTE_RATE, end - start + 1, build.subchannels)
+
+    await env.reg_write("QOS_BYTE_RATE(0)", BYTE_RATE_MAX)
+    await env.reg_write("QOS_BYTE_BURST(0)", reset_burst)
+    start = env.cycle + offset + APPLY_CYCLES
+    await ClockCycles(dut.clk, BUCKET_WINDOW + APPLY_CYCLES)
+    end = env.cycle + offset
+    raised_lines = lines_within(probe, start, end)
+    raised_floor = byte_bound(reset_burst, LOW_BYTE_RATE, end - start + 1, build.subchannels)
+
+    # Burst and rate to zero and back, back to back
+    for register, value in (("QOS_BYTE_BURST(0)", 0), ("QOS_BYTE_RATE(0)", 0), ("QOS_BYTE_RATE(0)", LOW_BYTE_RATE),
+                            ("QOS_BYTE_BURST(0)", reset_burst), ("QOS_BYTE_RATE(0)", BYTE_RATE_MAX)):
+        await env.reg_write(register, value)
+    await ClockCycles(dut.clk, BUCKET_WINDOW)
+    await stop_all(streams, tasks)
+    probe.stop()
+
+    report(dut, "%s: port 0 lines per %d-cycle window: %d open, %d at rate 0x%04x and burst %d (bound %.1f), "
+                "%d after the reset burst and open rate\n%s" % (name, BUCKET_WINDOW, open_lines, low_lines,
+                LOW_BYTE_RATE, LOW_BYTE_BURST, low_bound, raised_lines, latency_report(bench.model)))
+    await bench.finish()
+    assert open_lines > low_bound, f"port 0 completed only {open_lines} lines with an open bucket"
+    assert low_lines <= low_bound, f"port 0 was admitted at least {low_lines} lines, bound {low_bound:.1f}"
+    assert raised_lines > raised_floor, (
+        f"port 0 completed only {raised_lines} lines after its rate was raised, no more than the low rate allows")
+
+
+# ACT bucket. Port 0 reads lines that alternate between two rows of each bank
+# it uses, so every read takes an ACT. Its rows are its own, so the device's
+# ACTs to them are the port's ACTs.
+
+LOW_ACT_RATE = 0x0100
+LOW_ACT_BURST = 2
+ACT_ROWS = (0x200, 0x201)
+ACT_BANK = 2
+
+
+class Misses(Traffic):
+    def __init__(self, driver, name, amap, **kwargs):
+        super().__init__(driver, name, **kwargs)
+        self.amap = amap
+
+    def next_request(self):
+        return self.driver.issue_read(miss_line(self.amap, self.issued), length=2, ident=self.ident())
+
+
+def miss_line(amap, number):
+    row = ACT_ROWS[(number // 8) % 2]
+    return amap.address(bank_group=number % 8, bank=ACT_BANK, row=row, column=(number // 16) % 4)
+
+
+@cocotb.test()
+async def act_bucket_rewritten_under_traffic(dut):
+    name = "qos-writes-acts"
+    bench = await Bench(dut, name).start()
+    env = bench.env
+    build = bench.build
+    env.watchdog(300000)
+    others = list(range(1, build.ports))
+    reset_burst = (await env.reg_read("QOS_ACT_BURST(0)")) & 0xFF
+    reset_rate = (await env.reg_read("QOS_ACT_RATE(0)")) & 0xFFFF
+    throttle = await env.reg_read("THROTTLE")
+    await env.reg_write("THROTTLE", throttle & ~THROTTLE_EN)
+
+    acts = []
+
+    def row_event(kind, cycle, key):
+        if kind == "ACT" and key[3] == ACT_BANK and key[4] in ACT_ROWS and key[1] == 0:
+            acts.append(cycle)
+
+    await open_byte_rates(env, range(build.ports))
+    count_before = await env.reg_read("QOS_ACT_COUNT(0)")
+    watch = ColumnWatch(env, row_event, rows=True)
+    await fill_lines(bench.ports[0], [miss_line(bench.model.map, number) for number in range(64)], f"{name}-fill")
+    misses = Misses(bench.ports[0], f"{name}-port0", bench.model.map, depth=8, ids=8)
+    generators = [misses] + row_hit_streams(bench, name, others)
+    offset = clock_cycle() - env.cycle
+    tasks = start_all(generators)
+    await ClockCycles(dut.clk, 2000)
+
+    def acts_within(start, end):
+        return sum(1 for cycle in acts if start <= cycle <= end)
+
+    start = env.cycle + offset
+    await ClockCycles(dut.clk, BUCKET_WINDOW)
+    open_acts = acts_within(start, env.cycle + offset)
+
+    await env.reg_write("QOS_ACT_BURST(0)", LOW_ACT_BURST)
+    await env.reg_write("QOS_ACT_RATE(0)", LOW_ACT_RATE)
+    start = env.cycle + offset + APPLY_CYCLES
+    await ClockCycles(dut.clk, BUCKET_WINDOW + APPLY_CYCLES)
+    end = env.cycle + offset
+    low_acts = acts_within(start, end)
+    # ACTs past the pick when the write lands are still debited
+    low_bound = max(LOW_ACT_BURST, 3 * build.subchannels) + LOW_ACT_RATE / 65536 * (end - start + 1)
+
+    await env.reg_write("QOS_ACT_RATE(0)", reset_rate)
+    await env.reg_write("QOS_ACT_BURST(0)", reset_burst)
+    start = env.cycle + offset + APPLY_CYCLES
+    await ClockCycles(dut.clk, BUCKET_WINDOW + APPLY_CYCLES)
+    end = env.cycle + offset
+    raised_acts = acts_within(start, end)
+    raised_floor = max(LOW_ACT_BURST, 3 * build.subchannels) + LOW_ACT_RATE / 65536 * (end - start + 1)
+
+    # Rate and burst to zero and back, back to back
+    for register, value in (("QOS_ACT_RATE(0)", 0), ("QOS_ACT_BURST(0)", 0), ("QOS_ACT_RATE(0)", LOW_ACT_RATE),
+                            ("QOS_ACT_BURST(0)", reset_burst), ("QOS_ACT_RATE(0)", reset_rate)):
+        await env.reg_write(register, value)
+    await ClockCycles(dut.clk, BUCKET_WINDOW)
+    await stop_all(generators, tasks)
+    await bench.finish()
+    watch.stop()
+    counted = (await env.reg_read("QOS_ACT_COUNT(0)")) - count_before
+
+    report(dut, "%s: port 0 ACTs per %d-cycle window: %d open, %d at rate 0x%04x and burst %d (bound %.1f), "
+                "%d after the reset rate and burst; QOS_ACT_COUNT %d, device %d\n%s" % (name, BUCKET_WINDOW,
+                open_acts, low_acts, LOW_ACT_RATE, LOW_ACT_BURST, low_bound, raised_acts, counted, len(acts),
+                latency_report(bench.model)))
+    assert open_acts > low_bound, f"port 0 took only {open_acts} ACTs with the reset bucket"
+    assert low_acts <= low_bound, f"port 0 took {low_acts} ACTs, bound {low_bound:.1f}"
+    assert raised_acts > raised_floor, (
+        f"port 0 took only {raised_acts} ACTs after its rate was raised, no more than the low rate allows")
+    assert counted == len(acts), f"QOS_ACT_COUNT(0) rose by {counted}, the device saw {len(acts)} ACTs of port 0"
+
+
+# Latency class. Port 1 starts as the latency-class port and port 0 carries
+# load. With 16 of port 1's reads queued, LAT_PORT moves to port 0 and the two
+# swap roles. Then LAT_EN is cleared and set again with nothing between the
+# writes. The target holds for reads that start once the new setting is in
+# force and the port has nothing else outstanding.
+
+FIRST_LAT_PORT = 1
+SECOND_LAT_PORT = 0
+LAT_WINDOW = 6000
+QUEUED_READS = 16
+MIN_LAT_READS = 30
+
+
+class LatencyWindow:
+    """The latency-class reads of one port that start at or after a cycle."""
+
+    def __init__(self, probe, label):
+        self.probe = probe
+        self.label = label
+        self.start = None
+        self.end = None
+
+    def reads(self):
+        return [(finish - begin, address) for begin, finish, address in self.probe.read_log
+                if begin >= self.start and finish <= self.end]
+
+
+@cocotb.test()
+async def latency_class_moved_and_toggled(dut):
+    name = "qos-writes-latency"
+    bench = await Bench(dut, name).start(ctrl={"LAT_EN": 1, "LAT_PORT": FIRST_LAT_PORT})
+    env = bench.env
+    build = bench.build
+    env.watchdog(300000)
+    rng = random.Random(named_seed(name))
+    load_ports = [port for port in range(build.ports) if port not in (FIRST_LAT_PORT, SECOND_LAT_PORT)]
+
+    lines = spread_lines(bench, rng, 192, rows=(0x700, 0x701, 0x702, 0x703))
+    queued = [bench.model.map.address(subchannel=number % build.subchannels, bank_group=number % 8, bank=2,
+                                      row=0x780 + number) for number in range(QUEUED_READS)]
+    await fill_lines(bench.ports[0], lines + queued, f"{name}-fill")
+    await open_byte_rates(env, load_ports + [SECOND_LAT_PORT])
+
+    def load(port, label):
+        return RandomTraffic(bench.ports[port], f"{name}-{label}{port}", lines, depth=16, ids=8)
+
+    def latency_reads(port, label):
+        return LatencyReads(bench.ports[port], f"{name}-{label}{port}", lines, write_fraction=0.0,
+                            narrow_fraction=0.0, depth=2)
+
+    generators = [load(port, "load") for port in load_ports]
+    tasks = start_all(generators)
+    shifting = load(SECOND_LAT_PORT, "load")
+    shifting_task = cocotb.start_soon(shifting.run(count=10 ** 7))
+    first_reads = latency_reads(FIRST_LAT_PORT, "lat")
+    first_task = cocotb.start_soon(first_reads.run(count=10 ** 7))
+    probes = {port: PortProbe(dut, port) for port in (FIRST_LAT_PORT, SECOND_LAT_PORT)}
+    offset = clock_cycle() - env.cycle
+    await ClockCycles(dut.clk, 1000)
+
+    windows = []
+    first = LatencyWindow(probes[FIRST_LAT_PORT], f"port {FIRST_LAT_PORT} from the start")
+    first.start = env.cycle + offset
+    await ClockCycles(dut.clk, LAT_WINDOW)
+    first.end = env.cycle + offset
+    windows.append(first)
+
+    # Port 1 queues misses behind its latency-class reads, then loses the class
+    first_reads.stop()
+    pile = [bench.ports[FIRST_LAT_PORT].issue_read(line, ident=8 + number % 8)
+            for number, line in enumerate(queued)]
+    await ClockCycles(dut.clk, 24)
+    await env.reg_write("CTRL", env.ctrl_value({"LAT_EN": 1, "LAT_PORT": SECOND_LAT_PORT}))
+    moved = env.cycle
+    shifting.stop()
+    await first_task
+    for request in pile:
+        await request.wait()
+    pile_cycles = env.cycle - moved
+    await shifting_task
+    await open_byte_rates(env, [FIRST_LAT_PORT])
+    swapped = load(FIRST_LAT_PORT, "load")
+    swapped_task = cocotb.start_soon(swapped.run(count=10 ** 7))
+
+    second_reads = latency_reads(SECOND_LAT_PORT, "lat")
+    second = LatencyWindow(probes[SECOND_LAT_PORT], f"port {SECOND_LAT_PORT} after the move")
+    second.start = max(env.cycle, moved + APPLY_CYCLES) + offset
+    second_task = cocotb.start_soon(second_reads.run(count=10 ** 7))
+    await ClockCycles(dut.clk, LAT_WINDOW)
+    second.end = env.cycle + offset
+    windows.append(second)
+
+    # LAT_EN off and on again, two writes back to back
+    await env.reg_write("CTRL", env.ctrl_value({"LAT_EN": 0, "LAT_PORT": SECOND_LAT_PORT}))
+    cleared = env.cycle
+    await env.reg_write("CTRL", env.ctrl_value({"LAT_EN": 1, "LAT_PORT": SECOND_LAT_PORT}))
+    toggled = env.cycle
+    third = LatencyWindow(probes[SECOND_LAT_PORT], f"port {SECOND_LAT_PORT} after LAT_EN off and on")
+    # Reads started while the class was off may still be queued as ordinary ones
+    await ClockCycles(dut.clk, APPLY_CYCLES)
+    outstanding = [request for request in bench.ports[SECOND_LAT_PORT].requests if not request.done.is_set()]
+    for request in outstanding:
+        await request.wait()
+    third.start = env.cycle + offset
+    await ClockCycles(dut.clk, LAT_WINDOW)
+    third.end = env.cycle + offset
+    windows.append(third)
+
+    second_reads.stop()
+    await second_task
+    swapped.stop()
+    await swapped_task
+    await stop_all(generators, tasks)
+    for probe in probes.values():
+        probe.stop()
+
+    bound = TARGET_CYCLES + abo_recovery_cycles(env)
+    alerts = sum(len(device.alerts) for device in env.dev)
+    rows = []
+    for window in windows:
+        reads = window.reads()
+        worst = max(reads, default=(0, 0))
+        rows.append(f"{window.label}: {len(reads)} reads, worst {worst[0]} cycles (0x{worst[1]:x})")
+    report(dut, "%s: bound %d, %d alerts, port %d's %d queued misses done %d cycles after the move, "
+                "LAT_EN cleared and set within %d cycles\n%s\n%s" % (
+                    name, bound, alerts, FIRST_LAT_PORT, QUEUED_READS, pile_cycles, toggled - cleared,
+                    "\n".join(rows), latency_report(bench.model)))
+    await bench.finish()
+    for window in windows:
+        reads = window.reads()
+        assert len(reads) >= MIN_LAT_READS, f"{window.label}: only {len(reads)} latency-class reads measured"
+        worst, address = max(reads)
+        assert worst <= bound, f"{window.label}: read of 0x{address:x} took {worst} cycles, bound {bound}"
