@@ -171,13 +171,30 @@ class OneRequest:
         self.last_beat = None
         self.response = None
         self.issued = None
-        self.in_force = None
         self.quanta = None
+        self.writes = []
+
+    @property
+    def begin(self):
+        return self.started if self.kind == "read" else self.last_beat
+
+    @property
+    def end(self):
+        return self.issued if self.kind == "read" else self.response
+
+    def last_write(self):
+        """Cycle in force and quanta of the last write that was in force before the request was done."""
+        earlier = [write for write in self.writes if write[0] <= self.end]
+        return earlier[-1] if earlier else None
 
     def start(self):
         """AR handshake or last W beat, or the cycle the last write was in force if that came later."""
-        begin = self.started if self.kind == "read" else self.last_beat
-        return begin if self.in_force is None else max(begin, self.in_force)
+        write = self.last_write()
+        return self.begin if write is None else max(self.begin, write[0])
+
+    def quanta_in_force(self):
+        write = self.last_write()
+        return self.quanta if write is None else write[1]
 
 
 @cocotb.test()
@@ -199,7 +216,7 @@ async def starvation_bound_from_quantum_write(dut):
     write_issue_bound = write_age_cap + ISSUE_SLACK
 
     def bounds(request):
-        admission = admission_bound(request.quanta, STARVED_PORT)
+        admission = admission_bound(request.quanta_in_force(), STARVED_PORT)
         if request.kind == "read":
             return READ_FRONT_END + admission + READ_INSERT + age_cap + ISSUE_SLACK
         return admission + WRITE_COMMIT
@@ -239,7 +256,7 @@ async def starvation_bound_from_quantum_write(dut):
     async def write_quantum(request, port, quantum):
         await env.reg_write(f"QOS_QUANTUM({port})", quantum)
         quanta[port] = quantum
-        request.in_force = clock_cycle() + APPLY_CYCLES
+        request.writes.append((clock_cycle() + APPLY_CYCLES, list(quanta)))
 
     probe.listeners.append(port_event)
     watch = ColumnWatch(env, column_event)
@@ -248,6 +265,7 @@ async def starvation_bound_from_quantum_write(dut):
     for index, line in enumerate(targets):
         kind = "read" if index % 2 == 0 else "write"
         request = OneRequest(kind, line, line_key(env, line))
+        request.quanta = list(quanta)
         current[0] = request
         if kind == "read":
             pending = driver.issue_read(line, length=2, ident=index % 4)
@@ -262,7 +280,6 @@ async def starvation_bound_from_quantum_write(dut):
             await write_quantum(request, flipped, reset_quantum)
         elif index % 4 == 3:
             await write_quantum(request, flipped, RAISED_QUANTUM)
-        request.quanta = list(quanta)
         await pending.wait()
         for _ in range(write_issue_bound // 8 + 64):
             if request.issued is not None:
@@ -276,18 +293,20 @@ async def starvation_bound_from_quantum_write(dut):
     await stop_all(streams, tasks)
 
     def wait(request):
-        return (request.issued if request.kind == "read" else request.response) - request.start()
+        return request.end - request.start()
 
     listing = "\n".join(
-        f"{request.kind} 0x{request.line:x}, quanta {request.quanta[STARVED_PORT]} and {request.quanta[flipped]}"
-        + ("" if request.in_force is None else f", written {request.in_force - request.started:+d} from the AR")
-        + (f": AR to RD {wait(request)} (bound {bounds(request)})" if request.kind == "read" else
-           f": last W to B {wait(request)} (bound {bounds(request)}), B to WR {request.issued - request.response}")
+        f"{request.kind} 0x{request.line:x}, quanta {request.quanta_in_force()[STARVED_PORT]} and "
+        f"{request.quanta_in_force()[flipped]}"
+        + ("" if request.last_write() is None else f", written and in force {request.last_write()[0] - request.begin:+d}")
+        + (f": to RD {wait(request)} (bound {bounds(request)})" if request.kind == "read" else
+           f": to B {wait(request)} (bound {bounds(request)}), B to WR {request.issued - request.response}")
         for request in done)
     over = [request for request in done if wait(request) > bounds(request)]
     write_issues = [request.issued - request.response for request in done if request.kind == "write"]
-    report(dut, f"{name}: port {STARVED_PORT}'s requests, counted from the AR or last W or from the "
-                f"last write in force\n{listing}\n" + latency_report(bench.model))
+    report(dut, f"{name}: port {STARVED_PORT}'s requests, counted from the AR or last W beat, or from the last "
+                f"write in force if later, quanta of ports {STARVED_PORT} and {flipped}\n{listing}\n"
+                + latency_report(bench.model))
     await bench.finish()
     assert not over, "requests over the bound: " + ", ".join(
         f"{request.kind} 0x{request.line:x} {wait(request)} against {bounds(request)}" for request in over)
@@ -707,3 +726,92 @@ async def latency_class_moved_and_toggled(dut):
         assert len(reads) >= MIN_LAT_READS, f"{window.label}: only {len(reads)} latency-class reads measured"
         worst, address = max(reads)
         assert worst <= bound, f"{window.label}: read of 0x{address:x} took {worst} cycles, bound {bound}"
+
+
+# The latency class leaves a port that has no ACT token while its misses are
+# queued. Those reads keep their class, but a read that misses reserves its
+# bank only while its own port has a token, so the new latency-class port
+# must still get ACTs into the same banks, within the latency-class target.
+
+HELD_READS = 4
+HELD_BANK = 1
+HELD_WINDOW = 3000
+
+
+@cocotb.test()
+async def latency_class_leaves_port_without_act_tokens(dut):
+    name = "qos-writes-latency-tokens"
+    bench = await Bench(dut, name).start(ctrl={"LAT_EN": 1, "LAT_PORT": FIRST_LAT_PORT})
+    env = bench.env
+    build = bench.build
+    env.watchdog(300000)
+    rng = random.Random(named_seed(name))
+    amap = bench.model.map
+    load_ports = [port for port in range(build.ports) if port not in (FIRST_LAT_PORT, SECOND_LAT_PORT)]
+    reset_burst = (await env.reg_read(f"QOS_ACT_BURST({FIRST_LAT_PORT})")) & 0xFF
+    reset_rate = (await env.reg_read(f"QOS_ACT_RATE({FIRST_LAT_PORT})")) & 0xFFFF
+
+    lines = spread_lines(bench, rng, 192, rows=(0x700, 0x701, 0x702, 0x703))
+    held = [amap.address(bank_group=group, bank=HELD_BANK, row=0x780) for group in range(HELD_READS)]
+    victims = [amap.address(bank_group=group, bank=HELD_BANK, row=0x7C0 + number % 2, column=number // 2)
+               for group in range(HELD_READS) for number in range(16)]
+    await fill_lines(bench.ports[0], lines + held + victims, f"{name}-fill")
+    await open_byte_rates(env, load_ports + [SECOND_LAT_PORT])
+
+    def load(port):
+        return RandomTraffic(bench.ports[port], f"{name}-load{port}", lines, depth=16, ids=8)
+
+    generators = [load(port) for port in load_ports]
+    tasks = start_all(generators)
+    shifting = load(SECOND_LAT_PORT)
+    shifting_task = cocotb.start_soon(shifting.run(count=10 ** 7))
+    first_reads = LatencyReads(bench.ports[FIRST_LAT_PORT], f"{name}-lat{FIRST_LAT_PORT}", lines,
+                               write_fraction=0.0, narrow_fraction=0.0, depth=2)
+    first_task = cocotb.start_soon(first_reads.run(count=10 ** 7))
+    probe = PortProbe(dut, SECOND_LAT_PORT)
+    offset = clock_cycle() - env.cycle
+    await ClockCycles(dut.clk, 1000)
+    first_reads.stop()
+    await first_task
+
+    # Port 1 loses its ACT tokens, queues misses as the latency class, then loses the class
+    await env.reg_write(f"QOS_ACT_BURST({FIRST_LAT_PORT})", 0)
+    await env.reg_write(f"QOS_ACT_RATE({FIRST_LAT_PORT})", 0)
+    pending = [bench.ports[FIRST_LAT_PORT].issue_read(line, ident=8 + number) for number, line in enumerate(held)]
+    await ClockCycles(dut.clk, 48)
+    await env.reg_write("CTRL", env.ctrl_value({"LAT_EN": 1, "LAT_PORT": SECOND_LAT_PORT}))
+    moved = env.cycle
+    shifting.stop()
+    await shifting_task
+
+    reads = LatencyReads(bench.ports[SECOND_LAT_PORT], f"{name}-lat{SECOND_LAT_PORT}", victims,
+                         write_fraction=0.0, narrow_fraction=0.0, depth=2)
+    window = LatencyWindow(probe, f"port {SECOND_LAT_PORT} in the banks of port {FIRST_LAT_PORT}'s held misses")
+    window.start = max(env.cycle, moved + APPLY_CYCLES) + offset
+    reads_task = cocotb.start_soon(reads.run(count=10 ** 7))
+    await ClockCycles(dut.clk, HELD_WINDOW)
+    window.end = env.cycle + offset
+    answered_early = sum(1 for request in pending if request.done.is_set())
+
+    await env.reg_write(f"QOS_ACT_RATE({FIRST_LAT_PORT})", reset_rate)
+    await env.reg_write(f"QOS_ACT_BURST({FIRST_LAT_PORT})", reset_burst)
+    restored = env.cycle
+    for request in pending:
+        await request.wait()
+    held_cycles = env.cycle - restored
+    reads.stop()
+    await reads_task
+    await stop_all(generators, tasks)
+    probe.stop()
+
+    bound = TARGET_CYCLES + abo_recovery_cycles(env)
+    measured = window.reads()
+    worst = max(measured, default=(0, 0))
+    report(dut, "%s: %d of port %d's %d held misses answered before its tokens came back, the rest %d cycles after; "
+                "%s: %d reads, worst %d cycles (0x%x), bound %d\n%s" % (
+                    name, answered_early, FIRST_LAT_PORT, HELD_READS, held_cycles, window.label, len(measured),
+                    worst[0], worst[1], bound, latency_report(bench.model)))
+    await bench.finish()
+    assert answered_early == 0, f"{answered_early} of port {FIRST_LAT_PORT}'s misses were served without ACT tokens"
+    assert len(measured) >= MIN_LAT_READS, f"{window.label}: only {len(measured)} latency-class reads measured"
+    assert worst[0] <= bound, f"{window.label}: read of 0x{worst[1]:x} took {worst[0]} cycles, bound {bound}"
