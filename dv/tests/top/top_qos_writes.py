@@ -13,9 +13,9 @@ from tb.vt_traffic import (Bench, RandomTraffic, SequentialTraffic, Traffic, fil
 from top_latency import TARGET_CYCLES, LatencyReads, abo_recovery_cycles, spread_lines
 from top_qos import ISSUE_SLACK, READ_FRONT_END, READ_INSERT, WRITE_COMMIT, admission_bound
 
-# A QoS write is in force from the second clk cycle after the register file
-# takes it, at the latest the first cycle after its APB access completes
-APPLY_CYCLES = 3
+# A QoS write is in force, and its bounds count, from the first clk cycle
+# after its APB access completes at the latest
+APPLY_CYCLES = 1
 
 BYTE_RATE_MAX = 0xFFFF
 THROTTLE_EN = 1 << 24
@@ -95,15 +95,13 @@ SHARE_SETTLE = 1000
 SHARE_WINDOW = 3000
 
 
-@cocotb.test()
-async def quantum_writes_move_shares(dut):
-    name = "qos-writes-shares"
+async def share_windows(dut, name):
+    """Run the load through the four groups of quantum writes and return the bench and the windows."""
     bench = await Bench(dut, name).start()
     env = bench.env
     build = bench.build
     env.watchdog(200000)
     first, second = SHARE_WEIGHTS[bench.build_name]
-    tolerance = SHARE_TOLERANCE[bench.build_name]
     ports = range(build.ports)
 
     await open_byte_rates(env, ports)
@@ -144,11 +142,34 @@ async def quantum_writes_move_shares(dut):
             f"{port}: {share:.1%} ({weight:.1%})" for port, (share, weight) in enumerate(zip(shares, expected))))
     report(dut, f"{name}: port shares (weight shares)\n" + "\n".join(rows) + "\n" + latency_report(bench.model))
     await bench.finish()
+    return bench, windows
+
+
+@cocotb.test()
+async def quantum_writes_move_shares(dut):
+    bench, windows = await share_windows(dut, "qos-writes-shares")
+    tolerance = SHARE_TOLERANCE[bench.build_name]
     for label, quanta, shares, _ in windows:
         expected = weight_shares(quanta)
-        off = [port for port in ports if abs(shares[port] - expected[port]) > tolerance]
+        off = [port for port in range(bench.build.ports) if abs(shares[port] - expected[port]) > tolerance]
         assert not off, (f"{label}: ports {off} more than {tolerance:.0%} from their weight's share, "
                          + ", ".join(f"{shares[port]:.1%} against {expected[port]:.1%}" for port in off))
+
+
+# The same load checked against the specification's rule for full queues:
+# each share lies between the quantum's share and an even split.
+
+@cocotb.test()
+async def quantum_writes_keep_shares_between_quanta_and_even_split(dut):
+    bench, windows = await share_windows(dut, "qos-writes-split")
+    even = 1 / bench.build.ports
+    for label, quanta, shares, _ in windows:
+        expected = weight_shares(quanta)
+        outside = [port for port in range(bench.build.ports)
+                   if not min(expected[port], even) <= shares[port] <= max(expected[port], even)]
+        assert not outside, (f"{label}: ports {outside} outside their quantum's share and an even split, "
+                             + ", ".join(f"{shares[port]:.1%} against {expected[port]:.1%} and {even:.1%}"
+                                         for port in outside))
 
 
 # Starvation bound from quantum writes. Port 0 is written down to 64 bytes
@@ -736,6 +757,21 @@ async def latency_class_moved_and_toggled(dut):
 HELD_READS = 4
 HELD_BANK = 1
 HELD_WINDOW = 3000
+DRAIN_LIMIT = 20000
+
+
+async def finished_within(dut, task, cycles):
+    for _ in range(cycles // 100):
+        if task.done():
+            return True
+        await ClockCycles(dut.clk, 100)
+    return task.done()
+
+
+def where(bench, transaction):
+    place = bench.model.map.decode(transaction.address)
+    return (f"{transaction.kind} 0x{transaction.address:x} (sc{place.subchannel} r{place.rank} "
+            f"bg{place.bank_group} b{place.bank} row 0x{place.row:x})")
 
 
 @cocotb.test()
@@ -781,16 +817,20 @@ async def latency_class_leaves_port_without_act_tokens(dut):
     await ClockCycles(dut.clk, 48)
     await env.reg_write("CTRL", env.ctrl_value({"LAT_EN": 1, "LAT_PORT": SECOND_LAT_PORT}))
     moved = env.cycle
-    shifting.stop()
-    await shifting_task
 
-    reads = LatencyReads(bench.ports[SECOND_LAT_PORT], f"{name}-lat{SECOND_LAT_PORT}", victims,
-                         write_fraction=0.0, narrow_fraction=0.0, depth=2)
+    # Port 0's load must drain before its reads are measured as the latency class
+    shifting.stop()
+    drained = await finished_within(dut, shifting_task, DRAIN_LIMIT)
+    stuck = [] if drained else [where(bench, item) for item in bench.model.outstanding(SECOND_LAT_PORT)]
     window = LatencyWindow(probe, f"port {SECOND_LAT_PORT} in the banks of port {FIRST_LAT_PORT}'s held misses")
-    window.start = max(env.cycle, moved + APPLY_CYCLES) + offset
-    reads_task = cocotb.start_soon(reads.run(count=10 ** 7))
-    await ClockCycles(dut.clk, HELD_WINDOW)
-    window.end = env.cycle + offset
+    reads = None
+    if drained:
+        reads = LatencyReads(bench.ports[SECOND_LAT_PORT], f"{name}-lat{SECOND_LAT_PORT}", victims,
+                             write_fraction=0.0, narrow_fraction=0.0, depth=2)
+        window.start = max(env.cycle, moved + APPLY_CYCLES) + offset
+        reads_task = cocotb.start_soon(reads.run(count=10 ** 7))
+        await ClockCycles(dut.clk, HELD_WINDOW)
+        window.end = env.cycle + offset
     answered_early = sum(1 for request in pending if request.done.is_set())
 
     await env.reg_write(f"QOS_ACT_RATE({FIRST_LAT_PORT})", reset_rate)
@@ -799,19 +839,30 @@ async def latency_class_leaves_port_without_act_tokens(dut):
     for request in pending:
         await request.wait()
     held_cycles = env.cycle - restored
-    reads.stop()
-    await reads_task
+    await shifting_task
+    released_cycles = env.cycle - restored
+    if reads is not None:
+        reads.stop()
+        await reads_task
     await stop_all(generators, tasks)
     probe.stop()
 
     bound = TARGET_CYCLES + abo_recovery_cycles(env)
-    measured = window.reads()
+    measured = window.reads() if drained else []
     worst = max(measured, default=(0, 0))
-    report(dut, "%s: %d of port %d's %d held misses answered before its tokens came back, the rest %d cycles after; "
-                "%s: %d reads, worst %d cycles (0x%x), bound %d\n%s" % (
-                    name, answered_early, FIRST_LAT_PORT, HELD_READS, held_cycles, window.label, len(measured),
-                    worst[0], worst[1], bound, latency_report(bench.model)))
+    figures = [f"{name}: {answered_early} of port {FIRST_LAT_PORT}'s {HELD_READS} held misses answered before "
+               f"its tokens came back, the rest {held_cycles} cycles after"]
+    if drained:
+        figures.append(f"{window.label}: {len(measured)} reads, worst {worst[0]} cycles (0x{worst[1]:x}), "
+                       f"bound {bound}")
+    else:
+        figures.append(f"port {SECOND_LAT_PORT}'s load not answered {DRAIN_LIMIT} cycles after the move, "
+                       f"all answered {released_cycles} cycles after port {FIRST_LAT_PORT}'s tokens came back; "
+                       f"outstanding then: " + ", ".join(stuck))
+    report(dut, "\n".join(figures) + "\n" + latency_report(bench.model))
     await bench.finish()
+    assert drained, (f"port {SECOND_LAT_PORT}'s requests waited on port {FIRST_LAT_PORT}'s held misses: "
+                     + ", ".join(stuck))
     assert answered_early == 0, f"{answered_early} of port {FIRST_LAT_PORT}'s misses were served without ACT tokens"
     assert len(measured) >= MIN_LAT_READS, f"{window.label}: only {len(measured)} latency-class reads measured"
     assert worst[0] <= bound, f"{window.label}: read of 0x{worst[1]:x} took {worst[0]} cycles, bound {bound}"
