@@ -48,6 +48,14 @@ for lack of deficit keeps the remainder (less than 64 bytes) for its next
 turn. When a turn ends, the next turn goes to the next eligible port in
 increasing port order, wrapping from the highest port to port 0.
 
+A port held back only for lack of queue room counts as not eligible, like an
+idle one. While both queues stay full, so that each grant waits for a
+release, the port whose turn it is often has no request that the freed entry
+can take, and its turn ends after one line or none. The shares then lie
+between those of the quanta and an even split. The quanta set the shares in
+full only while the queues have room for the requests of the port whose turn
+it is.
+
 The scrubber is granted in every cycle in which it has a request, no port is
 eligible and the write queue has room beyond ``P`` reserved entries.
 A cycle in which ports are eligible but none is granted, because the port
@@ -270,9 +278,10 @@ rate and is capped at a new burst from its update at the end of cycle
 force at that edge, and the arbiters load their copies of the other fields
 at the same edge. The APB bridge raises ``PREADY`` only after the register
 file's acknowledge has passed two ``pclk`` synchronizer stages, so a write
-is in force before its APB access completes. The cycle of the write, from
-which the rules below count, is therefore at the latest the first ``clk``
-cycle after the access completes.
+is in force before its APB access completes. Cycle *w* + 2, from which the
+rules below count, therefore comes no later than the first ``clk`` cycle
+after the access completes, and every bound below also holds when counted
+from that cycle.
 
 .. list-table::
    :header-rows: 1
@@ -305,8 +314,9 @@ cycle after the access completes.
        the class they were admitted with (see below).
    * - ``SCRUB_INTERVAL``
      - A waiting scrub that has waited the new interval, or half of it, is
-       overdue, or past its halfway mark, from cycle *w* + 2. An overdue scrub
-       stays overdue. When lines are offered is given under Patrol scrub.
+       overdue, or past its halfway mark, from cycle *w* + 2. A scrub that is
+       overdue or past its halfway mark stays so. When lines are offered is
+       given under Patrol scrub.
 
 For example, port 3 at quantum 512 is current with 448 bytes of deficit,
 seven more lines of its turn. Software writes 128 to its ``QOS_QUANTUM``.
