@@ -717,6 +717,158 @@ arbiter or from the cycle the last write is in force, whichever is later.
 The eight cases pass on both builds, together with the bench's other cases,
 and the checker asserted its properties in every cycle of them.
 
+QoS writes under traffic
+------------------------
+
+``dv/tests/top/top_qos_writes.py`` writes the QoS fields while every port
+keeps admission busy, on both builds, and checks the effect that Writes
+under traffic in the specification gives for each write. The transaction
+model checks every response, a watchdog fails a case that hangs, and
+``vt_qos_chk`` asserts its properties in every cycle. We take a write to be
+in force from the first cycle after its APB access completes, the latest
+cycle the specification allows, and count the bounds from there.
+
+The observations are those of the queue cases. A full write is answered with
+B at admission and its WR comes before its entry is freed, so B less WR at
+each B is never more than the port's write-queue occupancy. A read is
+admitted between its AR and its last R beat and a write between its last W
+beat and its B, so the requests that lie wholly inside a window are a lower
+count of the lines admitted in it. ACTs are counted at the device, in rows
+that only the port under test uses.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus
+     - checks
+   * - ``quantum_writes_move_shares``
+     - every port walks row hits of its own bank in two-line bursts, half of
+       them writes, with open byte buckets. Quanta 256 and 128 on alternate
+       ports (384 and 128 in the small build), then swapped, then port 0
+       through 0 and 64 back to its quantum, then every port through 64
+       back to the first quanta, each group of writes back to back.
+     - 1,000 cycles after each group, every port's share of the bytes
+       completed in 3,000 cycles is within 3 points (large) or 5 points
+       (small) of its quantum's share
+   * - ``quantum_writes_keep_shares_between_quanta_and_even_split``
+     - the same load and writes on other random streams
+     - every share of every window between the quantum's share and an even
+       split, the rule of the specification for full queues
+   * - ``starvation_bound_from_quantum_write``
+     - the load of ``top_qos::starvation_bound_at_minimum_weight``. Port 0's
+       quantum drops from 256 to 64 while its first request waits, and port
+       1's quantum goes to 512 and back, or to 512, while later ones wait.
+     - each request within the bound of that case for the quanta in force
+       after the writes, counted from its AR or last W beat, or from the
+       cycle the last write is in force if that is later. B to WR within
+       ``WR_AGE_CAP`` + 320.
+   * - ``queue_caps_rewritten_under_traffic``
+     - port 0 at quantum 1024 writes one line to a new row of one bank each
+       time and reads back one line in four, the other ports walk row hits.
+       After 2,000 cycles port 0's ``WQ_CAP`` goes to 3 and ``RQ_CAP`` to 4
+       for 3,000 cycles, then back to the whole queue, then through 0 and 8
+       back to the whole queue.
+     - port 0 holds more than 3 write-queue entries before the write, at
+       most 3 at every B once it is in force, and more than 3 again after
+       the caps are reset
+   * - ``byte_bucket_rewritten_under_traffic``
+     - every port walks row hits with one-line requests, open byte buckets.
+       Port 0's ``QOS_BYTE_BURST`` goes to 256 and ``QOS_BYTE_RATE`` to
+       0x0200 (2 bytes per cycle) for 3,000 cycles, then back to the reset
+       burst and the open rate, then both through zero and back.
+     - in the low window at most ``(256 + 64 (S - 1) + 2 T) / 64`` lines,
+       with *T* counted from the write in force, and more than that in the
+       windows before the write and after the rate is raised
+   * - ``act_bucket_rewritten_under_traffic``
+     - port 0 reads lines that alternate between two rows of bank 2 in
+       every bank group, 8 reads outstanding, the other ports walk row
+       hits, throttling off. Port 0's ``QOS_ACT_BURST`` goes to 2 and
+       ``QOS_ACT_RATE`` to 0x0100 for 3,000 cycles, then back to reset,
+       then both through zero and back.
+     - in the low window at most ``max(2, 3 S) + T / 256`` ACTs, more than
+       that before the write and after the rate is raised, and
+       ``QOS_ACT_COUNT(0)`` equal to the device's count of port 0's ACTs
+   * - ``latency_class_moved_and_toggled``
+     - ``LAT_EN`` with ``LAT_PORT`` 1. Every port but 1 sends random mixed
+       traffic over 192 shared lines, port 1 keeps two one-line reads
+       outstanding. After 6,000 cycles port 1 queues 16 misses and
+       ``LAT_PORT`` moves to port 0, and the two ports swap roles. After
+       6,000 more ``LAT_EN`` is cleared and set by back-to-back writes.
+     - the reads of the latency-class port in force, from the cycle it has
+       nothing else outstanding and the write is in force, within 120 + *R*
+       cycles (the latency-class target), at least 30 of them in each of
+       the three 6,000-cycle windows, and every queued miss answered
+   * - ``latency_class_leaves_port_without_act_tokens``
+     - the same load. Port 1, still the latency class, gets ``QOS_ACT_BURST``
+       and ``QOS_ACT_RATE`` 0 and reads one line in bank 1 of bank groups 0
+       to 3. ``LAT_PORT`` then moves to port 0, which reads other rows of
+       those banks with two reads outstanding for 3,000 cycles, after which
+       port 1's ACT rate and burst are restored.
+     - port 0's load answered within 20,000 cycles of the move, none of port
+       1's misses answered before its tokens come back, and port 0's reads
+       within 120 + *R* cycles, at least 30 of them
+
+.. list-table:: Results
+   :header-rows: 1
+
+   * - test
+     - small
+     - large
+   * - ``quantum_writes_move_shares``
+     - fail, 66.6% and 33.4% against 75% and 25% before the first write
+       under traffic, 31.7% and 68.3% after the swap
+     - fail, 13.2% to 14.9% at quantum 256 (16.7%) and 9.6% to 11.5% at
+       128 (8.3%) before the first write, the mirror image within 1.3
+       points after the swap
+   * - ``quantum_writes_keep_shares_between_quanta_and_even_split``
+     - fail, ``vt_qos_chk`` stops the run with ``f_admit_turns`` for port 1
+       around the writes of 0, 64 and 128 to port 0's quantum
+     - fail, in the window after those writes ports 2, 5, 6 and 7 on the
+       far side of the even split (12.7%, 11.7%, 13.5% and 11.5%)
+   * - ``starvation_bound_from_quantum_write``
+     - pass, read to RD worst 600 cycles (bound 849 or 857), write to B 10
+       (17 or 25), B to WR 1059 (1344)
+     - pass, 589 (897 or 905), 9 (65 or 73), 443 (1344)
+   * - ``queue_caps_rewritten_under_traffic``
+     - pass, 15 entries held before the write, at most 3 under the cap, 15
+       again after it
+     - pass, 14, 3 and 15
+   * - ``byte_bucket_rewritten_under_traffic``
+     - pass, 1109 lines open, 88 at the low rate (bound 97.8), 959 after
+     - pass, 225, 78 (98.8) and 276
+   * - ``act_bucket_rewritten_under_traffic``
+     - pass, 287 ACTs open, 12 at the low rate (bound 14.7), 260 after,
+       ``QOS_ACT_COUNT(0)`` and the device both 1060
+     - pass, 47, 12 (17.7) and 73, both counts 231
+   * - ``latency_class_moved_and_toggled``
+     - pass, worst 113, 133 and 130 cycles in the three windows (bound
+       474), no alert, port 1's queued misses answered 44 cycles after the
+       move
+     - pass, 138, 141 and 168 (bound 475), no alert, 40 cycles
+   * - ``latency_class_leaves_port_without_act_tokens``
+     - fail, port 0's read of bank group 3, bank 1 still unanswered 20,000
+       cycles after the move, answered 46 cycles after port 1's ACT rate is
+       restored
+     - pass, port 0's load answered, its reads in those banks worst 61
+       cycles (bound 475)
+
+The four failing items are in ``dv/tests/known_failures.txt``. The figures
+come from one run of the module on the admission unit that cuts a deficit
+to a lowered quantum and counts the checker's waits from each write. An
+earlier form of the cases was also run on the admission unit before that
+change, where ``quantum_writes_move_shares`` and
+``starvation_bound_from_quantum_write`` stopped at the first quantum write
+on ``vt_qos_chk`` (``f_deficit``, ``f_other_grants`` and ``f_admit_cycles``)
+on both builds. Each case takes 8 to 28 s of wall time on the small build
+and 23 to 118 s on the large build.
+
+A share of the port bandwidth shows a quantum write only where the quanta
+set the shares, and under a load that keeps both queues full they do so
+only in part (Admission). ``quantum_writes_move_shares`` therefore fails on
+its load, and the effect of a quantum write is checked in full only by the
+starvation case and the admission checker.
+
 Scheduler rules
 ---------------
 
