@@ -13,8 +13,8 @@ from tb.vt_traffic import (Bench, RandomTraffic, SequentialTraffic, Traffic, fil
 from top_latency import TARGET_CYCLES, LatencyReads, abo_recovery_cycles, spread_lines
 from top_qos import ISSUE_SLACK, READ_FRONT_END, READ_INSERT, WRITE_COMMIT, admission_bound
 
-# A QoS write is in force, and its bounds count, from the first clk cycle
-# after its APB access completes at the latest
+# A QoS write is in force by the first clk cycle after its APB access
+# completes, and its bounds count from there
 APPLY_CYCLES = 1
 
 BYTE_RATE_MAX = 0xFFFF
