@@ -293,7 +293,7 @@ async def starvation_bound_from_quantum_write(dut):
         else:
             pending = driver.issue_write(line, rng.randbytes(LINE_BYTES), length=2, ident=index % 4)
 
-        # The writes land while the request waits at admission
+        # Quantum writes right behind the request
         if index == 0:
             await write_quantum(request, STARVED_PORT, STARVED_QUANTUM)
         elif index % 4 == 1:
@@ -316,10 +316,13 @@ async def starvation_bound_from_quantum_write(dut):
     def wait(request):
         return request.end - request.start()
 
+    def written(request):
+        write = request.last_write()
+        return "" if write is None else f", written and in force {write[0] - request.begin:+d}"
+
     listing = "\n".join(
         f"{request.kind} 0x{request.line:x}, quanta {request.quanta_in_force()[STARVED_PORT]} and "
-        f"{request.quanta_in_force()[flipped]}"
-        + ("" if request.last_write() is None else f", written and in force {request.last_write()[0] - request.begin:+d}")
+        f"{request.quanta_in_force()[flipped]}" + written(request)
         + (f": to RD {wait(request)} (bound {bounds(request)})" if request.kind == "read" else
            f": to B {wait(request)} (bound {bounds(request)}), B to WR {request.issued - request.response}")
         for request in done)
