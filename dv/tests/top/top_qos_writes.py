@@ -356,7 +356,6 @@ class PileUp(Traffic):
         super().__init__(driver, name, **kwargs)
         self.amap = amap
         self.written = []
-        self.lines = set()
 
     def line(self, number):
         return self.amap.address(bank_group=number % 8, bank=CAP_BANK, row=0x300 + number // 8)
@@ -367,7 +366,6 @@ class PileUp(Traffic):
             return self.driver.issue_read(address, length=2, ident=4 + self.issued % 4)
         address = self.line(len(self.written))
         self.written.append(address)
-        self.lines.add(address)
         return self.driver.issue_write(address, self.random_line_data(), length=2, ident=self.issued % 4)
 
 
