@@ -771,8 +771,8 @@ that only the port under test uses.
        back to the whole queue.
      - port 0 holds more than 3 write-queue entries before the write, at
        most 3 at every B once it is in force, and more than 3 again after
-       the caps are reset. The read-queue cap is not seen at the ports,
-       only by ``vt_qos_chk``.
+       the caps are reset. The read-queue cap is not observed at the
+       ports.
    * - ``byte_bucket_rewritten_under_traffic``
      - every port walks row hits with one-line requests, open byte buckets.
        Port 0's ``QOS_BYTE_BURST`` goes to 256 and ``QOS_BYTE_RATE`` to
