@@ -754,7 +754,8 @@ that only the port under test uses.
    * - ``quantum_writes_keep_shares_between_quanta_and_even_split``
      - the same load and writes on other random streams
      - every share of every window between the quantum's share and an even
-       split, the rule of the specification for full queues
+       split, a rule for full queues that an earlier form of the
+       specification gave and Admission no longer gives
    * - ``starvation_bound_from_quantum_write``
      - the load of ``top_qos::starvation_bound_at_minimum_weight``. Port 0's
        quantum drops from 256 to 64 while its first request waits, and port
@@ -866,7 +867,7 @@ and 23 to 118 s on the large build.
 
 A share of the port bandwidth shows a quantum write only where the quanta
 set the shares, and under a load that keeps both queues full they do so
-only in part (Admission). ``quantum_writes_move_shares`` therefore fails on
+only in part, with no figure given (Admission). ``quantum_writes_move_shares`` therefore fails on
 its load, and the effect of a quantum write is checked in full only by the
 starvation case and the admission checker.
 
