@@ -856,14 +856,16 @@ that only the port under test uses.
        cycles (bound 475)
 
 The four failing items are in ``dv/tests/known_failures.txt``. The figures
-come from one run of the module on the admission unit that cuts a deficit
-to a lowered quantum and counts the checker's waits from each write. An
+come from runs of the module on two revisions of the admission unit that
+cuts a deficit to a lowered quantum and counts the checker's waits from each
+write, which gave the same figures. An
 earlier form of the cases was also run on the admission unit before that
 change, where ``quantum_writes_move_shares`` and
 ``starvation_bound_from_quantum_write`` stopped at the first quantum write
 on ``vt_qos_chk`` (``f_deficit``, ``f_other_grants`` and ``f_admit_cycles``)
-on both builds. Each case takes 8 to 28 s of wall time on the small build
-and 23 to 118 s on the large build.
+on both builds. Each case took 8 to 28 s of wall time on the small build
+and 23 to 118 s on the large build, and up to 20 minutes on a machine
+loaded by other compiles.
 
 A share of the port bandwidth shows a quantum write only where the quanta
 set the shares, and under a load that keeps both queues full they do so
