@@ -855,7 +855,7 @@ that only the port under test uses.
      - pass, port 0's load answered, its reads in those banks worst 61
        cycles (bound 475)
 
-The four failing items are in ``dv/tests/known_failures.txt``. The figures
+The five failing items are in ``dv/tests/known_failures.txt``. The figures
 come from runs of the module on two revisions of the admission unit that
 cuts a deficit to a lowered quantum and counts the checker's waits from each
 write, which gave the same figures. An
