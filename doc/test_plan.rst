@@ -856,22 +856,21 @@ that only the port under test uses.
        cycles (bound 475)
 
 The five failing items are in ``dv/tests/known_failures.txt``. The figures
-come from runs of the module on two revisions of the admission unit that
-cuts a deficit to a lowered quantum and counts the checker's waits from each
-write, which gave the same figures. An
-earlier form of the cases was also run on the admission unit before that
-change, where ``quantum_writes_move_shares`` and
-``starvation_bound_from_quantum_write`` stopped at the first quantum write
-on ``vt_qos_chk`` (``f_deficit``, ``f_other_grants`` and ``f_admit_cycles``)
-on both builds. Each case took 8 to 28 s of wall time on the small build
-and 23 to 118 s on the large build, and up to 20 minutes on a machine
-loaded by other compiles.
+come from two runs of the module, on two revisions of the admission unit
+that cuts a deficit to a lowered quantum and counts the checker's waits from
+each write, and both runs gave the same figures. An earlier form of the
+cases was also run on the admission unit before that change, where
+``quantum_writes_move_shares`` and ``starvation_bound_from_quantum_write``
+stopped at the first quantum write on ``vt_qos_chk`` (``f_deficit``,
+``f_other_grants`` and ``f_admit_cycles``) on both builds. Each case took 8
+to 28 s of wall time on the small build and 23 to 118 s on the large build,
+and up to 20 minutes on a machine loaded by other compiles.
 
 A share of the port bandwidth shows a quantum write only where the quanta
 set the shares, and under a load that keeps both queues full they do so
-only in part, with no figure given (Admission). ``quantum_writes_move_shares`` therefore fails on
-its load, and the effect of a quantum write is checked in full only by the
-starvation case and the admission checker.
+only in part, with no figure given (Admission). ``quantum_writes_move_shares``
+therefore fails on its load, and at the top level a quantum write is checked
+only through the starvation bound and the assertions of ``vt_qos_chk``.
 
 Scheduler rules
 ---------------
