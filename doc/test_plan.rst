@@ -830,8 +830,10 @@ that only the port under test uses.
        128 (8.3%) before the first write, the mirror image within 1.3
        points after the swap
    * - ``quantum_writes_keep_shares_between_quanta_and_even_split``
-     - fail, ``vt_qos_chk`` stops the run with ``f_admit_turns`` for port 1
-       around the writes of 0, 64 and 128 to port 0's quantum
+     - pass, 65.8%, 35.1%, 35.2% and 66.8% for port 0 in the four windows.
+       Before the checker counted waits only while every quantum is at
+       least a line, ``f_admit_turns`` stopped the run for port 1 right
+       after the write of 64 that ended port 0's time at quantum 0.
      - fail, in the window after those writes ports 2, 5, 6 and 7 on the
        far side of the even split (12.7%, 11.7%, 13.5% and 11.5%)
    * - ``starvation_bound_from_quantum_write``
@@ -861,10 +863,10 @@ that only the port under test uses.
      - pass, port 0's load answered, its reads in those banks worst 61
        cycles (bound 475)
 
-The five failing items are in ``dv/tests/known_failures.txt``. The figures
-come from two runs of the module, on two revisions of the admission unit
-that cuts a deficit to a lowered quantum and counts the checker's waits from
-each write, and both runs gave the same figures. An earlier form of the
+The four failing items are in ``dv/tests/known_failures.txt``. The figures
+come from runs of the module on three revisions of the admission unit that
+cuts a deficit to a lowered quantum and counts the checker's waits from each
+write, which gave the same figures except where the table says otherwise. An earlier form of the
 cases was also run on the admission unit before that change, where
 ``quantum_writes_move_shares`` and ``starvation_bound_from_quantum_write``
 stopped at the first quantum write on ``vt_qos_chk`` (``f_deficit``,
