@@ -14,7 +14,9 @@ module vt_refm_formal
     parameter int unsigned T_RFM     = 1120,
     parameter int unsigned T_REFI    = 780,
     parameter int unsigned T_REFISB  = 195,
-    parameter int unsigned POSTPONE  = 8,
+    // REF_CFG.POSTPONE is an input, held after reset, within these bounds
+    parameter int unsigned POSTPONE_MIN = 1,
+    parameter int unsigned POSTPONE_MAX = 15,
     parameter int unsigned PULLIN    = 8,
     parameter int unsigned ALERT_LAT = 2,
     parameter int unsigned ABO_DRAIN = 8,
@@ -22,7 +24,16 @@ module vt_refm_formal
     // Keep the device's refresh and RFM times between maintenance commands
     parameter bit          DEVICE_TIMING = 1'b1,
     // Let the RFMab of a timing-safe RFM window go whenever the sequencer holds no refresh
-    parameter bit          CADENCE_RFM   = 1'b0
+    parameter bit          CADENCE_RFM   = 1'b0,
+
+    // Timing-safe mode, entered and left as vt_safe_ctrl does, with the real windows
+    parameter bit          TIMING_SAFE     = 1'b0,
+    parameter int unsigned SAFE_LEAD       = 40,
+    parameter int unsigned SAFE_REF_OFFSET = 64,
+    parameter int unsigned SAFE_REF_LEN    = 128,
+    parameter int unsigned SAFE_RFM_OFFSET = 352,
+    parameter int unsigned SAFE_RFM_LEN    = 400,
+    parameter int unsigned CADENCE         = 1560
 ) (
     input logic       clk,
     input logic       rst_n,
@@ -30,6 +41,9 @@ module vt_refm_formal
     input logic       alert_n,
     input logic       refsb_mode,
     input logic [1:0] rfm_count,
+    input logic [3:0] postpone,
+    input logic       timing_safe,
+    input logic       safe_drained,
 
     input vt_row_slot_t                          row_issued,
     input vt_col_slot_t                          col_issued,
@@ -54,6 +68,9 @@ module vt_refm_formal
   logic                 abo_event;
   logic [NUM_RANKS-1:0][3:0] ref_debt;
 
+  vt_safe_state_e safe_state;
+  logic           safe_start;
+
   // Fields the unit reads. REFSB_MODE may change in any cycle.
   always_comb begin
     cfg                     = '0;
@@ -66,19 +83,25 @@ module vt_refm_formal
     cfg.timing.t_rfm        = TCK_W'(T_RFM);
     cfg.timing.t_refi_cyc   = CYC_W'(T_REFI);
     cfg.timing.t_refisb_cyc = CYC_W'(T_REFISB);
-    cfg.ref_postpone        = 4'(POSTPONE);
+    cfg.ref_postpone        = postpone;
     cfg.ref_pullin          = 4'(PULLIN);
     cfg.alert_lat           = 4'(ALERT_LAT);
     cfg.abo_drain_cyc       = CYC_W'(ABO_DRAIN);
     cfg.abo_stuck_cyc       = CYC_W'(ABO_STUCK);
+    cfg.cadence_cyc         = CYC_W'(CADENCE);
+    cfg.safe.lead           = 8'(SAFE_LEAD);
+    cfg.safe.ref_offset     = CYC_W'(SAFE_REF_OFFSET);
+    cfg.safe.ref_len        = CYC_W'(SAFE_REF_LEN);
+    cfg.safe.rfm_offset     = CYC_W'(SAFE_RFM_OFFSET);
+    cfg.safe.rfm_len        = CYC_W'(SAFE_RFM_LEN);
   end
 
-  // No power-down, self-refresh, commit or timing-safe mode
+  // No power-down, self-refresh, commit or ZQ run
   assign pd_state          = '0;
   assign sr_state          = '0;
   assign maint.commit_hold = 1'b0;
-  assign safe.state        = SAFE_OFF;
-  assign safe.start        = 1'b0;
+  assign safe.state        = safe_state;
+  assign safe.start        = safe_start;
   assign safe.zq_busy      = 1'b0;
 
   assign maint.row_issued  = row_issued;
@@ -115,12 +138,14 @@ module vt_refm_formal
   logic rst_q;
   logic enable_q;
   logic [1:0] rfm_count_q;
+  logic [3:0] postpone_q;
 
   always_ff @(posedge clk) begin
     started     <= 1'b1;
     rst_q       <= rst_n;
     enable_q    <= enable && rst_n;
     rfm_count_q <= rfm_count;
+    postpone_q  <= postpone;
   end
 
   always_comb begin
@@ -128,7 +153,66 @@ module vt_refm_formal
     if (started && rst_q) assume (rst_n);
     if (started && rst_q && enable_q) assume (enable);
     if (started && rst_q) assume (rfm_count == rfm_count_q);
+    if (started && rst_q) assume (postpone == postpone_q);
+    assume (32'(postpone) >= POSTPONE_MIN && 32'(postpone) <= POSTPONE_MAX);
     assume (!(row_issued.valid && row_issued.cmd inside {ROW_PDE, ROW_PDX, ROW_SRE, ROW_SRX}));
+  end
+
+  // Timing-safe mode as vt_safe_ctrl moves it. Entry waits for no recovery,
+  // no refresh owed and ceil(T_RFC / 8) + 16 cycles without a refresh, and
+  // safe_drained stands for empty queues and an idle slot engine when leaving.
+  // REFSB_MODE stays clear while the mode is on, as software must keep it.
+  localparam int unsigned SETTLE = (T_RFC + PHASES - 1) / PHASES + 16;
+  localparam int unsigned SETTLE_W = $clog2(SETTLE + 1);
+
+  logic [SETTLE_W-1:0] settle_left;
+  logic                safe_settled;
+  logic                safe_refresh;
+
+  assign safe_refresh = row_issued.valid && row_issued.cmd inside {ROW_REFAB, ROW_REFSB};
+  assign safe_settled = !abo_active && ref_debt == '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !TIMING_SAFE) begin
+      safe_state  <= SAFE_OFF;
+      safe_start  <= 1'b0;
+      settle_left <= '0;
+    end else begin
+      safe_start <= 1'b0;
+      unique case (safe_state)
+        SAFE_OFF: begin
+          if (timing_safe && enable) begin
+            safe_state  <= SAFE_ENTERING;
+            settle_left <= SETTLE_W'(SETTLE);
+          end
+        end
+        SAFE_ENTERING: begin
+          if (!timing_safe) begin
+            safe_state <= SAFE_OFF;
+          end else if (!safe_settled || safe_refresh) begin
+            settle_left <= SETTLE_W'(SETTLE);
+          end else if (settle_left != '0) begin
+            settle_left <= settle_left - 1'b1;
+          end else begin
+            safe_state <= SAFE_ON;
+            safe_start <= 1'b1;
+          end
+        end
+        SAFE_ON: begin
+          if (!timing_safe) safe_state <= SAFE_LEAVING;
+        end
+        default: begin
+          if (safe_drained && !safe.window_open) safe_state <= SAFE_OFF;
+        end
+      endcase
+    end
+  end
+
+  // The scheduler issues the windows' commands in time, so no window runs
+  // past its LENGTH. Their SERVE cycles alone would not fit four RFMs.
+  always_comb begin
+    if (safe_state inside {SAFE_ON, SAFE_LEAVING}) assume (!refsb_mode);
+    assume (!safe.window_err);
   end
 
   // Row commands of the maintenance owners go only on request. An owner drops
@@ -211,10 +295,10 @@ module vt_refm_formal
   f_busy_copy :
   assert property (@(posedge clk) !rst_n || busy_left == u_refm.u_abo.busy_left);
 
-  // Timing-safe mode stays off, so its windows never start. Stated for the
+  // Without timing-safe mode the windows never start. Stated for the
   // induction, which may otherwise start from a running window.
   f_safe_off :
-  assert property (@(posedge clk) !rst_n || !u_refm.window_active);
+  assert property (@(posedge clk) !rst_n || TIMING_SAFE || !u_refm.window_active);
 
   // Every request is issued, and every close claim met, within SERVE cycles.
   // Cycles in which device timing keeps the requested rank busy are not
