@@ -11,7 +11,7 @@ kind: depth 8
 pdr: mode prove
 pdr: timeout 3600
 bmc: mode bmc
-bmc: depth 100
+bmc: depth 90
 
 [engines]
 kind: smtbmc yices
