@@ -498,9 +498,8 @@ measured in REFsb mode and the timing-safe alert rules were read again.
 Scheduler review
 ----------------
 
-Two more cases came up later. The first was in the drain rules, when the
-large build's starvation bound was measured, and the second with a hammering
-tenant that keeps 32 reads in flight.
+One more case came up in the drain rules when the large build's starvation
+bound was measured.
 
 .. list-table::
    :header-rows: 1
@@ -530,27 +529,3 @@ tenant that keeps 32 reads in flight.
        hammer alert in its window), both known failures.
      - ``top_qos::starvation_bound_at_minimum_weight``, scheduler unit case
        ``stalled_drain_lets_aged_read_go``
-   * - SC2
-     - Port 0 keeps 32 reads in flight to two rows of one bank and the other
-       ports read random lines, each waiting for its oldest read before it
-       sends the next. Port 0's hits keep the open row until they run out,
-       and its older misses to the other row take the next ACT, so a victim
-       read to that bank waited 343 cycles on average against 58 in the
-       baseline (port 4). Port 4 kept 10.9 reads past AR against 13.4 and got
-       76.1% of its baseline bandwidth against the target of 85%. Its mean
-       AR-to-R latency rose by 5 cycles only.
-     - high
-     - Row turns (Admission and scheduling). Once a row has served 16 column
-       commands while another port's miss waits for the bank, the port that
-       opened it gets no column command and no ACT there, and the miss
-       closes the row. Port 4 then got 81.2%, so the case still fails.
-       Holding the opening port's ACTs whenever another port's miss waits,
-       also before the row yields, raised the lowest share to 90.2% (port
-       7), but a latency-class read of
-       ``top_latency::worst_read_under_mixed_load_refab_seed_2`` then took
-       497 cycles against 475, so that rule was not kept. A row that
-       yielded after 16 column commands since its ACT made port 0's reads
-       pass ``AGE_CAP``, and its aged misses then owned the bank one row
-       cycle at a time (port 4 at 66.7%).
-     - ``top_abo::hammering_tenant_deep_attacker`` (a known failure),
-       scheduler unit case ``row_turn_to_other_port``

@@ -1536,21 +1536,6 @@ exempt, because the owner cannot open it before the drain ends. A read whose
 port has no ACT token owns no bank, so a throttled port never stops another
 port's hits.
 
-A bank's open row belongs to the port whose read opened it. Once the row has
-served 16 column commands while a read of another port waits for the bank
-as a row miss, the row yields. The opening port's ordinary reads then get
-no column command and no ACT in that bank, and the waiting miss may close
-the row although queued entries still hit it, so the next ACT goes to the
-other port. A waiting miss counts only while it could issue in read mode
-and its port has an ACT token, so a throttled port never takes a turn.
-Aged, latency-class and promoted entries keep the rules above. A row opened
-by a write, a scrub or maintenance belongs to no port. For example, a port
-that keeps 32 reads in flight to two rows of one bank serves its hits to
-the open row until they run out and then its older misses to the other row.
-Without turns, another port's read to that bank waits through the rest of
-that row's hits and then through the other row's. With turns it waits for
-at most 16 of them and then takes the next ACT.
-
 A WQ entry that is the chain predecessor of a waiting read takes that read's
 priority. It is exempt from its own port's ACT-token hold only while the
 waiting read's port has an ACT token, and its ACT is then debited to the

@@ -918,11 +918,11 @@ Scheduler rules
 The scheduler's unit bench (``dv/tests/sched``) drives ``vt_sched`` from a
 model of the queues that derives every per-entry flag of the scheduler
 interface, including promotion along a latency-class read's chain, and
-checks each slot command against the bank state and the timing model. Five
+checks each slot command against the bank state and the timing model. Four
 directed cases cover bank ownership, the row a blocked latency-class hit
-keeps, the drain count, a stalled drain and row turns. To make reads wait
-and age on demand, the first two spend every RDQ credit on another bank and
-return credits late.
+keeps, the drain count and a stalled drain. To make reads wait and age on
+demand, the first two spend every RDQ credit on another bank and return
+credits late.
 
 .. list-table::
    :header-rows: 1
@@ -952,15 +952,6 @@ return credits late.
        fourteen read hits to one open bank arrive together and start a
        drain, then a read miss to a closed bank arrives
      - the read miss issues within ``AGE_CAP + 320`` cycles
-   * - ``row_turn_to_other_port``
-     - ``AGE_CAP`` 4000. Port 0 opens a row and keeps hits to it queued,
-       with a miss of its own to another row. After 150 cycles a miss of
-       port 1 to a third row arrives. Then the same on another bank with
-       port 1's ACT token held for 300 cycles and released.
-     - port 1's miss issues within 100 cycles, after at least 16 hits
-       served while it waited and ahead of port 0's older miss. With the token held
-       it stays queued and port 0's hits go on (at least 60 in the last 200
-       cycles), and it issues once the token is back
 
 ``aged_miss_owns_bank`` and ``latency_hit_keeps_row_behind_predecessor``
 failed on the scheduler before ownership and the kept row were added. The

@@ -219,8 +219,7 @@ module vt_sched
     if (slot_row.valid) rank_row_busy[slot_row.rank] = 1'b1;
     if (w2_col.valid && w2_col.cmd != COL_MRR) col_flight_bank[col_bank_of(w2_col)] = 1'b1;
     for (int unsigned b = 0; b < BANKS; b++) begin
-      bank_busy[b] = row_touches(w2_row, vt_bank_idx_t'(b)) ||
-          row_touches(slot_row, vt_bank_idx_t'(b));
+      bank_busy[b] = row_touches(w2_row, vt_bank_idx_t'(b)) || row_touches(slot_row, vt_bank_idx_t'(b));
     end
   end
 
@@ -291,7 +290,6 @@ module vt_sched
   logic [BANKS-1:0] wq_closed_q;
   logic [BANKS-1:0] first_hit_d, first_hit_q;
   logic [BANKS-1:0] want_close_d, want_close_q;
-  logic [BANKS-1:0] turn_wait_d, turn_wait_q, turn_q;
   logic [BANKS-1:0] reserved_d;
   logic [BANKS-1:0] lat_hit_d;
   logic [NUM_RANKS-1:0] rank_demand_d;
@@ -353,9 +351,6 @@ module vt_sched
   logic [RQ_DEPTH-1:0] behind_miss_q;
   logic [RQ_DEPTH-1:0] behind_hit_q;
   logic [BANKS-1:0] owned_q;
-  logic [RQ_DEPTH-1:0] row_own_q;
-  logic [RQ_DEPTH-1:0] row_other_q;
-  logic [BANKS-1:0] turn_due;
 
   vt_sched_owner #(
       .NUM_PORTS(NUM_PORTS),
@@ -371,17 +366,9 @@ module vt_sched
       .rq_port(q.rq_port),
       .rq_older(q.rq_older),
       .act_hold(act_hold_q),
-      .slot_row(slot_row),
-      .slot_col(slot_col),
-      .act_open(act.act_valid && !slot_row.from_wq),
-      .act_port(act.act_port),
-      .turn_wait(turn_wait_q),
       .behind_miss(behind_miss_q),
       .behind_hit(behind_hit_q),
-      .owned(owned_q),
-      .row_own(row_own_q),
-      .row_other(row_other_q),
-      .turn_due(turn_due)
+      .owned(owned_q)
   );
 
   // Banks whose last row command was a WQ entry's PRE
@@ -413,7 +400,6 @@ module vt_sched
     drain_hit_d = '0;
     first_hit_d = '0;
     want_close_d = '0;
-    turn_wait_d = '0;
     lat_wait_d = '0;
     lat_wait_hit_d = '0;
     rank_demand_d = '0;
@@ -434,7 +420,6 @@ module vt_sched
       automatic logic mode_ok = mode_q == MODE_READ || first;
       automatic logic held = port_held(act_hold, q.rq_port[i]);
       automatic logic held_q = port_held(act_hold_prev, q.rq_port[i]);
-      automatic logic give_way = turn_q[b] && row_own_q[i] && !urgent;
       automatic
       logic
       miss = ready && !q.rq_row_hit[i] && mode_ok && !bank_busy[b] && !block_any[a.rank]
@@ -455,19 +440,14 @@ module vt_sched
       if (miss && !held_q && urgent) want_close_d[b] = 1'b1;
       if (ready && q.rq_lat[i] && q.rq_row_hit[i] && !bank_busy[b] && !col_mask[a.rank])
         lat_hit_rank[a.rank] = 1'b1;
-      // Another port's miss waiting for the row's turn
-      if (ready && !q.rq_row_hit[i] && mode_ok && !block_any[a.rank] && (!reserved_q[b] || first)
-          && !held_q && row_other_q[i])
-        turn_wait_d[b] = 1'b1;
 
       rq_col_d[i] = ready && q.rq_row_hit[i] && mode_ok && !bank_busy[b] && !col_mask[a.rank]
           && rd_soon[b] && col_follow_ok(w2_col, 1'b0, a, col_ok16_q) &&
-          !(want_close_q[b] && !urgent) && !(behind_miss_q[i] && !first) && !give_way;
+          !(want_close_q[b] && !urgent) && !(behind_miss_q[i] && !first);
       rq_act_d[i] = miss && !bank_open[b] && act_soon[b] && act_follow_ok(w2_row, a, act_ok16_q) &&
-          faw_ok0[a.rank] && !held && !(behind_miss_q[i] && !first) && !give_way;
+          faw_ok0[a.rank] && !held && !(behind_miss_q[i] && !first);
       rq_pre_d[i] = miss && bank_open[b] && pre_soon[b] && !col_flight_bank[b]
-          && (!hit_pending_q[b] || urgent || (turn_q[b] && row_other_q[i])) && !first_hit_q[b] && !held
-          && !(behind_hit_q[i] && !first);
+          && (!hit_pending_q[b] || urgent) && !first_hit_q[b] && !held && !(behind_hit_q[i] && !first);
     end
 
     for (int unsigned j = 0; j < WQ_DEPTH; j++) begin
@@ -551,8 +531,6 @@ module vt_sched
       aged_wait_q <= 1'b0;
       first_hit_q <= '0;
       want_close_q <= '0;
-      turn_wait_q <= '0;
-      turn_q <= '0;
       reserved_q <= '0;
       lat_hit_q <= '0;
       rank_demand_q <= '0;
@@ -578,8 +556,6 @@ module vt_sched
       aged_wait_q <= |(q.rq_valid & q.rq_aged);
       first_hit_q <= first_hit_d;
       want_close_q <= want_close_d;
-      turn_wait_q <= turn_wait_d;
-      turn_q <= turn_wait_d & turn_due;
       reserved_q <= reserved_d;
       lat_hit_q <= lat_hit_d;
       rank_demand_q <= rank_demand_d;

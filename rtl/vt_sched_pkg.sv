@@ -71,11 +71,6 @@ package vt_sched_pkg;
     return hold[port];
   endfunction
 
-  // Column commands a row serves while another port's miss waits for the
-  // bank, before it yields to that miss
-  localparam int unsigned ROW_TURN_HITS = 16;
-  localparam int unsigned ROW_TURN_W = $clog2(ROW_TURN_HITS + 1);
-
   // Column-to-column rules by the earlier command's kind (read or write), the
   // later one's kind, and whether they share the rank and bank group. Index
   // {prev_write, write, same_rank, same_bg}.

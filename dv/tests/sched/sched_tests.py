@@ -254,66 +254,6 @@ async def age_cap(dut):
     await bench.run_until_empty()
 
 
-# Column commands a row serves before it yields to another port (scheduler package)
-ROW_TURN_HITS = 16
-
-
-async def stream_hits(bench, bank, row, cycles, port=0, events=None):
-    """Keep row hits of one port queued to an open row for `cycles`, calling events[cycle]() on the way."""
-    m = bench.model
-    for cycle in range(cycles):
-        if len(m.free_slots(False)) > 8:
-            m.insert(False, *bank, row, cycle % 60, port=port)
-        if events and cycle in events:
-            events[cycle]()
-        await bench.step()
-
-
-@cocotb.test()
-async def row_turn_to_other_port(dut):
-    """A row yields to another port's miss after ROW_TURN_HITS column commands served while that miss waits,
-    and the ACT goes to that port before the opening port's own older miss. A port without an ACT token
-    stops no hits."""
-    bench = Bench(dut, age_cap=4000)
-    await bench.start()
-    m = bench.model
-    bank = (0, 3, 0)
-    await open_rows(bench, [bank], row=7)
-    own = m.insert(False, *bank, 9, 1, port=0)
-    other = []
-    await stream_hits(bench, bank, 7, 350, events={150: lambda: other.append(m.insert(False, *bank, 8, 2, port=1))})
-    miss = other[0]
-    assert miss.done, "the other port's miss waited behind the row hits"
-    done = next(c for c, _, s in bench.cols if s is miss)
-    served = [c for c, col, s in bench.cols if col[0] == "RD" and col[1:4] == bank and s is not miss
-              and miss.born <= c < done]
-    dut._log.info("other port's miss served %d cycles after its insert, after %d hits", done - miss.born,
-                  len(served))
-    assert len(served) >= ROW_TURN_HITS, f"row yielded after {len(served)} column commands"
-    # Sixteen same-bank RDs, then the PRE, tRP, the ACT, tRCD and the RD, with three pick stages for each
-    assert done - miss.born < 100, f"other port's miss took {done - miss.born} cycles"
-    order = bench.order()
-    if own.done:
-        assert order.index(miss.name()) < order.index(own.name()), "the opening port's own miss took the turn"
-    await bench.run_until_empty()
-
-    # A held port's miss stops no hits, and takes its turn once the port has a token
-    bank = (0, 5, 1)
-    await open_rows(bench, [bank], row=3)
-    bench.act_hold = 1 << 1
-    held = []
-    first = len(bench.cols)
-    await stream_hits(bench, bank, 3, 300, events={50: lambda: held.append(m.insert(False, *bank, 4, 2, port=1))})
-    late = [c for c, col, s in bench.cols[first:]
-            if col[1:4] == bank and s is not None and s.row == 3 and c > bench.model.cycle - 200]
-    assert not held[0].done, "a held port's miss was served"
-    assert len(late) >= 60, f"only {len(late)} hits in the last 200 cycles while a held port's miss waited"
-    bench.act_hold = 0
-    await stream_hits(bench, bank, 3, 100)
-    assert held[0].done, "the miss did not take its turn once its port had a token"
-    await bench.run_until_empty()
-
-
 async def spend_credits(bench, bank, row):
     """Row hits to an open bank until every RDQ credit is out, so that reads queued next wait and age."""
     for i in range(RDQ_DEPTH + 2):
