@@ -321,6 +321,14 @@ async def hammering_tenant_seed(dut, seed):
     await hammering(dut, f"abo-hammer-seed{seed}")
 
 
+# Further seeds of the deep attacker, listed in dv/tests/cases/hammer_deep_seeds.txt
+
+@seeded("hammer_deep_seeds.txt")
+@only_on("large")
+async def hammering_tenant_deep_attacker_seed(dut, seed):
+    await hammering(dut, f"abo-hammer-deep-seed{seed}", depth=32)
+
+
 # Max: ACTs per rank and per bank between the alert at the device and the
 # first RFM, under random row misses on every port, a row hammer on port 0 and
 # extra alerts raised at random times
