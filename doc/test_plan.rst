@@ -284,7 +284,13 @@ raised. A case marked large runs on the large build only (``only_on`` in
        every read is an ACT. Ports 1 to 7 read random lines at quanta of 128
        to 512 bytes, with one read in flight per 32 bytes of quantum. 2 RFMs
        per alert. A baseline follows with port 0 sending row hits at the
-       request rate it got while hammering.
+       request rate it got while hammering. For both runs the log gives a
+       table per port, taken at the AR and R channels: the mean reads its
+       master holds, the mean reads past their AR handshake, the share of
+       cycles with ARVALID waiting for ARREADY, and the mean and worst
+       latency from AR to the last R beat of reads to the hammered bank, to
+       the rest of its subchannel and to the other subchannel (banks placed
+       by the address map).
      - each of ports 1 to 7 gets at least 85% of its baseline bytes per
        cycle, ``THROTTLE_RATE(0)`` is at the floor after the warm-up, only
        port 0 has ABO cost, no alert in the baseline
@@ -299,6 +305,12 @@ raised. A case marked large runs on the large build only (``only_on`` in
        The floor and the cost on port 0 alone are not checked, because with
        few ACTs per read port 0 charges fewer ABOs and the victims' hot-bank
        counts come within half of its own.
+   * - ``hammering_tenant_deep_attacker_seed_<n>`` (large)
+     - as ``hammering_tenant_deep_attacker`` under the seed name
+       ``abo-hammer-deep-seed<n>``, with ``n`` from
+       ``dv/tests/cases/hammer_deep_seeds.txt`` (1 to 3), one pytest item per
+       seed
+     - as ``hammering_tenant_deep_attacker``
    * - ``max_with_one_rfm``, ``max_with_two_rfms``, ``max_with_four_rfms``
      - a row hammer on port 0, random reads and writes on the other ports
        and extra alerts at random times, at each ``RFM_COUNT``

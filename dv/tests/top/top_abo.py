@@ -2,12 +2,13 @@
 
 import math
 import random
+from collections import defaultdict, deque
 
 import cocotb
-from cocotb.triggers import ClockCycles
+from cocotb.triggers import ClockCycles, RisingEdge
 
 from tb.vt_cases import seeded
-from tb.vt_env import only_on
+from tb.vt_env import only_on, read
 from tb.vt_model import LINE_BYTES
 from tb.vt_traffic import Bench, HammerTraffic, PacedTraffic, RandomTraffic, fill_lines, named_seed
 
@@ -201,13 +202,110 @@ BASELINE_WARMUP_CYCLES = 1000
 MEASURE_CYCLES = 14000
 
 
-async def measure_bandwidth(bench, cycles):
+async def measure_bandwidth(bench, cycles, watch=None):
     """Read bytes per cycle of every port over `cycles`, with the port-0 reads completed."""
     stats = bench.model.stats
     before = [(port.read_bytes, port.reads) for port in stats]
+    if watch is not None:
+        watch.open_window()
     await ClockCycles(bench.dut.clk, cycles)
+    if watch is not None:
+        watch.close_window()
     return ([(port.read_bytes - bytes_before) / cycles for port, (bytes_before, _) in zip(stats, before)],
             stats[0].reads - before[0][1])
+
+
+class ReadWatch:
+    """Reads of every port from the AR handshake to the RLAST handshake, matched per ID, sampled at
+    the rising edge as the cocotbext-axi channels sample them."""
+
+    def __init__(self, bench):
+        self.bench = bench
+        self.env = bench.env
+        dut = bench.dut
+        self.ports = range(bench.build.ports)
+        self.handles = [[getattr(dut, f"s{port}_axi_{name}")
+                         for name in ("arvalid", "arready", "arid", "araddr", "rvalid", "rready", "rlast", "rid")]
+                        for port in self.ports]
+        self.pending = [defaultdict(deque) for _ in self.ports]
+        self.past_ar = [0] * len(self.ports)
+        self.done = []
+        self.windows = []
+        self.window = None
+        self.task = cocotb.start_soon(self._sample())
+
+    def open_window(self):
+        count = len(self.ports)
+        self.window = dict(start=self.env.cycle, end=None, cycles=0, past_ar=[0] * count,
+                           held=[0] * count, stalled=[0] * count)
+
+    def close_window(self):
+        self.window["end"] = self.env.cycle
+        self.windows.append(self.window)
+        self.window = None
+
+    def stop(self):
+        self.task.cancel()
+
+    async def _sample(self):
+        clock = RisingEdge(self.bench.dut.clk)
+        drivers = self.bench.ports
+        while True:
+            await clock
+            cycle = self.env.cycle
+            window = self.window
+            for port, (arvalid, arready, arid, araddr, rvalid, rready, rlast, rid) in enumerate(self.handles):
+                if read(arvalid):
+                    if read(arready):
+                        self.pending[port][read(arid)].append((cycle, read(araddr)))
+                        self.past_ar[port] += 1
+                    elif window is not None:
+                        window["stalled"][port] += 1
+                if read(rvalid) and read(rready) and read(rlast):
+                    start, address = self.pending[port][read(rid)].popleft()
+                    self.done.append((port, start, cycle, address))
+                    self.past_ar[port] -= 1
+                if window is not None:
+                    window["past_ar"][port] += self.past_ar[port]
+                    window["held"][port] += drivers[port].reads_in_flight
+            if window is not None:
+                window["cycles"] += 1
+
+    @staticmethod
+    def header():
+        groups = " ".join(f"{group + '_mean':>10} {group + '_max':>9}" for group in ("bank", "subch", "other"))
+        return (f"{'run':<8} {'port':>4} {'held':>5} {'past_AR':>7} {'AR_stall':>8} {'reads/cycle':>11} "
+                f"{'AR_to_R':>7} {'bank_n':>6} {groups}")
+
+    def table(self, run, window, bank):
+        """One row per port of the reads whose AR handshake fell in `window`."""
+        amap = self.bench.model.map
+        latencies = defaultdict(lambda: ([], [], []))
+        for port, start, end, address in self.done:
+            if not window["start"] <= start < window["end"]:
+                continue
+            where = amap.decode(address)
+            place = (where.subchannel, where.rank, where.bank_group, where.bank)
+            group = 0 if place == bank else 1 if where.subchannel == bank[0] else 2
+            latencies[port][group].append(end - start)
+        cycles = window["cycles"]
+        rows = []
+        for port in self.ports:
+            groups = latencies[port]
+            every = [value for group in groups for value in group]
+            figures = [f"{run:<8} {port:>4}", f"{window['held'][port] / cycles:>5.1f}",
+                       f"{window['past_ar'][port] / cycles:>7.1f}", f"{window['stalled'][port] / cycles:>8.2%}",
+                       f"{len(every) / cycles:>11.4f}", f"{mean(every):>7.1f}"]
+            for index, group in enumerate(groups):
+                if index == 0:
+                    figures.append(f"{len(group):>6}")
+                figures.append(f"{mean(group):>10.1f} {max(group, default=0):>9}")
+            rows.append(" ".join(figures))
+        return rows
+
+
+def mean(values):
+    return sum(values) / len(values) if values else float("nan")
 
 
 async def hammering(dut, name, depth=2):
@@ -234,6 +332,7 @@ async def hammering(dut, name, depth=2):
     # row queued, so every read is a row miss. A deeper queue lets the
     # scheduler serve the reads of one row as hits and lowers the ACT rate,
     # but keeps more of the queue.
+    watch = ReadWatch(bench)
     load = victim_load()
     attacker = HammerTraffic(bench.ports[0], f"{name}-attacker", *hammer, depth=depth, ids=8)
     tasks = start_all(load + [attacker])
@@ -244,7 +343,7 @@ async def hammering(dut, name, depth=2):
         floor = (await env.reg_read("THROTTLE")) & 0xFFFF
         settled = await env.reg_read("THROTTLE_RATE(0)")
     alerts_before = len(all_alerts(env))
-    hammered, port0_reads = await measure_bandwidth(bench, MEASURE_CYCLES)
+    hammered, port0_reads = await measure_bandwidth(bench, MEASURE_CYCLES, watch)
     alerts = len(all_alerts(env)) - alerts_before
     port0_acts = await env.reg_read("QOS_ACT_COUNT(0)") - acts_before
     await stop_all(load + [attacker], tasks)
@@ -264,9 +363,10 @@ async def hammering(dut, name, depth=2):
     hits = PacedTraffic(bench.ports[0], f"{name}-hits", stream, rate, depth=32, ids=8)
     tasks = start_all(load + [hits])
     await ClockCycles(dut.clk, BASELINE_WARMUP_CYCLES)
-    baseline, _ = await measure_bandwidth(bench, MEASURE_CYCLES)
+    baseline, _ = await measure_bandwidth(bench, MEASURE_CYCLES, watch)
     baseline_alerts = len(all_alerts(env)) - alerts_before
     await stop_all(load + [hits], tasks)
+    watch.stop()
 
     rows = ["port  weight  baseline_B/cycle  hammer_B/cycle  share"]
     for port in range(ports):
@@ -280,6 +380,18 @@ async def hammering(dut, name, depth=2):
                   "%.2f ACTs per read, THROTTLE_RATE(0) %s, lowest share %.1f%% (port %d)\n%s", name, alerts,
                   MEASURE_CYCLES, rate, port0_acts / max(port0_reads, 1), throttle, 100 * lowest, low_port,
                   "\n".join(rows))
+
+    # Read latency by destination, in cycles from AR to the last R beat
+    hot = amap.decode(hammer[0])
+    bank = (hot.subchannel, hot.rank, hot.bank_group, hot.bank)
+    rows = [watch.header()]
+    rows += watch.table("baseline", watch.windows[1], bank)
+    rows += watch.table("hammer", watch.windows[0], bank)
+    dut._log.info("%s: reads by port over each measured window. held and past_AR are the mean reads "
+                  "the master holds and the mean past their AR handshake, AR_stall the share of cycles "
+                  "with ARVALID and no ARREADY, bank the hammered bank (subchannel %d rank %d bank group "
+                  "%d bank %d), subch the rest of its subchannel, other the other subchannel\n%s",
+                  name, *bank, "\n".join(rows))
 
     cost = [await env.reg_read(f"QOS_ABO_COST({port})") for port in range(ports)]
     low, high = cost_range(env.dev[0], env.dev[0].alerts)
@@ -723,6 +835,18 @@ async def alert_after_epoch_boundary(dut):
     assert len(device.alerts) == 1, f"{len(device.alerts)} alerts, expected the one port 0 built"
     alert = device.alerts[0]
     await wait_recovered(env)
+
+    # Read latency by destination, in cycles from AR to the last R beat
+    hot = amap.decode(hammer[0])
+    bank = (hot.subchannel, hot.rank, hot.bank_group, hot.bank)
+    rows = [watch.header()]
+    rows += watch.table("baseline", watch.windows[1], bank)
+    rows += watch.table("hammer", watch.windows[0], bank)
+    dut._log.info("%s: reads by port over each measured window. held and past_AR are the mean reads "
+                  "the master holds and the mean past their AR handshake, AR_stall the share of cycles "
+                  "with ARVALID and no ARREADY, bank the hammered bank (subchannel %d rank %d bank group "
+                  "%d bank %d), subch the rest of its subchannel, other the other subchannel\n%s",
+                  name, *bank, "\n".join(rows))
 
     cost = [await env.reg_read(f"QOS_ABO_COST({port})") for port in range(ports)]
     rates = [await env.reg_read(f"THROTTLE_RATE({port})") for port in range(ports)]
