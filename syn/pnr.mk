@@ -25,7 +25,7 @@ pnr_util_qos = 20
 pnr_util_txq = 35
 pnr_util_rdret = 30
 pnr_util_pwr = 30
-pnr_util_sched = 10
+pnr_util_sched = 25
 
 # Other flow settings by unit. vt_txq's global route ended one track short on
 # M4 with the platform's 25% layer adjustment, and at 30% utilization its
@@ -51,6 +51,13 @@ pnr: $(addprefix pnr-,$(PNR_UNITS))
 # scheduler's run has vt_tcheck cut out, with its connections made into pins,
 # and vt_tcheck has a target of its own, with counters for 8 of the 32 banks.
 pnr_cut_sched = vt_tcheck
+
+# The cut vt_tcheck takes its clock, reset and configuration at the top, so
+# the scheduler's layout does not pass them through. The configuration was
+# 5,140 of vt_sched's 8,397 pins. The clock's feed-through got an output
+# buffer before clock tree synthesis, which then skipped the net and left
+# every flop on the unbuffered clock.
+pnr_drop_sched = u_tcheck.cfg u_tcheck.clk u_tcheck.rst_n
 
 pnr_elab_cut = \
 	set -e; \
@@ -78,7 +85,7 @@ $(PNR_DIR)/vt_%/layout.v: $(PNR_DIR)/vt_%/elab.v syn/pnr_ports.py
 	@set -e; \
 	$(YOSYS) -q -l $(@D)/ports.log -p "read_liberty -lib $(SYNTH_MACRO_LIB); read_verilog -sv $<; \
 	  hierarchy -top vt_$*; proc; splitnets -ports; opt_clean -purge; write_json $(@D)/ports.json"; \
-	python3 syn/pnr_ports.py $(@D)/ports.json $(@D)/layout.json vt_$* | tee $(@D)/ports.txt; \
+	python3 syn/pnr_ports.py $(@D)/ports.json $(@D)/layout.json vt_$* $(pnr_drop_$*) | tee $(@D)/ports.txt; \
 	$(YOSYS) -q -p "read_json $(@D)/layout.json; hierarchy -top vt_$*; write_verilog -noattr $@"
 
 # The flow's own Makefile runs serially, because its copy steps race when it
