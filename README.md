@@ -38,7 +38,9 @@ header is `sw/vt_dmc_regs.h`.
 - Admission by weighted deficit round-robin with byte quanta, a
   strict-priority latency-class port within its byte rate, per-port byte and
   ACT token buckets, per-port queue caps and an admission reserve that keeps
-  one entry per other port free.
+  one entry per other port free. Every QoS field may be rewritten under
+  traffic, and the specification gives what each write does to deficits,
+  buckets, caps and queued latency-class reads, and from which cycle.
 - Per-subchannel read and write queues with a tail-only line CAM and a
   single predecessor pointer per entry (memory order is admission order on
   every line), row-hit tracking against the bank's next state, and age
@@ -54,7 +56,12 @@ header is `sw/vt_dmc_regs.h`.
   limit for any alert spacing and across a change of the refresh mode (the
   owed refreshes of the old kind go first), the first RFM of every rank
   within the ALERT_n window also when an alert meets a timing-safe RFM
-  window, power-down and self-refresh.
+  window, power-down and self-refresh. Under traffic a refresh is forced at
+  a level that leaves one ABO recovery's worth of headroom below critical,
+  and in REFsb mode a soft REFsb goes earlier, closes only its bank index
+  and waits while a latency-class read of the rank is queued. In timing-safe
+  mode a critical rank's REFab inside a recovery goes without waiting for
+  the next REF window.
 - An ACT governor that counts ACTs per port and bank in epochs, charges each
   ABO's recovery time to the ports that built the hot row, steps their ACT
   token rate down to a floor (and back up after quiet epochs), and measures
