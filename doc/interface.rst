@@ -1561,9 +1561,9 @@ own port.
 
 A queued latency-class read reserves its bank: no other entry may PRE or ACT
 that bank until the read issues. For a read that misses, the reservation
-applies only while the read is not waiting on a predecessor and the
-latency-class port has an ACT token for it, so the entries of the read's own
-chain and promoted reads and writes may use the bank. A read that hits the
+applies only while the read is not waiting on a predecessor and the read's
+own port has an ACT token for it, so the entries of the read's own chain and
+promoted reads and writes may use the bank. A read that hits the
 open row keeps its bank reserved also while its only blocker is a same-line
 predecessor, so its RD follows the predecessor's column command with the row
 still open. An ordinary (not urgent) refresh does not start on a bank

@@ -299,6 +299,8 @@ module vt_sched
   logic [NUM_RANKS-1:0] faw_ok0, faw_ok1;
   logic [BANKS-1:0] lat_wait_d;
   logic [BANKS-1:0] lat_wait_hit_d;
+  logic [BANKS-1:0] moved_wait_d;
+  logic [BANKS-1:0] moved_wait_hit_d;
   logic lat_held;
 
   // ACT-token holds of this and the previous cycle
@@ -416,6 +418,8 @@ module vt_sched
     turn_wait_d = '0;
     lat_wait_d = '0;
     lat_wait_hit_d = '0;
+    moved_wait_d = '0;
+    moved_wait_hit_d = '0;
     rank_demand_d = '0;
     lat_hit_rank = '0;
     lat_held = port_held(act_hold, cfg.lat_port);
@@ -448,9 +452,17 @@ module vt_sched
       // predecessor. Otherwise the row is free for an urgent miss between the
       // predecessor's pick and the read's unblock.
       if (q.rq_valid[i] && q.rq_row_hit[i] && q.rq_lat[i]) first_hit_d[b] = 1'b1;
+      // A read keeps its class after LAT_PORT moves, and its reservation
+      // follows its own port's token. Only the former port's reads take the
+      // previous cycle's hold, which keeps the late hold off this wide OR.
       if (q.rq_valid[i] && q.rq_lat[i] && !q.rq_blocked[i]) begin
-        lat_wait_d[b] = 1'b1;
-        if (q.rq_row_hit[i]) lat_wait_hit_d[b] = 1'b1;
+        if (q.rq_port[i] == cfg.lat_port) begin
+          lat_wait_d[b] = 1'b1;
+          if (q.rq_row_hit[i]) lat_wait_hit_d[b] = 1'b1;
+        end else if (!held_q) begin
+          moved_wait_d[b] = 1'b1;
+          if (q.rq_row_hit[i]) moved_wait_hit_d[b] = 1'b1;
+        end
       end
       if (miss && !held_q && urgent) want_close_d[b] = 1'b1;
       if (ready && q.rq_lat[i] && q.rq_row_hit[i] && !bank_busy[b] && !col_mask[a.rank])
@@ -516,8 +528,12 @@ module vt_sched
           && (!wq_hit_pending[b] || urgent) && !first_hit_q[b] && !held;
     end
 
-    reserved_d = (cfg.lat_en && !lat_held) ? lat_wait_d : '0;
-    lat_hit_d  = (cfg.lat_en && !lat_held) ? lat_wait_hit_d : '0;
+    reserved_d = '0;
+    lat_hit_d  = '0;
+    if (cfg.lat_en) begin
+      reserved_d = moved_wait_d | (lat_held ? '0 : lat_wait_d);
+      lat_hit_d  = moved_wait_hit_d | (lat_held ? '0 : lat_wait_hit_d);
+    end
   end
 
   // Stage 1 registers

@@ -368,6 +368,36 @@ async def latency_hit_keeps_row_behind_predecessor(dut):
 
 
 @cocotb.test()
+async def latency_reservation_after_port_move(dut):
+    """After LAT_PORT moves, a queued latency-class miss of the former port reserves its bank only while its own
+    port has an ACT token, so another port's miss to that bank goes while the former port is held."""
+    bench = Bench(dut, lat_en=1, lat_port=0)
+    await bench.start()
+    m = bench.model
+    bank = (0, 2, 1)
+    await open_rows(bench, [bank], row=5)
+    bench.act_hold = 1 << 0
+    lat = m.insert(False, *bank, 9, 3, port=0, lat=True)
+    await bench.step(20)
+    assert not lat.done, "a held port's latency-class miss was served"
+
+    dut.lat_port.value = 1
+    other = m.insert(False, *bank, 7, 4, port=1)
+    # The PRE, tRP, the ACT, tRCD and the RD take well under 200 cycles at reset timing
+    for _ in range(200):
+        await bench.step()
+        if other.done:
+            break
+    assert other.done, "another port's miss waited on the former latency-class port's reservation"
+    assert not lat.done, "the former latency-class port's miss was served without an ACT token"
+    dut._log.info("other port's miss served %d cycles after the move", m.cycle - other.born)
+
+    bench.act_hold = 0
+    await bench.run_until_empty()
+    assert lat.done
+
+
+@cocotb.test()
 async def latency_class_first(dut):
     """A latency-class read outranks older hits, and goes during a write drain."""
     bench = Bench(dut, lat_en=1, lat_port=3)
