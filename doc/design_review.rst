@@ -258,8 +258,8 @@ and ACT-governor rules and found six more cases.
        every other port out of the bank while the latency port has no ACT
        token.
      - high
-     - The reservation holds only while the latency-class port has an ACT
-       token for the read, and entries of the read's own predecessor chain may
+     - The reservation holds only while the read's own port has an ACT
+       token for it, and entries of the read's own predecessor chain may
        use the reserved bank.
      - ``top_review::latency_read_without_act_token``
    * - R2-4
@@ -351,9 +351,9 @@ These cases came up in the admission rules after the design work.
        with the interval being loaded, and queued entries keep the class
        they were admitted with. The starvation bound holds with the new
        values from the write, and after ``LAT_EN`` clears the reserve is
-       back once the entries queued then have left. The reservation follows
-       the read's own port's token, a scheduler change not yet made
-       (Writes under traffic in the specification).
+       back once the entries queued then have left. In the scheduler the
+       reservation of a queued latency-class read follows its own port's
+       ACT token (Writes under traffic in the specification).
      - Unit tests ``vt_qos_tests::quantum_write_mid_turn``,
        ``quantum_writes_under_load``, ``quantum_zero_and_back_under_load``,
        ``byte_bucket_writes_under_load``,
@@ -475,11 +475,13 @@ measured in REFsb mode and the timing-safe alert rules were read again.
        where ``H`` is the number of intervals one recovery can span, so a
        recovery that starts below it ends below ``C``. In REFsb mode a soft
        REFsb goes from ``C - H - 2`` whenever no latency-class read of the
-       rank waits, and closes only its own bank index. Under steady traffic
+       rank waited in the cycle before, and closes only its own bank index. Under steady traffic
        the number of refreshes per interval does not change. A REFab soft
        level of ``C - H - 2`` was tried and dropped, because it put REFabs
        right behind recoveries and a large-build REFab seed took 487 cycles.
-     - ``top_latency::worst_read_under_mixed_load_refsb`` and its seeds,
+     - ``top_latency::worst_read_under_mixed_load_refsb`` and its seeds on
+       both builds (the large build's seed 6 meets the bound but its hammer
+       raises no alert in the window, a known failure),
        ``top_perf::row_hit_streams_one_rank``, the refm unit cases
        ``refab_postpone_under_demand``, ``refsb_postpone_under_demand``,
        ``refab_no_burst_under_demand`` and ``refsb_no_burst_under_demand``
@@ -524,8 +526,38 @@ bound was measured.
        owns it, since the owner cannot open it during the drain. The rule is
        limited to drains with an aged read waiting because applying it to
        every drain made a latency-class read of ``top_latency`` take 492
-       cycles against 475. With the rule as it is, the large build's REFsb
-       cases still miss (seed 1 takes 512 cycles, and the base case sees no
-       hammer alert in its window), both known failures.
+       cycles against 475. With the rule alone the large build's REFsb
+       cases missed (seed 1 took 512 cycles, and the base case saw no
+       hammer alert in its window). The soft REFsb of RF1 mended both.
      - ``top_qos::starvation_bound_at_minimum_weight``, scheduler unit case
        ``stalled_drain_lets_aged_read_go``
+
+Tenant isolation review
+-----------------------
+
+The first use case was run once more with a deeper attacker, and the loss
+was measured at the ports.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covering test or run
+   * - TI1
+     - Port 0 keeps 32 reads of two rows of one bank in flight. FR-FCFS
+       serves its hits to the open row and then its older misses to the
+       other row, so a victim's read to that bank waits 343 cycles on
+       average against 58. A victim refills only when its oldest read
+       returns, so its reads in flight fall and port 4 keeps 76.1% of its
+       baseline bandwidth against the target of 85%.
+     - high
+     - None kept. Row turns after 16 column commands raised the case to
+       81.2% but cut its three seeds to between 42.3% and 53.9%. Holding the
+       opening port's ACTs as well reached 90.2% but broke the latency-class
+       bound on a REFab seed (497 against 475 cycles).
+     - ``top_abo::hammering_tenant_deep_attacker`` and its seeds 1 to 3,
+       known failures, with the per-port measurement in their logs

@@ -442,6 +442,25 @@ as never ready, so its outputs are constants and ``syn/pnr_ports.py`` drops
 their pins. A run at 60,000 cells had taken 18 GB, more than the machine can
 spare.
 
+The cut ``vt_tcheck`` takes its clock, reset and configuration vector at the
+top, so the scheduler's run drops those feed-through pins (``pnr_drop_sched``
+in ``syn/pnr.mk``). The configuration alone was 5,140 of the scheduler's
+8,397 pins, and 4,769 are left, so its core goes at 25% utilization instead
+of 10%. The clock's feed-through also did harm. Placement gave it an output
+buffer, clock tree synthesis then skipped the clock net as already buffered,
+and every flop stayed on the unbuffered net, about 5.8 ns of negative slack
+after global routing. That is likely why the earlier runs of the unit never
+finished their timing repair.
+
+What is left of negative slack in the scheduler's run is on the paths that
+run from the cut's outputs through the scheduler back into the cut, for
+example from ``vt_tcheck``'s bank-held flags through the row pick to the row
+command that ``vt_tcheck`` registers. In the unit they are flop-to-flop paths
+through both modules, but at the cut each side of them is given the SDC's 40%
+port budget, which leaves 500 ps for the scheduler's part. After global
+routing eight such endpoints (``u_tcheck.tc.row``) were at -296.5 ps, and
+no other endpoint failed.
+
 Constraints in layout
 ~~~~~~~~~~~~~~~~~~~~~
 
@@ -519,8 +538,8 @@ are dropped.
      - 30%
    * - ``vt_sched`` without ``vt_tcheck``
      - ``NUM_PORTS=2 NUM_RANKS=1 RQ_DEPTH=8 WQ_DEPTH=8``
-     - 8,485
-     - 10%
+     - 4,769
+     - 25%
    * - ``vt_tcheck``
      - ``NUM_RANKS=1 KEPT_BANKS=8``
      - 1,108

@@ -901,13 +901,15 @@ that only the port under test uses.
        move
      - pass, 138, 141 and 168 (bound 475), no alert, 40 cycles
    * - ``latency_class_leaves_port_without_act_tokens``
-     - fail, port 0's read of bank group 3, bank 1 still unanswered 20,000
-       cycles after the move, answered 46 cycles after port 1's ACT rate is
-       restored
+     - pass, port 0's reads to the held port's banks worst 50 cycles (141
+       reads, bound 474). Before the scheduler took the reservation on the
+       read's own port's token, port 0's read of bank group 3, bank 1 was
+       still unanswered 20,000 cycles after the move and answered 46 cycles
+       after port 1's ACT rate was restored.
      - pass, port 0's load answered, its reads in those banks worst 61
        cycles (bound 475)
 
-The four failing items are in ``dv/tests/known_failures.txt``. The figures
+The three failing items are in ``dv/tests/known_failures.txt``. The figures
 come from runs of the module on three revisions of the admission unit that
 cuts a deficit to a lowered quantum and counts the checker's waits from each
 write, which gave the same figures except where the table says otherwise. An earlier form of the

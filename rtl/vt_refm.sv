@@ -95,6 +95,7 @@ module vt_refm
   logic          [NUM_RANKS-1:0]             due;
   logic          [NUM_RANKS-1:0]             soft_due;
   logic          [NUM_RANKS-1:0]             soft_go;
+  logic          [NUM_RANKS-1:0]             lat_any_q;
   logic          [NUM_RANKS-1:0]             light;
   logic          [NUM_RANKS-1:0]             urgent;
   logic          [NUM_RANKS-1:0]             pull;
@@ -317,7 +318,19 @@ module vt_refm
 
     // Soft refreshes yield to every latency-class read of the rank. In REFsb
     // mode they close only their bank index, like a catch-up REFsb.
-    assign soft_go[r] = soft_due[r] && !(|maint.lat_wait[r]);
+    // The reduction over the rank's banks is registered, because from the
+    // scheduler's input through the pick to the request it was too long for
+    // one cycle. A soft refresh therefore sees a new latency-class read a
+    // cycle late.
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        lat_any_q[r] <= 1'b0;
+      end else begin
+        lat_any_q[r] <= |maint.lat_wait[r];
+      end
+    end
+
+    assign soft_go[r] = soft_due[r] && !lat_any_q[r];
     assign light[r] = catch_up[r] || (rank_refsb[r] && !changing[r] && soft_go[r] && !urgent[r]);
 
     // During a recovery only a critical refresh goes, and pull-ins stop in

@@ -228,6 +228,32 @@ while hammering. Four alerts were raised in the measured 14,000 cycles.
 | 6 | 256 | 6.95 | 6.22 | 89.5% |
 | 7 | 512 | 12.98 | 11.92 | 91.9% |
 
+In `top_abo::hammering_tenant_deep_attacker` port 0 keeps 32 reads of its
+two rows in flight instead. The case measures, per victim, the reads past
+their AR handshake, the AR-to-R latency and the latency of reads to the
+hammered bank apart from the others, all at the AXI ports. The figures below
+are from the base case on the current scheduler. A victim's AR channel waited
+in under 0.05% of the cycles in both runs, and its mean latency barely moved,
+but its reads to the hammered bank took five to eight times as long. The
+testbench's victims refill only when their oldest read returns, so one such
+read holds a port's window for about 300 cycles, and the reads in flight fall.
+Bandwidth is reads in flight over mean latency in every row (port 4: 11.0
+over 70.6 cycles gives 0.156 reads per cycle, 0.155 measured).
+
+| port | in flight, baseline / hammering | AR to R (cycles), baseline / hammering | hammered bank (cycles), baseline / hammering | share |
+|---|---|---|---|---|
+| 1 | 3.6 / 3.4 | 63.5 / 59.6 | 61.5 / 411.6 | 101.5% |
+| 2 | 7.0 / 6.4 | 64.2 / 60.9 | 58.9 / 309.0 | 96.1% |
+| 3 | 10.3 / 8.5 | 67.0 / 64.3 | 83.2 / 359.9 | 84.8% |
+| 4 | 13.5 / 11.0 | 66.4 / 70.6 | 58.2 / 343.4 | 76.1% |
+| 5 | 3.6 / 3.3 | 62.4 / 59.9 | 65.2 / 325.1 | 95.8% |
+| 6 | 6.9 / 6.5 | 64.0 / 59.3 | 59.5 / 495.7 | 102.2% |
+| 7 | 13.6 / 11.6 | 66.4 / 67.0 | 61.8 / 321.4 | 84.7% |
+
+Port 0's own reads to that bank took 228 cycles on average. FR-FCFS serves
+its row hits to the open row and then its older misses to the other row, so
+a victim's miss there waits behind many of them.
+
 ## The Max bound
 
 The controller decides Max in the condition N + Max < T. After the device
@@ -246,55 +272,60 @@ tFAW 32 and tRC 167 tCK) that is min(7, 8) = 7 ACTs per rank and 1 per bank.
 
 ## Known issues
 
-- In the large build's REFsb cases of the latency class, the case on seed 1
-  (`top_latency::worst_read_under_mixed_load_refsb_seed_1`) saw a read take
-  512 cycles against 475, and in the base REFsb case none of the alerts came
-  from the hammer, so that case's own precondition fails (its worst read was
-  376). Both came with the drain rule for aged reads, which mended the
-  starvation bound. Before the rule the large build's REFsb figures sat
-  within 5 cycles of the bound, because under steady traffic a rank's
-  refresh debt sits one refresh below the critical level, so a recovery that
-  sees the debt rise has to fit a refresh of its own. The changed drain
-  timing moves such a refresh into a recovery. Applying the rule to every
-  drain instead made a REFab seed take 492 cycles. The REFab cases and the
-  small build's REFsb cases meet the bound.
-- With port 0 keeping 32 hammering reads in flight instead of two, ports 3,
-  4 and 7 get less than 85% of their baseline bandwidth (lowest 76.1%, port
-  4, `top_abo::hammering_tenant_deep_attacker`). The throttle plays no part
-  (one ABO in the measured window, no victim's `THROTTLE_RATE` below
-  0x3FFF). Port 0 holds about 21 of the 64 entries of its subchannel's read
-  queue, and the victims wait for queue space only in short bursts (1% to
-  10% of the cycles of a 4,000-cycle window). Two admission rules were tried
-  and not kept: leaving a quarter of a read queue free when a port holds
-  twice the even share (port 4 fell to 68.0%), and holding out of a read
-  queue a port with twice its weighted share while another port waits for
-  space (no change, 76.1%). The rest of the loss lies upstream of admission
-  (port 4 has about 5 of its 16 reads in the read queues), in the port
-  front end or the read return, and was not found.
-- In timing-safe mode the RFM and REF windows take over the refresh request.
-  With `REF_CFG.POSTPONE` of 2 or less, a new alert right after a recovery
-  can mark a critical rank to take a REFab before its first RFM, and that
-  REFab would come only with the next REF window, so the first RFM would miss
-  the 180 ns window. This was found by reading the design, is not in the
-  proof's harness and no test covers it.
-- A REFab that a critical rank takes before its first RFM goes ahead of the
-  other rank's refresh. That order was found by the `vt_refm.window` proof,
-  and no simulation case reaches the situation.
-- Postponed refreshes are not requested while the rank has queued entries,
-  so every refresh under traffic is an urgent one that closes the rank,
-  which the row-hit stream figure (97.6%) pays for. After a refresh issues,
-  the other rank's refresh request follows one cycle later.
-- Layout (`make pnr`) did not finish for `vt_sched` and `vt_tcheck`, a miss
-  of the requirement that every unit goes through layout. Detailed routing
-  takes up to 11 GB per unit, so on the 24 GB machine only one unit routes
-  at a time. Both passed global routing on the current RTL and were waiting
-  for detailed routing when this release was cut. Earlier attempts at both
-  did not finish either (the first `vt_tcheck` run was ended by the
-  out-of-memory killer). `vt_qos`'s clean layout predates its last change
-  (the scrub room of the admission arbiter), and its rerun was waiting for
-  detailed routing too. `vt_ecc`'s RTL has not changed since its clean
-  layout. In layout runs the port budgets count from the clock at one of the
-  unit's own flops, which assumes a balanced clock tree at the top.
+- With port 0 keeping 32 hammering reads in flight instead of two, the
+  victims miss the 85% target: lowest 76.1% (port 4) in
+  `top_abo::hammering_tenant_deep_attacker`, and 69.3%, 75.0% and 65.1% on
+  its three seeds (`dv/tests/cases/hammer_deep_seeds.txt`). The measurement
+  under Hammering tenant puts the loss in the victims' reads to the hammered
+  bank, not in admission. Two scheduler rules were tried and not kept. Row
+  turns (a row yields to another port's waiting miss after 16 column
+  commands) raised the base case to 81.2% but cut the seeds to 53.9%, 50.6%
+  and 42.3%, because port 0 then needs an ACT for about one read in three
+  and raises four alerts in the window instead of one. Holding the opening
+  port's ACTs as well reached 90.2% on the base case but made
+  `top_latency::worst_read_under_mixed_load_refab_seed_2` take 497 cycles
+  against 475. Two admission rules of an earlier attempt did not help either
+  (68.0% and 76.1%). The result also depends on the testbench's victims,
+  which refill only when their oldest read returns.
+- `top_latency::worst_read_under_mixed_load_refsb_large_seed_6` meets the
+  bound (worst read 370 against 475) but fails its precondition, because the
+  hammer raised none of the 7 alerts in the measured window. It passed before
+  the soft REFsb. The soft REFsb closes only its bank index, so the hammered
+  rows lose about 70 closes a run that whole-rank closes for refresh used to
+  give them. Their PRAC counts reach 27 at most and are reset by the RFMab of
+  other rows' alerts (about every 5,000 cycles on the subchannel) before
+  they reach the threshold of 32. Every other latency-class case meets the
+  bound with a hammer alert in its window.
+- With both queues of a subchannel kept full, the quanta do not set the port
+  shares: a release admits one line of whichever port can use the freed
+  entry, and a port that is not eligible when its turn ends loses its
+  deficit, so the shares sit between the quanta's and an even split (66.6%
+  and 33.4% against 75% and 25% on the small build). The specification says
+  so and gives no share figure in that state. The three cases of
+  `top_qos_writes` that check shares under full queues fail as listed in
+  `dv/tests/known_failures.txt`. Keeping the deficit of a port held back for
+  room would change the turn lengths that the starvation bound and its proof
+  rest on, and was not done.
+- `top_qos_writes` writes every QoS field under traffic except
+  `LAT_RESERVE` and `SCRUB_INTERVAL`, which only the `vt_qos` unit bench
+  writes under load. The read-queue cap it writes is not observed at the
+  ports, and for reads only the AR-to-RD bound is checked, because admission
+  of a read cannot be seen there.
+- Two ranks that both take a REFab before their first RFM take them one
+  after the other, so the second rank's RFM comes at least a cycle later. At
+  the reset values the specification's condition
+  `ALERT_LAT + 6 + ceil(T_RFC / 8) <= 72` has no slack left, and in the
+  `vt_refm` unit bench with random scheduler delays the checker's window
+  assertion fired. The top-level cases with both ranks critical
+  (`top_safe_abo::critical_refab_as_recovery_ends_postpone_*`) meet the
+  window. This was not resolved.
+- In timing-safe mode the first REF window must come within one `T_REFI` of
+  entry (`SAFE_REF_WIN.OFFSET` plus its `LENGTH` at most `T_REFI`, rules for
+  the windows), or a rank's debt can reach two at `POSTPONE` 1. The rule is
+  software's. The hardware does not check it and sets no `CONFIG_ERR`.
+- In REFab mode every refresh under traffic is an urgent one that closes the
+  rank, which the row-hit stream figure (97.6%) pays for. After a refresh
+  issues, the other rank's refresh request follows one cycle later.
 - The small build's synthesis (+520.5 ps setup) and the whole large build's
   (+292.0 ps) fail hold by 2.3 ps at the fast corner before clock tree
   synthesis, on flop-to-RAM paths between units: in both, `vt_qos`'s
@@ -307,23 +338,35 @@ tFAW 32 and tRC 167 tCK) that is min(7, 8) = 7 ACTs per rank and 1 per bank.
   14.0 ps). `vt_actgov` meets hold by 1.4 ps at the fast corner in its unit
   synthesis.
 - `bash .ci/run` meets its budgets, but its lint, elab and test take about
-  21 minutes on 8 cores, twice the ten minutes aimed at. The longest case
-  (`top_safe::open_row_of_bank_5`, 734 s on 8 cores) and the two cover cases
-  of `top_cover` (466 s and 427 s) set that floor. How their time splits
-  between the simulation and the Python testbench was not measured, and no
-  test was shortened for time.
-  The 2-core figure was taken with two cores that ran nothing else, while
-  layouts and syntheses loaded the other six and so shared the memory
-  system.
-- The proofs are at small sizes: `vt_refm` with one rank and power states,
-  timing commit and timing-safe mode off (`gates`, `debt`), and with two
-  ranks and window RFMabs standing in for the timing-safe windows
-  (`window`); `vt_qos` as the admission arbiter alone with two ports and
-  8-entry queues. The whole `vt_rdret` unit and `vt_txq` at RQ 4 are checked
-  to a bounded depth only (12 and 11 cycles). The `vt_qos` helper invariants
-  in the checker assume a fixed configuration, so a write of `QOS_QUANTUM`
-  while deficits are not zero, or clearing `LAT_EN` with a loaded queue,
-  could fire them in simulation. No test does that. The scrub bound of
+  21 minutes on 8 cores, twice the ten minutes aimed at. The longest case,
+  `top_safe::open_row_of_bank_5`, simulates 461,554 cycles of the large
+  build, and its time is the simulation's. A profile puts 80% of its CPU time
+  in the Verilator model (69% clocked logic, 11% the input settle of every
+  evaluation), 3% in the random values of `--x-assign unique`, 3% in VPI
+  callbacks and 9% in Python. The design alone with idle inputs takes 0.87 ms
+  of CPU per cycle against 1.25 ms for the case. Trimming the slot monitor,
+  the device model's idle cycles, the garbage collector and the transaction
+  model's read check saved 2.4% of CPU on this case and 3.8% on
+  `top_cover::zq_table_under_traffic`, with identical results. The two
+  `top_cover` cases that took 466 s and 427 s in CI simulate in about 90 to
+  140 s and 50 to 85 s. They had no measured duration, so they started first
+  and waited for the large build, while `open_row_of_bank_5` started behind
+  the unit benches. `dv/tests/durations.txt` now lists them. The gain of that
+  order in CI was not measured, and no test was shortened for time.
+- The proofs are at small sizes (`dv/formal/README.rst`). `vt_refm` is proved
+  with one rank, power states and timing commit off, `REF_CFG.POSTPONE` free
+  from 1 to 15 for the ABO gate and the window (`gates`, `window`), and the
+  debt bound at `POSTPONE` 1 and 2 only (`debt`, `debt_postpone2`). All
+  values in one task, and `POSTPONE` 8 alone, did not finish in ten minutes
+  of CPU. The `debt` task at `POSTPONE` 1 keeps an assumption that the
+  scheduler starts no refresh or RFM inside a running tRFC or tRFM. Timing-safe
+  mode with the real windows (`safe`, one rank) holds for 90 cycles only,
+  and two ranks in that mode were not run. The first-RFM window property
+  itself needs about 170 cycles from reset and is shown failing on the old
+  design in simulation only. `vt_qos` is the admission arbiter alone with
+  two ports and 8-entry queues, with every field it reads written from a
+  legal set in any cycle. The whole `vt_rdret` unit and `vt_txq` at RQ 4 are
+  checked to a bounded depth only (12 and 11 cycles). The scrub bound of
   "Patrol scrub" is derived, not proved.
 - Of the cover points, every point is hit but some bins are not (MRW at odd
   phases, MRR at phases other than 0, PDE and PDX off phase 0). The runs of
