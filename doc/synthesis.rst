@@ -81,8 +81,9 @@ SDC. Every unit port gets the SDC's budget: an input arrives at 40% of the
 period and an output must be stable 40% before the edge. A path from an
 input straight to an output therefore gets only 0.5 ns. These budgets do not
 add up across a unit boundary, so the whole build is timed separately (next
-section). Results for one instance of each unit, from ``make synth-large``
-on the current design:
+section). Results for one instance of each unit, from ``make synth-large``.
+The ``vt_qos`` and ``vt_refm`` rows are from this release's RTL, and the
+other rows from the RTL before its refresh, admission and scheduler changes:
 
 .. list-table::
    :header-rows: 1
@@ -110,11 +111,11 @@ on the current design:
      - +15.1 / +7.2
    * - ``vt_refm``
      - 2
-     - 3,914
+     - 4,996
      - 0
-     - 447.1
-     - +38.3 / +276.2
-     - +60.2 / +46.9
+     - 559.5
+     - -140.4 / +192.5
+     - +59.0 / +46.9
    * - ``vt_ecc``
      - 2
      - 7,300
@@ -131,11 +132,11 @@ on the current design:
      - +96.4 / +51.2
    * - ``vt_qos``
      - 1
-     - 44,770
+     - 52,356
      - 0
-     - 5,109.5
-     - +30.5 / +275.7
-     - +59.2 / +46.9
+     - 5,811.3
+     - +44.1 / +281.2
+     - +62.2 / +46.9
    * - ``vt_rdret``
      - 1
      - 179,833
@@ -172,6 +173,13 @@ on the current design:
      - +1,185.4 / +1,349.8
      - +35.9 / +43.7
 
+``vt_refm`` misses setup by 140.4 ps at the slow corner before placement,
+on paths from the issued row command to the refresh request and claims,
+which as an input-to-output path get 500 ps under the port budgets. The
+path is 15 cells deep, against 12 before this release's refresh changes,
+and was not shortened in time. Its layout at the same parameters meets setup by
+5.0 ps after timing repair, and the README lists the miss.
+
 The worst setup path of each unit at the slow corner:
 
 .. list-table::
@@ -184,7 +192,7 @@ The worst setup path of each unit at the slow corner:
    * - ``vt_txq``
      - ``merge.wq_idx`` to the ``sched.rq_blocked`` register, 22 cells
    * - ``vt_refm``
-     - ``maint.row_issued`` to ``maint.ref_urgent``, 12 cells
+     - ``maint.row_issued`` to ``maint.ref_req``, 15 cells, a miss
    * - ``vt_ecc``
      - ``cfg`` to ``scrub_valid``, 4 cells
    * - ``vt_pwr``
@@ -574,13 +582,21 @@ waits.
      - DRC / unrouted
      - run time
    * - ``vt_refm``
-     - 4,023
-     - 462.9
-     - 43.2%
-     - +12.1 / +276.0
-     - +69.0 / +12.8
+     - 5,028
+     - 569.3
+     - 42.7%
+     - +5.0 / +269.1
+     - +59.4 / +17.4
      - 0 / 0
-     - 8 min
+     - 13 min
+   * - ``vt_tcheck`` (8 banks kept)
+     - 27,186
+     - 2,893.3
+     - 42.5%
+     - +61.3 / +344.9
+     - +61.6 / +12.6
+     - 0 / 0
+     - 112 min
    * - ``vt_pwr``
      - 776
      - 85.2
@@ -662,8 +678,15 @@ arbiter:
      - 0 / 0
      - 162 min
 
-The layouts of ``vt_sched`` and ``vt_tcheck`` did not finish in time. The
-README lists them under known issues.
+The first run of ``vt_refm`` on the new refresh levels missed setup by
+65.0 ps at the slow corner, on paths from the scheduler's latency-class wait
+flags through the soft level's gate and the pick to the refresh request. The
+gate now takes a registered reduction of those flags, and the run above is
+on that RTL.
+
+The layout of ``vt_sched`` did not finish. Its run on the current scheduler
+passed global routing and was stopped in detailed routing. The README lists
+it under known issues with the slack it had after global routing.
 
 Gate-level simulation
 ---------------------

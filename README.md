@@ -169,22 +169,24 @@ parameterized by unit, with every RAM over 4,096 bits kept as ASAP7
 ## Measured results
 
 Simulation figures come from runs of the cases named (`make test`). The
-latency-class, starvation, row-hit and partial-write figures were taken on
-the scheduler with the drain rule for aged reads, before the last admission,
-refresh and coverage changes were merged. The last two `bash .ci/run` on
-clean clones of the current tree passed those cases again (the REFsb cases
-of the known issues failed as listed) without printing their figures. The
-CI, coverage, formal and mutant figures come from those runs.
+REFsb latency-class figures were taken on the current RTL. The REFab ones
+and the hammering-tenant figures were taken before the last refresh,
+admission and scheduler changes, which leave REFab mode and a fixed
+configuration as they were, and those cases passed again on the current RTL.
+The starvation, row-hit and partial-write figures are from the scheduler
+with the drain rule for aged reads, and those cases passed on the current
+RTL without printing their figures. The CI, coverage and mutant figures
+come from the `bash .ci/run` named in their rows.
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| hammering tenant (large): bandwidth of each of ports 1 to 7 while port 0 hammers, against port 0 sending row hits at the same request rate | at least 85% | lowest 86.8% (port 2), and 89.0%, 87.7% and 89.7% on the three seeds of `dv/tests/cases/hammer_seeds.txt`; with port 0 keeping 32 reads in flight 76.1% (port 4), a miss | `make test` (`top_abo::hammering_tenant`, `hammering_tenant_seed_<n>`, `hammering_tenant_deep_attacker`) |
+| hammering tenant (large): bandwidth of each of ports 1 to 7 while port 0 hammers, against port 0 sending row hits at the same request rate | at least 85% | lowest 86.8% (port 2), and 89.0%, 87.7% and 89.7% on the three seeds of `dv/tests/cases/hammer_seeds.txt`. With port 0 keeping 32 reads in flight 76.1% (port 4), and 69.3%, 75.0% and 65.1% on the three seeds of `dv/tests/cases/hammer_deep_seeds.txt`, a miss (known issues) | `make test` (`top_abo::hammering_tenant`, `hammering_tenant_seed_<n>`, `hammering_tenant_deep_attacker`, `hammering_tenant_deep_attacker_seed_<n>`) |
 | ACTs per rank / per bank between ALERT_n at the device and the first RFM (`ABO_MAX_RANK` / `ABO_MAX_BANK`), reset settings | at most 7 / 1 (bound below) | worst 3 / 1 on both builds, equal to the device model's count in every case | `make test` (`top_abo::max_with_one_rfm`, `max_with_two_rfms`, `max_with_four_rfms`) |
 | timing-safe use case, largest difference of a latency bin's share (8-cycle bins) between attacker idle and hammering | at most 2 points | 0.00 points on both builds (400 reads per run); with the mode off 14.25 points (small) and 6.00 points (large) | `make test`, `make safe-histogram` (`top_safe::use_case_histogram`, `top_safe::mode_off_histogram`) |
 | row-hit read streams across bank groups, data-bus use per subchannel, one rank, refresh excluded | at least 90% | 97.6% on both builds | `make test` (`top_perf::row_hit_streams_one_rank`) |
 | the same with streams on both ranks (large) | at least 90% | 94.7% on both subchannels | `make test` (`top_perf::row_hit_streams_two_ranks`) |
-| latency-class worst read under full mixed load, REFab, base case and the four seeds of `dv/tests/cases/latency_seeds.txt` | 120 cycles plus one recovery (474 small, 475 large) | base 407 (small), 418 (large); worst over the seeds 416 (small), 431 (large) | `make test` (`top_latency::worst_read_under_mixed_load_refab`, `_seed_<n>`) |
-| the same, REFsb | 474 small, 475 large | base 377 (small); worst over the seeds 417 (small). Large: seeds 2 to 4 worst 436, seed 1 512, a miss, and the base case (worst 376) fails its precondition of a hammer alert (known issues) | `make test` (`top_latency::worst_read_under_mixed_load_refsb`, `_seed_<n>`) |
+| latency-class worst read under full mixed load, REFab, base case, the four seeds of `dv/tests/cases/latency_seeds.txt` and, on the large build, the four of `latency_seeds_large.txt` | 120 cycles plus one recovery (474 small, 475 large) | base 407 (small), 418 (large); worst over the seeds 416 (small), 431 (large) | `make test` (`top_latency::worst_read_under_mixed_load_refab`, `_seed_<n>`, `_large_seed_<n>`) |
+| the same, REFsb | 474 small, 475 large | base 337 (small), 412 (large); worst over the seeds 379 (small), 456 (large). On the large build's seeds 4 and 6 (worst 443 and 370) the hammer raised no alert in the window, so those cases fail their precondition (known issues) | `make test` (`top_latency::worst_read_under_mixed_load_refsb`, `_seed_<n>`, `_large_seed_<n>`) |
 | starved port (quantum 64) against row-hit streams: AR to RD, last W to B, B to WR, in cycles | at most 897, 65, 1344 (large), 849, 17, 1344 (small) | 637, 29, 493 (large); 575, 7, 1055 (small) | `make test` (`top_qos::starvation_bound_at_minimum_weight`) |
 | write drain from `WATERMARK.HIGH` | exactly `HIGH - LOW` WRs | 16 WRs and 8 left (large), 8 and 4 (small) at reset watermarks | `make test` (`top_queue::drain_bursts_*`) |
 | patrol scrub under full port load: wait of a line, bound of "Patrol scrub" in the specification | 1,350 cycles at `SCRUB_INTERVAL` 2 | worst 1,061 cycles (small, row-hit streams, port shares 1.5 points further from the weights than with the scrubber off, limit 2), every line of a whole pass within the bound on both builds | `make test` (`top_scrub::*`) |
@@ -196,9 +198,9 @@ CI, coverage, formal and mutant figures come from those runs.
 | functional cover points of the test plan | every point hit | 50 of 50 points, 369 of 452 bins | `make coverage` |
 | formal proofs | every property proved or held to its stated depth | every property of 12 tasks passes in both CI runs; the slowest task, the refresh-debt proof by `abc pdr`, took 182 s on 8 idle cores and 533 s on 2 (`dv/formal/README.rst`) | `make formal` |
 | controller clock, small build, setup slack at the ASAP7 slow corner after synthesis | 400 MHz (2.5 ns) | +520.5 ps setup (+1,024.2 ps at the fast corner), 294,521 cells; hold -2.3 ps at the fast corner before clock tree synthesis | `make synth-small` |
-| controller clock, large build by unit | 400 MHz (2.5 ns) | every unit met at both corners, worst setup `vt_qos` +30.5 ps and `vt_refm` +38.3 ps, `vt_sched` +318.1 ps (372,444 cells), worst hold `vt_actgov` +1.4 ps at the fast corner | `make synth-large` |
+| controller clock, large build by unit | 400 MHz (2.5 ns) | on this release's RTL: `vt_qos` +44.1 ps setup, +46.9 ps hold at the fast corner; `vt_refm` -140.4 ps setup at the slow corner before placement, a miss (known issues), while its layout meets setup. On the RTL before this release's refresh, admission and scheduler changes every other unit met at both corners, `vt_sched` +318.1 ps (372,444 cells), worst hold `vt_actgov` +1.4 ps at the fast corner | `make synth-large` |
 | controller clock, whole large build from the unit netlists | 400 MHz (2.5 ns) | setup +292.0 ps (slow corner), +910.6 ps (fast), 1,537,175 cells; hold -2.3 ps at the fast corner before clock tree synthesis on 2,036 flop-to-RAM endpoints between units | `make synth-large-top` |
-| layout of each unit at reduced sizes | routed, no DRC, no negative slack at WC and BC | routed clean on the current RTL, 0 DRC and 0 unrouted nets each (WC / BC): `vt_refm` 4,023 cells, setup +12.1 / +276.0 ps, hold +69.0 / +12.8 ps; `vt_pwr` 776 cells, setup +70.3 / +306.1 ps, hold +100.9 / +29.3 ps; `vt_actgov` 18,306 cells, setup +87.8 / +870.3 ps, hold +70.0 / +13.5 ps; `vt_port` 25,109 cells, setup +235.8 / +379.1 ps, hold +44.8 / +14.3 ps; `vt_txq` 29,302 cells and 17 RAM macros, setup +152.0 / +871.4 ps, hold +60.3 / +2.2 ps; `vt_init` 33,363 cells, setup +137.7 / +338.3 ps, hold +84.8 / +14.0 ps; `vt_rdret` 28,484 cells and 27 RAM macros, setup +429.4 / +994.5 ps, hold +63.0 / +14.0 ps. `vt_ecc` and `vt_qos` clean in earlier runs (`doc/synthesis.rst`). `vt_sched` and `vt_tcheck` did not finish, a miss (known issues) | `make pnr-<unit>`, `make pnr-report` |
+| layout of each unit at reduced sizes | routed, no DRC, no negative slack at WC and BC | routed clean, 0 DRC and 0 unrouted nets each (WC / BC), on the current RTL: `vt_refm` 5,028 cells, setup +5.0 / +269.1 ps, hold +59.4 / +17.4 ps; `vt_tcheck` (8 banks kept) 27,186 cells, setup +61.3 / +344.9 ps, hold +61.6 / +12.6 ps; `vt_pwr` 776 cells, setup +70.3 / +306.1 ps, hold +100.9 / +29.3 ps; `vt_actgov` 18,306 cells, setup +87.8 / +870.3 ps, hold +70.0 / +13.5 ps; `vt_port` 25,109 cells, setup +235.8 / +379.1 ps, hold +44.8 / +14.3 ps; `vt_txq` 29,302 cells and 17 RAM macros, setup +152.0 / +871.4 ps, hold +60.3 / +2.2 ps; `vt_init` 33,363 cells, setup +137.7 / +338.3 ps, hold +84.8 / +14.0 ps; `vt_rdret` 28,484 cells and 27 RAM macros, setup +429.4 / +994.5 ps, hold +63.0 / +14.0 ps. `vt_ecc` clean on its current RTL in an earlier run, `vt_qos` clean in an earlier run on older RTL (`doc/synthesis.rst`). `vt_sched` did not finish, a miss: it was stopped in detailed routing, with -296.5 ps of setup slack after global routing on 8 paths across the cut to `vt_tcheck` (known issues) | `make pnr-<unit>`, `make pnr-report` |
 | gate-level small build | reset from X leaves every control output known; one top-level test passes | both pass on Icarus with the ASAP7 cell models on the current netlist: the reset case from X (236 cycles, 107 s) and the smoke case (4,722 cycles, 334 s and 331 s) on two seeds of random start values for the flops without reset, whose X the cell models would otherwise keep (`doc/synthesis.rst`) | `make gls` |
 | `bash .ci/run` on 8 idle cores | at most 30 minutes and 150 CPU minutes, lint, elab and test near ten minutes | 21.5 minutes wall and 139.9 CPU minutes (489 passed, 3 expected failures, 29 of 30 planted faults killed and 1 waived); the tests took 20.1 minutes of it, so lint, elab and test are about twice the ten minutes aimed at; the longest case alone takes 734 s | `bash .ci/run` |
 | `bash .ci/run` on 2 cores (`taskset` on two cores that ran nothing else, with layouts and syntheses on the other six) | within CI's 120 minutes | 57.7 minutes wall and 113.8 CPU minutes, same results | `bash .ci/run` |
@@ -287,15 +289,18 @@ tFAW 32 and tRC 167 tCK) that is min(7, 8) = 7 ACTs per rank and 1 per bank.
   against 475. Two admission rules of an earlier attempt did not help either
   (68.0% and 76.1%). The result also depends on the testbench's victims,
   which refill only when their oldest read returns.
-- `top_latency::worst_read_under_mixed_load_refsb_large_seed_6` meets the
-  bound (worst read 370 against 475) but fails its precondition, because the
-  hammer raised none of the 7 alerts in the measured window. It passed before
-  the soft REFsb. The soft REFsb closes only its bank index, so the hammered
-  rows lose about 70 closes a run that whole-rank closes for refresh used to
-  give them. Their PRAC counts reach 27 at most and are reset by the RFMab of
+- Two large-build REFsb cases of the latency class meet the bound but fail
+  their precondition, because the hammer raised no alert in the measured
+  window: `top_latency::worst_read_under_mixed_load_refsb_large_seed_6`
+  (worst read 370 against 475) and `_refsb_seed_4` (443). Both passed before.
+  The soft REFsb closes only its bank index, so the hammered rows lose about
+  70 closes a run that whole-rank closes for refresh used to give them.
+  Their PRAC counts reach 27 at most on seed 6 and are reset by the RFMab of
   other rows' alerts (about every 5,000 cycles on the subchannel) before
-  they reach the threshold of 32. Every other latency-class case meets the
-  bound with a hammer alert in its window.
+  they reach the threshold of 32. Seed 4 still had one hammer alert (worst
+  469) until the soft level's latency-read gate was registered to meet
+  timing in layout, which moves the refreshes by a cycle. Every other
+  latency-class case meets the bound with a hammer alert in its window.
 - With both queues of a subchannel kept full, the quanta do not set the port
   shares: a release admits one line of whichever port can use the freed
   entry, and a port that is not eligible when its turn ends loses its
@@ -326,6 +331,36 @@ tFAW 32 and tRC 167 tCK) that is min(7, 8) = 7 ACTs per rank and 1 per bank.
 - In REFab mode every refresh under traffic is an urgent one that closes the
   rank, which the row-hit stream figure (97.6%) pays for. After a refresh
   issues, the other rank's refresh request follows one cycle later.
+- Layout (`make pnr`) has not finished for `vt_sched`, a miss of the
+  requirement that every unit goes through layout. Its run now drops the cut
+  `vt_tcheck`'s clock, reset and configuration feed-through pins (4,769 pins
+  left of 8,397, 25% utilization). With the clock's feed-through, clock tree
+  synthesis had skipped the clock net and left about 5.8 ns of negative
+  slack, which is likely why the earlier runs never finished. The run on
+  the current scheduler (without the per-entry hold of the latency-class
+  reservation, which came later) passed global routing and was stopped in
+  the first iteration of detailed routing (6,468 violations at 70%, 11.9 GB)
+  to free memory for the final CI run. After global routing its only
+  negative setup slack was -296.5 ps on 8 endpoints, paths that run from the
+  cut's outputs through the row pick back into the cut. At the cut each side
+  of them gets the SDC's 40% port budget, so the scheduler's part has 500 ps,
+  whereas in the unit they are flop-to-flop paths through both modules. The
+  port budgets were not changed, so this stays a miss until the layout keeps
+  `vt_tcheck` inside or the path is registered. `vt_qos`'s clean layout
+  predates the admission changes of this release and was not rerun (its
+  last run took 162 minutes). Detailed routing takes up to 12 GB per unit,
+  so on the 24 GB machine only one unit routes at a time. In layout runs the
+  port budgets count from the clock at one of the unit's own flops, which
+  assumes a balanced clock tree at the top.
+- `vt_refm` at the large build's parameters misses setup by 140.4 ps at the
+  slow corner in `make synth-large`, on paths from the issued row command
+  (`maint.row_issued`) to the refresh request and claims. As input-to-output
+  paths they get 500 ps under the port budgets, and they are 15 cells deep,
+  against 12 before this release's refresh changes. Its layout at the same
+  parameters meets setup by 5.0 ps after timing repair. The path was not
+  shortened in the RTL in time. `make synth-large-top`, `make synth-small`
+  and `make gls` were not rerun on this release's RTL, and `vt_sched`'s unit
+  synthesis on it is given only if it finished (`doc/synthesis.rst`).
 - The small build's synthesis (+520.5 ps setup) and the whole large build's
   (+292.0 ps) fail hold by 2.3 ps at the fast corner before clock tree
   synthesis, on flop-to-RAM paths between units: in both, `vt_qos`'s
