@@ -82,8 +82,11 @@ period and an output must be stable 40% before the edge. A path from an
 input straight to an output therefore gets only 0.5 ns. These budgets do not
 add up across a unit boundary, so the whole build is timed separately (next
 section). Results for one instance of each unit, from ``make synth-large``.
-The ``vt_qos`` and ``vt_refm`` rows are from this release's RTL, and the
-other rows from the RTL before its refresh, admission and scheduler changes:
+The ``vt_qos`` and ``vt_refm`` rows are from this release's RTL, the
+``vt_sched`` row from it before the scheduler's last change (the
+latency-class reservation on each read's own port, a few gates ahead of a
+register), and the other rows from the RTL before its refresh, admission
+and scheduler changes:
 
 .. list-table::
    :header-rows: 1
@@ -97,11 +100,11 @@ other rows from the RTL before its refresh, admission and scheduler changes:
      - hold WNS, slow / fast (ps)
    * - ``vt_sched``
      - 2
-     - 372,444
+     - 371,002
      - 0
-     - 39,667.6
-     - +318.1 / +927.6
-     - +55.2 / +46.9
+     - 39,579.0
+     - +184.3 / +872.0
+     - +58.5 / +46.7
    * - ``vt_txq``
      - 2
      - 103,149
