@@ -836,18 +836,6 @@ async def alert_after_epoch_boundary(dut):
     alert = device.alerts[0]
     await wait_recovered(env)
 
-    # Read latency by destination, in cycles from AR to the last R beat
-    hot = amap.decode(hammer[0])
-    bank = (hot.subchannel, hot.rank, hot.bank_group, hot.bank)
-    rows = [watch.header()]
-    rows += watch.table("baseline", watch.windows[1], bank)
-    rows += watch.table("hammer", watch.windows[0], bank)
-    dut._log.info("%s: reads by port over each measured window. held and past_AR are the mean reads "
-                  "the master holds and the mean past their AR handshake, AR_stall the share of cycles "
-                  "with ARVALID and no ARREADY, bank the hammered bank (subchannel %d rank %d bank group "
-                  "%d bank %d), subch the rest of its subchannel, other the other subchannel\n%s",
-                  name, *bank, "\n".join(rows))
-
     cost = [await env.reg_read(f"QOS_ABO_COST({port})") for port in range(ports)]
     rates = [await env.reg_read(f"THROTTLE_RATE({port})") for port in range(ports)]
     limits = [await env.reg_read(f"QOS_ACT_RATE({port})") & 0xFFFF for port in range(ports)]
