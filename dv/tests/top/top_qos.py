@@ -97,6 +97,51 @@ class OneRequest:
         self.issued = None
 
 
+class StarvedWatch:
+    """AR, last W beat and B of the starved port's current request, and its RD or WR at the device."""
+
+    def __init__(self, dut, env):
+        self.current = None
+        self.probe = PortProbe(dut, STARVED_PORT)
+        self.probe.listeners.append(self._port_event)
+        self.watch = ColumnWatch(env, self._column_event)
+
+    def _port_event(self, kind, cycle, _):
+        request = self.current
+        if request is None:
+            return
+        if kind == "ar":
+            request.started = cycle
+        elif kind == "w":
+            request.last_beat = cycle
+        elif kind == "b":
+            request.response = cycle
+
+    def _column_event(self, kind, cycle, key):
+        request = self.current
+        if request is not None and request.issued is None and key == request.key:
+            if kind == ("RD" if request.kind == "read" else "WR"):
+                request.issued = cycle
+
+    def stop(self):
+        self.current = None
+        self.watch.stop()
+        self.probe.stop()
+
+
+def starved_targets(bench, rng, others):
+    """Lines of the starved port in other rows of the banks the other ports stream through."""
+    build = bench.build
+    amap = bench.model.map
+    targets = []
+    for index in range(STARVED_REQUESTS):
+        owner = others[index % len(others)]
+        targets.append(amap.address(subchannel=index % build.subchannels, rank=owner % build.ranks,
+                                    bank_group=rng.randrange(8), bank=owner % 4, row=0x400 + index,
+                                    column=rng.randrange(64)))
+    return targets
+
+
 @cocotb.test()
 async def starvation_bound_at_minimum_weight(dut):
     name = "qos-starvation"
@@ -130,45 +175,19 @@ async def starvation_bound_at_minimum_weight(dut):
                                          write_fraction=0.5, burst_lines=2, depth=24, ids=8))
 
     # The starved port's lines sit in other rows of those banks
-    targets = []
-    for index in range(STARVED_REQUESTS):
-        owner = others[index % len(others)]
-        targets.append(amap.address(subchannel=index % build.subchannels, rank=owner % build.ranks,
-                                    bank_group=rng.randrange(8), bank=owner % 4, row=0x400 + index,
-                                    column=rng.randrange(64)))
+    targets = starved_targets(bench, rng, others)
     await fill_lines(bench.ports[STARVED_PORT], targets, f"{name}-fill-starved")
 
     tasks = [cocotb.start_soon(stream.run(count=10 ** 6)) for stream in streams]
     await ClockCycles(dut.clk, 2000)
 
-    probe = PortProbe(dut, STARVED_PORT)
-    current = [None]
-
-    def port_event(kind, cycle, _):
-        request = current[0]
-        if request is None:
-            return
-        if kind == "ar":
-            request.started = cycle
-        elif kind == "w":
-            request.last_beat = cycle
-        elif kind == "b":
-            request.response = cycle
-
-    def column_event(kind, cycle, key):
-        request = current[0]
-        if request is not None and request.issued is None and key == request.key:
-            if kind == ("RD" if request.kind == "read" else "WR"):
-                request.issued = cycle
-
-    probe.listeners.append(port_event)
-    watch = ColumnWatch(env, column_event)
+    watch = StarvedWatch(dut, env)
     done = []
     driver = bench.ports[STARVED_PORT]
     for index, line in enumerate(targets):
         kind = "read" if index % 2 == 0 else "write"
         request = OneRequest(kind, line, line_key(env, line))
-        current[0] = request
+        watch.current = request
         if kind == "read":
             await driver.read(line, length=2, ident=index % 4)
         else:
@@ -180,9 +199,7 @@ async def starvation_bound_at_minimum_weight(dut):
         assert request.issued is not None, f"{kind} of 0x{line:x} not seen at the device"
         sample_starved_request(kind)
         done.append(request)
-    current[0] = None
     watch.stop()
-    probe.stop()
     for stream in streams:
         stream.stop()
     for task in tasks:

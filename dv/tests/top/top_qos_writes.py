@@ -11,7 +11,8 @@ from tb.vt_probe import ColumnWatch, PortProbe, clock_cycle, line_key
 from tb.vt_traffic import (Bench, RandomTraffic, SequentialTraffic, Traffic, fill_lines, latency_report,
                            named_seed)
 from top_latency import TARGET_CYCLES, LatencyReads, abo_recovery_cycles, spread_lines
-from top_qos import ISSUE_SLACK, READ_FRONT_END, READ_INSERT, WRITE_COMMIT, admission_bound
+from top_qos import (ISSUE_SLACK, READ_FRONT_END, READ_INSERT, STARVED_PORT, STARVED_QUANTUM, WRITE_COMMIT,
+                     OneRequest, StarvedWatch, admission_bound, starved_targets)
 
 # A QoS write is in force by the first clk cycle after its APB access
 # completes, and its bounds count from there
@@ -177,21 +178,14 @@ async def quantum_writes_keep_shares_between_quanta_and_even_split(dut):
 # bytes while later ones wait. A wait that spans a write counts from the cycle
 # the write is in force, with the quanta written.
 
-STARVED_PORT = 0
-STARVED_REQUESTS = 16
-STARVED_QUANTUM = 64
 RAISED_QUANTUM = 512
 
 
-class OneRequest:
+class QuantaRequest(OneRequest):
+    """A starved request with the quanta in force at its start and the writes made while it waited."""
+
     def __init__(self, kind, line, key):
-        self.kind = kind
-        self.line = line
-        self.key = key
-        self.started = None
-        self.last_beat = None
-        self.response = None
-        self.issued = None
+        super().__init__(kind, line, key)
         self.quanta = None
         self.writes = []
 
@@ -226,7 +220,6 @@ async def starvation_bound_from_quantum_write(dut):
     build = bench.build
     env.watchdog(600000)
     rng = random.Random(named_seed(name))
-    amap = bench.model.map
     others = [port for port in range(build.ports) if port != STARVED_PORT]
     flipped = others[0]
 
@@ -244,50 +237,25 @@ async def starvation_bound_from_quantum_write(dut):
 
     await open_byte_rates(env, others)
     streams = row_hit_streams(bench, name, others)
-    targets = []
-    for index in range(STARVED_REQUESTS):
-        owner = others[index % len(others)]
-        targets.append(amap.address(subchannel=index % build.subchannels, rank=owner % build.ranks,
-                                    bank_group=rng.randrange(8), bank=owner % 4, row=0x400 + index,
-                                    column=rng.randrange(64)))
+    targets = starved_targets(bench, rng, others)
     await fill_lines(bench.ports[STARVED_PORT], targets, f"{name}-fill")
     tasks = start_all(streams)
     await ClockCycles(dut.clk, 2000)
 
-    probe = PortProbe(dut, STARVED_PORT)
-    current = [None]
-
-    def port_event(kind, cycle, _):
-        request = current[0]
-        if request is None:
-            return
-        if kind == "ar":
-            request.started = cycle
-        elif kind == "w":
-            request.last_beat = cycle
-        elif kind == "b":
-            request.response = cycle
-
-    def column_event(kind, cycle, key):
-        request = current[0]
-        if request is not None and request.issued is None and key == request.key:
-            if kind == ("RD" if request.kind == "read" else "WR"):
-                request.issued = cycle
+    watch = StarvedWatch(dut, env)
 
     async def write_quantum(request, port, quantum):
         await env.reg_write(f"QOS_QUANTUM({port})", quantum)
         quanta[port] = quantum
         request.writes.append((clock_cycle() + APPLY_CYCLES, list(quanta)))
 
-    probe.listeners.append(port_event)
-    watch = ColumnWatch(env, column_event)
     done = []
     driver = bench.ports[STARVED_PORT]
     for index, line in enumerate(targets):
         kind = "read" if index % 2 == 0 else "write"
-        request = OneRequest(kind, line, line_key(env, line))
+        request = QuantaRequest(kind, line, line_key(env, line))
         request.quanta = list(quanta)
-        current[0] = request
+        watch.current = request
         if kind == "read":
             pending = driver.issue_read(line, length=2, ident=index % 4)
         else:
@@ -308,9 +276,7 @@ async def starvation_bound_from_quantum_write(dut):
             await ClockCycles(dut.clk, 8)
         assert request.issued is not None, f"{kind} of 0x{line:x} not seen at the device"
         done.append(request)
-    current[0] = None
     watch.stop()
-    probe.stop()
     await stop_all(streams, tasks)
 
     def wait(request):
