@@ -44,13 +44,6 @@ module vt_sched
 
   typedef logic [BI_W-1:0] bank_idx_t;
 
-  // verilator lint_off UNUSEDSIGNAL
-  // Struct arguments: each helper reads only a few fields
-  function automatic bank_idx_t col_bank_of(vt_col_pick_t p);
-    return BI_W'({p.rank, p.bg, p.bank});
-  endfunction
-  // verilator lint_on UNUSEDSIGNAL
-
   // Submodule connections
   vt_tcheck_if #(.NUM_RANKS(NUM_RANKS)) tc ();
 
@@ -217,7 +210,8 @@ module vt_sched
     col_flight_bank = '0;
     if (w2_row.valid) rank_row_busy[w2_row.rank] = 1'b1;
     if (slot_row.valid) rank_row_busy[slot_row.rank] = 1'b1;
-    if (w2_col.valid && w2_col.cmd != COL_MRR) col_flight_bank[col_bank_of(w2_col)] = 1'b1;
+    if (w2_col.valid && w2_col.cmd != COL_MRR)
+      col_flight_bank[bank_idx_t'(col_bank_of(w2_col))] = 1'b1;
     for (int unsigned b = 0; b < BANKS; b++) begin
       bank_busy[b] = row_touches(w2_row, vt_bank_idx_t'(b)) || row_touches(slot_row, vt_bank_idx_t'(b));
     end

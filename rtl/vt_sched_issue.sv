@@ -99,7 +99,7 @@ module vt_sched_issue
     if (row_pick.src != SRC_QUEUE) row_entry_live = 1'b1;
     if (col_pick.src != SRC_QUEUE) col_entry_live = 1'b1;
     row_bank = BI_W'({row_pick.rank, row_pick.bg, row_pick.bank});
-    col_bank = BI_W'({col_pick.rank, col_pick.bg, col_pick.bank});
+    col_bank = BI_W'(col_bank_of(col_pick));
   end
 
   // Rules cut to 16 tCK

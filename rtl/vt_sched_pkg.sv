@@ -56,6 +56,10 @@ package vt_sched_pkg;
     return {a.rank, a.bg, a.bank};
   endfunction
 
+  function automatic vt_bank_idx_t col_bank_of(vt_col_pick_t p);
+    return {p.rank, p.bg, p.bank};
+  endfunction
+
   // A row command touches bank b when it is that bank's ACT or PRE, or a
   // rank-level command of b's rank
   function automatic logic row_touches(vt_row_pick_t p, vt_bank_idx_t b);
