@@ -401,19 +401,42 @@ async def drain(bench, limit=20000):
     raise AssertionError("requests were not all admitted")
 
 
+def sizes(dut):
+    return int(dut.NUM_PORTS.value), int(dut.NUM_SUBCH.value)
+
+
+async def open_bench(dut, cfg, rng, release_prob=None):
+    await start(dut, cfg)
+    bench = QosBench(dut, rng, cfg)
+    if release_prob is not None:
+        bench.release_prob = release_prob
+    return bench
+
+
+async def backlogged(bench, cycles):
+    """Every port kept backlogged for `cycles` cycles."""
+    for _ in range(cycles):
+        for n in range(bench.ports):
+            bench.keep_backlogged(n)
+        await bench.cycle()
+
+
+async def drain_all(bench):
+    withdraw_requests(bench)
+    await drain(bench)
+
+
 @cocotb.test()
 async def random_mix(dut):
     """Random reads, writes and scrubs with random releases and ACT reports."""
-    ports = int(dut.NUM_PORTS.value)
-    subch = int(dut.NUM_SUBCH.value)
+    ports, subch = sizes(dut)
     cfg = base_cfg(ports, subch)
     cfg["act_rate"] = [0x0800 * (n + 1) for n in range(ports)]
     cfg["act_burst"] = [2 + n for n in range(ports)]
     cfg["byte_rate"] = [0x0C00 + 0x0400 * n for n in range(ports)]
     cfg["byte_burst"] = [256 + 64 * n for n in range(ports)]
-    await start(dut, cfg)
     rng = random.Random(3)
-    bench = QosBench(dut, rng, cfg)
+    bench = await open_bench(dut, cfg, rng)
     bench.act_prob = 0.6
     bench.pick_prob = 0.5
     bench.release_prob = 0.3
@@ -434,22 +457,16 @@ async def random_mix(dut):
 @cocotb.test()
 async def weighted_shares(dut):
     """Backlogged ports with ample tokens share admissions in proportion to their quanta."""
-    ports = int(dut.NUM_PORTS.value)
-    subch = int(dut.NUM_SUBCH.value)
+    ports, subch = sizes(dut)
     cfg = base_cfg(ports, subch)
     cfg["quantum"] = [64 * (1 + (n % 4)) for n in range(ports)]
     cfg["byte_rate"] = [0xFFFF] * ports
     cfg["byte_burst"] = [0xFFFF] * ports
     cfg["rq_cap"] = [64] * ports
     cfg["wq_cap"] = [32] * ports
-    await start(dut, cfg)
     rng = random.Random(4)
-    bench = QosBench(dut, rng, cfg)
-    bench.release_prob = 1.0
-    for _ in range(4000):
-        for n in range(ports):
-            bench.keep_backlogged(n)
-        await bench.cycle()
+    bench = await open_bench(dut, cfg, rng, 1.0)
+    await backlogged(bench, 4000)
     total = sum(bench.grants)
     weights = [1 + (n % 4) for n in range(ports)]
     for n in range(ports):
@@ -458,25 +475,21 @@ async def weighted_shares(dut):
         assert abs(share - want) < 0.1 * want + 0.005, f"port {n}: share {share:.3f}, expected {want:.3f}"
     dut._log.info("grants per port %s", bench.grants)
     bench.release_prob = 1.0
-    withdraw_requests(bench)
-    await drain(bench)
+    await drain_all(bench)
 
 
 @cocotb.test()
 async def latency_priority(dut):
     """The latency-class port is admitted whenever it has a read and RQ room."""
-    ports = int(dut.NUM_PORTS.value)
-    subch = int(dut.NUM_SUBCH.value)
+    ports, subch = sizes(dut)
     cfg = base_cfg(ports, subch)
     cfg["lat_en"] = 1
     cfg["lat_port"] = ports - 1
     cfg["lat_check"] = True
     cfg["byte_rate"] = [0x3000] * ports
     cfg["byte_burst"] = [0xFFFF] * ports
-    await start(dut, cfg)
     rng = random.Random(5)
-    bench = QosBench(dut, rng, cfg)
-    bench.release_prob = 0.45
+    bench = await open_bench(dut, cfg, rng, 0.45)
     for _ in range(3000):
         for n in range(ports):
             if n != cfg["lat_port"]:
@@ -523,12 +536,9 @@ def ample_cfg(ports, subch, quantum):
 @cocotb.test()
 async def rotation_after_turn(dut):
     """After one port's turn the next turn goes to the next eligible port above it, wrapping."""
-    ports = int(dut.NUM_PORTS.value)
-    subch = int(dut.NUM_SUBCH.value)
+    ports, subch = sizes(dut)
     cfg = ample_cfg(ports, subch, [LINE] * ports)
-    await start(dut, cfg)
-    bench = QosBench(dut, random.Random(6), cfg)
-    bench.release_prob = 1.0
+    bench = await open_bench(dut, cfg, random.Random(6), 1.0)
     if ports > 2:
         cases = [(2, {1, 3}), (5, {2, 4}), (ports - 1, {0, ports - 2}), (0, {ports - 1, 1}),
                  (3, {0, 1, 2, 4, ports - 1}), (1, set(range(ports)) - {1})]
@@ -560,15 +570,12 @@ async def rotation_after_turn(dut):
 @cocotb.test()
 async def rotation_backlogged(dut):
     """Backlogged ports with mixed quanta are granted in increasing port order, turn by turn."""
-    ports = int(dut.NUM_PORTS.value)
-    subch = int(dut.NUM_SUBCH.value)
+    ports, subch = sizes(dut)
     quantum = [LINE * (1 + n % 3) for n in range(ports)]
     eligible = {0, 1, 3, 4, 6} if ports > 2 else {0, 1}
     cfg = ample_cfg(ports, subch, quantum)
-    await start(dut, cfg)
     rng = random.Random(7)
-    bench = QosBench(dut, rng, cfg)
-    bench.release_prob = 1.0
+    bench = await open_bench(dut, cfg, rng, 1.0)
     for _ in range(1500):
         for n in eligible:
             bench.keep_backlogged(n)
@@ -584,25 +591,18 @@ async def rotation_backlogged(dut):
         mismatch = next((i for i in range(len(seen)) if seen[i] != want[i]), None)
         assert mismatch is None, (f"subch {k}: grant {mismatch} went to port {seen[mismatch]}, expected "
                                   f"{want[mismatch]} (grants {seen[max(0, mismatch - 8):mismatch + 4]})")
-    withdraw_requests(bench)
-    await drain(bench)
+    await drain_all(bench)
 
 
 @cocotb.test()
 async def quanta_below_two_lines(dut):
     """Backlogged reads and writes at quanta of 65 to 127 bytes stay within the admission bound."""
-    ports = int(dut.NUM_PORTS.value)
-    subch = int(dut.NUM_SUBCH.value)
+    ports, subch = sizes(dut)
     quantum = [(65, 96, 127)[n % 3] for n in range(ports)]
     cfg = ample_cfg(ports, subch, quantum)
-    await start(dut, cfg)
     rng = random.Random(8)
-    bench = QosBench(dut, rng, cfg)
-    bench.release_prob = 1.0
-    for _ in range(3000):
-        for n in range(ports):
-            bench.keep_backlogged(n)
-        await bench.cycle()
+    bench = await open_bench(dut, cfg, rng, 1.0)
+    await backlogged(bench, 3000)
     dut._log.info("grants per port %s", bench.grants)
 
     # Shares follow the quanta
@@ -611,15 +611,13 @@ async def quanta_below_two_lines(dut):
         want = total * quantum[n] / sum(quantum)
         assert abs(bench.grants[n] - want) < 0.05 * want + 2, \
             f"port {n}: {bench.grants[n]} grants, expected about {want:.0f}"
-    withdraw_requests(bench)
-    await drain(bench)
+    await drain_all(bench)
 
 
 @cocotb.test()
 async def latency_burst_near_line_rate(dut):
     """A full latency bucket of almost 64 KiB at almost a line per cycle holds the other ports back."""
-    ports = int(dut.NUM_PORTS.value)
-    subch = int(dut.NUM_SUBCH.value)
+    ports, subch = sizes(dut)
     cfg = ample_cfg(ports, subch, [256] * ports)
     lat = ports - 1
     cfg["lat_en"] = 1
@@ -628,10 +626,8 @@ async def latency_burst_near_line_rate(dut):
     # With this burst and rate a 16-bit bound in the checker wraps to a few hundred cycles
     cfg["byte_rate"][lat] = 0x3FFF
     cfg["byte_burst"][lat] = 0xFF81
-    await start(dut, cfg)
     rng = random.Random(9)
-    bench = QosBench(dut, rng, cfg)
-    bench.release_prob = 1.0
+    bench = await open_bench(dut, cfg, rng, 1.0)
 
     # Fill the latency bucket
     for _ in range(1100):
@@ -645,45 +641,32 @@ async def latency_burst_near_line_rate(dut):
     dut._log.info("latency grants %d, grants per port %s", bench.lat_checks, bench.grants)
     assert bench.lat_checks > 500 * subch
 
-    withdraw_requests(bench)
-    await drain(bench)
+    await drain_all(bench)
 
 
 @cocotb.test()
 async def scrub_overdue_timer(dut):
     """A scrub behind steady port traffic goes exactly SCRUB_INTERVAL cycles after it is offered."""
-    ports = int(dut.NUM_PORTS.value)
-    subch = int(dut.NUM_SUBCH.value)
+    ports, subch = sizes(dut)
     cfg = ample_cfg(ports, subch, [256] * ports)
-    await start(dut, cfg)
-    bench = QosBench(dut, random.Random(10), cfg)
-    bench.release_prob = 1.0
+    bench = await open_bench(dut, cfg, random.Random(10), 1.0)
     for interval in (0, 1, 2, 7, 40):
         await Timer(1, unit="ps")
         dut.scrub_interval.value = interval
         bench.scrub_waits = [[] for _ in range(subch)]
-        for _ in range(20):
-            for n in range(ports):
-                bench.keep_backlogged(n)
-            await bench.cycle()
+        await backlogged(bench, 20)
         for _ in range(4):
             for k in range(subch):
                 bench.scrub_pending[k] = 1
             while any(bench.scrub_pending):
-                for n in range(ports):
-                    bench.keep_backlogged(n)
-                await bench.cycle()
-            for _ in range(5):
-                for n in range(ports):
-                    bench.keep_backlogged(n)
-                await bench.cycle()
+                await backlogged(bench, 1)
+            await backlogged(bench, 5)
         # The write queue frees an entry every cycle here, so room is never short
         for k in range(subch):
             assert bench.scrub_waits[k] == [max(interval, 1)] * 4, \
                 f"subch {k}, SCRUB_INTERVAL {interval}: scrub waits {bench.scrub_waits[k]}"
         # The bound holds for a fixed configuration, so no wait may span the change
-        withdraw_requests(bench)
-        await drain(bench)
+        await drain_all(bench)
 
 
 @cocotb.test()
@@ -691,18 +674,15 @@ async def scrub_progress_under_load(dut):
     """Scrubs offered back to back against saturated ports and a slow write queue: every scrub
     goes within SCRUB_INTERVAL cycles plus the time the queue takes to free its entry, and
     the ports keep their shares of the remaining grants."""
-    ports = int(dut.NUM_PORTS.value)
-    subch = int(dut.NUM_SUBCH.value)
+    ports, subch = sizes(dut)
     interval = 24
     quantum = [64 * (1 + (n % 4)) for n in range(ports)]
     cfg = ample_cfg(ports, subch, quantum)
     cfg["scrub_interval"] = interval
     cfg["rq_cap"] = [64] * ports
     cfg["wq_cap"] = [32] * ports
-    await start(dut, cfg)
     rng = random.Random(11)
-    bench = QosBench(dut, rng, cfg)
-    bench.release_prob = 0.3
+    bench = await open_bench(dut, cfg, rng, 0.3)
     # Write queue occupancy in the model, per cycle, to find when room for a scrub came
     free_log = [[] for _ in range(subch)]
     for _ in range(6000):
@@ -743,12 +723,9 @@ async def scrub_progress_under_load(dut):
 async def scrubs_leave_entry_per_port(dut):
     """Scrubs fill the write queue while no port holds an entry of it, and then every port's
     first write is still admitted at once: the scrubber leaves one entry per port."""
-    ports = int(dut.NUM_PORTS.value)
-    subch = int(dut.NUM_SUBCH.value)
+    ports, subch = sizes(dut)
     cfg = ample_cfg(ports, subch, [256] * ports)
-    await start(dut, cfg)
-    bench = QosBench(dut, random.Random(12), cfg)
-    bench.release_prob = 0.0
+    bench = await open_bench(dut, cfg, random.Random(12), 0.0)
     for k in range(subch):
         bench.scrub_pending[k] = bench.wq_depth
     for _ in range(3 * bench.wq_depth):
@@ -806,15 +783,12 @@ async def quantum_write_mid_turn(dut):
     """A quantum written during the port's turn cuts its deficit: port 0 at 512 bytes, one
     line into its turn, is cut to 128 and takes exactly one more line from the cycle the
     write is in force. A raised quantum counts from the port's next turn."""
-    ports = int(dut.NUM_PORTS.value)
-    subch = int(dut.NUM_SUBCH.value)
+    ports, subch = sizes(dut)
     quantum = [64] * ports
     quantum[0] = 512
     cfg = ample_cfg(ports, subch, quantum)
     cfg["rq_cap"] = [64] * ports
-    await start(dut, cfg)
-    bench = QosBench(dut, random.Random(13), cfg)
-    bench.release_prob = 1.0
+    bench = await open_bench(dut, cfg, random.Random(13), 1.0)
     for _ in range(40):
         bench.keep_backlogged(0, writes=False)
         bench.keep_backlogged(1, writes=False)
@@ -859,24 +833,20 @@ async def quantum_write_mid_turn(dut):
     full = [length for began, length in turns[:-1] if began > written]
     assert full and all(length == 8 for length in full), f"turns after the raise {turns}"
     assert all(length in (1, 8) for _, length in turns[:-1]), f"turns after the raise {turns}"
-    withdraw_requests(bench)
-    await drain(bench)
+    await drain_all(bench)
 
 
 @cocotb.test()
 async def quantum_writes_under_load(dut):
     """Quanta written at random under full load: every request is admitted within E_n + 1
     cycles of the quanta in force, counted from its arrival or from the last write."""
-    ports = int(dut.NUM_PORTS.value)
-    subch = int(dut.NUM_SUBCH.value)
+    ports, subch = sizes(dut)
     rng = random.Random(14)
     choices = (64, 100, 128, 192, 256, 512)
     cfg = ample_cfg(ports, subch, [rng.choice(choices) for _ in range(ports)])
     cfg["rq_cap"] = [64] * ports
     cfg["wq_cap"] = [32] * ports
-    await start(dut, cfg)
-    bench = QosBench(dut, rng, cfg)
-    bench.release_prob = 1.0
+    bench = await open_bench(dut, cfg, rng, 1.0)
     writes = 0
     for cycle in range(5000):
         for n in range(ports):
@@ -888,60 +858,46 @@ async def quantum_writes_under_load(dut):
     worst = check_waits(bench)
     dut._log.info("%d quantum writes, %d grants, worst waits %s", writes, len(bench.waits), worst)
     assert writes > 100 and len(bench.waits) > 4000 * subch
-    withdraw_requests(bench)
-    await drain(bench)
+    await drain_all(bench)
 
 
 @cocotb.test()
 async def quantum_zero_and_back_under_load(dut):
     """A port's quantum written to 0 under full load and, 5 to 30 cycles later, to 64 and
     back: from the write of 64 on, every request is admitted within E_n + 1 cycles."""
-    ports = int(dut.NUM_PORTS.value)
-    subch = int(dut.NUM_SUBCH.value)
+    ports, subch = sizes(dut)
     rng = random.Random(21)
     quantum = [384 if n % 2 == 0 else 128 for n in range(ports)]
     cfg = ample_cfg(ports, subch, list(quantum))
     cfg["rq_cap"] = [64] * ports
     cfg["wq_cap"] = [32] * ports
-    await start(dut, cfg)
-    bench = QosBench(dut, rng, cfg)
-    bench.release_prob = 1.0
-
-    async def busy(cycles):
-        for _ in range(cycles):
-            for n in range(ports):
-                bench.keep_backlogged(n)
-            await bench.cycle()
+    bench = await open_bench(dut, cfg, rng, 1.0)
 
     for trial in range(40):
         port = trial % ports
-        await busy(rng.randrange(50, 200))
+        await backlogged(bench, rng.randrange(50, 200))
         bench.write("quantum", 0, port)
-        await busy(rng.randrange(5, 30))
+        await backlogged(bench, rng.randrange(5, 30))
         bench.write("quantum", 64, port)
-        await busy(rng.randrange(20, 100))
+        await backlogged(bench, rng.randrange(20, 100))
         bench.write("quantum", quantum[port], port)
-    await busy(100)
+    await backlogged(bench, 100)
     worst = check_waits(bench)
     dut._log.info("worst waits %s", worst)
     assert sum(1 for w in bench.waits if w[4] is not None) > 1000
-    withdraw_requests(bench)
-    await drain(bench)
+    await drain_all(bench)
 
 
 @cocotb.test()
 async def byte_bucket_writes_under_load(dut):
     """Byte rates and bursts written at random under load: no port spends more than its
     bucket allows with a level cut to a lowered burst, and every port keeps going."""
-    ports = int(dut.NUM_PORTS.value)
-    subch = int(dut.NUM_SUBCH.value)
+    ports, subch = sizes(dut)
     rng = random.Random(15)
     cfg = base_cfg(ports, subch)
     cfg["byte_rate"] = [0x0800 + 0x0400 * n for n in range(ports)]
     cfg["byte_burst"] = [1024] * ports
-    await start(dut, cfg)
-    bench = QosBench(dut, rng, cfg)
-    bench.release_prob = 0.8
+    bench = await open_bench(dut, cfg, rng, 0.8)
     writes = 0
     for cycle in range(6000):
         for n in range(ports):
@@ -959,37 +915,28 @@ async def byte_bucket_writes_under_load(dut):
     for n in range(ports):
         bench.write("byte_rate", 0x0800, n)
         bench.write("byte_burst", 256, n)
-    for _ in range(100):
-        for n in range(ports):
-            bench.keep_backlogged(n)
-        await bench.cycle()
+    await backlogged(bench, 100)
     before = list(bench.grants)
-    for _ in range(2000):
-        for n in range(ports):
-            bench.keep_backlogged(n)
-        await bench.cycle()
+    await backlogged(bench, 2000)
     for n in range(ports):
         got = bench.grants[n] - before[n]
         # 8 bytes per cycle for 2000 cycles, 250 lines, less what the queue and the
         # arbitration keep back
         assert 200 <= got <= 250 + 4 + subch, f"port {n}: {got} lines in 2000 cycles at 8 bytes per cycle"
     dut._log.info("%d bucket writes, grants per port %s", writes, bench.grants)
-    withdraw_requests(bench)
-    await drain(bench)
+    await drain_all(bench)
 
 
 @cocotb.test()
 async def act_bucket_writes_under_load(dut):
     """ACT rates and bursts written at random while ACTs are reported: every cycle's
     act_hold matches the bucket model with the level cut to a lowered burst."""
-    ports = int(dut.NUM_PORTS.value)
-    subch = int(dut.NUM_SUBCH.value)
+    ports, subch = sizes(dut)
     rng = random.Random(16)
     cfg = base_cfg(ports, subch)
     cfg["act_rate"] = [0x0800 * (n + 1) for n in range(ports)]
     cfg["act_burst"] = [4 + n for n in range(ports)]
-    await start(dut, cfg)
-    bench = QosBench(dut, rng, cfg)
+    bench = await open_bench(dut, cfg, rng)
     bench.act_prob = 0.6
     bench.pick_prob = 0.5
     writes = 0
@@ -1019,13 +966,10 @@ async def cap_writes_under_load(dut):
     """Queue caps written at random under load, to values below what a port holds and to
     zero: no port is granted at or above the cap in force, a port above a new cap keeps
     its entries, and every request is admitted once the caps are back."""
-    ports = int(dut.NUM_PORTS.value)
-    subch = int(dut.NUM_SUBCH.value)
+    ports, subch = sizes(dut)
     rng = random.Random(17)
     cfg = ample_cfg(ports, subch, [128] * ports)
-    await start(dut, cfg)
-    bench = QosBench(dut, rng, cfg)
-    bench.release_prob = 0.3
+    bench = await open_bench(dut, cfg, rng, 0.3)
     writes = 0
     above = 0
     for cycle in range(5000):
@@ -1059,14 +1003,11 @@ async def latency_class_writes_under_load(dut):
     """LAT_EN and LAT_PORT written at random under load: each request is admitted with the
     class in force in its grant cycle, and the latency-class port in force is admitted
     whenever it asks with room."""
-    ports = int(dut.NUM_PORTS.value)
-    subch = int(dut.NUM_SUBCH.value)
+    ports, subch = sizes(dut)
     rng = random.Random(18)
     cfg = ample_cfg(ports, subch, [256] * ports)
     cfg["lat_check"] = True
-    await start(dut, cfg)
-    bench = QosBench(dut, rng, cfg)
-    bench.release_prob = 0.5
+    bench = await open_bench(dut, cfg, rng, 0.5)
     writes = 0
     classes = 0
     for cycle in range(5000):
@@ -1101,17 +1042,14 @@ async def latency_class_cleared_with_full_queue(dut):
     a read whenever they hold none of the queue. None is lost or refused for good, and once
     every entry queued when the clear took effect has left, each is admitted within
     E_n + 1 cycles."""
-    ports = int(dut.NUM_PORTS.value)
-    subch = int(dut.NUM_SUBCH.value)
+    ports, subch = sizes(dut)
     lat = ports - 1
     cfg = ample_cfg(ports, subch, [256] * ports)
     cfg["lat_en"] = 1
     cfg["lat_port"] = lat
     cfg["rq_cap"] = [64] * ports
-    await start(dut, cfg)
     rng = random.Random(19)
-    bench = QosBench(dut, rng, cfg)
-    bench.release_prob = 0.0
+    bench = await open_bench(dut, cfg, rng, 0.0)
     bench.release_oldest = True
     for _ in range(3 * bench.rq_depth):
         bench.keep_backlogged(lat, writes=False)
@@ -1150,8 +1088,7 @@ async def latency_class_cleared_with_full_queue(dut):
     for n in others:
         assert worst.get(n, 0) > 0, f"port {n} got no read in after the reserve came back"
     dut._log.info("reserve back in cycles %s, worst waits after it %s", restored, worst)
-    withdraw_requests(bench)
-    await drain(bench)
+    await drain_all(bench)
 
 
 @cocotb.test()
@@ -1159,56 +1096,46 @@ async def scrub_interval_writes(dut):
     """A scrub waiting behind steady traffic goes in the cycle a lowered SCRUB_INTERVAL is in
     force once it has waited that long, and an overdue scrub stays overdue when the interval
     is raised, going as soon as the write queue has room."""
-    ports = int(dut.NUM_PORTS.value)
-    subch = int(dut.NUM_SUBCH.value)
+    ports, subch = sizes(dut)
     cfg = ample_cfg(ports, subch, [256] * ports)
     cfg["scrub_interval"] = 300
-    await start(dut, cfg)
-    bench = QosBench(dut, random.Random(20), cfg)
-    bench.release_prob = 1.0
-
-    async def busy(cycles):
-        for _ in range(cycles):
-            for n in range(ports):
-                bench.keep_backlogged(n)
-            await bench.cycle()
+    bench = await open_bench(dut, cfg, random.Random(20), 1.0)
 
     # Lowered while waiting
-    await busy(20)
+    await backlogged(bench, 20)
     for waited in (40, 9, 3):
         bench.scrub_waits = [[] for _ in range(subch)]
         for k in range(subch):
             bench.scrub_pending[k] = 1
-        await busy(waited)
+        await backlogged(bench, waited)
         assert all(bench.scrub_pending), "a scrub went while ports were eligible"
         bench.write("scrub_interval", 10)
-        await busy(1)
+        await backlogged(bench, 1)
         forced = bench.now + 1
         while any(bench.scrub_pending):
-            await busy(1)
+            await backlogged(bench, 1)
         for k in range(subch):
             want = waited + 1 if waited >= 9 else 10
             assert bench.scrub_waits[k] == [want], \
                 f"subch {k}: scrub waited {bench.scrub_waits[k]}, expected {want} (in force at {forced})"
         bench.write("scrub_interval", 300)
-        await busy(5)
+        await backlogged(bench, 5)
 
     # Raised while overdue and without room: the scrub goes with the first room
     bench.release_prob = 0.0
-    await busy(3 * bench.wq_depth)
+    await backlogged(bench, 3 * bench.wq_depth)
     bench.write("scrub_interval", 4)
-    await busy(1)
+    await backlogged(bench, 1)
     bench.scrub_waits = [[] for _ in range(subch)]
     for k in range(subch):
         bench.scrub_pending[k] = 1
-    await busy(12)
+    await backlogged(bench, 12)
     assert all(bench.scrub_pending), "a scrub went without room"
     bench.write("scrub_interval", 5000)
-    await busy(20)
+    await backlogged(bench, 20)
     bench.release_prob = 1.0
-    await busy(12)
+    await backlogged(bench, 12)
     assert not any(bench.scrub_pending), "an overdue scrub waited for the raised interval"
     for k in range(subch):
         assert bench.scrub_waits[k][0] < 60, f"subch {k}: scrub waited {bench.scrub_waits[k]}"
-    withdraw_requests(bench)
-    await drain(bench)
+    await drain_all(bench)
