@@ -84,6 +84,18 @@ def admission_bound(quanta, port):
     return others + 2 if quanta[port] >= 128 else 2 * others + 2
 
 
+def read_issue_bound(admission, age_cap):
+    return READ_FRONT_END + admission + READ_INSERT + age_cap + ISSUE_SLACK
+
+
+async def starvation_settings(env, ports):
+    """Every port's quantum, AGE_CAP and WR_AGE_CAP as the registers read."""
+    quanta = [(await env.reg_read(f"QOS_QUANTUM({port})")) & 0xFFFF for port in range(ports)]
+    age_cap = (await env.reg_read("AGE_CAP")) & 0xFFFF
+    write_age_cap = (await env.reg_read("WR_AGE_CAP")) & 0xFFFF
+    return quanta, age_cap, write_age_cap
+
+
 class OneRequest:
     """Events of the single request the starved port has in flight."""
 
@@ -129,6 +141,30 @@ class StarvedWatch:
         self.probe.stop()
 
 
+async def wait_issued(dut, request, bound):
+    """Wait for the request's RD or WR at the device, up to `bound` cycles and some slack."""
+    for _ in range(bound // 8 + 64):
+        if request.issued is not None:
+            return
+        await ClockCycles(dut.clk, 8)
+    assert request.issued is not None, f"{request.kind} of 0x{request.line:x} not seen at the device"
+
+
+def row_hit_streams(bench, name, ports, write_fraction=0.5, burst_lines=2, depth=24):
+    """Each port walks whole rows of its own bank, reads and writes mixed."""
+    amap = bench.model.map
+    build = bench.build
+    span = 1 << amap.fields["bank"][0]
+    streams = []
+    for port in ports:
+        base = amap.address(rank=port % build.ranks, bank=port % 4, row=0x60 + port)
+        base -= base % span
+        streams.append(SequentialTraffic(bench.ports[port], f"{name}-port{port}", base, span // LINE_BYTES,
+                                         write_fraction=write_fraction, burst_lines=burst_lines, depth=depth,
+                                         ids=8))
+    return streams
+
+
 def starved_targets(bench, rng, others):
     """Lines of the starved port in other rows of the banks the other ports stream through."""
     build = bench.build
@@ -150,29 +186,21 @@ async def starvation_bound_at_minimum_weight(dut):
     build = bench.build
     env.watchdog(600000)
     rng = random.Random(named_seed(name))
-    amap = bench.model.map
     others = [port for port in range(build.ports) if port != STARVED_PORT]
 
     await env.reg_write(f"QOS_QUANTUM({STARVED_PORT})", STARVED_QUANTUM)
-    quanta = [(await env.reg_read(f"QOS_QUANTUM({port})")) & 0xFFFF for port in range(build.ports)]
-    age_cap = (await env.reg_read("AGE_CAP")) & 0xFFFF
-    write_age_cap = (await env.reg_read("WR_AGE_CAP")) & 0xFFFF
+    quanta, age_cap, write_age_cap = await starvation_settings(env, build.ports)
     admission = admission_bound(quanta, STARVED_PORT)
-    read_bound = READ_FRONT_END + admission + READ_INSERT + age_cap + ISSUE_SLACK
+    read_bound = read_issue_bound(admission, age_cap)
     commit_bound = admission + WRITE_COMMIT
     write_issue_bound = write_age_cap + ISSUE_SLACK
 
     # Every other port streams reads and writes through whole rows of its own bank
-    span = 1 << amap.fields["bank"][0]
-    streams = []
-    for port in others:
-        base = amap.address(rank=port % build.ranks, bank=port % 4, row=0x60 + port)
-        base -= base % span
-        await fill_lines(bench.ports[port], [base + n * LINE_BYTES for n in range(64)],
+    streams = row_hit_streams(bench, name, others)
+    for port, stream in zip(others, streams):
+        await fill_lines(bench.ports[port], [stream.base + n * LINE_BYTES for n in range(64)],
                          f"{name}-fill-{port}")
         await env.reg_write(f"QOS_BYTE_RATE({port})", 0xFFFF)
-        streams.append(SequentialTraffic(bench.ports[port], f"{name}-port{port}", base, span // LINE_BYTES,
-                                         write_fraction=0.5, burst_lines=2, depth=24, ids=8))
 
     # The starved port's lines sit in other rows of those banks
     targets = starved_targets(bench, rng, others)
@@ -192,11 +220,7 @@ async def starvation_bound_at_minimum_weight(dut):
             await driver.read(line, length=2, ident=index % 4)
         else:
             await driver.write(line, rng.randbytes(LINE_BYTES), length=2, ident=index % 4)
-        for _ in range(write_issue_bound // 8 + 64):
-            if request.issued is not None:
-                break
-            await ClockCycles(dut.clk, 8)
-        assert request.issued is not None, f"{kind} of 0x{line:x} not seen at the device"
+        await wait_issued(dut, request, write_issue_bound)
         sample_starved_request(kind)
         done.append(request)
     watch.stop()

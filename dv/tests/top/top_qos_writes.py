@@ -8,11 +8,13 @@ from cocotb.triggers import ClockCycles
 
 from tb.vt_model import LINE_BYTES
 from tb.vt_probe import ColumnWatch, PortProbe, clock_cycle, line_key
-from tb.vt_traffic import (Bench, RandomTraffic, SequentialTraffic, Traffic, fill_lines, latency_report,
-                           named_seed)
+from tb.vt_traffic import Bench, RandomTraffic, Traffic, fill_lines, latency_report, named_seed
+from top_abo import start_all, stop_all
 from top_latency import TARGET_CYCLES, LatencyReads, abo_recovery_cycles, spread_lines
-from top_qos import (ISSUE_SLACK, READ_FRONT_END, READ_INSERT, STARVED_PORT, STARVED_QUANTUM, WRITE_COMMIT,
-                     OneRequest, StarvedWatch, admission_bound, starved_targets)
+from top_qos import (ISSUE_SLACK, STARVED_PORT, STARVED_QUANTUM, WRITE_COMMIT, OneRequest, StarvedWatch,
+                     admission_bound, read_issue_bound, row_hit_streams, starvation_settings, starved_targets,
+                     wait_issued)
+from top_queue import wait_for
 
 # A QoS write is in force by the first clk cycle after its APB access
 # completes, and its bounds count from there
@@ -29,35 +31,13 @@ def report(dut, text):
     Path(FIGURES).write_text(text + "\n")
 
 
-def row_hit_streams(bench, name, ports, write_fraction=0.5, burst_lines=2, depth=24):
-    """Each port walks whole rows of its own bank, reads and writes mixed."""
-    amap = bench.model.map
-    build = bench.build
-    span = 1 << amap.fields["bank"][0]
-    streams = []
-    for port in ports:
-        base = amap.address(rank=port % build.ranks, bank=port % 4, row=0x60 + port)
-        base -= base % span
-        streams.append(SequentialTraffic(bench.ports[port], f"{name}-port{port}", base, span // LINE_BYTES,
-                                         write_fraction=write_fraction, burst_lines=burst_lines, depth=depth,
-                                         ids=8))
-    return streams
-
-
 async def open_byte_rates(env, ports):
     for port in ports:
         await env.reg_write(f"QOS_BYTE_RATE({port})", BYTE_RATE_MAX)
 
 
-def start_all(generators):
-    return [cocotb.start_soon(generator.run(count=10 ** 7)) for generator in generators]
-
-
-async def stop_all(generators, tasks):
-    for generator in generators:
-        generator.stop()
-    for task in tasks:
-        await task
+# Long enough that no generator runs out before it is stopped
+RUN_COUNT = 10 ** 7
 
 
 def port_bytes(bench):
@@ -108,7 +88,7 @@ async def share_windows(dut, name):
     await open_byte_rates(env, ports)
     await write_quanta(env, first)
     streams = row_hit_streams(bench, name, ports)
-    tasks = start_all(streams)
+    tasks = start_all(streams, RUN_COUNT)
     await ClockCycles(dut.clk, SHARE_SETTLE)
 
     windows = []
@@ -223,23 +203,21 @@ async def starvation_bound_from_quantum_write(dut):
     others = [port for port in range(build.ports) if port != STARVED_PORT]
     flipped = others[0]
 
-    quanta = [(await env.reg_read(f"QOS_QUANTUM({port})")) & 0xFFFF for port in range(build.ports)]
+    quanta, age_cap, write_age_cap = await starvation_settings(env, build.ports)
     reset_quantum = quanta[flipped]
-    age_cap = (await env.reg_read("AGE_CAP")) & 0xFFFF
-    write_age_cap = (await env.reg_read("WR_AGE_CAP")) & 0xFFFF
     write_issue_bound = write_age_cap + ISSUE_SLACK
 
     def bounds(request):
         admission = admission_bound(request.quanta_in_force(), STARVED_PORT)
         if request.kind == "read":
-            return READ_FRONT_END + admission + READ_INSERT + age_cap + ISSUE_SLACK
+            return read_issue_bound(admission, age_cap)
         return admission + WRITE_COMMIT
 
     await open_byte_rates(env, others)
     streams = row_hit_streams(bench, name, others)
     targets = starved_targets(bench, rng, others)
     await fill_lines(bench.ports[STARVED_PORT], targets, f"{name}-fill")
-    tasks = start_all(streams)
+    tasks = start_all(streams, RUN_COUNT)
     await ClockCycles(dut.clk, 2000)
 
     watch = StarvedWatch(dut, env)
@@ -270,11 +248,7 @@ async def starvation_bound_from_quantum_write(dut):
         elif index % 4 == 3:
             await write_quantum(request, flipped, RAISED_QUANTUM)
         await pending.wait()
-        for _ in range(write_issue_bound // 8 + 64):
-            if request.issued is not None:
-                break
-            await ClockCycles(dut.clk, 8)
-        assert request.issued is not None, f"{kind} of 0x{line:x} not seen at the device"
+        await wait_issued(dut, request, write_issue_bound)
         done.append(request)
     watch.stop()
     await stop_all(streams, tasks)
@@ -377,7 +351,7 @@ async def queue_caps_rewritten_under_traffic(dut):
     probe = PortProbe(dut, 0)
     occupancy = Occupancy(env, probe, keys)
     generators = [pile] + row_hit_streams(bench, name, others)
-    tasks = start_all(generators)
+    tasks = start_all(generators, RUN_COUNT)
     await ClockCycles(dut.clk, 2000)
     piled = occupancy.worst(0)
 
@@ -430,6 +404,13 @@ def byte_bound(level, rate, cycles, subchannels):
     return (level + 64 * (subchannels - 1) + rate / 256 * cycles) / 64
 
 
+async def bucket_window(env, offset, apply=APPLY_CYCLES):
+    """First and last cycle of a window that starts once the last write is in force."""
+    start = env.cycle + offset + apply
+    await ClockCycles(env.dut.clk, BUCKET_WINDOW + apply)
+    return start, env.cycle + offset
+
+
 @cocotb.test()
 async def byte_bucket_rewritten_under_traffic(dut):
     name = "qos-writes-bytes"
@@ -443,25 +424,20 @@ async def byte_bucket_rewritten_under_traffic(dut):
     streams = row_hit_streams(bench, name, range(build.ports), burst_lines=1)
     probe = PortProbe(dut, 0)
     offset = clock_cycle() - env.cycle
-    tasks = start_all(streams)
+    tasks = start_all(streams, RUN_COUNT)
     await ClockCycles(dut.clk, 2000)
-    start = env.cycle + offset
-    await ClockCycles(dut.clk, BUCKET_WINDOW)
-    open_lines = lines_within(probe, start, env.cycle + offset)
+    start, end = await bucket_window(env, offset, apply=0)
+    open_lines = lines_within(probe, start, end)
 
     await env.reg_write("QOS_BYTE_BURST(0)", LOW_BYTE_BURST)
     await env.reg_write("QOS_BYTE_RATE(0)", LOW_BYTE_RATE)
-    start = env.cycle + offset + APPLY_CYCLES
-    await ClockCycles(dut.clk, BUCKET_WINDOW + APPLY_CYCLES)
-    end = env.cycle + offset
+    start, end = await bucket_window(env, offset)
     low_lines = lines_within(probe, start, end)
     low_bound = byte_bound(LOW_BYTE_BURST, LOW_BYTE_RATE, end - start + 1, build.subchannels)
 
     await env.reg_write("QOS_BYTE_RATE(0)", BYTE_RATE_MAX)
     await env.reg_write("QOS_BYTE_BURST(0)", reset_burst)
-    start = env.cycle + offset + APPLY_CYCLES
-    await ClockCycles(dut.clk, BUCKET_WINDOW + APPLY_CYCLES)
-    end = env.cycle + offset
+    start, end = await bucket_window(env, offset)
     raised_lines = lines_within(probe, start, end)
     raised_floor = byte_bound(reset_burst, LOW_BYTE_RATE, end - start + 1, build.subchannels)
 
@@ -533,30 +509,25 @@ async def act_bucket_rewritten_under_traffic(dut):
     misses = Misses(bench.ports[0], f"{name}-port0", bench.model.map, depth=8, ids=8)
     generators = [misses] + row_hit_streams(bench, name, others)
     offset = clock_cycle() - env.cycle
-    tasks = start_all(generators)
+    tasks = start_all(generators, RUN_COUNT)
     await ClockCycles(dut.clk, 2000)
 
     def acts_within(start, end):
         return sum(1 for cycle in acts if start <= cycle <= end)
 
-    start = env.cycle + offset
-    await ClockCycles(dut.clk, BUCKET_WINDOW)
-    open_acts = acts_within(start, env.cycle + offset)
+    start, end = await bucket_window(env, offset, apply=0)
+    open_acts = acts_within(start, end)
 
     await env.reg_write("QOS_ACT_BURST(0)", LOW_ACT_BURST)
     await env.reg_write("QOS_ACT_RATE(0)", LOW_ACT_RATE)
-    start = env.cycle + offset + APPLY_CYCLES
-    await ClockCycles(dut.clk, BUCKET_WINDOW + APPLY_CYCLES)
-    end = env.cycle + offset
+    start, end = await bucket_window(env, offset)
     low_acts = acts_within(start, end)
     # ACTs past the pick when the write lands are still debited
     low_bound = max(LOW_ACT_BURST, 3 * build.subchannels) + LOW_ACT_RATE / 65536 * (end - start + 1)
 
     await env.reg_write("QOS_ACT_RATE(0)", reset_rate)
     await env.reg_write("QOS_ACT_BURST(0)", reset_burst)
-    start = env.cycle + offset + APPLY_CYCLES
-    await ClockCycles(dut.clk, BUCKET_WINDOW + APPLY_CYCLES)
-    end = env.cycle + offset
+    start, end = await bucket_window(env, offset)
     raised_acts = acts_within(start, end)
     raised_floor = max(LOW_ACT_BURST, 3 * build.subchannels) + LOW_ACT_RATE / 65536 * (end - start + 1)
 
@@ -608,6 +579,27 @@ class LatencyWindow:
                 if begin >= self.start and finish <= self.end]
 
 
+def load_traffic(bench, name, port, lines):
+    return RandomTraffic(bench.ports[port], f"{name}-load{port}", lines, depth=16, ids=8)
+
+
+def latency_traffic(bench, name, port, lines):
+    return LatencyReads(bench.ports[port], f"{name}-lat{port}", lines, write_fraction=0.0, narrow_fraction=0.0,
+                        depth=2)
+
+
+class LatencyLoad:
+    """Random load on the load ports and on port 0, and port 1's latency-class reads, all started."""
+
+    def __init__(self, bench, name, lines, load_ports):
+        self.generators = [load_traffic(bench, name, port, lines) for port in load_ports]
+        self.tasks = start_all(self.generators, RUN_COUNT)
+        self.shifting = load_traffic(bench, name, SECOND_LAT_PORT, lines)
+        self.shifting_task = cocotb.start_soon(self.shifting.run(count=RUN_COUNT))
+        self.first_reads = latency_traffic(bench, name, FIRST_LAT_PORT, lines)
+        self.first_task = cocotb.start_soon(self.first_reads.run(count=RUN_COUNT))
+
+
 @cocotb.test()
 async def latency_class_moved_and_toggled(dut):
     name = "qos-writes-latency"
@@ -624,19 +616,7 @@ async def latency_class_moved_and_toggled(dut):
     await fill_lines(bench.ports[0], lines + queued, f"{name}-fill")
     await open_byte_rates(env, load_ports + [SECOND_LAT_PORT])
 
-    def load(port, label):
-        return RandomTraffic(bench.ports[port], f"{name}-{label}{port}", lines, depth=16, ids=8)
-
-    def latency_reads(port, label):
-        return LatencyReads(bench.ports[port], f"{name}-{label}{port}", lines, write_fraction=0.0,
-                            narrow_fraction=0.0, depth=2)
-
-    generators = [load(port, "load") for port in load_ports]
-    tasks = start_all(generators)
-    shifting = load(SECOND_LAT_PORT, "load")
-    shifting_task = cocotb.start_soon(shifting.run(count=10 ** 7))
-    first_reads = latency_reads(FIRST_LAT_PORT, "lat")
-    first_task = cocotb.start_soon(first_reads.run(count=10 ** 7))
+    traffic = LatencyLoad(bench, name, lines, load_ports)
     probes = {port: PortProbe(dut, port) for port in (FIRST_LAT_PORT, SECOND_LAT_PORT)}
     offset = clock_cycle() - env.cycle
     await ClockCycles(dut.clk, 1000)
@@ -649,26 +629,26 @@ async def latency_class_moved_and_toggled(dut):
     windows.append(first)
 
     # Port 1 queues misses behind its latency-class reads, then loses the class
-    first_reads.stop()
+    traffic.first_reads.stop()
     pile = [bench.ports[FIRST_LAT_PORT].issue_read(line, ident=8 + number % 8)
             for number, line in enumerate(queued)]
     await ClockCycles(dut.clk, 24)
     await env.reg_write("CTRL", env.ctrl_value({"LAT_EN": 1, "LAT_PORT": SECOND_LAT_PORT}))
     moved = env.cycle
-    shifting.stop()
-    await first_task
+    traffic.shifting.stop()
+    await traffic.first_task
     for request in pile:
         await request.wait()
     pile_cycles = env.cycle - moved
-    await shifting_task
+    await traffic.shifting_task
     await open_byte_rates(env, [FIRST_LAT_PORT])
-    swapped = load(FIRST_LAT_PORT, "load")
-    swapped_task = cocotb.start_soon(swapped.run(count=10 ** 7))
+    swapped = load_traffic(bench, name, FIRST_LAT_PORT, lines)
+    swapped_task = cocotb.start_soon(swapped.run(count=RUN_COUNT))
 
-    second_reads = latency_reads(SECOND_LAT_PORT, "lat")
+    second_reads = latency_traffic(bench, name, SECOND_LAT_PORT, lines)
     second = LatencyWindow(probes[SECOND_LAT_PORT], f"port {SECOND_LAT_PORT} after the move")
     second.start = max(env.cycle, moved + APPLY_CYCLES) + offset
-    second_task = cocotb.start_soon(second_reads.run(count=10 ** 7))
+    second_task = cocotb.start_soon(second_reads.run(count=RUN_COUNT))
     await ClockCycles(dut.clk, LAT_WINDOW)
     second.end = env.cycle + offset
     windows.append(second)
@@ -693,7 +673,7 @@ async def latency_class_moved_and_toggled(dut):
     await second_task
     swapped.stop()
     await swapped_task
-    await stop_all(generators, tasks)
+    await stop_all(traffic.generators, traffic.tasks)
     for probe in probes.values():
         probe.stop()
 
@@ -727,14 +707,6 @@ HELD_WINDOW = 3000
 DRAIN_LIMIT = 20000
 
 
-async def finished_within(dut, task, cycles):
-    for _ in range(cycles // 100):
-        if task.done():
-            return True
-        await ClockCycles(dut.clk, 100)
-    return task.done()
-
-
 def where(bench, transaction):
     place = bench.model.map.decode(transaction.address)
     return (f"{transaction.kind} 0x{transaction.address:x} (sc{place.subchannel} r{place.rank} "
@@ -761,21 +733,12 @@ async def latency_class_leaves_port_without_act_tokens(dut):
     await fill_lines(bench.ports[0], lines + held + victims, f"{name}-fill")
     await open_byte_rates(env, load_ports + [SECOND_LAT_PORT])
 
-    def load(port):
-        return RandomTraffic(bench.ports[port], f"{name}-load{port}", lines, depth=16, ids=8)
-
-    generators = [load(port) for port in load_ports]
-    tasks = start_all(generators)
-    shifting = load(SECOND_LAT_PORT)
-    shifting_task = cocotb.start_soon(shifting.run(count=10 ** 7))
-    first_reads = LatencyReads(bench.ports[FIRST_LAT_PORT], f"{name}-lat{FIRST_LAT_PORT}", lines,
-                               write_fraction=0.0, narrow_fraction=0.0, depth=2)
-    first_task = cocotb.start_soon(first_reads.run(count=10 ** 7))
+    traffic = LatencyLoad(bench, name, lines, load_ports)
     probe = PortProbe(dut, SECOND_LAT_PORT)
     offset = clock_cycle() - env.cycle
     await ClockCycles(dut.clk, 1000)
-    first_reads.stop()
-    await first_task
+    traffic.first_reads.stop()
+    await traffic.first_task
 
     # Port 1 loses its ACT tokens, queues misses as the latency class, then loses the class
     await env.reg_write(f"QOS_ACT_BURST({FIRST_LAT_PORT})", 0)
@@ -786,16 +749,15 @@ async def latency_class_leaves_port_without_act_tokens(dut):
     moved = env.cycle
 
     # Port 0's load must drain before its reads are measured as the latency class
-    shifting.stop()
-    drained = await finished_within(dut, shifting_task, DRAIN_LIMIT)
+    traffic.shifting.stop()
+    drained = await wait_for(dut, traffic.shifting_task.done, DRAIN_LIMIT, step=100)
     stuck = [] if drained else [where(bench, item) for item in bench.model.outstanding(SECOND_LAT_PORT)]
     window = LatencyWindow(probe, f"port {SECOND_LAT_PORT} in the banks of port {FIRST_LAT_PORT}'s held misses")
     reads = None
     if drained:
-        reads = LatencyReads(bench.ports[SECOND_LAT_PORT], f"{name}-lat{SECOND_LAT_PORT}", victims,
-                             write_fraction=0.0, narrow_fraction=0.0, depth=2)
+        reads = latency_traffic(bench, name, SECOND_LAT_PORT, victims)
         window.start = max(env.cycle, moved + APPLY_CYCLES) + offset
-        reads_task = cocotb.start_soon(reads.run(count=10 ** 7))
+        reads_task = cocotb.start_soon(reads.run(count=RUN_COUNT))
         await ClockCycles(dut.clk, HELD_WINDOW)
         window.end = env.cycle + offset
     answered_early = sum(1 for request in pending if request.done.is_set())
@@ -806,12 +768,12 @@ async def latency_class_leaves_port_without_act_tokens(dut):
     for request in pending:
         await request.wait()
     held_cycles = env.cycle - restored
-    await shifting_task
+    await traffic.shifting_task
     released_cycles = env.cycle - restored
     if reads is not None:
         reads.stop()
         await reads_task
-    await stop_all(generators, tasks)
+    await stop_all(traffic.generators, traffic.tasks)
     probe.stop()
 
     bound = TARGET_CYCLES + abo_recovery_cycles(env)
