@@ -8,7 +8,8 @@ from cocotb.triggers import ClockCycles
 from tb.vt_ddr5 import ABO_WINDOW_TCK, ROW_COMMANDS, Command
 from tb.vt_env import only_on
 from tb.vt_traffic import PortSet, named_seed
-from top_safe import ACT_CAP, LEAD, READ, SLOT_LEN, SafeBench, check_table, owned, preload_zero, slot_word
+from top_safe import (ACT_CAP, LEAD, READ, SLOT_LEN, SafeBench, check_table, owned, preload_zero, slot_word,
+                      wait_for)
 
 RFM_COUNT_FIELD = 0
 REF_LENGTH = 128
@@ -100,13 +101,9 @@ class CriticalBench(SafeBench):
             await ClockCycles(self.dut.clk, cycle - self.env.cycle)
 
     async def next_command(self, name, rank, first, cycles):
-        end = self.env.cycle + cycles
-        while self.env.cycle < end:
-            found = self.log.find(name, rank, first)
-            if found:
-                return found[0]
-            await ClockCycles(self.dut.clk, 1)
-        raise AssertionError(f"no {name} to rank {rank} of subchannel 0 from cycle {first} within {cycles} cycles")
+        await wait_for(self.env, lambda: self.log.find(name, rank, first), cycles,
+                       f"{name} to rank {rank} of subchannel 0 from cycle {first}")
+        return self.log.find(name, rank, first)[0]
 
     async def timer_lead(self):
         """Cycles by which an idle rank's REFab comes before the model's tick of its timer."""
@@ -226,11 +223,16 @@ def describe(log, alert, start):
 
 
 async def release_of(bench, alert):
-    for _ in range(2000):
-        if alert.release is not None and 8 * bench.env.cycle >= alert.release:
-            return bench.env.cycle
-        await ClockCycles(bench.dut.clk, 1)
-    raise AssertionError(f"the alert at cycle {alert.cycle} was not released")
+    env = bench.env
+    await wait_for(env, lambda: alert.release is not None and 8 * env.cycle >= alert.release, 2000,
+                   f"release of the alert at cycle {alert.cycle}")
+    return env.cycle
+
+
+async def forced_alert(dut, device):
+    device.force_alert()
+    await ClockCycles(dut.clk, 2)
+    return device.alert
 
 
 async def critical_rank_second_alert(dut, postpone, timing):
@@ -247,9 +249,7 @@ async def critical_rank_second_alert(dut, postpone, timing):
     ranks = range(env.rank_count)
 
     await bench.until(tick - bench.before_tick())
-    device.force_alert()
-    await ClockCycles(dut.clk, 2)
-    first = device.alert
+    first = await forced_alert(dut, device)
 
     # After the release, with both ranks idle and critical
     if timing is AFTER_RELEASE:
@@ -272,9 +272,7 @@ async def critical_rank_second_alert(dut, postpone, timing):
         await bench.until(released - 2)
     assert all(debt >= critical for debt in debts), f"debts {debts} before the second alert, critical level {critical}"
 
-    device.force_alert()
-    await ClockCycles(dut.clk, 2)
-    second = device.alert
+    second = await forced_alert(dut, device)
     assert second is not first and not second.running_rfm
     requests = bench.reads(rng)
     for request in requests:
