@@ -463,4 +463,37 @@ module vt_refm_formal
   f_window_pending :
   assert property (@(posedge clk) !rst_n || pending_ok);
 
+  // Counter bounds for the debt induction
+  // Without them the induction starts from a drain or a stuck-alert count
+  // that never ends.
+  localparam int unsigned RFM_BUSY = (T_RFM + 2 * PHASES - 2) / PHASES;
+  localparam int unsigned REFI_MAX = (T_REFI > T_REFISB) ? T_REFI : T_REFISB;
+
+  logic counters_ok;
+
+  always_comb begin
+    counters_ok = 1'b1;
+    if (u_refm.u_abo.state == 2'd1 &&
+        (u_refm.alert_stuck || u_refm.u_abo.drain_left == '0 ||
+         u_refm.u_abo.drain_left >= CYC_W'(DRAIN))) begin
+      counters_ok = 1'b0;
+    end
+    if (u_refm.u_abo.state == 2'd3 && u_refm.u_abo.stuck_count >= CYC_W'(ABO_STUCK)) begin
+      counters_ok = 1'b0;
+    end
+    if (32'(u_refm.u_abo.rfm_wait) > RFM_BUSY) counters_ok = 1'b0;
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      if (u_refm.u_abo.rfm_left[r] > 3'd4) counters_ok = 1'b0;
+    end
+  end
+
+  f_debt_counters :
+  assert property (@(posedge clk) !rst_n || counters_ok);
+
+  for (genvar r = 0; r < NUM_RANKS; r++) begin : g_timer
+    f_debt_timer :
+    assert property (@(posedge clk) !rst_n ||
+        32'(u_refm.g_rank[r].u_rank.elapsed) < REFI_MAX);
+  end
+
 endmodule
