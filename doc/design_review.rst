@@ -104,10 +104,12 @@ Architecture review
        REFab), ``top_abo::max_with_one_rfm``, ``top_abo::max_with_two_rfms``,
        ``top_abo::max_with_four_rfms`` (the device model checks the window
        and that no refresh starts before the first RFMs); the refresh-debt
-       bound of vt_refm, changes of ``REFSB_MODE`` included, proved with
-       ``abc pdr`` at ``POSTPONE`` 1 with shortened refresh timing, and the
-       ABO gate proved by k-induction (``make formal``, tasks
-       ``vt_refm.debt`` and ``vt_refm.gates``, see ``dv/formal/README.rst``),
+       bound of vt_refm, changes of ``REFSB_MODE`` included, proved by
+       k-induction for every ``POSTPONE`` from 1 to 15 with shortened
+       refresh timing and a scheduler that need not keep device timing, and
+       the ABO gate proved by k-induction (``make formal``, tasks
+       ``vt_refm.debt``, ``vt_refm.debt_postpone_all`` and ``vt_refm.gates``,
+       see ``dv/formal/README.rst``),
        and the debt bound across a change of ``CTRL.REFSB_MODE`` at the top
        level by the ``top_refmode`` cases (both directions at ``POSTPONE`` 1,
        at reset and with an alert, the device model counting the debt per

@@ -196,7 +196,7 @@ come from the `bash .ci/run` named in their rows.
 | timing violations seen by the device model | zero | zero in every passing test | `make test` |
 | code coverage of `rtl/` over every simulation of `make test` | at least 90% of lines and of branches | 98.6% of lines (934 of 947), 99.3% of branches (1,216 of 1,225), 24 exclusions, on the simulations of the final `bash .ci/run` without the two items of the CI row | `make coverage` |
 | functional cover points of the test plan | every point hit | 50 of 50 points, 370 of 452 bins | `make coverage` |
-| formal proofs | every property proved or held to its stated depth | every property of the 15 tasks passes in the final `bash .ci/run` of this release; the slowest by CPU, `vt_refm.safe` (bounded, 90 cycles), took 265 s of CPU and 406 s of wall time on 8 loaded cores. In the next run on the same RTL `vt_refm.debt_postpone2`, then without the device-timing assumption, was killed undecided at 601 s of CPU, so it now keeps that assumption like `vt_refm.debt` and takes `PULLIN` 1, and proved in 98 s and 118 s alone (`dv/formal/README.rst`) | `make formal` |
+| formal proofs | every property proved or held to its stated depth | every property of the 15 tasks passed in the final `bash .ci/run` of this release, where the slowest by CPU, `vt_refm.safe` (bounded, 90 cycles), took 265 s of CPU and 406 s of wall time on 8 loaded cores. In the next run on the same RTL `vt_refm.debt_postpone2` (`abc pdr`) was killed undecided at 601 s of CPU. The `vt_refm` debt bound is now proved by k-induction, whose time does not follow the load, for `POSTPONE` 1 to 15, and timing-safe mode has a two-rank task. Every property of the 17 tasks passes in `make formal` with `FORMAL_JOBS=3` on 6 loaded cores (11 min 19 s wall, 752 s of CPU), the slowest by CPU `vt_refm.safe` (bounded, now 120 cycles) at 192 s. These tasks have not been through `bash .ci/run` (`dv/formal/README.rst`) | `make formal` |
 | controller clock, small build, setup slack at the ASAP7 slow corner after synthesis | 400 MHz (2.5 ns) | +520.5 ps setup (+1,024.2 ps at the fast corner), 294,521 cells; hold -2.3 ps at the fast corner before clock tree synthesis | `make synth-small` |
 | controller clock, large build by unit | 400 MHz (2.5 ns) | on this release's RTL: `vt_qos` +44.1 ps setup (52,356 cells), `vt_sched` +184.3 ps (371,002 cells, before the scheduler's last change), hold +46.7 ps or more at the fast corner; `vt_refm` -140.4 ps setup at the slow corner before placement, a miss (known issues), while its layout meets setup. On the RTL before this release's changes every other unit met at both corners, worst hold `vt_actgov` +1.4 ps at the fast corner | `make synth-large` |
 | controller clock, whole large build from the unit netlists | 400 MHz (2.5 ns) | setup +292.0 ps (slow corner), +910.6 ps (fast), 1,537,175 cells; hold -2.3 ps at the fast corner before clock tree synthesis on 2,036 flop-to-RAM endpoints between units | `make synth-large-top` |
@@ -390,23 +390,19 @@ tFAW 32 and tRC 167 tCK) that is min(7, 8) = 7 ACTs per rank and 1 per bank.
   the unit benches. `dv/tests/durations.txt` now lists them. The gain of that
   order in CI was not measured, and no test was shortened for time.
 - The proofs are at small sizes (`dv/formal/README.rst`). `vt_refm` is proved
-  with one rank, power states and timing commit off, `REF_CFG.POSTPONE` free
-  from 1 to 15 for the ABO gate and the window (`gates`, `window`), and the
-  debt bound at `POSTPONE` 1 and 2 only (`debt`, `debt_postpone2`). All
-  values in one task, and `POSTPONE` 8 alone, did not finish in ten minutes
-  of CPU. Both debt tasks keep an assumption that the scheduler starts no
-  refresh or RFM inside a running tRFC or tRFM, and the `POSTPONE` 2 task
-  takes `PULLIN` 1. Without them that task took 138 s of CPU in one CI run
-  and was killed undecided at its 600 s in the next, on the same RTL,
-  because `abc pdr` shares its time between frames by the clock. The
-  changed task took 98 s to 118 s alone and has not been through
-  `bash .ci/run`. Timing-safe
-  mode with the real windows (`safe`, one rank) holds for 90 cycles only,
-  and two ranks in that mode were not run. The first-RFM window property
-  itself needs about 170 cycles from reset and is shown failing on the old
-  design in simulation only. `vt_qos` is the admission arbiter alone with
-  two ports and 8-entry queues, with every field it reads written from a
-  legal set in any cycle. The whole `vt_rdret` unit and `vt_txq` at RQ 4 are
+  with shortened refresh timing (tRFC and tRFM of 8 tCK, a refresh interval
+  of 64 cycles), power states and timing commit off, and `REF_CFG.POSTPONE` free from 1 to 15 for the ABO gate and the window
+  (`gates` with one rank, `window` with two) and for the debt bound
+  (`debt_postpone_all`, one rank, also where the scheduler starts a refresh
+  or RFM inside a running tRFC or tRFM). Timing-safe mode with the real
+  windows holds for 120 cycles with one rank (`safe`) and for 50 with two
+  (`safe_two_ranks`). The two-rank task ends before the first refresh tick,
+  so two ranks that are critical at an alert in that mode are not checked.
+  The first-RFM window property itself needs about 170 cycles from reset in
+  the mode and is shown failing on the old design in simulation only, and
+  the two-rank window at the reset timing (above) is not within any task.
+  `vt_qos` is the admission arbiter alone with two ports and 8-entry queues,
+  with every field it reads written from a legal set in any cycle. The whole `vt_rdret` unit and `vt_txq` at RQ 4 are
   checked to a bounded depth only (12 and 11 cycles). The scrub bound of
   "Patrol scrub" is derived, not proved.
 - Of the cover points, every point is hit but some bins are not (MRW at odd
