@@ -391,18 +391,20 @@ tFAW 32 and tRC 167 tCK) that is min(7, 8) = 7 ACTs per rank and 1 per bank.
   order in CI was not measured, and no test was shortened for time.
 - The proofs are at small sizes (`dv/formal/README.rst`). `vt_refm` is proved
   with shortened refresh timing (tRFC and tRFM of 8 tCK, a refresh interval
-  of 64 cycles), power states and timing commit off, and `REF_CFG.POSTPONE` free from 1 to 15 for the ABO gate and the window
-  (`gates` with one rank, `window` with two) and for the debt bound
-  (`debt_postpone_all`, one rank, also where the scheduler starts a refresh
-  or RFM inside a running tRFC or tRFM). Timing-safe mode with the real
-  windows holds for 120 cycles with one rank (`safe`) and for 50 with two
-  (`safe_two_ranks`). The two-rank task ends before the first refresh tick,
-  so two ranks that are critical at an alert in that mode are not checked.
-  The first-RFM window property itself needs about 170 cycles from reset in
-  the mode and is shown failing on the old design in simulation only, and
-  the two-rank window at the reset timing (above) is not within any task.
-  `vt_qos` is the admission arbiter alone with two ports and 8-entry queues,
-  with every field it reads written from a legal set in any cycle. The whole `vt_rdret` unit and `vt_txq` at RQ 4 are
+  of 64 cycles), power states and timing commit off, and `REF_CFG.POSTPONE`
+  free from 1 to 15 for the ABO gate and the window (`gates` with one rank,
+  `window` with two) and for the debt bound (`debt_postpone_all`, one rank,
+  also where the scheduler starts a refresh or RFM inside a running tRFC or
+  tRFM). Timing-safe mode with the real windows holds for 120 cycles with one
+  rank (`safe`) and for 50 with two (`safe_two_ranks`). The two-rank task
+  ends before the first refresh tick, so two ranks that are critical at an
+  alert in that mode are not checked. The first-RFM window property itself
+  needs about 170 cycles from reset in the mode and is shown failing on the
+  old design in simulation only, and the two-rank window at the reset timing
+  (above) is not within any task.
+  `vt_qos` is the admission arbiter alone with
+  two ports and 8-entry queues, with every field it reads written from a
+  legal set in any cycle. The whole `vt_rdret` unit and `vt_txq` at RQ 4 are
   checked to a bounded depth only (12 and 11 cycles). The scrub bound of
   "Patrol scrub" is derived, not proved.
 - Of the cover points, every point is hit but some bins are not (MRW at odd
