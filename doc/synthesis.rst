@@ -600,6 +600,14 @@ waits.
      - +61.6 / +12.6
      - 0 / 0
      - 112 min
+   * - ``vt_qos``
+     - 32,680
+     - 3,701.4
+     - 24.0%
+     - +27.4 / +278.2
+     - +62.4 / +13.3
+     - 0 / 0
+     - 78 min
    * - ``vt_pwr``
      - 776
      - 85.2
@@ -649,9 +657,7 @@ waits.
      - 0 / 0
      - 127 min
 
-``vt_ecc`` and ``vt_qos`` come from earlier runs. ``vt_ecc``'s RTL has not
-changed since, and ``vt_qos``'s run predates the scrub room of the admission
-arbiter:
+``vt_ecc`` comes from an earlier run, and its RTL has not changed since:
 
 .. list-table::
    :header-rows: 1
@@ -672,14 +678,6 @@ arbiter:
      - +44.3 / +14.9
      - 0 / 0
      - 76 min
-   * - ``vt_qos``
-     - 27,771
-     - 3,180.6
-     - 24.6%
-     - +13.7 / +270.2
-     - +63.5 / +12.3
-     - 0 / 0
-     - 162 min
 
 The first run of ``vt_refm`` on the new refresh levels missed setup by
 65.0 ps at the slow corner, on paths from the scheduler's latency-class wait
