@@ -889,11 +889,11 @@ Refresh
 
    With the reset values ``H`` is 1 in REFab mode and 2 in REFsb mode. With
    four RFMs per alert it is 4 in REFsb mode, so the levels are 1 and 2. From
-   the soft level a refresh is requested in every cycle that follows a cycle
-   in which no latency-class read of the rank was queued (the bank
-   reservation under admission and scheduling), and from the urgent level
-   whatever waits. A soft refresh thus sees a newly queued latency-class read
-   one cycle late. Such a refresh blocks new ACTs to the
+   the soft level a refresh is requested in every cycle in which no
+   latency-class read of the rank is queued (the bank reservation under
+   admission and scheduling), and from the urgent level whatever waits. A
+   latency-class read that takes its reservation in a cycle holds the soft
+   refresh off in that same cycle. Such a refresh blocks new ACTs to the
    rank and closes its banks, except a REFsb below the urgent level, which
    closes only the banks of its own bank index like a catch-up REFsb (below).
    Each refresh pays one, so under steady traffic the rank takes one refresh

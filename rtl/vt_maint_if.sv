@@ -50,10 +50,12 @@ interface vt_maint_if
 
   // Bank indices of each rank on which a queued latency-class read holds its bank
   logic [NUM_RANKS-1:0][SB_INDICES-1:0] lat_wait;
+  // Ranks with any bit of lat_wait set, from a flop of its own
+  logic [NUM_RANKS-1:0]                 lat_any;
 
   modport refm(
       output abo_req, ref_req, ref_urgent, abo_block_act, abo_close, ref_block_act, ref_close, abo_col_allow,
-      input commit_hold, row_issued, col_issued, rank_closed, rank_demand, rank_busy, lat_wait
+      input commit_hold, row_issued, col_issued, rank_closed, rank_demand, rank_busy, lat_wait, lat_any
   );
 
   modport init(
@@ -70,7 +72,7 @@ interface vt_maint_if
       input abo_req, ref_req, ref_urgent, tbl_req, pwr_req,
       input abo_block_act, abo_close, ref_block_act, ref_close, tbl_block_act, tbl_close, pwr_block_act, pwr_close,
       input abo_col_allow,
-      output row_issued, col_issued, rank_closed, rank_demand, rank_busy, lat_wait
+      output row_issued, col_issued, rank_closed, rank_demand, rank_busy, lat_wait, lat_any
   );
 
   // Scheduler stage 1, which drives only the latency-class holds
@@ -78,7 +80,7 @@ interface vt_maint_if
       input abo_req, ref_req, ref_urgent, tbl_req, pwr_req,
       input abo_block_act, abo_close, ref_block_act, ref_close, tbl_block_act, tbl_close, pwr_block_act, pwr_close,
       input abo_col_allow, row_issued,
-      output lat_wait
+      output lat_wait, lat_any
   );
 
   modport subch(
@@ -91,7 +93,8 @@ interface vt_maint_if
   modport mon(
       input abo_req, ref_req, ref_urgent, tbl_req, pwr_req,
       input abo_block_act, abo_close, ref_block_act, ref_close, tbl_block_act, tbl_close, pwr_block_act, pwr_close,
-      input abo_col_allow, commit_hold, row_issued, col_issued, rank_closed, rank_demand, rank_busy, lat_wait
+      input abo_col_allow, commit_hold, row_issued, col_issued, rank_closed, rank_demand, rank_busy, lat_wait,
+      input lat_any
   );
 
 endinterface

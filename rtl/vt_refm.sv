@@ -95,7 +95,6 @@ module vt_refm
   logic          [NUM_RANKS-1:0]             due;
   logic          [NUM_RANKS-1:0]             soft_due;
   logic          [NUM_RANKS-1:0]             soft_go;
-  logic          [NUM_RANKS-1:0]             lat_any_q;
   logic          [NUM_RANKS-1:0]             light;
   logic          [NUM_RANKS-1:0]             urgent;
   logic          [NUM_RANKS-1:0]             pull;
@@ -313,24 +312,14 @@ module vt_refm
       end
     end
 
-    assign lat_gate[r]  = catch_up[r] && !abo_active && !critical[r] && !lat_passed_q[r];
+    assign lat_gate[r] = catch_up[r] && !abo_active && !critical[r] && !lat_passed_q[r];
     assign lat_first[r] = lat_gate[r] && maint.lat_wait[r][sb_bank[r]];
 
     // Soft refreshes yield to every latency-class read of the rank. In REFsb
     // mode they close only their bank index, like a catch-up REFsb.
-    // The reduction over the rank's banks is registered, because from the
-    // scheduler's input through the pick to the request it was too long for
-    // one cycle. A soft refresh therefore sees a new latency-class read a
-    // cycle late.
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        lat_any_q[r] <= 1'b0;
-      end else begin
-        lat_any_q[r] <= |maint.lat_wait[r];
-      end
-    end
-
-    assign soft_go[r] = soft_due[r] && !lat_any_q[r];
+    // The scheduler registers lat_any from the reservation's next state, so
+    // the gate starts at a flop and has no cycle of lag behind lat_wait.
+    assign soft_go[r] = soft_due[r] && !maint.lat_any[r];
     assign light[r] = catch_up[r] || (rank_refsb[r] && !changing[r] && soft_go[r] && !urgent[r]);
 
     // During a recovery only a critical refresh goes, and pull-ins stop in

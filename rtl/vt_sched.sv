@@ -78,6 +78,7 @@ module vt_sched
   assign maint_view.col_issued    = col_cmd;
   assign maint_view.commit_hold   = 1'b0;
   assign maint.lat_wait           = maint_view.lat_wait;
+  assign maint.lat_any            = maint_view.lat_any;
 
   vt_safe_if #(
       .NUM_PORTS(NUM_PORTS),
@@ -225,6 +226,7 @@ module vt_sched
 
   // Maintenance claims and candidates
   logic [BANKS-1:0] reserved_q;
+  logic [BANKS-1:0] reserved_d;
   logic [BANKS-1:0] lat_hit_q;
   logic [NUM_RANKS-1:0] block_any;
   logic [NUM_RANKS-1:0] col_mask;
@@ -246,6 +248,7 @@ module vt_sched
       .col_flight_bank(col_flight_bank),
       .close_req(close_req),
       .reserved(reserved_q),
+      .reserved_next(reserved_d),
       .lat_hit(lat_hit_q),
       .maint_row_flight((w2_row.valid && w2_row.src == SRC_MAINT) || (slot_row.valid && slot_row.src == SRC_MAINT)),
       .maint_col_flight((w2_col.valid && w2_col.src == SRC_MAINT) || (slot_col.valid && slot_col.src == SRC_MAINT)),
@@ -290,7 +293,6 @@ module vt_sched
   logic [BANKS-1:0] wq_closed_q;
   logic [BANKS-1:0] first_hit_d, first_hit_q;
   logic [BANKS-1:0] want_close_d, want_close_q;
-  logic [BANKS-1:0] reserved_d;
   logic [BANKS-1:0] lat_hit_d;
   logic [NUM_RANKS-1:0] rank_demand_d;
   logic [NUM_RANKS-1:0] lat_hit_rank;

@@ -23,6 +23,7 @@ module vt_sched_maint
     input  logic                    [    BANKS-1:0] col_flight_bank,
     input  logic                    [    BANKS-1:0] close_req,
     input  logic                    [    BANKS-1:0] reserved,
+    input  logic                    [    BANKS-1:0] reserved_next,
     input  logic                    [    BANKS-1:0] lat_hit,
     input  logic                                    maint_row_flight,
     input  logic                                    maint_col_flight,
@@ -37,6 +38,7 @@ module vt_sched_maint
   localparam int unsigned OWNERS = 5;
 
   logic [NUM_RANKS-1:0] close_any;
+  logic [NUM_RANKS-1:0] lat_any_q;
   localparam logic [LOOK_W-1:0] AHEAD2 = LOOK_W'(3 * PHASES - 1);
 
   typedef logic [BI_W-1:0] bank_idx_t;
@@ -77,6 +79,22 @@ module vt_sched_maint
       if (reserved[b]) maint.lat_wait[b/BANKS_PER_RANK][b%BANK_IDX] = 1'b1;
     end
   end
+
+  // Ranks holding latency-class reads
+  // The flag is taken from the reservation's next state rather than reduced
+  // from lat_wait, so the refresh owner sees it in the same cycle as lat_wait
+  // and its soft-level gate starts at a flop.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      lat_any_q <= '0;
+    end else begin
+      for (int unsigned r = 0; r < NUM_RANKS; r++) begin
+        lat_any_q[r] <= |reserved_next[r*BANKS_PER_RANK+:BANKS_PER_RANK];
+      end
+    end
+  end
+
+  assign maint.lat_any = lat_any_q;
 
   // Catch-up REFsb: the rank's ACTs stop once the REFsb's timer is in view, and
   // stay stopped until it issues or its request drops

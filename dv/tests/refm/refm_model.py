@@ -175,9 +175,8 @@ class RefmModel:
         # two registered steps, so its levels follow a change that much later
         self.levels = [self.level_set()] * LEVEL_LAG
         self.debt = [0] * nranks
-        # A soft refresh sees the latency-class reads of the cycle before
+        # Ranks with a latency-class read queued in this cycle
         self.lat_seen = [False] * nranks
-        self.lat_last = [False] * nranks
         # A release decided in the cycle a tick lands is allowed
         self.prev_debt = [0] * nranks
         self.count = [0] * nranks
@@ -237,7 +236,7 @@ class RefmModel:
         return self.levels[0][self.mode[r]][0]
 
     def soft_go(self, r, lat_wait):
-        """At the soft level a refresh goes while no latency-class read of the rank waited a cycle before."""
+        """At the soft level a refresh goes while no latency-class read of the rank waits."""
         return self.debt[r] >= self.soft_level(r) and not self.lat_seen[r]
 
     def light(self, r, lat_wait):
@@ -323,8 +322,7 @@ class RefmModel:
         enable = inp["enable"]
         alert_n = inp["alert_n"]
         lat_wait = inp.get("lat_wait", [[0] * 4 for _ in range(n)])
-        self.lat_seen = self.lat_last
-        self.lat_last = [any(row) for row in lat_wait]
+        self.lat_seen = [any(row) for row in lat_wait]
         commit = inp.get("commit_hold", 0)
         self.commit = commit
 

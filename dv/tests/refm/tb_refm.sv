@@ -127,6 +127,9 @@ module tb_refm
   assign maint.rank_demand   = rank_demand;
   assign maint.rank_busy     = rank_busy;
   assign maint.lat_wait      = lat_wait;
+  for (genvar r = 0; r < NUM_RANKS; r++) begin : g_lat_any
+    assign maint.lat_any[r] = |lat_wait[4*r+:4];
+  end
   assign maint.tbl_req       = '0;
   assign maint.tbl_block_act = {NUM_RANKS{commit_hold}};
   assign maint.tbl_close     = {NUM_RANKS{commit_hold}};
