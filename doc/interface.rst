@@ -1040,6 +1040,17 @@ ALERT_n and ABO
    ahead of its next RFM, or before ACTs resume when ``CTRL.RFM_COUNT``
    gives one RFM.
 
+   Two ranks that both take such a REFab are served side by side. Both
+   REFabs are requested from the cycle after the alert is seen, the issue
+   of one leaves the other's request in place, and the first RFMs go in the
+   order in which the REFabs end, so neither RFM waits for the other rank's
+   ``T_RFC``. The second rank's first RFM still starts at least one cycle
+   after the first rank's. It meets the window when its REFab issues within
+   ``72 - ALERT_LAT - ceil(T_RFC / 8)`` cycles of the alert at the
+   controller input, which is 6 cycles with the reset values. The idle-rank
+   condition above has no slack there, so the first REFab must then issue
+   within 5 cycles.
+
    In timing-safe mode the critical REFabs of a recovery go as in normal
    operation (taken first, ahead of a rank's next RFM, or before ACTs
    resume) whenever no window has a command ready. They do not wait for the

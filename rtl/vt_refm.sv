@@ -131,6 +131,9 @@ module vt_refm
   logic          [NUM_RANKS-1:0]             refresh_first;
   // verilator lint_on UNUSEDSIGNAL
   logic          [NUM_RANKS-1:0]             alert_hold;
+  logic          [   RANK_W-1:0]             refresh_prefer;
+  logic          [NUM_RANKS-1:0]             refresh_own;
+  logic                                      refresh_drop;
   logic                                      alert_stop;
   logic          [NUM_RANKS-1:0]             served;
   logic                                      refresh_due_served;
@@ -369,11 +372,14 @@ module vt_refm
   // A refresh that a new alert puts ahead of a rank's first RFM goes first.
   // The other rank may want one too while still in the tRFM of its last RFM,
   // and waiting for it would push the first RFM past the 180 ns window.
+  // A REFab that the sequencer requested for another rank leaves ours up.
   assign req_rank = pick;
+  assign refresh_drop = refresh_now && (refresh_issued & refresh_own) == '0;
 
   if (NUM_RANKS == 1) begin : g_pick_one
-    assign pick      = '0;
-    assign req_valid = want[0] && !refresh_now;
+    assign pick           = '0;
+    assign req_valid      = want[0] && !refresh_drop;
+    assign refresh_prefer = '0;
   end else begin : g_pick_two
     logic [RANK_W-1:0] prefer;
     logic [RANK_W-1:0] other;
@@ -394,7 +400,9 @@ module vt_refm
     assign ahead        = ready & refresh_first;
     assign take_other   = (ahead != '0) ? !ahead[prefer] : ready[other] && !(ready[prefer] && prefer_first);
     assign pick         = take_other ? other : prefer;
-    assign req_valid    = |want && !refresh_now;
+    assign req_valid    = |want && !refresh_drop;
+    // With every rank owed a REFab first, the pick is prefer
+    assign refresh_prefer = prefer;
   end
   assign req_urgent = req_valid && rank_class[req_rank] == CLASS_URGENT;
 
@@ -466,38 +474,40 @@ module vt_refm
   vt_refm_abo #(
       .NUM_RANKS(NUM_RANKS)
   ) u_abo (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .enable       (enable),
-      .alert_n      (alert_n),
-      .drain_len    (drain_len),
-      .stuck_cyc    (cfg.abo_stuck_cyc),
-      .t_rfm        (cfg.timing.t_rfm),
-      .t_rfc        (cfg.timing.t_rfc),
-      .t_rfcsb      (cfg.timing.t_rfcsb),
-      .rfm_count    (cfg.rfm_count),
-      .power_down   (power_down),
-      .self_refresh (self_refresh),
-      .refresh_due  (refresh_due_served),
-      .critical     (critical),
-      .ref_critical (ref_critical),
-      .rfm_issued   (maint.row_issued.valid && maint.row_issued.cmd == ROW_RFMAB),
-      .refab_issued (refab_issued),
-      .refsb_issued (maint.row_issued.valid && maint.row_issued.cmd == ROW_REFSB),
-      .issued_rank  (maint.row_issued.rank),
-      .issued_phase (maint.row_issued.phase),
-      .abo_req      (maint.abo_req),
-      .active       (abo_active),
-      .gate         (abo_gate),
-      .close        (abo_close),
-      .col_allow    (maint.abo_col_allow),
-      .refresh_hold (refresh_hold),
-      .first_hold   (first_hold),
-      .refresh_first(refresh_first),
-      .alert_hold   (alert_hold),
-      .served       (served),
-      .alert_stuck  (alert_stuck),
-      .abo_event    (abo_event)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .enable        (enable),
+      .alert_n       (alert_n),
+      .drain_len     (drain_len),
+      .stuck_cyc     (cfg.abo_stuck_cyc),
+      .t_rfm         (cfg.timing.t_rfm),
+      .t_rfc         (cfg.timing.t_rfc),
+      .t_rfcsb       (cfg.timing.t_rfcsb),
+      .rfm_count     (cfg.rfm_count),
+      .power_down    (power_down),
+      .self_refresh  (self_refresh),
+      .refresh_due   (refresh_due_served),
+      .critical      (critical),
+      .ref_critical  (ref_critical),
+      .refresh_prefer(refresh_prefer),
+      .rfm_issued    (maint.row_issued.valid && maint.row_issued.cmd == ROW_RFMAB),
+      .refab_issued  (refab_issued),
+      .refsb_issued  (maint.row_issued.valid && maint.row_issued.cmd == ROW_REFSB),
+      .issued_rank   (maint.row_issued.rank),
+      .issued_phase  (maint.row_issued.phase),
+      .abo_req       (maint.abo_req),
+      .active        (abo_active),
+      .gate          (abo_gate),
+      .close         (abo_close),
+      .col_allow     (maint.abo_col_allow),
+      .refresh_hold  (refresh_hold),
+      .first_hold    (first_hold),
+      .refresh_first (refresh_first),
+      .refresh_own   (refresh_own),
+      .alert_hold    (alert_hold),
+      .served        (served),
+      .alert_stuck   (alert_stuck),
+      .abo_event     (abo_event)
   );
 
   assign maint.abo_block_act = {NUM_RANKS{abo_gate}};

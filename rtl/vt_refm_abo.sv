@@ -5,7 +5,9 @@
 // passed, alert_n has been high since that RFM and refresh_due is low. An RFMab
 // still in its tRFM when the alert is seen counts as that rank's first RFM. A rank
 // whose refresh is critical takes it ahead of its next RFM, so that back-to-back
-// alerts cannot hold its refreshes off for longer than one RFM.
+// alerts cannot hold its refreshes off for longer than one RFM. When a new alert
+// makes several ranks take a REFab first, we request all but one of them here and
+// the refresh owner the last, so the REFabs can issue in consecutive cycles.
 module vt_refm_abo
   import vt_pkg::*;
 #(
@@ -26,6 +28,7 @@ module vt_refm_abo
     input  logic                          refresh_due,
     input  logic          [NUM_RANKS-1:0] critical,
     input  logic          [NUM_RANKS-1:0] ref_critical,
+    input  logic          [   RANK_W-1:0] refresh_prefer,
     input  logic                          rfm_issued,
     input  logic                          refab_issued,
     input  logic                          refsb_issued,
@@ -39,6 +42,7 @@ module vt_refm_abo
     output logic          [NUM_RANKS-1:0] refresh_hold,
     output logic          [NUM_RANKS-1:0] first_hold,
     output logic          [NUM_RANKS-1:0] refresh_first,
+    output logic          [NUM_RANKS-1:0] refresh_own,
     output logic          [NUM_RANKS-1:0] alert_hold,
     output logic          [NUM_RANKS-1:0] served,
     output logic                          alert_stuck,
@@ -85,6 +89,13 @@ module vt_refm_abo
   logic          [RFM_WAIT_W-1:0]                 run_left;
   logic          [ NUM_RANKS-1:0]                 first_pending;
   logic          [ NUM_RANKS-1:0]                 ref_first;
+  logic          [ NUM_RANKS-1:0]                 ref_own;
+  logic          [ NUM_RANKS-1:0]                 ref_first_next;
+  logic          [ NUM_RANKS-1:0]                 ref_own_next;
+  logic          [ NUM_RANKS-1:0]                 ref_own_ready;
+  logic          [    RANK_W-1:0]                 own_rank;
+  logic          [ NUM_RANKS-1:0]                 sooner;
+  logic          [ NUM_RANKS-1:0]                 ref_taken;
   logic          [ NUM_RANKS-1:0]                 ref_first_now;
   logic          [ NUM_RANKS-1:0]                 ref_first_free;
   logic          [ NUM_RANKS-1:0]                 rfm_busy;
@@ -168,6 +179,20 @@ module vt_refm_abo
     assign rfm_running[r] = rfm_busy[r] || (rfm_issued && issued_rank == RANK_W'(r));
   end
 
+  // Rank whose RFM or refresh ends strictly first, for the order of first RFMs
+  always_ff @(posedge clk) begin
+    if (!rst_n || !enable) begin
+      sooner <= '0;
+    end else begin
+      for (int r = 0; r < NUM_RANKS; r++) begin
+        sooner[r] <= 1'b1;
+        for (int s = 0; s < NUM_RANKS; s++) begin
+          if (s != r && busy_left[s] <= busy_left[r]) sooner[r] <= 1'b0;
+        end
+      end
+    end
+  end
+
   // Longest tRFM still to run, which the new alert's ACT block must cover
   always_comb begin
     run_left = '0;
@@ -200,6 +225,22 @@ module vt_refm_abo
     end
   end
 
+  // REFabs taken first on our own request
+  // With two or more such ranks the refresh owner keeps the one it would pick
+  // anyway (refresh_prefer) and we take the rest. Serving them one after the
+  // other through the refresh owner costs the issue cycle's drop and a new
+  // request's latency per rank, and at the reset values the last rank's first
+  // RFM then misses the 180 ns window.
+  assign ref_first_next = ref_first_now & ~ref_issued_rank;
+
+  always_comb begin
+    ref_own_next = '0;
+    if ((ref_first_next & (ref_first_next - 1'b1)) != '0) begin
+      ref_own_next = ref_first_next;
+      ref_own_next[refresh_prefer] = 1'b0;
+    end
+  end
+
   // Sequencer
   always_ff @(posedge clk) begin
     if (!rst_n || !enable) begin
@@ -215,11 +256,14 @@ module vt_refm_abo
       abo_event      <= 1'b0;
       first_pending  <= '0;
       ref_first      <= '0;
+      ref_own        <= '0;
+      ref_taken      <= '0;
     end else begin
       abo_event <= 1'b0;
       if (rfm_wait != '0) rfm_wait <= rfm_wait - 1'b1;
       first_pending <= first_pending & ~rfm_issued_rank & ~self_refresh;
       ref_first     <= ref_first & ~ref_issued_rank & ~self_refresh;
+      ref_own       <= ref_own & ~ref_issued_rank & ~self_refresh;
 
       unique case (state)
         ABO_IDLE: begin
@@ -230,6 +274,8 @@ module vt_refm_abo
             stuck_count    <= '0;
             first_pending  <= served_now & ~rfm_running;
             ref_first      <= '0;
+            ref_own        <= '0;
+            ref_taken      <= '0;
             rfm_left       <= rfm_fresh;
             if (run_left > rfm_wait) rfm_wait <= run_left;
             // Every served rank is inside an RFMab, or every rank is in
@@ -272,7 +318,9 @@ module vt_refm_abo
             served         <= served_now;
             rfm_left       <= rfm_fresh;
             first_pending  <= served_now & ~rfm_running;
-            ref_first      <= ref_first_now & ~ref_issued_rank;
+            ref_first      <= ref_first_next;
+            ref_own        <= ref_own_next;
+            ref_taken      <= ref_first_next;
             if (run_left > rfm_wait) rfm_wait <= run_left;
             if (rfm_fresh != '0) state <= ABO_RFM;
           end else if (!high_now) begin
@@ -297,14 +345,22 @@ module vt_refm_abo
   // still owed their first RFM go ahead of the rest. A rank whose RFMab was
   // running at the alert would otherwise take the request and hold it for the
   // rest of its tRFM, and the other ranks would miss the 180 ns window.
+  // Among ranks that took a REFab first, the one whose REFab ends first takes
+  // its first RFM first, so that the other REFab's tRFC does not hold it.
   always_comb begin
     for (int r = 0; r < NUM_RANKS; r++) begin
       rfm_ready[r] = rfm_left[r] != '0 && !power_down[r] && !self_refresh[r] &&
           !rfm_issued_rank[r] && !ref_first[r] && !(ref_critical[r] && !first_pending[r]);
     end
     first_ready = rfm_ready & first_pending;
-    rfm_pick    = (first_ready != '0) ? first_ready : rfm_ready;
-    target      = prefer;
+    if ((first_ready & ref_taken & sooner) != '0) begin
+      rfm_pick = first_ready & ref_taken & sooner;
+    end else if (first_ready != '0) begin
+      rfm_pick = first_ready;
+    end else begin
+      rfm_pick = rfm_ready;
+    end
+    target = prefer;
     if (!rfm_pick[prefer]) begin
       for (int r = 0; r < NUM_RANKS; r++) begin
         if (rfm_pick[r]) target = RANK_W'(r);
@@ -312,12 +368,29 @@ module vt_refm_abo
     end
   end
 
+  // Our REFab goes ahead of the RFMs, none of which can start before the
+  // REFabs' tRFC anyway. The choice between them is registered, so row_issued
+  // only drops the request.
   always_comb begin
-    abo_req         = '0;
-    abo_req.valid   = state == ABO_RFM && |rfm_ready;
-    abo_req.slot    = MAINT_ROW;
-    abo_req.row_cmd = ROW_RFMAB;
-    abo_req.rank    = target;
+    own_rank = '0;
+    for (int r = NUM_RANKS - 1; r >= 0; r--) begin
+      if (ref_own[r]) own_rank = RANK_W'(r);
+    end
+    ref_own_ready = ref_own & ref_critical & ~ref_issued_rank;
+  end
+
+  always_comb begin
+    abo_req      = '0;
+    abo_req.slot = MAINT_ROW;
+    if (ref_own != '0) begin
+      abo_req.valid   = state == ABO_RFM && ref_own_ready[own_rank];
+      abo_req.row_cmd = ROW_REFAB;
+      abo_req.rank    = own_rank;
+    end else begin
+      abo_req.valid   = state == ABO_RFM && |rfm_ready;
+      abo_req.row_cmd = ROW_RFMAB;
+      abo_req.rank    = target;
+    end
   end
 
   // Claims and holds
@@ -326,12 +399,13 @@ module vt_refm_abo
   assign close = active ? served : '0;
   assign col_allow = (state == ABO_IDLE && !(alert_seen && drain_len == '0)) || state == ABO_DRAIN;
   // No refresh between an alert and the rank's first RFM, except a critical one
-  // taken first on a free rank. first_hold covers the cycles after the alert,
-  // and alert_hold names the ranks that a low alert_n holds in this cycle, so
+  // taken first on a free rank, and that one only through the refresh owner
+  // unless we request it. first_hold covers the cycles after the alert, and
+  // alert_hold names the ranks that a low alert_n holds in this cycle, so
   // vt_refm can apply alert_n last.
   always_comb begin
     for (int r = 0; r < NUM_RANKS; r++) begin
-      first_hold[r]   = first_pending[r] && !ref_first[r];
+      first_hold[r]   = first_pending[r] && (!ref_first[r] || ref_own[r]);
       alert_hold[r]   = state == ABO_IDLE || (state == ABO_WAIT && high_since_rfm && !ref_first_free[r]);
       refresh_hold[r] = (state == ABO_IDLE && alert_seen) || (new_alert_wait && !ref_first_now[r]) ||
           first_hold[r];
@@ -339,5 +413,6 @@ module vt_refm_abo
   end
 
   assign refresh_first = ref_first & first_pending;
+  assign refresh_own   = ref_own;
 
 endmodule

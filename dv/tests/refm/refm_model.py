@@ -145,8 +145,9 @@ class Abo:
     low_since_rfm: bool = True
     ready_since: int = -1
     drain_end: int = -1
-    # Ranks that take a critical refresh before their first RFM
+    # Ranks that take a critical refresh before their first RFM, and those that took it
     ref_first: list = None
+    ref_first_done: list = None
     # Seen while the previous recovery was still waiting for its release
     chained: bool = False
 
@@ -360,7 +361,7 @@ class RefmModel:
             running = [served[r] and self.rfm_at[r][1] > k for r in range(n)]
             self.abo = a = Abo(seen=k, served=served, rfm_done=[int(x) for x in running],
                                first_rfm=list(running), ref_first=[False] * n,
-                               chained=old is not None)
+                               ref_first_done=[False] * n, chained=old is not None)
             if any(running):
                 a.last_issue = max(self.rfm_at[r][0] for r in range(n) if running[r])
                 a.rfm_end = max(self.rfm_at[r][1] for r in range(n) if running[r])
@@ -461,11 +462,14 @@ class RefmModel:
             if out["ref_block_act"][r] != out["ref_close"][r]:
                 self.error(k, f"rank {r} refresh block and close differ")
             if abo_on:
-                # Inside a recovery a refresh claims its rank, which the ABO has closed
+                # Inside a recovery a refresh claims its rank, which the ABO has closed.
+                # A REFab that the ABO requests itself goes under the ABO's claim.
+                abo_refab = (out["abo_req_valid"] and out["abo_req_cmd"] == ROW["REFAB"]
+                             and out["abo_req_rank"] == r and out["abo_close"][r])
                 if claimed and not abo_wants(r):
                     self.error(k, f"rank {r} claimed during a recovery at debt {self.debt[r]}")
                 if (self.avail(r) and not hold(r) and self.critical(r) and not commit
-                        and not claimed):
+                        and not claimed and not abo_refab):
                     self.error(k, f"rank {r} critical at debt {self.debt[r]} during a recovery "
                                   "but not claimed")
             elif self.light(r, lat_wait):
@@ -529,6 +533,13 @@ class RefmModel:
             r = out["abo_req_rank"]
             if a is None:
                 self.error(k, "RFM requested with no alert")
+            elif out["abo_req_cmd"] == ROW["REFAB"]:
+                # With several ranks taking a REFab first, the ABO requests some of them
+                if not a.ref_first[r] or sum(a.ref_first) + sum(a.ref_first_done) < 2:
+                    self.error(k, f"ABO REFab requested for rank {r}, which takes no refresh first "
+                                  "alongside another rank")
+                elif not self.ref_critical(r):
+                    self.error(k, f"ABO REFab requested for rank {r} at debt {self.debt[r]}")
             elif out["abo_req_cmd"] != ROW["RFMAB"]:
                 self.error(k, f"ABO request type {out['abo_req_cmd']}")
             elif not a.served[r] or self.sr[r]:
@@ -613,6 +624,8 @@ class RefmModel:
             if a is not None and k > a.seen and self.refresh_hold(r):
                 self.error(k, f"refresh started on rank {r} before its first RFM")
             if a is not None and a.ref_first is not None:
+                if a.ref_first[r]:
+                    a.ref_first_done[r] = True
                 a.ref_first[r] = False
             self.srx_owed[r] = False
             self.busy_end[r] = k + cycles(cfg.t_rfc if cmd == ROW["REFAB"] else cfg.t_rfcsb, phase)

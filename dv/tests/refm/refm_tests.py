@@ -1429,3 +1429,89 @@ async def safe_refresh_first_postpone_one(dut):
 async def safe_refresh_first_postpone_two(dut):
     """The same at POSTPONE 2, where the REFab critical level is still one owed refresh."""
     await safe_second_alert(dut, 2, 83)
+
+
+# Two critical ranks at a new alert
+
+
+def first_after(bench, alert, r):
+    """Cycles from the alert to rank r's first REFab and first RFMab."""
+    def first(cmd):
+        return min((c - alert for c, x, rr in bench.issued if x == cmd and rr == r and c >= alert),
+                   default=None)
+    return first(ROW["REFAB"]), first(ROW["RFMAB"])
+
+
+async def both_critical_at_new_alert(dut, mode, postpones, seed, rounds=2):
+    """New alerts that find every rank free and critical, each raised after the RFMs of
+    a recovery and before ACTs resume, with the stand-in's random delays of up to one
+    cycle on every request. With up to two, the delays of the two REFabs and of the
+    switch between the two RFMs alone can take the second RFM past the window.
+    Refreshes are left waiting until every rank is critical and until the new alert,
+    so each rank takes its REFab before its first RFM. Runs `rounds` such alerts per
+    POSTPONE value and returns the hits of check_first_rfms."""
+    bench = Bench(dut, Cfg(refsb_mode=mode, rfm_count=0, ref_pullin=0, ref_postpone=postpones[0],
+                           t_refi_cyc=300, t_refisb_cyc=260), seed=seed, max_delay=1)
+    await bench.start()
+    model = bench.model
+    ref_first = bench.dut.u_refm.u_abo.ref_first
+    set_demand(bench, 1)
+    await bench.run(50)
+    hits = []
+    for postpone in postpones:
+        bench.set_cfg(ref_postpone=postpone)
+        # Pay what is owed at the old limit before the next one
+        await bench.run(2 * bench.cfg.interval)
+        for _ in range(rounds):
+            bench.ref_stall = True
+            await wait_for(bench, lambda: all(model.critical(r) for r in range(bench.n)),
+                           20 * bench.cfg.interval, "every rank critical")
+            bench.alert_n = 0
+            await wait_for(bench, lambda: abo_view(bench)["state"] == ABO_WAIT, 3000, "RFMs")
+            bench.alert_n = 1
+            alert = None
+            while alert is None:
+                view = abo_view(bench)
+                if view["state"] != ABO_WAIT:
+                    break
+                if view["high"] and all(view["free"][r] and view["critical"][r] for r in range(bench.n)):
+                    bench.alert_n = 0
+                    alert = bench.cycle
+                await bench.step()
+            bench.ref_stall = False
+            assert alert is not None, f"POSTPONE {postpone}: recovery ended before every rank was free"
+            # The alert is registered at the end of its cycle
+            await bench.step()
+            first = [False] * bench.n
+            for _ in range(3000):
+                taken = int(ref_first.value)
+                first = [first[r] or bool((taken >> r) & 1) for r in range(bench.n)]
+                if abo_view(bench)["state"] == ABO_WAIT:
+                    break
+                await bench.step()
+            else:
+                raise AssertionError("no RFMs for the new alert")
+            assert all(first), f"alert at {alert}: refresh first only on {first}"
+            bench.alert_n = 1
+            await wait_for(bench, lambda: abo_view(bench)["state"] == 0, 3000, "release")
+            hits.append((alert, first, [False] * bench.n))
+            dut._log.info("POSTPONE %d: alert at %d, REFab and first RFM per rank %s", postpone, alert,
+                          [first_after(bench, alert, r) for r in range(bench.n)])
+            await bench.run(bench.rng.randint(50, 300))
+    await bench.run(300)
+    bench.check()
+    check_first_rfms(bench, hits)
+    return hits
+
+
+@cocotb.test()
+async def refab_both_critical_at_new_alert(dut):
+    """REFab mode, every POSTPONE from 1 to 15: both ranks critical and free at a new alert
+    take their REFabs first, and both first RFMs start within 180 ns."""
+    await both_critical_at_new_alert(dut, 0, list(range(1, 16)), 96)
+
+
+@cocotb.test()
+async def refsb_both_critical_at_new_alert(dut):
+    """The same in REFsb mode, where the REFabs inside the recovery pay four REFsb each."""
+    await both_critical_at_new_alert(dut, 1, list(range(1, 16)), 92)
