@@ -889,11 +889,11 @@ Refresh
 
    With the reset values ``H`` is 1 in REFab mode and 2 in REFsb mode. With
    four RFMs per alert it is 4 in REFsb mode, so the levels are 1 and 2. From
-   the soft level a refresh is requested in every cycle that follows a cycle
-   in which no latency-class read of the rank was queued (the bank
-   reservation under admission and scheduling), and from the urgent level
-   whatever waits. A soft refresh thus sees a newly queued latency-class read
-   one cycle late. Such a refresh blocks new ACTs to the
+   the soft level a refresh is requested in every cycle in which no
+   latency-class read of the rank is queued (the bank reservation under
+   admission and scheduling), and from the urgent level whatever waits. A
+   latency-class read that takes its reservation in a cycle holds the soft
+   refresh off in that same cycle. Such a refresh blocks new ACTs to the
    rank and closes its banks, except a REFsb below the urgent level, which
    closes only the banks of its own bank index like a catch-up REFsb (below).
    Each refresh pays one, so under steady traffic the rank takes one refresh
@@ -1039,6 +1039,17 @@ ALERT_n and ABO
    already has its first RFM for the new alert, so its critical REFab goes
    ahead of its next RFM, or before ACTs resume when ``CTRL.RFM_COUNT``
    gives one RFM.
+
+   Two ranks that both take such a REFab are served side by side. Both
+   REFabs are requested from the cycle after the alert is seen, the issue
+   of one leaves the other's request in place, and the first RFMs go in the
+   order in which the REFabs end, so neither RFM waits for the other rank's
+   ``T_RFC``. The second rank's first RFM still starts at least one cycle
+   after the first rank's. It meets the window when its REFab issues within
+   ``72 - ALERT_LAT - ceil(T_RFC / 8)`` cycles of the alert at the
+   controller input, which is 6 cycles with the reset values. The idle-rank
+   condition above has no slack there, so the first REFab must then issue
+   within 5 cycles.
 
    In timing-safe mode the critical REFabs of a recovery go as in normal
    operation (taken first, ahead of a rank's next RFM, or before ACTs
