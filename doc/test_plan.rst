@@ -1497,6 +1497,169 @@ of the RFMs until the new alert, so that a critical rank is still owed one.
      - the same window and order checks; the bound checker's window
        assertion fails on the design before the fix
 
+Refresh under load
+------------------
+
+``dv/tests/top/top_refresh_load.py`` checks the refresh levels and the
+alert rules for critical ranks at the top level of the large build, with
+both ranks of each subchannel kept busy. Every port reads (or reads and
+writes) lines of one rank of one subchannel only, so that reads held up on
+one rank never leave another rank without queued entries. The cases read
+the row commands of a subchannel as its device model takes them, and the
+debt of each rank from the device model. No register reports the debt.
+
+The device model's timers start at the first refresh of each rank. To keep
+them within a few cycles of the controller's, every case runs the init
+sequence with ``REF_CFG.PULLIN`` 1, so each rank pulls one refresh in as
+``INIT_DONE`` is set, and then writes ``PULLIN`` back to its reset value 8.
+The normal-operation cases also measure, before the load starts, how far an
+idle rank's pulled-in REFab comes before the model's tick, and keep that
+margin wherever a test must fall after the controller's tick.
+
+Both ranks critical at an alert
+   Reads keep every rank's queue full, so refreshes wait for the urgent
+   level, and alerts are forced in the device model of subchannel 0. We put
+   a tick of the refresh timers into the tRFM of the last RFMs of a
+   recovery, so that both ranks turn critical while the subchannel is held
+   and neither rank can start a refresh. With ``POSTPONE`` 1 and 2 the
+   critical level is 1, one above the debt between ticks, so one alert
+   placed about 250 cycles before the tick does it. With ``POSTPONE`` 8 the
+   critical level is 7 and the urgent level 6, so the debt must be held
+   through two ticks: a chain of alerts, each raised in the tRFM of the
+   previous one so that ACTs never resume, covers the first tick and ends
+   with the second one in its last tRFM. A first alert under the load
+   measures how long the RFMs take and how long one link adds. The final
+   alert then comes at a fixed offset from the end of that last tRFM at the
+   device, one offset per tick. The ranks' RFMs go about 3.5 cycles apart,
+   and each rank takes its critical REFab as soon as its own tRFM ends, so
+   the final alert finds the later rank still inside its RFMab (offsets -2
+   and -1) or both ranks inside their REFab (0 and 1). A state with both
+   ranks critical and idle at a new alert, each owing a REFab before its
+   first RFM, is not reached at the top level for that reason. The
+   refresh manager's unit bench covers it.
+
+   In timing-safe mode the case takes the slot table, the windows and the
+   one RFM per alert and per cadence window of ``top_safe_abo``, with every
+   port reading in its own slots. A REF window pays each tick, so a
+   critical REFab taken inside a recovery leaves the ranks one REFab ahead
+   of the windows for good, and each case has one final alert, at the end
+   of the tRFM. Postpone is off in the mode, so with ``POSTPONE`` 8 the
+   ranks owe one REFab at the alert, below the critical level of 7, which
+   they cannot reach.
+
+Levels under steady traffic
+   Port 0 alternates two rows of one bank of rank 0, subchannel 0, the
+   device's alert threshold is 32 and the throttle is off, as in
+   ``top_latency``. Ports 1 to 7 send random reads and writes, full,
+   partial and narrow, 12 in flight each, port 1 to rank 0 of subchannel 0
+   and two ports to each other rank. After the load has used up the
+   pulled-in credit, 16,000 cycles are checked. A refresh counts as inside
+   a recovery from ``a + 5`` of an alert to its release (a refresh picked
+   as the alert is seen may still go), and in REFsb mode as catch-up from
+   an alert until the debt is back at zero.
+
+A second alert across the critical REFabs
+   As for both ranks critical at ``POSTPONE`` 1, but the final alert comes
+   0 to 70 cycles after the last tRFM ends, one offset per tick. The two
+   critical REFabs start as each rank's tRFM ends, so the alert meets both
+   ranks inside their REFab, then one inside it and one done, then both
+   done.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus
+     - checks
+   * - ``both_ranks_critical_at_alert_postpone_1``,
+       ``both_ranks_critical_at_alert_postpone_2``,
+       ``both_ranks_critical_at_alert_reset_postpone``
+     - normal operation, registers at reset apart from ``POSTPONE`` (1, 2
+       and 8), two ports reading each rank of each subchannel, final alerts
+       at offsets -2, -1, 0 and 1 cycles from the end of the last tRFM
+     - both ranks critical in the device model from the tick on, every
+       rank's first RFM of every alert within 576 tCK of the alert at the
+       device, no ACT from ``a + 5`` until the release, for the final alert
+       each rank's one REFab after the previous RFMs and ahead of its first
+       RFMab issued after the alert (after its first RFM instead if ACTs
+       had resumed), no other refresh inside the recovery, the debt never
+       above ``POSTPONE``, every read's data and response through the
+       transaction model
+   * - ``safe_both_ranks_critical_at_alert_postpone_1``,
+       ``safe_both_ranks_critical_at_alert_postpone_2``
+     - timing-safe mode with the windows of ``top_safe_abo``, ``POSTPONE`` 1
+       and 2, every port reading in its slots, the first alert 110 cycles
+       before a tick clear of the windows and the second one as the tRFM of
+       its RFM ends
+     - as above
+   * - ``safe_ranks_owing_at_alert_reset_postpone``
+     - as above with ``POSTPONE`` 8
+     - the window and ACT checks, one REFab owed by each rank and no REFab
+       from the first alert's RFM to the second alert's release
+   * - ``levels_under_traffic_refab``, ``levels_under_traffic_refsb``
+     - REFab and REFsb mode at the reset values, the hammer and the mixed
+       load above
+     - every refresh outside a recovery and a catch-up at or above the soft
+       level (6 REFab, 2 REFsb), every refresh inside a recovery at or
+       above the critical level, at each alert no rank above the urgent
+       level (6 REFab, 4 REFsb) for longer than its urgent refreshes take
+       (the close, 12 cycles of pick and output and ``T_RFC`` or
+       ``T_RFCSB`` each), the debt never above
+       ``POSTPONE``, and a refresh of one rank does not hold back the other
+       rank's refresh (below), at least one alert, every response through
+       the transaction model
+   * - ``second_alert_across_refresh``
+     - ``POSTPONE`` 1, final alerts 0, 2, 4, 8, 16, 32, 48, 56, 60, 62, 64,
+       66 and 70 cycles after the end of the last tRFM
+     - as for both ranks critical, and at least one alert seen while a REFab
+       runs
+
+The specification's own bound on the debt and the device model's window
+check also run in every case, so a debt above ``POSTPONE`` or a first RFM
+after 180 ns fails it even where the case's own checks do not look.
+
+A refresh of one rank must not hold back the other rank's pending refresh.
+The ranks of a subchannel share one refresh request, which passes to the
+other rank in the cycle a refresh is issued (Refresh). The request is not
+seen at the slots, so we take the other rank's refresh as pending when its
+debt is at the soft level in the cycle the first refresh issues, and bound
+its issue by the pick-to-slot latency that the ALERT_n rule gives (an ACT
+picked in cycle ``a`` reaches the slots by ``a + 4``). It must issue within
+4 cycles of the first refresh, or in the cycle its own timing allows (the
+last close plus ``T_RP``, and ``T_RFC``, ``T_RFCSB`` or ``T_RFM`` of the
+rank's last refresh or RFM) if that is later, unless another row command
+takes that cycle. A refresh that no other refresh comes near issues in the
+cycle its own timing allows in these runs, bar a few that waited 5 or 9
+cycles for the row slot.
+
+On the current design every case passes except
+``levels_under_traffic_refsb``. There, with both ranks of subchannel 0 at
+3 owed REFsb, rank 1's REFsb issued 7 cycles after rank 0's, with its own
+timing met 5 cycles before the first one. The 3rd and 4th cycles after the
+first one were free, ACTs to rank 1 took the 1st and 2nd and ACTs to rank 0
+the 5th and 6th.
+Of the other three pairs of that run one issued at the bound and two 2
+cycles after it, with the row slot of the bound taken. In REFab mode all 41
+pairs issued by the bound, most of them exactly 4 cycles after the first
+refresh.
+
+With both ranks critical, the final alerts found the later rank still
+inside its RFMab (offsets -2 and -1) or both ranks inside their REFab (0
+and 1), at every ``POSTPONE``. The first RFMs came at most 528 tCK after the
+alert, against 576 (rank 1, whose REFab was issued as the device raised the
+alert). In the second-alert case both ranks were inside their REFab up to
+offset 56, one of them at 60, and from 62 on both were done and ACTs had
+resumed. The first RFMs came 104 to 512 tCK after the alert. The timing-safe
+cases met the second alert with rank 1's REFab issued in that cycle and rank
+0's about 4 cycles before (``POSTPONE`` 1 and 2), and the first RFMs 480 to
+512 tCK after it. With ``POSTPONE`` 8 no REFab went in the recovery and the
+first RFMs came at 104 and 136 tCK. Under the mixed load the debt reached 6
+REFab and 3 REFsb at most, the debt at an alert was at most 6 REFab and 2
+REFsb, and no refresh started inside a recovery.
+
+A case simulates 6,000 to 32,000 cycles and took 20 to 335 s on the shared
+machine.
+
 Patrol scrub under load
 -----------------------
 
