@@ -1502,9 +1502,10 @@ Refresh under load
 
 ``dv/tests/top/top_refresh_load.py`` checks the refresh levels and the
 alert rules for critical ranks at the top level of the large build, with
-both ranks of each subchannel kept busy. Every port reads (or reads and
-writes) lines of one rank of one subchannel only, so that reads held up on
-one rank never leave another rank without queued entries. The cases read
+both ranks of each subchannel kept busy. In normal operation every port
+reads (or reads and writes) lines of one rank of one subchannel only, so
+that reads held up on one rank never leave another rank without queued
+entries. The cases read
 the row commands of a subchannel as its device model takes them, and the
 debt of each rank from the device model. No register reports the debt.
 
@@ -1535,8 +1536,7 @@ Both ranks critical at an alert
    the final alert finds the later rank still inside its RFMab (offsets -2
    and -1) or both ranks inside their REFab (0 and 1). A state with both
    ranks critical and idle at a new alert, each owing a REFab before its
-   first RFM, is not reached at the top level for that reason. The
-   refresh manager's unit bench covers it.
+   first RFM, is not reached at the top level for that reason.
 
    In timing-safe mode the case takes the slot table, the windows and the
    one RFM per alert and per cadence window of ``top_safe_abo``, with every
@@ -1604,19 +1604,18 @@ A second alert across the critical REFabs
        above the critical level, at each alert no rank above the urgent
        level (6 REFab, 4 REFsb) for longer than its urgent refreshes take
        (the close, 12 cycles of pick and output and ``T_RFC`` or
-       ``T_RFCSB`` each), the debt never above
-       ``POSTPONE``, and a refresh of one rank does not hold back the other
-       rank's refresh (below), at least one alert, every response through
-       the transaction model
+       ``T_RFCSB`` each), the debt never above ``POSTPONE``, a refresh of
+       one rank not holding back the other rank's refresh (below), at least
+       one alert, every response through the transaction model
    * - ``second_alert_across_refresh``
      - ``POSTPONE`` 1, final alerts 0, 2, 4, 8, 16, 32, 48, 56, 60, 62, 64,
        66 and 70 cycles after the end of the last tRFM
      - as for both ranks critical, and at least one alert seen while a REFab
        runs
 
-The specification's own bound on the debt and the device model's window
-check also run in every case, so a debt above ``POSTPONE`` or a first RFM
-after 180 ns fails it even where the case's own checks do not look.
+The device model's own checks of the debt bound and of the 180 ns window
+also run in every case, so a debt above ``POSTPONE`` or a late first RFM
+fails it even where the case's own checks do not look.
 
 A refresh of one rank must not hold back the other rank's pending refresh.
 The ranks of a subchannel share one refresh request, which passes to the
@@ -1637,11 +1636,10 @@ On the current design every case passes except
 3 owed REFsb, rank 1's REFsb issued 7 cycles after rank 0's, with its own
 timing met 5 cycles before the first one. The 3rd and 4th cycles after the
 first one were free, ACTs to rank 1 took the 1st and 2nd and ACTs to rank 0
-the 5th and 6th.
-Of the other three pairs of that run one issued at the bound and two 2
-cycles after it, with the row slot of the bound taken. In REFab mode all 41
-pairs issued by the bound, most of them exactly 4 cycles after the first
-refresh.
+the 5th and 6th. Of the other three pairs of that run one issued at the
+bound and two 2 cycles after it, with the row slot of the bound taken. In
+REFab mode all 41 pairs issued by the bound, most of them exactly 4 cycles
+after the first refresh.
 
 With both ranks critical, the final alerts found the later rank still
 inside its RFMab (offsets -2 and -1) or both ranks inside their REFab (0
