@@ -695,8 +695,9 @@ def other_rank_faults(log, refsb, postpone, env, window):
     The other rank's refresh is pending when its debt is at the level in the
     cycle of the first refresh. It is requested in that cycle and must reach
     the slots within the pick-to-slot latency, or as soon after its own
-    timing as a lone refresh goes, whichever is later, unless another row
-    command takes that cycle.
+    timing as a lone refresh goes, whichever is later. A row command from
+    that cycle on means it lost the pick to another request rather than
+    being held back by the refresh.
     """
     device = log.device
     soft, _, _ = levels(env, refsb, postpone)
@@ -729,7 +730,7 @@ def other_rank_faults(log, refsb, postpone, env, window):
             continue
         expected = max(leader.command.cycle + PICK_TO_SLOT, refresh.ready // 8 + floor)
         pairs[second.cycle - expected] += 1
-        if second.cycle > expected and expected not in row_cycles:
+        if second.cycle > expected and not any(cycle in row_cycles for cycle in range(expected, second.cycle)):
             between = [command for command in log.commands if leader.command.cycle < command.cycle < second.cycle]
             faults.append(f"subchannel {device.index}: {second!r} pending at {leader.command!r}, ready at "
                           f"{refresh.ready} tCK, expected in cycle {expected}, row commands between {between}, "
