@@ -523,8 +523,8 @@ async def second_alert_across_refresh(dut):
 # an alert, must go at or above the soft level of the table. Inside a
 # recovery only critical refreshes go. At each alert no rank may sit above the
 # urgent level longer than the urgent refreshes it owes take. And after a
-# refresh of one rank, the other rank's pending refresh goes no later than it
-# would alone, apart from the row slot that the first one took.
+# refresh of one rank, the other rank's pending refresh follows within the
+# pick-to-slot latency, unless other row commands take the slot meanwhile.
 
 LEVEL_CYCLES = 16000
 WARMUP_LIMIT = 20000
@@ -536,6 +536,7 @@ MIXED_IN_FLIGHT = 12
 
 # (subchannel, rank) that each port other than the hammer loads
 PORT_PLACES = {1: (0, 0), 2: (0, 1), 3: (0, 1), 4: (1, 0), 5: (1, 0), 6: (1, 1), 7: (1, 1)}
+
 PICK_AND_OUTPUT = 12
 PAIR_SPAN = 16
 
