@@ -1604,9 +1604,10 @@ A second alert across the critical REFabs
        above the critical level, at each alert no rank above the urgent
        level (6 REFab, 4 REFsb) for longer than its urgent refreshes take
        (the close, 12 cycles of pick and output and ``T_RFC`` or
-       ``T_RFCSB`` each), the debt never above ``POSTPONE``, a refresh of
-       one rank not holding back the other rank's refresh (below), at least
-       one alert, every response through the transaction model
+       ``T_RFCSB`` each), the debt never above ``POSTPONE``, at least one
+       alert, every response through the transaction model, and the cycles
+       from a refresh of one rank to the other rank's pending refresh logged
+       (below)
    * - ``second_alert_across_refresh``
      - ``POSTPONE`` 1, final alerts 0, 2, 4, 8, 16, 32, 48, 56, 60, 62, 64,
        66 and 70 cycles after the end of the last tRFM
@@ -1617,45 +1618,35 @@ The device model's own checks of the debt bound and of the 180 ns window
 also run in every case, so a debt above ``POSTPONE`` or a late first RFM
 fails it even where the case's own checks do not look.
 
-A refresh of one rank must not hold back the other rank's pending refresh.
 The ranks of a subchannel share one refresh request, which passes to the
-other rank in the cycle a refresh is issued (Refresh). The request is not
-seen at the slots, so we take the other rank's refresh as pending when its
-debt is at the soft level in the cycle the first refresh issues, and bound
-its issue by the pick-to-slot latency that the ALERT_n rule gives (an ACT
-picked in cycle ``a`` reaches the slots by ``a + 4``). It must issue within
-4 cycles of the first refresh, or in the cycle its own timing allows (the
-last close plus ``T_RP``, and ``T_RFC``, ``T_RFCSB`` or ``T_RFM`` of the
-rank's last refresh or RFM) if that is later. A row command in any cycle
-from that bound to its issue means it lost the pick to another request
-rather than being held back by the refresh, and the pair is not counted
-against it. A refresh that no other refresh comes near issues in the cycle
-its own timing allows in these runs, bar a few that waited 5 or 9 cycles
-for the row slot.
+other rank in the cycle a refresh is issued. That is a rule of the request
+(Refresh), which the slots do not show, and the specification gives no
+bound from the request to the row slot. The levels cases therefore log,
+without a limit, the cycles from a refresh of one rank to the other rank's
+refresh where that one was pending (its debt at the soft level and its own
+timing met in the cycle of the first one), and whether other row commands
+came in between. A refresh that no other refresh comes near issues in the
+cycle its own timing allows (the last close plus ``T_RP``, and ``T_RFC``,
+``T_RFCSB`` or ``T_RFM`` of the rank's last refresh or RFM) in these runs,
+bar a few that waited 5 or 9 cycles for the row slot. In REFab mode all 21
+pending refreshes issued exactly 4 cycles after the other rank's, with the
+row slot free in between. In REFsb mode one issued 4 cycles after it and
+three 6 or 7 cycles after it, with other row commands in between.
 
-Every case passes on the current design. In REFab mode all 41 pairs of
-refreshes issued by the bound, most of them exactly 4 cycles after the first
-refresh. In REFsb mode one of the 4 pairs issued at the bound and the other
-three 2 or 3 cycles after it, each with other row commands between the
-bound and its issue. In the latest of them, with both ranks of
-subchannel 0 at 3 owed REFsb, rank 1's REFsb issued 7 cycles after rank 0's
-with its own timing met 5 cycles before the first one. The 3rd and 4th
-cycles after the first REFsb were free, and ACTs to rank 0 took the 5th and
-6th.
-
-With both ranks critical, the final alerts found the later rank still
-inside its RFMab (offsets -2 and -1) or both ranks inside their REFab (0
-and 1), at every ``POSTPONE``. The first RFMs came at most 528 tCK after the
-alert, against 576 (rank 1, whose REFab was issued as the device raised the
-alert). In the second-alert case both ranks were inside their REFab up to
-offset 56, one of them at 60, and from 62 on both were done and ACTs had
-resumed. The first RFMs came 104 to 512 tCK after the alert. The timing-safe
-cases met the second alert with rank 1's REFab issued in that cycle and rank
-0's about 4 cycles before (``POSTPONE`` 1 and 2), and the first RFMs 480 to
-512 tCK after it. With ``POSTPONE`` 8 no REFab went in the recovery and the
-first RFMs came at 104 and 136 tCK. Under the mixed load the debt reached 6
-REFab and 3 REFsb at most, the debt at an alert was at most 6 REFab and 2
-REFsb, and no refresh started inside a recovery.
+Every case passes on the current design. With both ranks critical, the final
+alerts found the later rank still inside its RFMab (offsets -2 and -1) or
+both ranks inside their REFab (0 and 1), at every ``POSTPONE``. The first
+RFMs came at most 528 tCK after the alert, against 576 (rank 1, whose REFab
+was issued as the device raised the alert). In the second-alert case both
+ranks were inside their REFab up to offset 56, one of them at 60, and from
+62 on both were done and ACTs had resumed. The first RFMs came 104 to 512
+tCK after the alert. The timing-safe cases met the second alert with rank
+1's REFab issued in that cycle and rank 0's about 4 cycles before
+(``POSTPONE`` 1 and 2), and the first RFMs 480 to 512 tCK after it. With
+``POSTPONE`` 8 no REFab went in the recovery and the first RFMs came at 104
+and 136 tCK. Under the mixed load the debt reached 6 REFab and 3 REFsb at
+most, the debt at an alert was at most 6 REFab and 2 REFsb, and no refresh
+started inside a recovery.
 
 A case simulates 6,000 to 32,000 cycles and took 20 to 335 s on the shared
 machine.

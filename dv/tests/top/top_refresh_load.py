@@ -522,9 +522,8 @@ async def second_alert_across_refresh(dut):
 # refresh outside a recovery and, in REFsb mode, outside the catch-up after
 # an alert, must go at or above the soft level of the table. Inside a
 # recovery only critical refreshes go. At each alert no rank may sit above the
-# urgent level longer than the urgent refreshes it owes take. And after a
-# refresh of one rank, the other rank's pending refresh follows within the
-# pick-to-slot latency, unless other row commands take the slot meanwhile.
+# urgent level longer than the urgent refreshes it owes take. The cycles from
+# a refresh of one rank to the other rank's pending refresh are logged.
 
 LEVEL_CYCLES = 16000
 WARMUP_LIMIT = 20000
@@ -539,12 +538,6 @@ PORT_PLACES = {1: (0, 0), 2: (0, 1), 3: (0, 1), 4: (1, 0), 5: (1, 0), 6: (1, 1),
 
 PICK_AND_OUTPUT = 12
 PAIR_SPAN = 16
-
-# The ranks of a subchannel share one refresh request, which passes to the
-# other rank in the cycle a refresh is issued. The request is not seen at the
-# slots, so its issue is bounded by the pick-to-slot latency of the ALERT_n
-# rule (an ACT picked in cycle a reaches the slots by a + 4).
-PICK_TO_SLOT = 4
 
 
 class Refresh:
@@ -690,15 +683,14 @@ def level_faults(env, log, refsb, postpone, window, leads):
     return faults, counts
 
 
-def other_rank_faults(log, refsb, postpone, env, window):
-    """A refresh of one rank must not hold back the other rank's pending refresh.
+def other_rank_distances(log, refsb, postpone, env, window):
+    """Cycles from a refresh to the other rank's pending refresh, and from a lone refresh's timing to its issue.
 
-    The other rank's refresh is pending when its debt is at the level in the
-    cycle of the first refresh. It is requested in that cycle and must reach
-    the slots within the pick-to-slot latency, or as soon after its own
-    timing as a lone refresh goes, whichever is later. A row command from
-    that cycle on means it lost the pick to another request rather than
-    being held back by the refresh.
+    The other rank's refresh is pending when its debt is at the soft level in
+    the cycle of the first refresh and its own timing was met by then. It is
+    requested in that cycle, but Refresh gives no bound from the request to
+    the row slot, so these are figures for the log, not checks. A pair with
+    other row commands in between is counted apart.
     """
     device = log.device
     soft, _, _ = levels(env, refsb, postpone)
@@ -709,17 +701,15 @@ def other_rank_faults(log, refsb, postpone, env, window):
               and first <= refresh.command.cycle <= last and not inside(spans, refresh.command.cycle)]
     row_cycles = {command.cycle for command in log.commands}
 
-    # Pipeline of a refresh that no other refresh comes close to
     alone = Counter()
     for refresh in normal:
         command = refresh.command
         if not any(other is not refresh and 0 <= command.cycle - other.command.cycle <= PAIR_SPAN
                    for other in log.refreshes):
             alone[command.cycle - refresh.ready // 8] += 1
-    floor = min(alone) if alone else 0
 
-    faults = []
-    pairs = Counter()
+    clear = Counter()
+    crossed = Counter()
     for refresh in normal:
         second = refresh.command
         earlier = [other for other in log.refreshes if other.command.rank != second.rank
@@ -727,16 +717,12 @@ def other_rank_faults(log, refsb, postpone, env, window):
         if not earlier:
             continue
         leader = earlier[-1]
-        if leader.debts[second.rank] < soft:
+        if leader.debts[second.rank] < soft or refresh.ready // 8 > leader.command.cycle:
             continue
-        expected = max(leader.command.cycle + PICK_TO_SLOT, refresh.ready // 8 + floor)
-        pairs[second.cycle - expected] += 1
-        if second.cycle > expected and not any(cycle in row_cycles for cycle in range(expected, second.cycle)):
-            between = [command for command in log.commands if leader.command.cycle < command.cycle < second.cycle]
-            faults.append(f"subchannel {device.index}: {second!r} pending at {leader.command!r}, ready at "
-                          f"{refresh.ready} tCK, expected in cycle {expected}, row commands between {between}, "
-                          f"debts {leader.debts}")
-    return faults, pairs, alone
+        distance = second.cycle - leader.command.cycle
+        between = any(cycle in row_cycles for cycle in range(leader.command.cycle + 1, second.cycle))
+        (crossed if between else clear)[distance] += 1
+    return alone, clear, crossed
 
 
 async def levels_under_traffic(dut, refsb):
@@ -791,15 +777,15 @@ async def levels_under_traffic(dut, refsb):
         mark_ready(log, log.device.timing)
         found, counts = level_faults(env, log, refsb, postpone, window, lead)
         faults += found
-        held, pairs, alone = other_rank_faults(log, refsb, postpone, env, window)
-        faults += held
+        alone, clear, crossed = other_rank_distances(log, refsb, postpone, env, window)
         alerts = sum(1 for alert in log.device.alerts if window[0] <= alert.cycle <= window[1])
         highest = max(rank.debt_max for rank in log.device.ranks)
         rows.append(f"{log.device.index:>10} {counts['normal']:>7} {counts['recovery']:>9} {counts['catch-up']:>9} "
                     f"{alerts:>7} {counts['at alerts']!s:>10} {highest:>9}  {lead}")
         pair_rows.append(f"subchannel {log.device.index}: cycles from the timing of a lone refresh to its issue "
-                         f"{sorted(alone.items())}, from the expected cycle to the issue of the other rank's "
-                         f"refresh {sorted(pairs.items())}")
+                         f"{sorted(alone.items())}; from a refresh to the other rank's pending one "
+                         f"{sorted(clear.items())} with the row slot free in between, {sorted(crossed.items())} "
+                         f"with other row commands in between")
         log.stop()
     dut._log.info("%s: levels soft %d, urgent %d, critical %d, POSTPONE %d, cycles %d to %d\n%s\n%s\n%s", name,
                   soft, urgent, critical, postpone, *window, "\n".join(rows), "\n".join(pair_rows),
