@@ -111,6 +111,10 @@ module vt_refm_formal
   assign maint.rank_busy   = rank_busy;
   assign maint.lat_wait    = lat_wait;
 
+  for (genvar r = 0; r < NUM_RANKS; r++) begin : g_lat_any
+    assign maint.lat_any[r] = |lat_wait[r];
+  end
+
   vt_refm #(
       .NUM_RANKS(NUM_RANKS)
   ) u_refm (
