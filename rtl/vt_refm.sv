@@ -388,9 +388,8 @@ module vt_refm
   end else begin : g_pick_two
     logic [RANK_W-1:0] prefer;
     logic [RANK_W-1:0] other;
-    logic              prefer_first;
-    logic [       1:0] ahead;
-    logic              take_other;
+    logic              keep_prefer;
+    logic [RANK_W-1:0] pick_both;
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
@@ -400,12 +399,24 @@ module vt_refm
       end
     end
 
-    assign other        = prefer ^ 1'b1;
-    assign prefer_first = rank_class[prefer] >= rank_class[other];
-    assign ahead        = ready & refresh_first;
-    assign take_other   = (ahead != '0) ? !ahead[prefer] : ready[other] && !(ready[prefer] && prefer_first);
-    assign pick         = take_other ? other : prefer;
-    assign req_valid    = |want && !refresh_now;
+    // With both ranks ready the preferred rank keeps the pick when it takes its
+    // refresh first, or when neither does and its class is no lower. The ready
+    // bits carry the latency-class reads of this cycle, so they only select.
+    assign other = prefer ^ 1'b1;
+    assign keep_prefer = refresh_first[prefer] ||
+        (!refresh_first[other] && rank_class[prefer] >= rank_class[other]);
+    assign pick_both = keep_prefer ? prefer : other;
+
+    always_comb begin
+      unique case (ready)
+        2'b11:   pick = pick_both;
+        2'b10:   pick = RANK_W'(1);
+        2'b01:   pick = RANK_W'(0);
+        default: pick = prefer;
+      endcase
+    end
+
+    assign req_valid = |want && !refresh_now;
   end
   assign req_urgent = req_valid && rank_class[req_rank] == CLASS_URGENT;
 
@@ -422,7 +433,19 @@ module vt_refm
   logic window_active;
   vt_maint_req_t window_req;
   logic [NUM_RANKS-1:0] window_claim;
-  logic own_turn;
+  vt_maint_req_t own_req;
+  logic own_urgent;
+  logic turn_window_valid;
+  logic turn_window_idle;
+  vt_maint_req_t window_ready;
+  vt_maint_req_t window_idle;
+  vt_maint_req_t req_window_valid;
+  vt_maint_req_t req_window_idle;
+  logic urgent_window_valid;
+  logic urgent_window_idle;
+  logic [NUM_RANKS-1:0] own_claim;
+  logic [NUM_RANKS-1:0] claim_window_valid;
+  logic [NUM_RANKS-1:0] claim_window_idle;
 
   vt_refm_window #(
       .NUM_RANKS(NUM_RANKS)
@@ -438,23 +461,39 @@ module vt_refm
       .claim     (window_claim)
   );
 
-  assign own_turn = !window_active || (abo_active && !window_req.valid);
-
   // A timing commit holds the request until its set is applied. The debt keeps
   // counting meanwhile, so an owed refresh goes right after the commit.
   always_comb begin
-    maint.ref_req         = '0;
-    maint.ref_req.valid   = req_valid && !alert_stop && !maint.commit_hold;
-    maint.ref_req.slot    = MAINT_ROW;
-    maint.ref_req.row_cmd = (rank_refsb[req_rank] && !abo_active) ? ROW_REFSB : ROW_REFAB;
-    maint.ref_req.rank    = req_rank;
-    maint.ref_req.bank    = sb_bank[req_rank];
-    maint.ref_urgent      = req_urgent && !alert_stop && !maint.commit_hold;
-    if (!own_turn) begin
-      maint.ref_req    = window_req;
-      maint.ref_urgent = window_req.valid;
-    end
+    own_req         = '0;
+    own_req.valid   = req_valid && !alert_stop && !maint.commit_hold;
+    own_req.slot    = MAINT_ROW;
+    own_req.row_cmd = (rank_refsb[req_rank] && !abo_active) ? ROW_REFSB : ROW_REFAB;
+    own_req.rank    = req_rank;
+    own_req.bank    = sb_bank[req_rank];
   end
+  assign own_urgent = req_urgent && !alert_stop && !maint.commit_hold;
+
+  // Our turn is !window_active || (abo_active && !window_req.valid). The
+  // window's valid comes late, from the issued RFMab through the sequencer's
+  // refresh holds, so we settle the outcome for both of its values first and
+  // let it pick only at the outputs.
+  assign turn_window_valid = !window_active;
+  assign turn_window_idle = !window_active || abo_active;
+
+  always_comb begin
+    window_ready       = window_req;
+    window_ready.valid = 1'b1;
+    window_idle        = window_req;
+    window_idle.valid  = 1'b0;
+  end
+
+  assign req_window_valid    = turn_window_valid ? own_req : window_ready;
+  assign req_window_idle     = turn_window_idle ? own_req : window_idle;
+  assign urgent_window_valid = !turn_window_valid || own_urgent;
+  assign urgent_window_idle  = turn_window_idle && own_urgent;
+
+  assign maint.ref_req       = window_req.valid ? req_window_valid : req_window_idle;
+  assign maint.ref_urgent    = window_req.valid ? urgent_window_valid : urgent_window_idle;
 
   // Claim a rank when the refresh must close it: always when urgent, otherwise
   // only for the picked rank. A catch-up or soft REFsb makes no claim, so the
@@ -466,8 +505,11 @@ module vt_refm
     assign claim[r] = want[r] && (abo_active || !light[r]) &&
         (urgent[r] || abo_active || pick == RANK_W'(r));
   end
-  assign maint.ref_block_act = own_turn ? claim | (window_active ? window_claim : '0) : window_claim;
-  assign maint.ref_close = own_turn ? claim | (window_active ? window_claim : '0) : window_claim;
+  assign own_claim           = claim | (window_active ? window_claim : '0);
+  assign claim_window_valid  = turn_window_valid ? own_claim : window_claim;
+  assign claim_window_idle   = turn_window_idle ? own_claim : window_claim;
+  assign maint.ref_block_act = window_req.valid ? claim_window_valid : claim_window_idle;
+  assign maint.ref_close     = window_req.valid ? claim_window_valid : claim_window_idle;
 
   // Alert back-off. A critical refresh at the end of the RFMs goes before ACTs
   // resume, and the rest is paid after them (as catch-up in REFsb mode, or by
