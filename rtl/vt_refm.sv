@@ -122,6 +122,7 @@ module vt_refm
   logic                                      req_valid;
   logic                                      req_urgent;
   logic          [   RANK_W-1:0]             req_rank;
+  logic          [NUM_RANKS-1:0]             handed;
 
   logic                                      abo_gate;
   logic          [NUM_RANKS-1:0]             abo_close;
@@ -374,17 +375,17 @@ module vt_refm
 
   // One request: urgent before due before pull-in, alternating ranks on a tie.
   // The class order depends on registers only, so the wants come in last.
-  // A refresh issued in this cycle drops the request, and the other rank's
-  // request follows a cycle later. row_issued then only gates the request
-  // and stays off the pick, the rank and the command type.
   // A refresh that a new alert puts ahead of a rank's first RFM goes first.
   // The other rank may want one too while still in the tRFM of its last RFM,
   // and waiting for it would push the first RFM past the 180 ns window.
-  assign req_rank = pick;
-
+  // A refresh issued in this cycle drops its rank's request and hands the
+  // request to the other rank in the same cycle. The issued rank only selects
+  // between the two ranks' settled terms, to keep row_issued shallow.
   if (NUM_RANKS == 1) begin : g_pick_one
     assign pick      = '0;
+    assign req_rank  = '0;
     assign req_valid = want[0] && !refresh_now;
+    assign handed    = '0;
   end else begin : g_pick_two
     logic [RANK_W-1:0] prefer;
     logic [RANK_W-1:0] other;
@@ -416,7 +417,9 @@ module vt_refm
       endcase
     end
 
-    assign req_valid = |want && !refresh_now;
+    assign req_rank  = pick ^ refresh_issued[pick];
+    assign req_valid = |(want & ~refresh_issued);
+    assign handed    = refresh_now ? ~refresh_issued : '0;
   end
   assign req_urgent = req_valid && rank_class[req_rank] == CLASS_URGENT;
 
@@ -496,14 +499,14 @@ module vt_refm
   assign maint.ref_urgent    = window_req.valid ? urgent_window_valid : urgent_window_idle;
 
   // Claim a rank when the refresh must close it: always when urgent, otherwise
-  // only for the picked rank. A catch-up or soft REFsb makes no claim, so the
+  // only for the requested rank. A catch-up or soft REFsb makes no claim, so the
   // scheduler closes only its bank index.
   // A claim stays up in the cycle its refresh issues, which costs nothing
   // because the rank is closed and busy with the refresh, and keeps the issue
-  // off the claim path.
+  // off the claim path. The other rank's claim comes with its handed request.
   for (genvar r = 0; r < NUM_RANKS; r++) begin : g_claim
     assign claim[r] = want[r] && (abo_active || !light[r]) &&
-        (urgent[r] || abo_active || pick == RANK_W'(r));
+        (urgent[r] || abo_active || pick == RANK_W'(r) || handed[r]);
   end
   assign own_claim           = claim | (window_active ? window_claim : '0);
   assign claim_window_valid  = turn_window_valid ? own_claim : window_claim;

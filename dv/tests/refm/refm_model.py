@@ -479,11 +479,14 @@ class RefmModel:
                 self.error(k, f"rank {r} claimed with no refresh owed or pulled in")
             if claimed and not urgent and demand[r] and not self.srx_owed[r] and not self.soft_go(r, lat_wait):
                 self.error(k, f"rank {r} claimed for a postponed refresh while traffic waits")
-        # During an ABO the unit may hold pulled-in refreshes back, and the other
-        # rank's request may follow a refresh only a cycle after it issues
+        # During an ABO the unit may hold pulled-in refreshes back. A refresh
+        # issued in this cycle drops its own rank's request, and the other
+        # rank's request is there in the same cycle.
         issuing = cmd in (ROW["REFAB"], ROW["REFSB"])
-        if any_want and not out["ref_req_valid"] and a is None and not commit and not issuing:
+        if any_want and not out["ref_req_valid"] and a is None and not commit:
             self.error(k, "refresh wanted but not requested")
+        if issuing and out["ref_req_valid"] and out["ref_req_rank"] == rank:
+            self.error(k, f"refresh requested for rank {rank} again in the cycle its refresh issues")
 
         # Power-state requests
         if out["pwr_req_valid"]:
