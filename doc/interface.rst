@@ -863,6 +863,11 @@ Refresh
    pulls refreshes in while the debt is above ``-REF_CFG.PULLIN``. A rank in
    power-down leaves it for any refresh it wants, a pulled-in one included.
 
+   The ranks of a subchannel share one refresh request. In the cycle a
+   refresh is issued, the request for its rank drops, and a refresh that the
+   other rank wants is requested in that same cycle, with its claim where it
+   makes one.
+
    While entries for the rank are queued, its refreshes are postponed to two
    levels that sit below the critical level ``C`` (defined below) by what one
    ABO recovery can add to the debt. Let ``H`` be the least ``k`` from 1 to 7

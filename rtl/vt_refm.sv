@@ -1,14 +1,17 @@
 // Refresh manager of one subchannel.
 // Every rank has a refresh timer and a debt. Refreshes are pulled in while the
 // rank has no queued entry. Under traffic a due refresh waits for the soft level,
-// where it goes whenever no latency-class read of the rank waits, and the urgent
-// level forces it (ACT block and close). Both levels sit low enough that the
-// ticks of one alert recovery cannot take the debt to the critical level. Alert
-// back-off runs in vt_refm_abo, which also holds a rank's refresh starts until
-// its first RFM. In REFsb mode a soft refresh and the refreshes owed after an
-// alert's RFMs close only their bank index, and a critical debt is paid inside a
-// recovery with REFab in both modes. Each rank follows a change of REFSB_MODE on
-// its own, once it has paid its debt in the old mode (see vt_refm_rank).
+// where it goes unless a latency-class read of the rank was queued in the cycle
+// before, and the urgent level forces it (ACT block and close). The soft level's
+// latency-read gate is registered, so it lags a cycle, and a soft refresh can be
+// requested in the cycle a new latency-class read is queued. Both levels sit low
+// enough that the ticks of one alert recovery cannot take the debt to the
+// critical level. Alert back-off runs in vt_refm_abo, which also holds a rank's
+// refresh starts until its first RFM. In REFsb mode a soft refresh and the
+// refreshes owed after an alert's RFMs close only their bank index, and a
+// critical debt is paid inside a recovery with REFab in both modes. Each rank
+// follows a change of REFSB_MODE on its own, once it has paid its debt in the
+// old mode (see vt_refm_rank).
 module vt_refm
   import vt_pkg::*;
 #(
@@ -74,7 +77,6 @@ module vt_refm
   logic          [   MULT_W-1:0]             recovery_cyc;
   logic          [   SPAN_W-1:0]             span_ab;
   logic          [   SPAN_W-1:0]             span_sb;
-  logic signed   [   DEBT_W-1:0]             soft_ab;
   logic signed   [   DEBT_W-1:0]             soft_sb;
   logic signed   [   DEBT_W-1:0]             urgent_ab;
   logic signed   [   DEBT_W-1:0]             urgent_sb;
@@ -190,7 +192,6 @@ module vt_refm
   assign urgent_sb = postpone_less(
       DEBT_W'(cfg.ref_postpone), DEBT_W'(CRITICAL_MARGIN_SB) + DEBT_W'(span_sb)
   );
-  assign soft_ab = urgent_ab;
   assign soft_sb = postpone_less(
       DEBT_W'(cfg.ref_postpone), DEBT_W'(CRITICAL_MARGIN_SB + SOFT_MARGIN) + DEBT_W'(span_sb)
   );
@@ -265,7 +266,6 @@ module vt_refm
         .self_refresh  (self_refresh[r]),
         .refresh_issued(refresh_issued[r]),
         .refab_issued  (refab_issued),
-        .soft_ab       (soft_ab),
         .soft_sb       (soft_sb),
         .urgent_ab     (urgent_ab),
         .urgent_sb     (urgent_sb),

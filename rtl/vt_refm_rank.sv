@@ -18,7 +18,6 @@ module vt_refm_rank
     input  logic                     self_refresh,
     input  logic                     refresh_issued,
     input  logic                     refab_issued,
-    input  logic signed [DEBT_W-1:0] soft_ab,
     input  logic signed [DEBT_W-1:0] soft_sb,
     input  logic signed [DEBT_W-1:0] urgent_ab,
     input  logic signed [DEBT_W-1:0] urgent_sb,
@@ -139,9 +138,9 @@ module vt_refm_rank
   end
 
   // Levels of the next cycle's mode. While a change waits for the debt, every
-  // owed refresh is urgent.
+  // owed refresh is urgent. REFab mode has no soft level of its own.
   assign changing_d     = mode_d != target_next;
-  assign soft_level     = changing_d ? DEBT_ONE : (mode_d ? soft_sb : soft_ab);
+  assign soft_level     = changing_d ? DEBT_ONE : (mode_d ? soft_sb : urgent_ab);
   assign urgent_level   = changing_d ? DEBT_ONE : (mode_d ? urgent_sb : urgent_ab);
   assign critical_level = mode_d ? critical_sb : critical_ab;
 
