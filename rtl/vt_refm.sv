@@ -447,8 +447,6 @@ module vt_refm
   logic urgent_window_valid;
   logic urgent_window_idle;
   logic [NUM_RANKS-1:0] own_claim;
-  logic [NUM_RANKS-1:0] claim_window_valid;
-  logic [NUM_RANKS-1:0] claim_window_idle;
 
   vt_refm_window #(
       .NUM_RANKS(NUM_RANKS)
@@ -508,11 +506,17 @@ module vt_refm
     assign claim[r] = want[r] && (abo_active || !light[r]) &&
         (urgent[r] || abo_active || pick == RANK_W'(r) || handed[r]);
   end
-  assign own_claim           = claim | (window_active ? window_claim : '0);
-  assign claim_window_valid  = turn_window_valid ? own_claim : window_claim;
-  assign claim_window_idle   = turn_window_idle ? own_claim : window_claim;
-  assign maint.ref_block_act = window_req.valid ? claim_window_valid : claim_window_idle;
-  assign maint.ref_close     = window_req.valid ? claim_window_valid : claim_window_idle;
+
+  // The window's request is valid only while it claims every rank, so in a
+  // recovery its claims and ours are simply joined and need no valid
+  always_comb begin
+    if (!window_active) own_claim = claim;
+    else if (abo_active) own_claim = window_claim | claim;
+    else own_claim = window_claim;
+  end
+
+  assign maint.ref_block_act = own_claim;
+  assign maint.ref_close     = own_claim;
 
   // Alert back-off. A critical refresh at the end of the RFMs goes before ACTs
   // resume, and the rest is paid after them (as catch-up in REFsb mode, or by
