@@ -438,15 +438,9 @@ module vt_refm
   logic [NUM_RANKS-1:0] window_claim;
   vt_maint_req_t own_req;
   logic own_urgent;
-  logic turn_window_valid;
-  logic turn_window_idle;
-  vt_maint_req_t window_ready;
-  vt_maint_req_t window_idle;
-  vt_maint_req_t req_window_valid;
-  vt_maint_req_t req_window_idle;
-  logic urgent_window_valid;
-  logic urgent_window_idle;
-  logic [NUM_RANKS-1:0] own_claim;
+  logic own_first;
+  logic window_turn;
+  logic [NUM_RANKS-1:0] ref_claim;
 
   vt_refm_window #(
       .NUM_RANKS(NUM_RANKS)
@@ -472,29 +466,19 @@ module vt_refm
     own_req.rank    = req_rank;
     own_req.bank    = sb_bank[req_rank];
   end
-  assign own_urgent = req_urgent && !alert_stop && !maint.commit_hold;
+  assign own_urgent  = req_urgent && !alert_stop && !maint.commit_hold;
 
-  // Our turn is !window_active || (abo_active && !window_req.valid). The
-  // window's valid comes late, from the issued RFMab through the sequencer's
-  // refresh holds, so we settle the outcome for both of its values first and
-  // let it pick only at the outputs.
-  assign turn_window_valid = !window_active;
-  assign turn_window_idle = !window_active || abo_active;
+  // The window takes the request outside a recovery, and inside one only while
+  // its own request is valid. That valid comes late, from the issued RFMab
+  // through the sequencer's refresh holds, so each output takes it last.
+  assign own_first   = !window_active || abo_active;
+  assign window_turn = window_active && (!abo_active || window_req.valid);
 
   always_comb begin
-    window_ready       = window_req;
-    window_ready.valid = 1'b1;
-    window_idle        = window_req;
-    window_idle.valid  = 1'b0;
+    maint.ref_req       = window_turn ? window_req : own_req;
+    maint.ref_req.valid = (own_first && own_req.valid) || (window_active && window_req.valid);
   end
-
-  assign req_window_valid    = turn_window_valid ? own_req : window_ready;
-  assign req_window_idle     = turn_window_idle ? own_req : window_idle;
-  assign urgent_window_valid = !turn_window_valid || own_urgent;
-  assign urgent_window_idle  = turn_window_idle && own_urgent;
-
-  assign maint.ref_req       = window_req.valid ? req_window_valid : req_window_idle;
-  assign maint.ref_urgent    = window_req.valid ? urgent_window_valid : urgent_window_idle;
+  assign maint.ref_urgent = (own_first && own_urgent) || (window_active && window_req.valid);
 
   // Claim a rank when the refresh must close it: always when urgent, otherwise
   // only for the requested rank. A catch-up or soft REFsb makes no claim, so the
@@ -510,13 +494,13 @@ module vt_refm
   // The window's request is valid only while it claims every rank, so in a
   // recovery its claims and ours are simply joined and need no valid
   always_comb begin
-    if (!window_active) own_claim = claim;
-    else if (abo_active) own_claim = window_claim | claim;
-    else own_claim = window_claim;
+    if (!window_active) ref_claim = claim;
+    else if (abo_active) ref_claim = window_claim | claim;
+    else ref_claim = window_claim;
   end
 
-  assign maint.ref_block_act = own_claim;
-  assign maint.ref_close     = own_claim;
+  assign maint.ref_block_act = ref_claim;
+  assign maint.ref_close     = ref_claim;
 
   // Alert back-off. A critical refresh at the end of the RFMs goes before ACTs
   // resume, and the rest is paid after them (as catch-up in REFsb mode, or by
