@@ -863,10 +863,12 @@ Refresh
    pulls refreshes in while the debt is above ``-REF_CFG.PULLIN``. A rank in
    power-down leaves it for any refresh it wants, a pulled-in one included.
 
-   The ranks of a subchannel share one refresh request. In the cycle a
-   refresh is issued, the request for its rank drops, and a refresh that the
-   other rank wants is requested in that same cycle, with its claim where it
-   makes one.
+   The ranks of a subchannel share one refresh request to the scheduler. In
+   the cycle a refresh is issued, the request for its rank drops, and a
+   refresh that the other rank wants is requested in that same cycle, with
+   its claim where it makes one. This is a rule of the request only. When the
+   refresh reaches the row slot depends on the scheduler's pick, and no bound
+   from request to slot is given here.
 
    While entries for the rank are queued, its refreshes are postponed to two
    levels that sit below the critical level ``C`` (defined below) by what one
