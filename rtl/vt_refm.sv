@@ -1,17 +1,17 @@
 // Refresh manager of one subchannel.
 // Every rank has a refresh timer and a debt. Refreshes are pulled in while the
 // rank has no queued entry. Under traffic a due refresh waits for the soft level,
-// where it goes unless a latency-class read of the rank was queued in the cycle
-// before, and the urgent level forces it (ACT block and close). The soft level's
-// latency-read gate is registered, so it lags a cycle, and a soft refresh can be
-// requested in the cycle a new latency-class read is queued. Both levels sit low
-// enough that the ticks of one alert recovery cannot take the debt to the
-// critical level. Alert back-off runs in vt_refm_abo, which also holds a rank's
-// refresh starts until its first RFM. In REFsb mode a soft refresh and the
-// refreshes owed after an alert's RFMs close only their bank index, and a
-// critical debt is paid inside a recovery with REFab in both modes. Each rank
-// follows a change of REFSB_MODE on its own, once it has paid its debt in the
-// old mode (see vt_refm_rank).
+// where it goes in every cycle in which no latency-class read of the rank is
+// queued, and the urgent level forces it (ACT block and close). The soft level
+// reads the scheduler's registered lat_any flag, which matches lat_wait in the
+// same cycle, so the gate has no cycle of lag. Both levels sit low enough that
+// the ticks of one alert recovery cannot take the debt to the critical level.
+// Alert back-off runs in vt_refm_abo, which also holds a rank's refresh starts
+// until its first RFM. In REFsb mode a soft refresh and the refreshes owed
+// after an alert's RFMs close only their bank index, and a critical debt is
+// paid inside a recovery with REFab in both modes. Each rank follows a change
+// of REFSB_MODE on its own, once it has paid its debt in the old mode (see
+// vt_refm_rank).
 module vt_refm
   import vt_pkg::*;
 #(
@@ -97,7 +97,6 @@ module vt_refm
   logic          [NUM_RANKS-1:0]             due;
   logic          [NUM_RANKS-1:0]             soft_due;
   logic          [NUM_RANKS-1:0]             soft_go;
-  logic          [NUM_RANKS-1:0]             lat_any_q;
   logic          [NUM_RANKS-1:0]             light;
   logic          [NUM_RANKS-1:0]             urgent;
   logic          [NUM_RANKS-1:0]             pull;
@@ -135,6 +134,9 @@ module vt_refm
   logic          [NUM_RANKS-1:0]             refresh_first;
   // verilator lint_on UNUSEDSIGNAL
   logic          [NUM_RANKS-1:0]             alert_hold;
+  logic          [   RANK_W-1:0]             refresh_prefer;
+  logic          [NUM_RANKS-1:0]             refresh_own;
+  logic          [NUM_RANKS-1:0]             own_issued;
   logic                                      alert_stop;
   logic          [NUM_RANKS-1:0]             served;
   logic                                      refresh_due_served;
@@ -314,24 +316,14 @@ module vt_refm
       end
     end
 
-    assign lat_gate[r]  = catch_up[r] && !abo_active && !critical[r] && !lat_passed_q[r];
+    assign lat_gate[r] = catch_up[r] && !abo_active && !critical[r] && !lat_passed_q[r];
     assign lat_first[r] = lat_gate[r] && maint.lat_wait[r][sb_bank[r]];
 
     // Soft refreshes yield to every latency-class read of the rank. In REFsb
     // mode they close only their bank index, like a catch-up REFsb.
-    // The reduction over the rank's banks is registered, because from the
-    // scheduler's input through the pick to the request it was too long for
-    // one cycle. A soft refresh therefore sees a new latency-class read a
-    // cycle late.
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        lat_any_q[r] <= 1'b0;
-      end else begin
-        lat_any_q[r] <= |maint.lat_wait[r];
-      end
-    end
-
-    assign soft_go[r] = soft_due[r] && !lat_any_q[r];
+    // The scheduler registers lat_any from the reservation's next state, so
+    // the gate starts at a flop and has no cycle of lag behind lat_wait.
+    assign soft_go[r] = soft_due[r] && !maint.lat_any[r];
     assign light[r] = catch_up[r] || (rank_refsb[r] && !changing[r] && soft_go[r] && !urgent[r]);
 
     // During a recovery only a critical refresh goes, and pull-ins stop in
@@ -371,21 +363,25 @@ module vt_refm
     end
   end
 
-  assign safe_off = safe.state == SAFE_OFF;
+  assign safe_off   = safe.state == SAFE_OFF;
 
   // One request: urgent before due before pull-in, alternating ranks on a tie.
   // The class order depends on registers only, so the wants come in last.
   // A refresh that a new alert puts ahead of a rank's first RFM goes first.
   // The other rank may want one too while still in the tRFM of its last RFM,
   // and waiting for it would push the first RFM past the 180 ns window.
-  // A refresh issued in this cycle drops its rank's request and hands the
-  // request to the other rank in the same cycle. The issued rank only selects
+  // Only a refresh that we requested drops our request, and it hands the
+  // request to the other rank in the same cycle. A REFab that the sequencer
+  // requested for another rank leaves ours up. The issued rank only selects
   // between the two ranks' settled terms, to keep row_issued shallow.
+  assign own_issued = refresh_issued & ~refresh_own;
+
   if (NUM_RANKS == 1) begin : g_pick_one
-    assign pick      = '0;
-    assign req_rank  = '0;
-    assign req_valid = want[0] && !refresh_now;
-    assign handed    = '0;
+    assign pick           = '0;
+    assign req_rank       = '0;
+    assign req_valid      = want[0] && !own_issued[0];
+    assign handed         = '0;
+    assign refresh_prefer = '0;
   end else begin : g_pick_two
     logic [RANK_W-1:0] prefer;
     logic [RANK_W-1:0] other;
@@ -417,9 +413,11 @@ module vt_refm
       endcase
     end
 
-    assign req_rank  = pick ^ refresh_issued[pick];
-    assign req_valid = |(want & ~refresh_issued);
-    assign handed    = refresh_now ? ~refresh_issued : '0;
+    assign req_rank  = pick ^ own_issued[pick];
+    assign req_valid = |(want & ~own_issued);
+    assign handed    = (own_issued != '0) ? ~own_issued : '0;
+    // With every rank owed a REFab first, the pick is prefer
+    assign refresh_prefer = prefer;
   end
   assign req_urgent = req_valid && rank_class[req_rank] == CLASS_URGENT;
 
@@ -510,38 +508,40 @@ module vt_refm
   vt_refm_abo #(
       .NUM_RANKS(NUM_RANKS)
   ) u_abo (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .enable       (enable),
-      .alert_n      (alert_n),
-      .drain_len    (drain_len),
-      .stuck_cyc    (cfg.abo_stuck_cyc),
-      .t_rfm        (cfg.timing.t_rfm),
-      .t_rfc        (cfg.timing.t_rfc),
-      .t_rfcsb      (cfg.timing.t_rfcsb),
-      .rfm_count    (cfg.rfm_count),
-      .power_down   (power_down),
-      .self_refresh (self_refresh),
-      .refresh_due  (refresh_due_served),
-      .critical     (critical),
-      .ref_critical (ref_critical),
-      .rfm_issued   (maint.row_issued.valid && maint.row_issued.cmd == ROW_RFMAB),
-      .refab_issued (refab_issued),
-      .refsb_issued (maint.row_issued.valid && maint.row_issued.cmd == ROW_REFSB),
-      .issued_rank  (maint.row_issued.rank),
-      .issued_phase (maint.row_issued.phase),
-      .abo_req      (maint.abo_req),
-      .active       (abo_active),
-      .gate         (abo_gate),
-      .close        (abo_close),
-      .col_allow    (maint.abo_col_allow),
-      .refresh_hold (refresh_hold),
-      .first_hold   (first_hold),
-      .refresh_first(refresh_first),
-      .alert_hold   (alert_hold),
-      .served       (served),
-      .alert_stuck  (alert_stuck),
-      .abo_event    (abo_event)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .enable        (enable),
+      .alert_n       (alert_n),
+      .drain_len     (drain_len),
+      .stuck_cyc     (cfg.abo_stuck_cyc),
+      .t_rfm         (cfg.timing.t_rfm),
+      .t_rfc         (cfg.timing.t_rfc),
+      .t_rfcsb       (cfg.timing.t_rfcsb),
+      .rfm_count     (cfg.rfm_count),
+      .power_down    (power_down),
+      .self_refresh  (self_refresh),
+      .refresh_due   (refresh_due_served),
+      .critical      (critical),
+      .ref_critical  (ref_critical),
+      .refresh_prefer(refresh_prefer),
+      .rfm_issued    (maint.row_issued.valid && maint.row_issued.cmd == ROW_RFMAB),
+      .refab_issued  (refab_issued),
+      .refsb_issued  (maint.row_issued.valid && maint.row_issued.cmd == ROW_REFSB),
+      .issued_rank   (maint.row_issued.rank),
+      .issued_phase  (maint.row_issued.phase),
+      .abo_req       (maint.abo_req),
+      .active        (abo_active),
+      .gate          (abo_gate),
+      .close         (abo_close),
+      .col_allow     (maint.abo_col_allow),
+      .refresh_hold  (refresh_hold),
+      .first_hold    (first_hold),
+      .refresh_first (refresh_first),
+      .refresh_own   (refresh_own),
+      .alert_hold    (alert_hold),
+      .served        (served),
+      .alert_stuck   (alert_stuck),
+      .abo_event     (abo_event)
   );
 
   assign maint.abo_block_act = {NUM_RANKS{abo_gate}};
