@@ -1,14 +1,17 @@
 // Refresh manager of one subchannel.
 // Every rank has a refresh timer and a debt. Refreshes are pulled in while the
 // rank has no queued entry. Under traffic a due refresh waits for the soft level,
-// where it goes whenever no latency-class read of the rank waits, and the urgent
-// level forces it (ACT block and close). Both levels sit low enough that the
-// ticks of one alert recovery cannot take the debt to the critical level. Alert
-// back-off runs in vt_refm_abo, which also holds a rank's refresh starts until
-// its first RFM. In REFsb mode a soft refresh and the refreshes owed after an
-// alert's RFMs close only their bank index, and a critical debt is paid inside a
-// recovery with REFab in both modes. Each rank follows a change of REFSB_MODE on
-// its own, once it has paid its debt in the old mode (see vt_refm_rank).
+// where it goes in every cycle in which no latency-class read of the rank is
+// queued, and the urgent level forces it (ACT block and close). The soft level
+// reads the scheduler's registered lat_any flag, which matches lat_wait in the
+// same cycle, so the gate has no cycle of lag. Both levels sit low enough that
+// the ticks of one alert recovery cannot take the debt to the critical level.
+// Alert back-off runs in vt_refm_abo, which also holds a rank's refresh starts
+// until its first RFM. In REFsb mode a soft refresh and the refreshes owed
+// after an alert's RFMs close only their bank index, and a critical debt is
+// paid inside a recovery with REFab in both modes. Each rank follows a change
+// of REFSB_MODE on its own, once it has paid its debt in the old mode (see
+// vt_refm_rank).
 module vt_refm
   import vt_pkg::*;
 #(
@@ -74,7 +77,6 @@ module vt_refm
   logic          [   MULT_W-1:0]             recovery_cyc;
   logic          [   SPAN_W-1:0]             span_ab;
   logic          [   SPAN_W-1:0]             span_sb;
-  logic signed   [   DEBT_W-1:0]             soft_ab;
   logic signed   [   DEBT_W-1:0]             soft_sb;
   logic signed   [   DEBT_W-1:0]             urgent_ab;
   logic signed   [   DEBT_W-1:0]             urgent_sb;
@@ -121,6 +123,7 @@ module vt_refm
   logic                                      req_valid;
   logic                                      req_urgent;
   logic          [   RANK_W-1:0]             req_rank;
+  logic          [NUM_RANKS-1:0]             handed;
 
   logic                                      abo_gate;
   logic          [NUM_RANKS-1:0]             abo_close;
@@ -133,7 +136,7 @@ module vt_refm
   logic          [NUM_RANKS-1:0]             alert_hold;
   logic          [   RANK_W-1:0]             refresh_prefer;
   logic          [NUM_RANKS-1:0]             refresh_own;
-  logic                                      refresh_drop;
+  logic          [NUM_RANKS-1:0]             own_issued;
   logic                                      alert_stop;
   logic          [NUM_RANKS-1:0]             served;
   logic                                      refresh_due_served;
@@ -191,7 +194,6 @@ module vt_refm
   assign urgent_sb = postpone_less(
       DEBT_W'(cfg.ref_postpone), DEBT_W'(CRITICAL_MARGIN_SB) + DEBT_W'(span_sb)
   );
-  assign soft_ab = urgent_ab;
   assign soft_sb = postpone_less(
       DEBT_W'(cfg.ref_postpone), DEBT_W'(CRITICAL_MARGIN_SB + SOFT_MARGIN) + DEBT_W'(span_sb)
   );
@@ -266,7 +268,6 @@ module vt_refm
         .self_refresh  (self_refresh[r]),
         .refresh_issued(refresh_issued[r]),
         .refab_issued  (refab_issued),
-        .soft_ab       (soft_ab),
         .soft_sb       (soft_sb),
         .urgent_ab     (urgent_ab),
         .urgent_sb     (urgent_sb),
@@ -362,30 +363,30 @@ module vt_refm
     end
   end
 
-  assign safe_off = safe.state == SAFE_OFF;
+  assign safe_off   = safe.state == SAFE_OFF;
 
   // One request: urgent before due before pull-in, alternating ranks on a tie.
   // The class order depends on registers only, so the wants come in last.
-  // A refresh issued in this cycle drops the request, and the other rank's
-  // request follows a cycle later. row_issued then only gates the request
-  // and stays off the pick, the rank and the command type.
   // A refresh that a new alert puts ahead of a rank's first RFM goes first.
   // The other rank may want one too while still in the tRFM of its last RFM,
   // and waiting for it would push the first RFM past the 180 ns window.
-  // A REFab that the sequencer requested for another rank leaves ours up.
-  assign req_rank = pick;
-  assign refresh_drop = refresh_now && (refresh_issued & refresh_own) == '0;
+  // Only a refresh that we requested drops our request, and it hands the
+  // request to the other rank in the same cycle. A REFab that the sequencer
+  // requested for another rank leaves ours up. The issued rank only selects
+  // between the two ranks' settled terms, to keep row_issued shallow.
+  assign own_issued = refresh_issued & ~refresh_own;
 
   if (NUM_RANKS == 1) begin : g_pick_one
     assign pick           = '0;
-    assign req_valid      = want[0] && !refresh_drop;
+    assign req_rank       = '0;
+    assign req_valid      = want[0] && !own_issued[0];
+    assign handed         = '0;
     assign refresh_prefer = '0;
   end else begin : g_pick_two
     logic [RANK_W-1:0] prefer;
     logic [RANK_W-1:0] other;
-    logic              prefer_first;
-    logic [       1:0] ahead;
-    logic              take_other;
+    logic              keep_prefer;
+    logic [RANK_W-1:0] pick_both;
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
@@ -395,12 +396,26 @@ module vt_refm
       end
     end
 
-    assign other        = prefer ^ 1'b1;
-    assign prefer_first = rank_class[prefer] >= rank_class[other];
-    assign ahead        = ready & refresh_first;
-    assign take_other   = (ahead != '0) ? !ahead[prefer] : ready[other] && !(ready[prefer] && prefer_first);
-    assign pick         = take_other ? other : prefer;
-    assign req_valid    = |want && !refresh_drop;
+    // With both ranks ready the preferred rank keeps the pick when it takes its
+    // refresh first, or when neither does and its class is no lower. The ready
+    // bits carry the latency-class reads of this cycle, so they only select.
+    assign other = prefer ^ 1'b1;
+    assign keep_prefer = refresh_first[prefer] ||
+        (!refresh_first[other] && rank_class[prefer] >= rank_class[other]);
+    assign pick_both = keep_prefer ? prefer : other;
+
+    always_comb begin
+      unique case (ready)
+        2'b11:   pick = pick_both;
+        2'b10:   pick = RANK_W'(1);
+        2'b01:   pick = RANK_W'(0);
+        default: pick = prefer;
+      endcase
+    end
+
+    assign req_rank  = pick ^ own_issued[pick];
+    assign req_valid = |(want & ~own_issued);
+    assign handed    = (own_issued != '0) ? ~own_issued : '0;
     // With every rank owed a REFab first, the pick is prefer
     assign refresh_prefer = prefer;
   end
@@ -419,7 +434,11 @@ module vt_refm
   logic window_active;
   vt_maint_req_t window_req;
   logic [NUM_RANKS-1:0] window_claim;
-  logic own_turn;
+  vt_maint_req_t own_req;
+  logic own_urgent;
+  logic own_first;
+  logic window_turn;
+  logic [NUM_RANKS-1:0] ref_claim;
 
   vt_refm_window #(
       .NUM_RANKS(NUM_RANKS)
@@ -435,36 +454,51 @@ module vt_refm
       .claim     (window_claim)
   );
 
-  assign own_turn = !window_active || (abo_active && !window_req.valid);
-
   // A timing commit holds the request until its set is applied. The debt keeps
   // counting meanwhile, so an owed refresh goes right after the commit.
   always_comb begin
-    maint.ref_req         = '0;
-    maint.ref_req.valid   = req_valid && !alert_stop && !maint.commit_hold;
-    maint.ref_req.slot    = MAINT_ROW;
-    maint.ref_req.row_cmd = (rank_refsb[req_rank] && !abo_active) ? ROW_REFSB : ROW_REFAB;
-    maint.ref_req.rank    = req_rank;
-    maint.ref_req.bank    = sb_bank[req_rank];
-    maint.ref_urgent      = req_urgent && !alert_stop && !maint.commit_hold;
-    if (!own_turn) begin
-      maint.ref_req    = window_req;
-      maint.ref_urgent = window_req.valid;
-    end
+    own_req         = '0;
+    own_req.valid   = req_valid && !alert_stop && !maint.commit_hold;
+    own_req.slot    = MAINT_ROW;
+    own_req.row_cmd = (rank_refsb[req_rank] && !abo_active) ? ROW_REFSB : ROW_REFAB;
+    own_req.rank    = req_rank;
+    own_req.bank    = sb_bank[req_rank];
   end
+  assign own_urgent  = req_urgent && !alert_stop && !maint.commit_hold;
+
+  // The window takes the request outside a recovery, and inside one only while
+  // its own request is valid. That valid comes late, from the issued RFMab
+  // through the sequencer's refresh holds, so each output takes it last.
+  assign own_first   = !window_active || abo_active;
+  assign window_turn = window_active && (!abo_active || window_req.valid);
+
+  always_comb begin
+    maint.ref_req       = window_turn ? window_req : own_req;
+    maint.ref_req.valid = (own_first && own_req.valid) || (window_active && window_req.valid);
+  end
+  assign maint.ref_urgent = (own_first && own_urgent) || (window_active && window_req.valid);
 
   // Claim a rank when the refresh must close it: always when urgent, otherwise
-  // only for the picked rank. A catch-up or soft REFsb makes no claim, so the
+  // only for the requested rank. A catch-up or soft REFsb makes no claim, so the
   // scheduler closes only its bank index.
   // A claim stays up in the cycle its refresh issues, which costs nothing
   // because the rank is closed and busy with the refresh, and keeps the issue
-  // off the claim path.
+  // off the claim path. The other rank's claim comes with its handed request.
   for (genvar r = 0; r < NUM_RANKS; r++) begin : g_claim
     assign claim[r] = want[r] && (abo_active || !light[r]) &&
-        (urgent[r] || abo_active || pick == RANK_W'(r));
+        (urgent[r] || abo_active || pick == RANK_W'(r) || handed[r]);
   end
-  assign maint.ref_block_act = own_turn ? claim | (window_active ? window_claim : '0) : window_claim;
-  assign maint.ref_close = own_turn ? claim | (window_active ? window_claim : '0) : window_claim;
+
+  // The window's request is valid only while it claims every rank, so in a
+  // recovery its claims and ours are simply joined and need no valid
+  always_comb begin
+    if (!window_active) ref_claim = claim;
+    else if (abo_active) ref_claim = window_claim | claim;
+    else ref_claim = window_claim;
+  end
+
+  assign maint.ref_block_act = ref_claim;
+  assign maint.ref_close     = ref_claim;
 
   // Alert back-off. A critical refresh at the end of the RFMs goes before ACTs
   // resume, and the rest is paid after them (as catch-up in REFsb mode, or by
