@@ -380,6 +380,8 @@ module vt_refm_formal
   logic [    SUM_W-1:0] rfm_bound;
   logic [    SUM_W-1:0] ref_bound;
   logic [    SUM_W-1:0] ref_ahead;
+  logic [    SUM_W-1:0] own_bound;
+  logic [    SUM_W-1:0] own_ahead;
   logic                 drain_ok;
   logic                 rfm_ok;
   logic                 ref_ok;
@@ -401,6 +403,16 @@ module vt_refm_formal
     ref_bound = SUM_W'(ref_wait) + 1'b1 + ref_ahead * SUM_W'(SERVE + 1);
   end
 
+  // A REFab we request ourselves is up from the cycle after the alert. With
+  // more than two ranks each of our REFabs already issued adds one service.
+  always_comb begin
+    own_ahead = SUM_W'(NUM_RANKS - 1);
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      if (u_refm.u_abo.ref_own[r]) own_ahead -= 1'b1;
+    end
+    own_bound = SUM_W'(abo_wait) + 1'b1 + own_ahead * SUM_W'(SERVE + 1);
+  end
+
   always_comb begin
     ref_busy_sum = '0;
     busy_ok      = 1'b1;
@@ -414,7 +426,7 @@ module vt_refm_formal
       if (first_open[r] && u_refm.u_vt_refm_chk.rfm_seen[r] != '0) open_ok = 1'b0;
       if (first_open[r] && u_refm.u_abo.ref_first[r] &&
           !(u_refm.u_abo.state == 2'd2 && u_refm.critical[r] && busy_left[r] == '0 &&
-            first_since <= ref_bound)) begin
+            first_since <= (u_refm.u_abo.ref_own[r] ? own_bound : ref_bound))) begin
         ref_ok = 1'b0;
       end
     end
@@ -466,6 +478,30 @@ module vt_refm_formal
 
   f_window_pending :
   assert property (@(posedge clk) !rst_n || pending_ok);
+
+  // REFabs the sequencer requests itself. They are taken from the ranks that
+  // take a REFab first, never all of them, so the refresh owner keeps one,
+  // and the first RFMs follow the order of the REFabs of the same alert.
+  logic [NUM_RANKS-1:0] own_set;
+  logic [NUM_RANKS-1:0] first_set;
+  logic [NUM_RANKS-1:0] taken_set;
+  logic [    RANK_W:0] own_count;
+  logic                own_ok;
+
+  assign own_set   = u_refm.u_abo.ref_own;
+  assign first_set = u_refm.u_abo.ref_first;
+  assign taken_set = u_refm.u_abo.ref_taken;
+
+  always_comb begin
+    own_count = '0;
+    for (int r = 0; r < NUM_RANKS; r++) own_count += (RANK_W + 1)'(own_set[r]);
+  end
+
+  assign own_ok = (own_set & ~first_set) == '0 && 32'(own_count) < NUM_RANKS &&
+      (first_set & ~taken_set) == '0;
+
+  f_window_own :
+  assert property (@(posedge clk) !rst_n || own_ok);
 
   // Counter bounds for the debt induction
   // Without them the induction starts from a drain or a stuck-alert count
