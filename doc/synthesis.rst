@@ -81,12 +81,14 @@ SDC. Every unit port gets the SDC's budget: an input arrives at 40% of the
 period and an output must be stable 40% before the edge. A path from an
 input straight to an output therefore gets only 0.5 ns. These budgets do not
 add up across a unit boundary, so the whole build is timed separately (next
-section). Results for one instance of each unit, from ``make synth-large``.
-The ``vt_qos`` and ``vt_refm`` rows are from this release's RTL, the
-``vt_sched`` row from it before the scheduler's last change (the
-latency-class reservation on each read's own port, a few gates ahead of a
-register), and the other rows from the RTL before its refresh, admission
-and scheduler changes:
+section). Results for one instance of each unit, each from its own ``make
+synth-large-<unit>`` (the unit's name without the prefix). Every row except
+``vt_refm`` and ``vt_sched`` was run on commit 6e3c9b0 of the release RTL and
+came out exactly as the runs on the RTL before this release's refresh,
+admission and scheduler changes. The ``vt_refm`` and ``vt_sched`` rows are
+from earlier runs on this release's RTL, the ``vt_sched`` one before the
+scheduler's last change (the latency-class reservation on each read's own
+port, a few gates ahead of a register). Both units are rerun last:
 
 .. list-table::
    :header-rows: 1
@@ -201,7 +203,7 @@ The worst setup path of each unit at the slow corner:
    * - ``vt_pwr``
      - ``cfg`` to ``maint.pwr_req``, 12 cells
    * - ``vt_qos``
-     - ``wr_valid`` to ``wr_ready``, 14 cells
+     - ``wr_valid`` to ``wr_ready``, 15 cells
    * - ``vt_rdret``
      - read data queue ``out_tag`` to ``mrr.tag``, 3 cells
    * - ``vt_port``
@@ -211,10 +213,12 @@ The worst setup path of each unit at the slow corner:
    * - ``vt_actgov``
      - ``act.act_port`` to the ACT-cap counters, 25 cells
    * - ``vt_ecc_log``
-     - ``clear`` to ``ue_addr``
+     - ``clear`` to ``ue_addr``, 9 cells
 
-Every unit meets setup and hold at both corners. ``vt_sched`` took 2,204 s
-of flow synthesis, the other units together about 25 minutes. The tightest hold is +1.4 ps at the fast corner in ``vt_actgov``,
+Every unit but ``vt_refm`` meets setup and hold at both corners. ``vt_sched``
+took 2,204 s of flow synthesis. The nine other units took 1,326 s together
+on commit 6e3c9b0 (``vt_txq`` 551 s, ``vt_rdret`` 300 s, ``vt_actgov`` 203 s,
+``vt_qos`` 139 s), while a layout shared the machine. The tightest hold is +1.4 ps at the fast corner in ``vt_actgov``,
 from the ACT counter read stage into the counter RAM tiles, then +7.2 ps in
 ``vt_txq`` and ``vt_rdret``, into the RAM tiles from a unit input that
 arrives 50 ps after the edge.
@@ -328,7 +332,8 @@ above the sum of the flat unit runs.
 Small build
 -----------
 
-``make synth-small`` on the current design gave these figures:
+``make synth-small`` on commit 6e3c9b0 of the release RTL gave these
+figures:
 
 .. list-table::
    :header-rows: 1
@@ -336,27 +341,33 @@ Small build
    * - figure
      - value
    * - cells
-     - 294,521
+     - 298,384
    * - area
-     - 46,735.6 um^2
+     - 47,116.3 um^2
    * - RAM macros
      - 44
    * - setup WNS / TNS, slow corner
-     - +520.5 ps / 0
+     - +447.2 ps / 0
    * - setup WNS / TNS, fast corner
-     - +1,024.2 ps / 0
+     - +984.4 ps / 0
    * - hold WNS / TNS, slow corner
-     - +43.5 ps / 0
+     - +42.2 ps / 0
    * - hold WNS / TNS, fast corner
      - -2.3 ps / -2,317.2 ps
    * - run time
-     - elaboration 11 s, flow synthesis 968 s
+     - elaboration 12 s, flow synthesis 1,331 s
 
 The worst setup path runs from ``phy0_alert_n`` into the scheduler's idle
-precharge register (``idle_row_q``, 31 cells). Hold fails at the fast corner
-before clock tree synthesis (ideal clocks), from the admit data registers in
-``vt_dmc`` into the write data buffer tiles of ``vt_txq``. These are the
-flop-to-RAM paths between units that the layout section below closes.
+precharge register (``idle_row_q``, 35 cells), and the other 19 of the 20
+worst run from the same input into ``idle_row_q`` and the maintenance row
+register ``maint_row_q`` (26 to 30 cells). Against the run on the RTL before
+this release's changes (294,521 cells, +520.5 ps) the build grew by 3,863
+cells and its worst setup slack fell by 73.3 ps. Hold fails at the
+fast corner before clock tree synthesis (ideal clocks), from the admit data
+registers in ``vt_dmc`` (``admit[0].data``) straight into the write data
+buffer tiles of ``vt_txq`` (``u_wdb.u_adm_ram``), with no cell between. These
+are the flop-to-RAM paths between units that the layout section below
+closes.
 
 ``make synth-small-units`` synthesizes
 the small build hierarchically through the direct route
