@@ -197,8 +197,8 @@ come from the `bash .ci/run` named in their rows.
 | code coverage of `rtl/` over every simulation of `make test` | at least 90% of lines and of branches | 98.6% of lines (934 of 947), 99.3% of branches (1,216 of 1,225), 24 exclusions, on the simulations of the final `bash .ci/run` without the two items of the CI row | `make coverage` |
 | functional cover points of the test plan | every point hit | 50 of 50 points, 370 of 452 bins | `make coverage` |
 | formal proofs | every property proved or held to its stated depth | every property of the 15 tasks passes in the final `bash .ci/run` of this release; the slowest by CPU, `vt_refm.safe` (bounded, 90 cycles), took 265 s of CPU and 406 s of wall time on 8 loaded cores. In the next run on the same RTL `vt_refm.debt_postpone2`, then without the device-timing assumption, was killed undecided at 601 s of CPU, so it now keeps that assumption like `vt_refm.debt` and takes `PULLIN` 1, and proved in 98 s and 118 s alone (`dv/formal/README.rst`) | `make formal` |
-| controller clock, small build, setup slack at the ASAP7 slow corner after synthesis | 400 MHz (2.5 ns) | +520.5 ps setup (+1,024.2 ps at the fast corner), 294,521 cells; hold -2.3 ps at the fast corner before clock tree synthesis | `make synth-small` |
-| controller clock, large build by unit | 400 MHz (2.5 ns) | on this release's RTL: `vt_qos` +44.1 ps setup (52,356 cells), `vt_sched` +184.3 ps (371,002 cells, before the scheduler's last change), hold +46.7 ps or more at the fast corner; `vt_refm` -140.4 ps setup at the slow corner before placement, a miss (known issues), while its layout meets setup. On the RTL before this release's changes every other unit met at both corners, worst hold `vt_actgov` +1.4 ps at the fast corner | `make synth-large` |
+| controller clock, small build, setup slack at the ASAP7 slow corner after synthesis | 400 MHz (2.5 ns) | +447.2 ps setup (+984.4 ps at the fast corner), 298,384 cells, on the release RTL (commit 6e3c9b0); hold -2.3 ps at the fast corner before clock tree synthesis, a miss (known issues) | `make synth-small` |
+| controller clock, large build by unit | 400 MHz (2.5 ns) | on the release RTL (commit 6e3c9b0) the nine units other than `vt_refm` and `vt_sched` meet at both corners with the same figures as before this release's changes, worst setup `vt_qos` +44.1 ps at the slow corner, worst hold `vt_actgov` +1.4 ps at the fast corner. From earlier runs on this release's RTL: `vt_sched` +184.3 ps (371,002 cells, before the scheduler's last change), `vt_refm` -140.4 ps setup at the slow corner before placement, a miss (known issues), while its layout meets setup | `make synth-large` |
 | controller clock, whole large build from the unit netlists | 400 MHz (2.5 ns) | setup +292.0 ps (slow corner), +910.6 ps (fast), 1,537,175 cells; hold -2.3 ps at the fast corner before clock tree synthesis on 2,036 flop-to-RAM endpoints between units | `make synth-large-top` |
 | layout of each unit at reduced sizes | routed, no DRC, no negative slack at WC and BC | routed clean, 0 DRC and 0 unrouted nets each (WC / BC), on the current RTL: `vt_refm` 5,028 cells, setup +5.0 / +269.1 ps, hold +59.4 / +17.4 ps; `vt_tcheck` (8 banks kept) 27,186 cells, setup +61.3 / +344.9 ps, hold +61.6 / +12.6 ps; `vt_pwr` 776 cells, setup +70.3 / +306.1 ps, hold +100.9 / +29.3 ps; `vt_actgov` 18,306 cells, setup +87.8 / +870.3 ps, hold +70.0 / +13.5 ps; `vt_port` 25,109 cells, setup +235.8 / +379.1 ps, hold +44.8 / +14.3 ps; `vt_txq` 29,302 cells and 17 RAM macros, setup +152.0 / +871.4 ps, hold +60.3 / +2.2 ps; `vt_init` 33,363 cells, setup +137.7 / +338.3 ps, hold +84.8 / +14.0 ps; `vt_rdret` 28,484 cells and 27 RAM macros, setup +429.4 / +994.5 ps, hold +63.0 / +14.0 ps. `vt_ecc` clean on its current RTL in an earlier run, `vt_qos` clean in an earlier run on older RTL (`doc/synthesis.rst`). `vt_sched` did not finish, a miss: it was stopped in detailed routing, with -296.5 ps of setup slack after global routing on 8 paths across the cut to `vt_tcheck` (known issues) | `make pnr-<unit>`, `make pnr-report` |
 | gate-level small build | reset from X leaves every control output known; one top-level test passes | both pass on Icarus with the ASAP7 cell models on the current netlist: the reset case from X (236 cycles, 107 s) and the smoke case (4,722 cycles, 334 s and 331 s) on two seeds of random start values for the flops without reset, whose X the cell models would otherwise keep (`doc/synthesis.rst`) | `make gls` |
@@ -358,13 +358,12 @@ tFAW 32 and tRC 167 tCK) that is min(7, 8) = 7 ACTs per rank and 1 per bank.
   paths they get 500 ps under the port budgets, and they are 15 cells deep,
   against 12 before this release's refresh changes. Its layout at the same
   parameters meets setup by 5.0 ps after timing repair. The path was not
-  shortened in the RTL in time. `make synth-large-top`, `make synth-small`
-  and `make gls` were not rerun on this release's RTL, and the units other
-  than `vt_qos`, `vt_refm` and `vt_sched` were not synthesized again
-  (`doc/synthesis.rst` says which RTL each row used).
-- The small build's synthesis (+520.5 ps setup) and the whole large build's
-  (+292.0 ps) fail hold by 2.3 ps at the fast corner before clock tree
-  synthesis, on flop-to-RAM paths between units: in both, `vt_qos`'s
+  shortened in the RTL in time. `make synth-large-top` and `make gls` were
+  not rerun on this release's RTL (`doc/synthesis.rst` says which RTL each
+  row used).
+- The small build's synthesis (+447.2 ps setup, release RTL) and the whole
+  large build's (+292.0 ps) fail hold by 2.3 ps at the fast corner before
+  clock tree synthesis, on flop-to-RAM paths between units: in both, `vt_qos`'s
   admission data into the write data buffer of `vt_txq`, and in the large
   build also `vt_ecc`'s read line into the read data queues of `vt_rdret`
   (the small build's report lists its 20 worst endpoints, all of the first
