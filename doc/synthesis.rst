@@ -733,11 +733,11 @@ It is not part of CI. Two cases are run (``dv/gls``):
   time as the RTL run (11,806 ns), and building the model takes about 20
   minutes and 4 GB.
 
-On the netlist of the small build above, ``make gls`` passed all three
-items in 865 s, which includes compiling the netlist once. 14,261 flops
-without a reset were started from random bits, and 512 more take their D
-straight from the read data inputs, which the testbench drives before the
-clocks start.
+On the netlist of the small build above (commit 6e3c9b0), ``make gls``
+passed all three items in 921 s, which includes compiling the netlist once.
+14,261 flops without a reset were started from random bits, and 512 more
+take their D straight from the read data inputs, which the testbench drives
+before the clocks start.
 
 .. list-table::
    :header-rows: 1
@@ -749,15 +749,15 @@ clocks start.
    * - ``reset_known``
      - 236
      - 589.5 ns
-     - 107 s
+     - 121 s
    * - ``smoke``, seed 1
      - 4,722
      - 11,806.2 ns
-     - 334 s
+     - 362 s
    * - ``smoke``, seed 2
      - 4,722
      - 11,806.2 ns
-     - 331 s
+     - 345 s
 
 Both smoke runs end at the same time as the RTL run. The Verilator route was
 not run on this netlist.

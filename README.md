@@ -201,7 +201,7 @@ come from the `bash .ci/run` named in their rows.
 | controller clock, large build by unit | 400 MHz (2.5 ns) | on the release RTL (commit 6e3c9b0) the nine units other than `vt_refm` and `vt_sched` meet at both corners with the same figures as before this release's changes, worst setup `vt_qos` +44.1 ps at the slow corner, worst hold `vt_actgov` +1.4 ps at the fast corner. From earlier runs on this release's RTL: `vt_sched` +184.3 ps (371,002 cells, before the scheduler's last change), `vt_refm` -140.4 ps setup at the slow corner before placement, a miss (known issues), while its layout meets setup | `make synth-large` |
 | controller clock, whole large build from the unit netlists | 400 MHz (2.5 ns) | setup +292.0 ps (slow corner), +910.6 ps (fast), 1,537,175 cells; hold -2.3 ps at the fast corner before clock tree synthesis on 2,036 flop-to-RAM endpoints between units | `make synth-large-top` |
 | layout of each unit at reduced sizes | routed, no DRC, no negative slack at WC and BC | routed clean, 0 DRC and 0 unrouted nets each (WC / BC), on the current RTL: `vt_refm` 5,028 cells, setup +5.0 / +269.1 ps, hold +59.4 / +17.4 ps; `vt_tcheck` (8 banks kept) 27,186 cells, setup +61.3 / +344.9 ps, hold +61.6 / +12.6 ps; `vt_pwr` 776 cells, setup +70.3 / +306.1 ps, hold +100.9 / +29.3 ps; `vt_actgov` 18,306 cells, setup +87.8 / +870.3 ps, hold +70.0 / +13.5 ps; `vt_port` 25,109 cells, setup +235.8 / +379.1 ps, hold +44.8 / +14.3 ps; `vt_txq` 29,302 cells and 17 RAM macros, setup +152.0 / +871.4 ps, hold +60.3 / +2.2 ps; `vt_init` 33,363 cells, setup +137.7 / +338.3 ps, hold +84.8 / +14.0 ps; `vt_rdret` 28,484 cells and 27 RAM macros, setup +429.4 / +994.5 ps, hold +63.0 / +14.0 ps. `vt_ecc` clean on its current RTL in an earlier run, `vt_qos` clean in an earlier run on older RTL (`doc/synthesis.rst`). `vt_sched` did not finish, a miss: it was stopped in detailed routing, with -296.5 ps of setup slack after global routing on 8 paths across the cut to `vt_tcheck` (known issues) | `make pnr-<unit>`, `make pnr-report` |
-| gate-level small build | reset from X leaves every control output known; one top-level test passes | both pass on Icarus with the ASAP7 cell models on the current netlist: the reset case from X (236 cycles, 107 s) and the smoke case (4,722 cycles, 334 s and 331 s) on two seeds of random start values for the flops without reset, whose X the cell models would otherwise keep (`doc/synthesis.rst`) | `make gls` |
+| gate-level small build | reset from X leaves every control output known; one top-level test passes | both pass on Icarus with the ASAP7 cell models on the small build's netlist of the release RTL (commit 6e3c9b0): the reset case from X (236 cycles, 121 s) and the smoke case (4,722 cycles, 362 s and 345 s) on two seeds of random start values for the flops without reset, whose X the cell models would otherwise keep (`doc/synthesis.rst`) | `make gls` |
 | `bash .ci/run` on 8 cores | at most 30 minutes and 150 CPU minutes, lint, elab and test near ten minutes | 24.6 minutes wall and 153.1 CPU minutes on 8 cores shared with a unit synthesis (512 passed, 9 expected failures, 29 of 30 planted faults killed and 1 waived, every proof passed). Two items failed there, `top_abo::alert_after_epoch_boundary` on both builds, on a testbench slip (a measurement table printed from a case that has none). The case passes on both builds with the slip mended. The coverage report on that run's data, with two exclusions moved to their lines, met every figure and failed only on the missing data of those two items. The run before this release took 21.5 minutes and 139.9 CPU minutes on 8 idle cores | `bash .ci/run` |
 | `bash .ci/run` on 2 cores (`taskset` on two cores that ran nothing else, with layouts and syntheses on the other six) | within CI's 120 minutes | 57.7 minutes wall and 113.8 CPU minutes, on the tree before this release; not measured on this release | `bash .ci/run` |
 | planted faults killed | 30, at most two waived | 29 killed, 1 waived as equivalent, in the final `bash .ci/run`. The row of `vt_refm` whose line the refresh levels removed left the table and one drawn row took its place | `make mutants` |
@@ -358,9 +358,8 @@ tFAW 32 and tRC 167 tCK) that is min(7, 8) = 7 ACTs per rank and 1 per bank.
   paths they get 500 ps under the port budgets, and they are 15 cells deep,
   against 12 before this release's refresh changes. Its layout at the same
   parameters meets setup by 5.0 ps after timing repair. The path was not
-  shortened in the RTL in time. `make synth-large-top` and `make gls` were
-  not rerun on this release's RTL (`doc/synthesis.rst` says which RTL each
-  row used).
+  shortened in the RTL in time. `make synth-large-top` was not rerun on
+  this release's RTL (`doc/synthesis.rst` says which RTL each row used).
 - The small build's synthesis (+447.2 ps setup, release RTL) and the whole
   large build's (+292.0 ps) fail hold by 2.3 ps at the fast corner before
   clock tree synthesis, on flop-to-RAM paths between units: in both, `vt_qos`'s
