@@ -95,7 +95,6 @@ module vt_refm
   logic          [NUM_RANKS-1:0]             due;
   logic          [NUM_RANKS-1:0]             soft_due;
   logic          [NUM_RANKS-1:0]             soft_go;
-  logic          [NUM_RANKS-1:0]             lat_any_q;
   logic          [NUM_RANKS-1:0]             light;
   logic          [NUM_RANKS-1:0]             urgent;
   logic          [NUM_RANKS-1:0]             pull;
@@ -132,6 +131,9 @@ module vt_refm
   logic          [NUM_RANKS-1:0]             refresh_first;
   // verilator lint_on UNUSEDSIGNAL
   logic          [NUM_RANKS-1:0]             alert_hold;
+  logic          [   RANK_W-1:0]             refresh_prefer;
+  logic          [NUM_RANKS-1:0]             refresh_own;
+  logic                                      refresh_drop;
   logic                                      alert_stop;
   logic          [NUM_RANKS-1:0]             served;
   logic                                      refresh_due_served;
@@ -313,24 +315,14 @@ module vt_refm
       end
     end
 
-    assign lat_gate[r]  = catch_up[r] && !abo_active && !critical[r] && !lat_passed_q[r];
+    assign lat_gate[r] = catch_up[r] && !abo_active && !critical[r] && !lat_passed_q[r];
     assign lat_first[r] = lat_gate[r] && maint.lat_wait[r][sb_bank[r]];
 
     // Soft refreshes yield to every latency-class read of the rank. In REFsb
     // mode they close only their bank index, like a catch-up REFsb.
-    // The reduction over the rank's banks is registered, because from the
-    // scheduler's input through the pick to the request it was too long for
-    // one cycle. A soft refresh therefore sees a new latency-class read a
-    // cycle late.
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        lat_any_q[r] <= 1'b0;
-      end else begin
-        lat_any_q[r] <= |maint.lat_wait[r];
-      end
-    end
-
-    assign soft_go[r] = soft_due[r] && !lat_any_q[r];
+    // The scheduler registers lat_any from the reservation's next state, so
+    // the gate starts at a flop and has no cycle of lag behind lat_wait.
+    assign soft_go[r] = soft_due[r] && !maint.lat_any[r];
     assign light[r] = catch_up[r] || (rank_refsb[r] && !changing[r] && soft_go[r] && !urgent[r]);
 
     // During a recovery only a critical refresh goes, and pull-ins stop in
@@ -380,11 +372,14 @@ module vt_refm
   // A refresh that a new alert puts ahead of a rank's first RFM goes first.
   // The other rank may want one too while still in the tRFM of its last RFM,
   // and waiting for it would push the first RFM past the 180 ns window.
+  // A REFab that the sequencer requested for another rank leaves ours up.
   assign req_rank = pick;
+  assign refresh_drop = refresh_now && (refresh_issued & refresh_own) == '0;
 
   if (NUM_RANKS == 1) begin : g_pick_one
-    assign pick      = '0;
-    assign req_valid = want[0] && !refresh_now;
+    assign pick           = '0;
+    assign req_valid      = want[0] && !refresh_drop;
+    assign refresh_prefer = '0;
   end else begin : g_pick_two
     logic [RANK_W-1:0] prefer;
     logic [RANK_W-1:0] other;
@@ -405,7 +400,9 @@ module vt_refm
     assign ahead        = ready & refresh_first;
     assign take_other   = (ahead != '0) ? !ahead[prefer] : ready[other] && !(ready[prefer] && prefer_first);
     assign pick         = take_other ? other : prefer;
-    assign req_valid    = |want && !refresh_now;
+    assign req_valid    = |want && !refresh_drop;
+    // With every rank owed a REFab first, the pick is prefer
+    assign refresh_prefer = prefer;
   end
   assign req_urgent = req_valid && rank_class[req_rank] == CLASS_URGENT;
 
@@ -477,38 +474,40 @@ module vt_refm
   vt_refm_abo #(
       .NUM_RANKS(NUM_RANKS)
   ) u_abo (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .enable       (enable),
-      .alert_n      (alert_n),
-      .drain_len    (drain_len),
-      .stuck_cyc    (cfg.abo_stuck_cyc),
-      .t_rfm        (cfg.timing.t_rfm),
-      .t_rfc        (cfg.timing.t_rfc),
-      .t_rfcsb      (cfg.timing.t_rfcsb),
-      .rfm_count    (cfg.rfm_count),
-      .power_down   (power_down),
-      .self_refresh (self_refresh),
-      .refresh_due  (refresh_due_served),
-      .critical     (critical),
-      .ref_critical (ref_critical),
-      .rfm_issued   (maint.row_issued.valid && maint.row_issued.cmd == ROW_RFMAB),
-      .refab_issued (refab_issued),
-      .refsb_issued (maint.row_issued.valid && maint.row_issued.cmd == ROW_REFSB),
-      .issued_rank  (maint.row_issued.rank),
-      .issued_phase (maint.row_issued.phase),
-      .abo_req      (maint.abo_req),
-      .active       (abo_active),
-      .gate         (abo_gate),
-      .close        (abo_close),
-      .col_allow    (maint.abo_col_allow),
-      .refresh_hold (refresh_hold),
-      .first_hold   (first_hold),
-      .refresh_first(refresh_first),
-      .alert_hold   (alert_hold),
-      .served       (served),
-      .alert_stuck  (alert_stuck),
-      .abo_event    (abo_event)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .enable        (enable),
+      .alert_n       (alert_n),
+      .drain_len     (drain_len),
+      .stuck_cyc     (cfg.abo_stuck_cyc),
+      .t_rfm         (cfg.timing.t_rfm),
+      .t_rfc         (cfg.timing.t_rfc),
+      .t_rfcsb       (cfg.timing.t_rfcsb),
+      .rfm_count     (cfg.rfm_count),
+      .power_down    (power_down),
+      .self_refresh  (self_refresh),
+      .refresh_due   (refresh_due_served),
+      .critical      (critical),
+      .ref_critical  (ref_critical),
+      .refresh_prefer(refresh_prefer),
+      .rfm_issued    (maint.row_issued.valid && maint.row_issued.cmd == ROW_RFMAB),
+      .refab_issued  (refab_issued),
+      .refsb_issued  (maint.row_issued.valid && maint.row_issued.cmd == ROW_REFSB),
+      .issued_rank   (maint.row_issued.rank),
+      .issued_phase  (maint.row_issued.phase),
+      .abo_req       (maint.abo_req),
+      .active        (abo_active),
+      .gate          (abo_gate),
+      .close         (abo_close),
+      .col_allow     (maint.abo_col_allow),
+      .refresh_hold  (refresh_hold),
+      .first_hold    (first_hold),
+      .refresh_first (refresh_first),
+      .refresh_own   (refresh_own),
+      .alert_hold    (alert_hold),
+      .served        (served),
+      .alert_stuck   (alert_stuck),
+      .abo_event     (abo_event)
   );
 
   assign maint.abo_block_act = {NUM_RANKS{abo_gate}};
