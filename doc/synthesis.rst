@@ -85,10 +85,13 @@ section). Results for one instance of each unit, each from its own ``make
 synth-large-<unit>`` (the unit's name without the prefix). Every row except
 ``vt_refm`` and ``vt_sched`` was run on commit 6e3c9b0 of the release RTL and
 came out exactly as the runs on the RTL before this release's refresh,
-admission and scheduler changes. The ``vt_refm`` and ``vt_sched`` rows are
-from earlier runs on this release's RTL, the ``vt_sched`` one before the
-scheduler's last change (the latency-class reservation on each read's own
-port, a few gates ahead of a register). Both units are rerun last:
+admission and scheduler changes. The ``vt_refm`` row is from commit 9dd1531,
+which has the scheduler's last changes and the refresh manager's handling of
+a REFab that the ABO sequencer requests for another rank, but not its last
+change to the request path. The ``vt_sched`` row is from an earlier run, before
+the scheduler's last change (the latency-class reservation on each read's own
+port, a few gates ahead of a register). Its run on commit 9dd1531 had not
+finished when these figures were written:
 
 .. list-table::
    :header-rows: 1
@@ -116,11 +119,11 @@ port, a few gates ahead of a register). Both units are rerun last:
      - +15.1 / +7.2
    * - ``vt_refm``
      - 2
-     - 4,996
+     - 5,021
      - 0
-     - 559.5
-     - -140.4 / +192.5
-     - +59.0 / +46.9
+     - 563.6
+     - -96.7 / +211.7
+     - +59.1 / +46.9
    * - ``vt_ecc``
      - 2
      - 7,300
@@ -178,11 +181,13 @@ port, a few gates ahead of a register). Both units are rerun last:
      - +1,185.4 / +1,349.8
      - +35.9 / +43.7
 
-``vt_refm`` misses setup by 140.4 ps at the slow corner before placement,
-on paths from the issued row command to the refresh request and claims,
-which as an input-to-output path get 500 ps under the port budgets. The
-path is 15 cells deep, against 12 before this release's refresh changes,
-and was not shortened in time. Its layout at the same parameters meets setup by
+``vt_refm`` misses setup by 96.7 ps at the slow corner before placement
+(TNS -373.2 ps, 9 endpoints), on paths from the issued row command
+(``maint.row_issued``) to the refresh request (``maint.ref_req``) and claims
+(``ref_close``, ``ref_block_act``), which as input-to-output paths get
+500 ps under the port budgets. The worst is 14 cells deep. An earlier run
+on this release's RTL missed by 140.4 ps on the same paths at 15 cells, against 12 before this release's
+refresh changes. The path was not shortened further in time. Its layout at the same parameters meets setup by
 5.0 ps after timing repair, and the README lists the miss.
 
 The worst setup path of each unit at the slow corner:
@@ -197,7 +202,7 @@ The worst setup path of each unit at the slow corner:
    * - ``vt_txq``
      - ``merge.wq_idx`` to the ``sched.rq_blocked`` register, 22 cells
    * - ``vt_refm``
-     - ``maint.row_issued`` to ``maint.ref_req``, 15 cells, a miss
+     - ``maint.row_issued`` to ``maint.ref_req``, 14 cells, a miss
    * - ``vt_ecc``
      - ``cfg`` to ``scrub_valid``, 4 cells
    * - ``vt_pwr``
@@ -216,7 +221,9 @@ The worst setup path of each unit at the slow corner:
      - ``clear`` to ``ue_addr``, 9 cells
 
 Every unit but ``vt_refm`` meets setup and hold at both corners. ``vt_sched``
-took 2,204 s of flow synthesis. The nine other units took 1,326 s together
+took 2,204 s of flow synthesis in its earlier run, and on commit 9dd1531 it
+was still in technology mapping after 47 minutes. ``vt_refm`` took 18 s. The
+nine other units took 1,326 s together
 on commit 6e3c9b0 (``vt_txq`` 551 s, ``vt_rdret`` 300 s, ``vt_actgov`` 203 s,
 ``vt_qos`` 139 s), while a layout shared the machine. The tightest hold is +1.4 ps at the fast corner in ``vt_actgov``,
 from the ACT counter read stage into the counter RAM tiles, then +7.2 ps in
@@ -274,7 +281,10 @@ cells by unit instance, and ``sta/across.txt`` the failing endpoints by unit,
 the worst slack of every pair of connected units and the worst paths through
 those crossings.
 
-On the unit netlists of the ``make synth-large`` run above it gave:
+On the unit netlists of an earlier ``make synth-large``, on the RTL before
+this release's refresh, admission and scheduler changes, it gave the figures
+below. It was not rerun on the release RTL, because the ``vt_sched`` netlist
+of commit 9dd1531 was not ready in time:
 
 .. list-table::
    :header-rows: 1
