@@ -186,9 +186,10 @@ finished when these figures were written:
 (``maint.row_issued``) to the refresh request (``maint.ref_req``) and claims
 (``ref_close``, ``ref_block_act``), which as input-to-output paths get
 500 ps under the port budgets. The worst is 14 cells deep. An earlier run
-on this release's RTL missed by 140.4 ps on the same paths at 15 cells, against 12 before this release's
-refresh changes. The path was not shortened further in time. Its layout at the same parameters meets setup by
-5.0 ps after timing repair, and the README lists the miss.
+on this release's RTL missed by 140.4 ps on the same paths at 15 cells,
+against 12 before this release's refresh changes. The path was not
+shortened further in time. Its layout at the same parameters meets setup
+by 5.0 ps after timing repair, and the README lists the miss.
 
 The worst setup path of each unit at the slow corner:
 
