@@ -81,12 +81,17 @@ SDC. Every unit port gets the SDC's budget: an input arrives at 40% of the
 period and an output must be stable 40% before the edge. A path from an
 input straight to an output therefore gets only 0.5 ns. These budgets do not
 add up across a unit boundary, so the whole build is timed separately (next
-section). Results for one instance of each unit, from ``make synth-large``.
-The ``vt_qos`` and ``vt_refm`` rows are from this release's RTL, the
-``vt_sched`` row from it before the scheduler's last change (the
-latency-class reservation on each read's own port, a few gates ahead of a
-register), and the other rows from the RTL before its refresh, admission
-and scheduler changes:
+section). Results for one instance of each unit, each from its own ``make
+synth-large-<unit>`` (the unit's name without the prefix). Every row except
+``vt_refm`` and ``vt_sched`` was run on commit 6e3c9b0 of the release RTL and
+came out exactly as the runs on the RTL before this release's refresh,
+admission and scheduler changes. The ``vt_refm`` row is from commit 9dd1531,
+which has the scheduler's last changes and the refresh manager's handling of
+a REFab that the ABO sequencer requests for another rank, but not its last
+change to the request path. The ``vt_sched`` row is from an earlier run, before
+the scheduler's last change (the latency-class reservation on each read's own
+port, a few gates ahead of a register). Its run on commit 9dd1531 had not
+finished when these figures were written:
 
 .. list-table::
    :header-rows: 1
@@ -114,11 +119,11 @@ and scheduler changes:
      - +15.1 / +7.2
    * - ``vt_refm``
      - 2
-     - 4,996
+     - 5,021
      - 0
-     - 559.5
-     - -140.4 / +192.5
-     - +59.0 / +46.9
+     - 563.6
+     - -96.7 / +211.7
+     - +59.1 / +46.9
    * - ``vt_ecc``
      - 2
      - 7,300
@@ -176,12 +181,15 @@ and scheduler changes:
      - +1,185.4 / +1,349.8
      - +35.9 / +43.7
 
-``vt_refm`` misses setup by 140.4 ps at the slow corner before placement,
-on paths from the issued row command to the refresh request and claims,
-which as an input-to-output path get 500 ps under the port budgets. The
-path is 15 cells deep, against 12 before this release's refresh changes,
-and was not shortened in time. Its layout at the same parameters meets setup by
-5.0 ps after timing repair, and the README lists the miss.
+``vt_refm`` misses setup by 96.7 ps at the slow corner before placement
+(TNS -373.2 ps, 9 endpoints), on paths from the issued row command
+(``maint.row_issued``) to the refresh request (``maint.ref_req``) and claims
+(``ref_close``, ``ref_block_act``), which as input-to-output paths get
+500 ps under the port budgets. The worst is 14 cells deep. An earlier run
+on this release's RTL missed by 140.4 ps on the same paths at 15 cells,
+against 12 before this release's refresh changes. The path was not
+shortened further in time. Its layout at the same parameters meets setup
+by 5.0 ps after timing repair, and the README lists the miss.
 
 The worst setup path of each unit at the slow corner:
 
@@ -195,13 +203,13 @@ The worst setup path of each unit at the slow corner:
    * - ``vt_txq``
      - ``merge.wq_idx`` to the ``sched.rq_blocked`` register, 22 cells
    * - ``vt_refm``
-     - ``maint.row_issued`` to ``maint.ref_req``, 15 cells, a miss
+     - ``maint.row_issued`` to ``maint.ref_req``, 14 cells, a miss
    * - ``vt_ecc``
      - ``cfg`` to ``scrub_valid``, 4 cells
    * - ``vt_pwr``
      - ``cfg`` to ``maint.pwr_req``, 12 cells
    * - ``vt_qos``
-     - ``wr_valid`` to ``wr_ready``, 14 cells
+     - ``wr_valid`` to ``wr_ready``, 15 cells
    * - ``vt_rdret``
      - read data queue ``out_tag`` to ``mrr.tag``, 3 cells
    * - ``vt_port``
@@ -211,10 +219,14 @@ The worst setup path of each unit at the slow corner:
    * - ``vt_actgov``
      - ``act.act_port`` to the ACT-cap counters, 25 cells
    * - ``vt_ecc_log``
-     - ``clear`` to ``ue_addr``
+     - ``clear`` to ``ue_addr``, 9 cells
 
-Every unit meets setup and hold at both corners. ``vt_sched`` took 2,204 s
-of flow synthesis, the other units together about 25 minutes. The tightest hold is +1.4 ps at the fast corner in ``vt_actgov``,
+Every unit but ``vt_refm`` meets setup and hold at both corners. ``vt_sched``
+took 2,204 s of flow synthesis in its earlier run, and on commit 9dd1531 it
+was still in technology mapping after 47 minutes. ``vt_refm`` took 18 s. The
+nine other units took 1,326 s together
+on commit 6e3c9b0 (``vt_txq`` 551 s, ``vt_rdret`` 300 s, ``vt_actgov`` 203 s,
+``vt_qos`` 139 s), while a layout shared the machine. The tightest hold is +1.4 ps at the fast corner in ``vt_actgov``,
 from the ACT counter read stage into the counter RAM tiles, then +7.2 ps in
 ``vt_txq`` and ``vt_rdret``, into the RAM tiles from a unit input that
 arrives 50 ps after the edge.
@@ -270,7 +282,10 @@ cells by unit instance, and ``sta/across.txt`` the failing endpoints by unit,
 the worst slack of every pair of connected units and the worst paths through
 those crossings.
 
-On the unit netlists of the ``make synth-large`` run above it gave:
+On the unit netlists of an earlier ``make synth-large``, on the RTL before
+this release's refresh, admission and scheduler changes, it gave the figures
+below. It was not rerun on the release RTL, because the ``vt_sched`` netlist
+of commit 9dd1531 was not ready in time:
 
 .. list-table::
    :header-rows: 1
@@ -328,7 +343,8 @@ above the sum of the flat unit runs.
 Small build
 -----------
 
-``make synth-small`` on the current design gave these figures:
+``make synth-small`` on commit 6e3c9b0 of the release RTL gave these
+figures:
 
 .. list-table::
    :header-rows: 1
@@ -336,27 +352,33 @@ Small build
    * - figure
      - value
    * - cells
-     - 294,521
+     - 298,384
    * - area
-     - 46,735.6 um^2
+     - 47,116.3 um^2
    * - RAM macros
      - 44
    * - setup WNS / TNS, slow corner
-     - +520.5 ps / 0
+     - +447.2 ps / 0
    * - setup WNS / TNS, fast corner
-     - +1,024.2 ps / 0
+     - +984.4 ps / 0
    * - hold WNS / TNS, slow corner
-     - +43.5 ps / 0
+     - +42.2 ps / 0
    * - hold WNS / TNS, fast corner
      - -2.3 ps / -2,317.2 ps
    * - run time
-     - elaboration 11 s, flow synthesis 968 s
+     - elaboration 12 s, flow synthesis 1,331 s
 
 The worst setup path runs from ``phy0_alert_n`` into the scheduler's idle
-precharge register (``idle_row_q``, 31 cells). Hold fails at the fast corner
-before clock tree synthesis (ideal clocks), from the admit data registers in
-``vt_dmc`` into the write data buffer tiles of ``vt_txq``. These are the
-flop-to-RAM paths between units that the layout section below closes.
+precharge register (``idle_row_q``, 35 cells), and the other 19 of the 20
+worst run from the same input into ``idle_row_q`` and the maintenance row
+register ``maint_row_q`` (26 to 30 cells). Against the run on the RTL before
+this release's changes (294,521 cells, +520.5 ps) the build grew by 3,863
+cells and its worst setup slack fell by 73.3 ps. Hold fails at the
+fast corner before clock tree synthesis (ideal clocks), from the admit data
+registers in ``vt_dmc`` (``admit[0].data``) straight into the write data
+buffer tiles of ``vt_txq`` (``u_wdb.u_adm_ram``), with no cell between. These
+are the flop-to-RAM paths between units that the layout section below
+closes.
 
 ``make synth-small-units`` synthesizes
 the small build hierarchically through the direct route
@@ -720,11 +742,11 @@ It is not part of CI. Two cases are run (``dv/gls``):
   time as the RTL run (11,806 ns), and building the model takes about 20
   minutes and 4 GB.
 
-On the netlist of the small build above, ``make gls`` passed all three
-items in 865 s, which includes compiling the netlist once. 14,261 flops
-without a reset were started from random bits, and 512 more take their D
-straight from the read data inputs, which the testbench drives before the
-clocks start.
+On the netlist of the small build above (commit 6e3c9b0), ``make gls``
+passed all three items in 921 s, which includes compiling the netlist once.
+14,261 flops without a reset were started from random bits, and 512 more
+take their D straight from the read data inputs, which the testbench drives
+before the clocks start.
 
 .. list-table::
    :header-rows: 1
@@ -736,15 +758,15 @@ clocks start.
    * - ``reset_known``
      - 236
      - 589.5 ns
-     - 107 s
+     - 121 s
    * - ``smoke``, seed 1
      - 4,722
      - 11,806.2 ns
-     - 334 s
+     - 362 s
    * - ``smoke``, seed 2
      - 4,722
      - 11,806.2 ns
-     - 331 s
+     - 345 s
 
 Both smoke runs end at the same time as the RTL run. The Verilator route was
 not run on this netlist.
