@@ -261,9 +261,12 @@ module vt_refm_abo
     end else begin
       abo_event <= 1'b0;
       if (rfm_wait != '0) rfm_wait <= rfm_wait - 1'b1;
+      // A rank's first RFM ends its refresh taken first: an RFMab issued to
+      // it (a window RFM of timing-safe mode, right after the alert) leaves
+      // its refresh to the refresh owner, and our REFab request to the RFMs
       first_pending <= first_pending & ~rfm_issued_rank & ~self_refresh;
-      ref_first     <= ref_first & ~ref_issued_rank & ~self_refresh;
-      ref_own       <= ref_own & ~ref_issued_rank & ~self_refresh;
+      ref_first     <= ref_first & ~ref_issued_rank & ~rfm_issued_rank & ~self_refresh;
+      ref_own       <= ref_own & ~ref_issued_rank & ~rfm_issued_rank & ~self_refresh;
 
       unique case (state)
         ABO_IDLE: begin
