@@ -864,9 +864,9 @@ Refresh
    power-down leaves it for any refresh it wants, a pulled-in one included.
 
    The ranks of a subchannel share one refresh request to the scheduler. In
-   the cycle a refresh of this request is issued, the request for its rank
-   drops, and a refresh that the other rank wants is requested in that same
-   cycle, with its claim where it makes one. A REFab that the alert back-off
+   the cycle a refresh of this request is issued, the request drops, and a
+   refresh that the other rank wants is requested from the next cycle, with
+   its claim where it makes one. A REFab that the alert back-off
    requests itself (ALERT_n and ABO) leaves this request as it is. This is a
    rule of the request only. When the refresh reaches the row slot depends on
    the scheduler's pick, and no bound from request to slot is given here.

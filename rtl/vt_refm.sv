@@ -123,7 +123,6 @@ module vt_refm
   logic                                      req_valid;
   logic                                      req_urgent;
   logic          [   RANK_W-1:0]             req_rank;
-  logic          [NUM_RANKS-1:0]             handed;
 
   logic                                      abo_gate;
   logic          [NUM_RANKS-1:0]             abo_close;
@@ -370,17 +369,16 @@ module vt_refm
   // A refresh that a new alert puts ahead of a rank's first RFM goes first.
   // The other rank may want one too while still in the tRFM of its last RFM,
   // and waiting for it would push the first RFM past the 180 ns window.
-  // Only a refresh that we requested drops our request, and it hands the
-  // request to the other rank in the same cycle. A REFab that the sequencer
-  // requested for another rank leaves ours up. The issued rank only selects
-  // between the two ranks' settled terms, to keep row_issued shallow.
+  // A refresh that we requested drops our request in the cycle it issues, and
+  // the other rank's request follows a cycle later, so row_issued only gates
+  // the valid and stays off the pick. A REFab that the sequencer requested
+  // for another rank leaves ours up.
   assign own_issued = refresh_issued & ~refresh_own;
 
   if (NUM_RANKS == 1) begin : g_pick_one
     assign pick           = '0;
     assign req_rank       = '0;
     assign req_valid      = want[0] && !own_issued[0];
-    assign handed         = '0;
     assign refresh_prefer = '0;
   end else begin : g_pick_two
     logic [RANK_W-1:0] prefer;
@@ -413,9 +411,8 @@ module vt_refm
       endcase
     end
 
-    assign req_rank  = pick ^ own_issued[pick];
-    assign req_valid = |(want & ~own_issued);
-    assign handed    = (own_issued != '0) ? ~own_issued : '0;
+    assign req_rank  = pick;
+    assign req_valid = |want && own_issued == '0;
     // With every rank owed a REFab first, the pick is prefer
     assign refresh_prefer = prefer;
   end
@@ -483,10 +480,10 @@ module vt_refm
   // scheduler closes only its bank index.
   // A claim stays up in the cycle its refresh issues, which costs nothing
   // because the rank is closed and busy with the refresh, and keeps the issue
-  // off the claim path. The other rank's claim comes with its handed request.
+  // off the claim path.
   for (genvar r = 0; r < NUM_RANKS; r++) begin : g_claim
     assign claim[r] = want[r] && (abo_active || !light[r]) &&
-        (urgent[r] || abo_active || pick == RANK_W'(r) || handed[r]);
+        (urgent[r] || abo_active || pick == RANK_W'(r));
   end
 
   // The window's request is valid only while it claims every rank, so in a

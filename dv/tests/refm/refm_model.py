@@ -482,10 +482,10 @@ class RefmModel:
             if claimed and not urgent and demand[r] and not self.srx_owed[r] and not self.soft_go(r, lat_wait):
                 self.error(k, f"rank {r} claimed for a postponed refresh while traffic waits")
         # During an ABO the unit may hold pulled-in refreshes back. A refresh
-        # issued in this cycle drops its own rank's request, and the other
-        # rank's request is there in the same cycle.
+        # issued in this cycle drops the request, and the other rank's request
+        # follows a cycle later.
         issuing = cmd in (ROW["REFAB"], ROW["REFSB"])
-        if any_want and not out["ref_req_valid"] and a is None and not commit:
+        if any_want and not out["ref_req_valid"] and a is None and not commit and not issuing:
             self.error(k, "refresh wanted but not requested")
         if issuing and out["ref_req_valid"] and out["ref_req_rank"] == rank:
             self.error(k, f"refresh requested for rank {rank} again in the cycle its refresh issues")
