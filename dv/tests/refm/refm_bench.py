@@ -52,6 +52,10 @@ class Bench:
         self.hold_row = None
         # Refresh requests left waiting, as a busy scheduler may leave them
         self.ref_stall = False
+        # Commands (command, rank) left waiting whichever unit requests them
+        self.held = set()
+        # Cycles in which the scheduler issues no row command
+        self.row_idle = 0
         self.cfg_dirty = False
         # Timing commit under way: every rank claimed, maintenance requests held
         self.commit_hold = 0
@@ -185,6 +189,8 @@ class Bench:
         for key, cmd, rank, bank in cands:
             if key == "ref" and self.ref_stall:
                 continue
+            if (cmd, rank) in self.held:
+                continue
             if self.ready(key, (cmd, rank, bank)) and self.legal(cmd, rank):
                 self.seen.pop(key, None)
                 phase = self.rng.randint(0, 7) if cmd == ROW["RFMAB"] else 0
@@ -251,7 +257,11 @@ class Bench:
 
     async def step(self):
         await FallingEdge(self.dut.clk)
-        issue = self.hold_row if self.hold_row is not None else self.decide()
+        if self.row_idle:
+            issue = None
+            self.row_idle -= 1
+        else:
+            issue = self.hold_row if self.hold_row is not None else self.decide()
         self.hold_row = None
         if self.cfg_dirty:
             self.drive_cfg()

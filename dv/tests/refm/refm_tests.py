@@ -1,8 +1,9 @@
 """vt_refm and vt_pwr tests against the refresh, ABO and power model."""
 
 import cocotb
+from cocotb.utils import get_sim_time
 
-from tests.refm.refm_bench import Bench
+from tests.refm.refm_bench import NUM_RANKS, Bench
 from tests.refm.refm_model import ABO_WINDOW_CYC, ROW, Cfg, cycles
 
 
@@ -1515,3 +1516,148 @@ async def refab_both_critical_at_new_alert(dut):
 async def refsb_both_critical_at_new_alert(dut):
     """The same in REFsb mode, where the REFabs inside the recovery pay four REFsb each."""
     await both_critical_at_new_alert(dut, 1, list(range(1, 16)), 92)
+
+
+# A window RFMab in the cycle after a new alert
+
+
+def debt_at(bench, since, debt, r, k):
+    """Rank r's debt at the start of cycle k, from its debt at the start of cycle `since`,
+    with a tick every T_REFI cycles counted from enable and one paid per REFab."""
+    interval = bench.cfg.t_refi_cyc
+    paid = sum(1 for c, x, rr in bench.issued if x == ROW["REFAB"] and rr == r and since <= c < k)
+    return debt[r] + k // interval - since // interval - paid
+
+
+async def window_rfm_at_new_alert(dut, postpone, seed, window_rank):
+    """Timing-safe mode, every rank critical and free at a new alert seen after the RFMs of
+    a recovery and before ACTs resume, with the RFM window's RFMab to `window_rank` issued
+    in the cycle after the alert. That rank has its first RFM there. Every other rank takes
+    its REFab first, ahead of the window rank's refresh, and starts its first RFM within
+    180 ns. Rank 0's window RFMab goes as soon as it is requested, and the RFMab to a
+    higher rank is left waiting by the scheduler until rank 0's has ended."""
+    bench = await started_prompt(dut, seed, rfm_count=0, ref_postpone=postpone, ref_pullin=0,
+                                 t_refi_cyc=600, cadence_cyc=1200, safe_lead=40, ref_offset=480,
+                                 ref_len=128, rfm_offset=720, rfm_len=360)
+    cfg = bench.cfg
+    model = bench.model
+    n = bench.n
+    critical = cfg.critical_level
+    set_demand(bench, 1)
+
+    # Owe one refresh less than the critical level at entry, 100 cycles ahead of a tick.
+    # The tick makes every rank critical. The REF window pays one and the next tick, 60
+    # cycles ahead of the RFM window's claim, makes them critical again.
+    entry = 7 * cfg.t_refi_cyc - 100
+    while bench.cycle < entry - 5:
+        bench.ref_stall = all(model.debt[r] < critical for r in range(n))
+        await bench.step()
+    since, debt = bench.cycle, list(model.debt)
+    assert all(d == critical - 1 for d in debt), debt
+    # The urgent refresh of the entry is still requested in the frame's first cycle
+    start, _ = await safe_run(bench, 2)
+    bench.ref_stall = False
+
+    # First alert after the REF window's REFabs, RFMs done well before the RFM window's claim
+    while bench.cycle < start + 570:
+        await bench.step()
+    bench.alert_n = 0
+    first_alert = bench.cycle
+    await wait_for(bench, lambda: all(bench.count(ROW["RFMAB"], r, since=first_alert) for r in range(n)),
+                   600, "RFMs of the first alert")
+    bench.held = {(ROW["REFAB"], r) for r in range(n)}
+    if window_rank:
+        bench.held.add((ROW["RFMAB"], window_rank))
+    await bench.run(4)
+    bench.alert_n = 1
+
+    # The new alert once every rank is free, the window's RFMab issued in the next cycle
+    def window_rfm_ready():
+        p = bench.prev
+        return (p["ref_req_valid"] and p["ref_req_cmd"] == ROW["RFMAB"] and p["ref_req_rank"] == window_rank
+                and all(bench.cycle >= bench.busy_until[r] for r in range(n)))
+    await wait_for(bench, window_rfm_ready, 600, f"the RFM window's RFMab to rank {window_rank}")
+    assert all(bench.prev["abo_block_act"]), "ACTs resumed before the window's RFMab"
+    bench.alert_n = 0
+    bench.row_idle = 1
+    bench.held = set()
+    alert = bench.cycle
+    await bench.step()
+    dut._log.info("new alert in cycle %d at %.0f ns", alert, get_sim_time("ns"))
+    for r in range(n):
+        owed = debt_at(bench, since, debt, r, alert)
+        assert owed >= critical, f"rank {r} owes {owed} at the alert, critical level {critical}"
+
+    await wait_for(bench, lambda: all(bench.count(ROW["RFMAB"], r, since=alert) for r in range(n)),
+                   600, "first RFMs of the new alert")
+    await bench.run(4)
+    bench.alert_n = 1
+    await wait_for(bench, lambda: not any(bench.prev["abo_block_act"]) and not bench.prev["abo_active"],
+                   3000, "ACTs to resume")
+    release = bench.cycle - 1
+    await bench.run(100)
+
+    def after(cmds, r):
+        return [c for c, x, rr in bench.issued if x in cmds and rr == r and c > alert]
+
+    refreshes = [after((ROW["REFAB"], ROW["REFSB"]), r) for r in range(n)]
+    first_rfm = [after((ROW["RFMAB"],), r)[0] for r in range(n)]
+    deadline = alert + ABO_WINDOW_CYC - cfg.alert_lat
+    dut._log.info("POSTPONE %d: alert at %d, first RFMs %s, refreshes %s, ACTs resume at %d, deadline %d",
+                  postpone, alert, first_rfm, refreshes, release, deadline)
+    assert first_rfm[window_rank] == alert + 1, \
+        f"window RFMab to rank {window_rank} at {first_rfm[window_rank]}, alert at {alert}"
+    for r in range(n):
+        assert first_rfm[r] <= deadline, \
+            f"alert at {alert}: rank {r} first RFM at {first_rfm[r]}, deadline {deadline}"
+        ahead = [c for c in refreshes[r] if c < first_rfm[r]]
+        taken_first = [c for c in ahead if (c, ROW["REFAB"], r) in bench.issued]
+        assert len(ahead) == len(taken_first) == (r != window_rank), \
+            f"alert at {alert}: rank {r} refreshes {ahead} ahead of its first RFM at {first_rfm[r]}"
+        for c in taken_first:
+            later = [x for rr in range(n) if rr != r for x in refreshes[rr]]
+            assert all(x > c for x in later), \
+                f"alert at {alert}: rank {r} REFab taken first at {c}, other ranks' refreshes at {later}"
+        owed = debt_at(bench, since, debt, r, release)
+        assert owed < critical, f"rank {r} owes {owed} when ACTs resume at {release}"
+    await safe_leave(bench)
+    bench.check()
+
+
+@cocotb.test()
+async def safe_window_rfm_to_rank_0_postpone_one(dut):
+    """POSTPONE 1, where one owed refresh is critical and also the limit."""
+    await window_rfm_at_new_alert(dut, 1, 84, 0)
+
+
+@cocotb.test()
+async def safe_window_rfm_to_rank_0_postpone_two(dut):
+    """POSTPONE 2, where the REFab critical level is still one owed refresh."""
+    await window_rfm_at_new_alert(dut, 2, 85, 0)
+
+
+@cocotb.test()
+async def safe_window_rfm_to_rank_0_reset_postpone(dut):
+    """The reset POSTPONE of 8, critical at seven owed refreshes. The mode is entered owing
+    six, which traffic leaves with the refreshes held, and which the controller's entry
+    would have paid first."""
+    await window_rfm_at_new_alert(dut, 8, 86, 0)
+
+
+@cocotb.test()
+async def safe_window_rfm_to_last_rank_postpone_one(dut):
+    """The window's RFMab to the highest rank after the alert, at POSTPONE 1. With one rank
+    this is rank 0 again."""
+    await window_rfm_at_new_alert(dut, 1, 87, NUM_RANKS - 1)
+
+
+@cocotb.test()
+async def safe_window_rfm_to_last_rank_postpone_two(dut):
+    """The same at POSTPONE 2."""
+    await window_rfm_at_new_alert(dut, 2, 88, NUM_RANKS - 1)
+
+
+@cocotb.test()
+async def safe_window_rfm_to_last_rank_reset_postpone(dut):
+    """The same at the reset POSTPONE, entered owing six refreshes."""
+    await window_rfm_at_new_alert(dut, 8, 89, NUM_RANKS - 1)
