@@ -1496,6 +1496,17 @@ of the RFMs until the new alert, so that a critical rank is still owed one.
        alert once a critical rank is free after the RFMs
      - the same window and order checks; the bound checker's window
        assertion fails on the design before the fix
+   * - ``safe_window_rfm_to_rank_0_*``, ``safe_window_rfm_to_last_rank_*``
+       (``postpone_one``, ``postpone_two``, ``reset_postpone``)
+     - timing-safe mode at ``POSTPONE`` 1, 2 and 8, one RFM per alert, both
+       ranks critical and free at a new alert after the RFMs, and the RFM
+       window's RFMab to rank 0 (or, with rank 0's window RFMab ended, to the
+       last rank) in the cycle after the alert
+     - each rank's first RFM within 180 ns of the alert, no refresh ahead of
+       the window rank's RFM, one REFab taken first on the other rank and
+       ahead of every refresh of the window rank, no rank critical when ACTs
+       resume. With the refresh-taken-first mark left on the window rank, the
+       last-rank cases fail at every ``POSTPONE`` (first RFM 74 cycles late)
 
 Refresh under load
 ------------------
