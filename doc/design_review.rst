@@ -454,8 +454,9 @@ review and read once more against these cases.
 Refresh review
 --------------
 
-Two cases came up in the refresh manager once the latency-class target was
-measured in REFsb mode and the timing-safe alert rules were read again.
+Four cases came up in the refresh manager when the latency-class target was
+measured in REFsb mode, the alert rules for critical ranks were read again
+and the first-RFM window was proved.
 
 .. list-table::
    :header-rows: 1
@@ -498,6 +499,32 @@ measured in REFsb mode and the timing-safe alert rules were read again.
      - The refm unit cases ``safe_refresh_first_postpone_one`` and
        ``safe_refresh_first_postpone_two`` (the bound checker flags the
        first RFM as late without the fix)
+   * - RF3
+     - Two ranks both owe a REFab at a new alert, and they take them one
+       after the other. The second rank's REFab waits for the first one's
+       issue, so its first RFM can start a cycle or more past the window,
+       which has no slack at the reset values.
+     - high
+     - The recovery requests one REFab and the refresh manager's own request
+       the other, the issue of one leaves the other's request in place, and
+       the first RFMs go in the order the REFabs end.
+     - The refm unit cases ``refab_both_critical_at_new_alert`` and
+       ``refsb_both_critical_at_new_alert`` (every ``POSTPONE``, both modes),
+       ``top_refresh_load::both_ranks_critical_at_alert_*`` and
+       ``safe_both_ranks_critical_at_alert_*``
+   * - RF4
+     - In timing-safe mode the RFM window sends its RFMab to a critical rank
+       in the cycle after a new alert. That RFM is the rank's first, yet the
+       rank kept its mark to take a REFab first, and the sequencer's own
+       REFab request stayed on it while the rank sat in ``T_RFM``. The other
+       critical rank's REFab waited behind it and its first RFM came 74
+       cycles past the window. The ``vt_refm.window`` proof found it.
+     - high
+     - An RFMab issued to a rank clears its refresh taken first and the
+       sequencer's own REFab request for it.
+     - The formal task ``vt_refm.window`` (k-induction, ``POSTPONE`` 1 to 15)
+       and the refm unit cases ``safe_window_rfm_to_last_rank_*``, which fail
+       without the fix
 
 Scheduler review
 ----------------
