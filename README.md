@@ -185,8 +185,8 @@ come from the `bash .ci/run` named in their rows.
 | timing-safe use case, largest difference of a latency bin's share (8-cycle bins) between attacker idle and hammering | at most 2 points | 0.00 points on both builds (400 reads per run); with the mode off 14.25 points (small) and 6.00 points (large) | `make test`, `make safe-histogram` (`top_safe::use_case_histogram`, `top_safe::mode_off_histogram`) |
 | row-hit read streams across bank groups, data-bus use per subchannel, one rank, refresh excluded | at least 90% | 97.6% on both builds | `make test` (`top_perf::row_hit_streams_one_rank`) |
 | the same with streams on both ranks (large) | at least 90% | 94.7% on both subchannels | `make test` (`top_perf::row_hit_streams_two_ranks`) |
-| latency-class worst read under full mixed load, REFab, base case, the four seeds of `dv/tests/cases/latency_seeds.txt` and, on the large build, the four of `latency_seeds_large.txt` | 120 cycles plus one recovery (474 small, 475 large) | base 407 (small), 418 (large); worst over the seeds 416 (small), 431 (large) | `make test` (`top_latency::worst_read_under_mixed_load_refab`, `_seed_<n>`, `_large_seed_<n>`) |
-| the same, REFsb | 474 small, 475 large | base 337 (small), 412 (large); worst over the seeds 379 (small), 456 (large). On the large build's seeds 4 and 6 (worst 443 and 370) the hammer raised no alert in the window, so those cases fail their precondition (known issues) | `make test` (`top_latency::worst_read_under_mixed_load_refsb`, `_seed_<n>`, `_large_seed_<n>`) |
+| latency-class worst read under full mixed load, REFab, base case, the four seeds of `dv/tests/cases/latency_seeds.txt` and, on the large build, the four of `latency_seeds_large.txt` | 120 cycles plus one recovery (474 small, 475 large) | base 407 (small), 418 (large); worst over the seeds 416 (small), 431 (large), on commit 637a4a4 | `make test` (`top_latency::worst_read_under_mixed_load_refab`, `_seed_<n>`, `_large_seed_<n>`) |
+| the same, REFsb | 474 small, 475 large | base 351 (small), 358 (large); worst over the seeds 378 (small), 469 (large, seed 4). On the large build's seed 6 (worst 370) the hammer raised no alert in the window, so that case fails its precondition (known issues) | `make test` (`top_latency::worst_read_under_mixed_load_refsb`, `_seed_<n>`, `_large_seed_<n>`) |
 | starved port (quantum 64) against row-hit streams: AR to RD, last W to B, B to WR, in cycles | at most 897, 65, 1344 (large), 849, 17, 1344 (small) | 637, 29, 493 (large); 575, 7, 1055 (small) | `make test` (`top_qos::starvation_bound_at_minimum_weight`) |
 | write drain from `WATERMARK.HIGH` | exactly `HIGH - LOW` WRs | 16 WRs and 8 left (large), 8 and 4 (small) at reset watermarks | `make test` (`top_queue::drain_bursts_*`) |
 | patrol scrub under full port load: wait of a line, bound of "Patrol scrub" in the specification | 1,350 cycles at `SCRUB_INTERVAL` 2 | worst 1,061 cycles (small, row-hit streams, port shares 1.5 points further from the weights than with the scrubber off, limit 2), every line of a whole pass within the bound on both builds | `make test` (`top_scrub::*`) |
@@ -196,7 +196,7 @@ come from the `bash .ci/run` named in their rows.
 | timing violations seen by the device model | zero | zero in every passing test | `make test` |
 | code coverage of `rtl/` over every simulation of `make test` | at least 90% of lines and of branches | 98.6% of lines (934 of 947), 99.3% of branches (1,216 of 1,225), 24 exclusions, on the simulations of the final `bash .ci/run` without the two items of the CI row | `make coverage` |
 | functional cover points of the test plan | every point hit | 50 of 50 points, 370 of 452 bins | `make coverage` |
-| formal proofs | every property proved or held to its stated depth | every property of the 15 tasks passed in the final `bash .ci/run` of this release, where the slowest by CPU, `vt_refm.safe` (bounded, 90 cycles), took 265 s of CPU and 406 s of wall time on 8 loaded cores. In the next run on the same RTL `vt_refm.debt_postpone2` (`abc pdr`) was killed undecided at 601 s of CPU. The `vt_refm` debt bound is now proved by k-induction, whose time does not follow the load, for `POSTPONE` 1 to 15, and timing-safe mode has a two-rank task. Every property of the 17 tasks passes in `make formal` with `FORMAL_JOBS=3` on 6 loaded cores (11 min 19 s wall, 752 s of CPU), the slowest by CPU `vt_refm.safe` (bounded, now 120 cycles) at 192 s. These tasks have not been through `bash .ci/run` (`dv/formal/README.rst`) | `make formal` |
+| formal proofs | every property proved or held to its stated depth | every property of the 17 tasks passed in `make formal` with `FORMAL_JOBS=3` on commit 637a4a4 (3 min wall and 443 s of CPU on 8 loaded cores), `vt_refm.window` and `vt_refm.gates` by k-induction, the slowest by CPU `vt_refm.safe_two_ranks` (bounded, 50 cycles) at 94 s (`dv/formal/README.rst`) | `make formal` |
 | controller clock, small build, setup slack at the ASAP7 slow corner after synthesis | 400 MHz (2.5 ns) | +447.2 ps setup (+984.4 ps at the fast corner), 298,384 cells, on the release RTL (commit 6e3c9b0); hold -2.3 ps at the fast corner before clock tree synthesis, a miss (known issues) | `make synth-small` |
 | controller clock, large build by unit | 400 MHz (2.5 ns) | on the release RTL (commit 6e3c9b0) the nine units other than `vt_refm` and `vt_sched` meet at both corners with the same figures as before this release's changes, worst setup `vt_qos` +44.1 ps at the slow corner, worst hold `vt_actgov` +1.4 ps at the fast corner. `vt_refm` on commit 9dd1531, without its last request-path change, -96.7 ps setup at the slow corner before placement, a miss (known issues), while its layout meets setup. `vt_sched` +184.3 ps (371,002 cells) from an earlier run before the scheduler's last change, its run on 9dd1531 not finished in time | `make synth-large` |
 | controller clock, whole large build from the unit netlists | 400 MHz (2.5 ns) | on the unit netlists of the RTL before this release's changes, not rerun: setup +292.0 ps (slow corner), +910.6 ps (fast), 1,537,175 cells; hold -2.3 ps at the fast corner before clock tree synthesis on 2,036 flop-to-RAM endpoints between units | `make synth-large-top` |
@@ -289,18 +289,25 @@ tFAW 32 and tRC 167 tCK) that is min(7, 8) = 7 ACTs per rank and 1 per bank.
   against 475. Two admission rules of an earlier attempt did not help either
   (68.0% and 76.1%). The result also depends on the testbench's victims,
   which refill only when their oldest read returns.
-- Two large-build REFsb cases of the latency class meet the bound but fail
-  their precondition, because the hammer raised no alert in the measured
-  window: `top_latency::worst_read_under_mixed_load_refsb_large_seed_6`
-  (worst read 370 against 475) and `_refsb_seed_4` (443). Both passed before.
-  The soft REFsb closes only its bank index, so the hammered rows lose about
-  70 closes a run that whole-rank closes for refresh used to give them.
-  Their PRAC counts reach 27 at most on seed 6 and are reset by the RFMab of
-  other rows' alerts (about every 5,000 cycles on the subchannel) before
-  they reach the threshold of 32. Seed 4 still had one hammer alert (worst
-  469) until the soft level's latency-read gate was registered to meet
-  timing in layout, which moves the refreshes by a cycle. Every other
-  latency-class case meets the bound with a hammer alert in its window.
+- The large build's REFsb case of the latency class on seed 6
+  (`top_latency::worst_read_under_mixed_load_refsb_large_seed_6`) meets the
+  bound (worst read 370 against 475) but fails its precondition, because
+  the hammer raised no alert in the measured window. The soft REFsb closes
+  only its bank index, so the hammered rows lose about 70 closes a run that
+  whole-rank closes for refresh used to give them. Their PRAC counts reach
+  27 at most and are reset by the RFMab of other rows' alerts (about every
+  5,000 cycles on the subchannel) before they reach the threshold of 32.
+- The latency-class bound holds on every other case, but with little
+  margin, and the refresh policy under traffic was not redesigned further.
+  In REFab mode a REFab closes the rank at any level, so REFabs fall right
+  after recoveries, where held reads wait (worst 431 against 475). In REFsb
+  mode the worst seed takes 469. The figures move with single cycles of
+  refresh timing. A request rule that handed the refresh request to the
+  other rank in the cycle a refresh issued, a cycle earlier than now,
+  made `top_latency::worst_read_under_mixed_load_refab_seed_3` take 491
+  cycles and `_refsb_large_seed_8` 485, and left the large build's REFsb
+  base case and `_refsb_seed_4` without a hammer alert in the window, so
+  it was taken out again.
 - With both queues of a subchannel kept full, the quanta do not set the port
   shares: a release admits one line of whichever port can use the freed
   entry, and a port that is not eligible when its turn ends loses its
@@ -396,13 +403,17 @@ tFAW 32 and tRC 167 tCK) that is min(7, 8) = 7 ACTs per rank and 1 per bank.
   free from 1 to 15 for the ABO gate and the window (`gates` with one rank,
   `window` with two) and for the debt bound (`debt_postpone_all`, one rank,
   also where the scheduler starts a refresh or RFM inside a running tRFC or
-  tRFM). Timing-safe mode with the real windows holds for 120 cycles with one
-  rank (`safe`) and for 50 with two (`safe_two_ranks`). The two-rank task
-  ends before the first refresh tick, so two ranks that are critical at an
-  alert in that mode are not checked. The first-RFM window property itself
-  needs about 170 cycles from reset in the mode and is shown failing on the
-  old design in simulation only, and the two-rank window at the reset timing
-  (above) is not within any task.
+  tRFM). In timing-safe mode only one window setup is inside the harness
+  (a REF window at offset 56 of length 24, `T_REFI` 80), in two bounded
+  tasks: 120 cycles with one rank (`safe`), which hold exactly one REF
+  window, and 50 with two (`safe_two_ranks`), which end before the first
+  REF window and the first refresh tick. So `POSTPONE` 1 and 2 in the mode
+  are checked only to those depths, 3 to 15 in the mode not at all, and two
+  ranks that are critical at an alert in the mode, the reset window setup
+  and a second REF window are in no task. The unit cases
+  `safe_refresh_first_postpone_*` and `safe_window_rfm_to_*` and the
+  top-level cases `top_refresh_load::safe_both_ranks_critical_at_alert_*`
+  simulate some of those states.
   `vt_qos` is the admission arbiter alone with
   two ports and 8-entry queues, with every field it reads written from a
   legal set in any cycle. The whole `vt_rdret` unit and `vt_txq` at RQ 4 are
