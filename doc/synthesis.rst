@@ -607,13 +607,13 @@ waits.
      - DRC / unrouted
      - run time
    * - ``vt_refm``
-     - 5,028
-     - 569.3
-     - 42.7%
-     - +5.0 / +269.1
-     - +59.4 / +17.4
+     - 5,098
+     - 574.1
+     - 42.5%
+     - +24.8 / +278.3
+     - +69.9 / +17.4
      - 0 / 0
-     - 13 min
+     - 9 min
    * - ``vt_tcheck`` (8 banks kept)
      - 27,186
      - 2,893.3
@@ -704,8 +704,8 @@ waits.
 The first run of ``vt_refm`` on the new refresh levels missed setup by
 65.0 ps at the slow corner, on paths from the scheduler's latency-class wait
 flags through the soft level's gate and the pick to the refresh request. The
-gate now takes a registered reduction of those flags, and the run above is
-on that RTL.
+gate now takes a registered reduction of those flags. The run above is on
+commit 637a4a4, the refresh request of the release.
 
 The layout of ``vt_sched`` did not finish. Its run on the current scheduler
 passed global routing and was stopped in detailed routing. The README lists
