@@ -353,9 +353,9 @@ tFAW 32 and tRC 167 tCK) that is min(7, 8) = 7 ACTs per rank and 1 per bank.
   of them gets the SDC's 40% port budget, so the scheduler's part has 500 ps,
   whereas in the unit they are flop-to-flop paths through both modules. The
   port budgets were not changed, so this stays a miss until the layout keeps
-  `vt_tcheck` inside or the path is registered. `vt_qos`'s clean layout
-  predates the admission changes of this release and was not rerun (its
-  last run took 162 minutes). Detailed routing takes up to 12 GB per unit,
+  `vt_tcheck` inside or the path is registered. After these two attempts
+  no third run was made on the scheduler's last RTL (the registered
+  latency-read flag `lat_any`). Detailed routing takes up to 12 GB per unit,
   so on the 24 GB machine only one unit routes at a time. In layout runs the
   port budgets count from the clock at one of the unit's own flops, which
   assumes a balanced clock tree at the top.
