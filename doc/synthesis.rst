@@ -343,7 +343,7 @@ above the sum of the flat unit runs.
 Small build
 -----------
 
-``make synth-small`` on commit 6e3c9b0 of the release RTL gave these
+``make synth-small`` on commit 637a4a4 of the release RTL gave these
 figures:
 
 .. list-table::
@@ -352,32 +352,51 @@ figures:
    * - figure
      - value
    * - cells
-     - 298,384
+     - 298,751
    * - area
-     - 47,116.3 um^2
+     - 47,186.1 um^2
    * - RAM macros
      - 44
    * - setup WNS / TNS, slow corner
-     - +447.2 ps / 0
+     - +590.4 ps / 0
    * - setup WNS / TNS, fast corner
-     - +984.4 ps / 0
+     - +1,062.8 ps / 0
    * - hold WNS / TNS, slow corner
-     - +42.2 ps / 0
+     - +38.4 ps / 0
    * - hold WNS / TNS, fast corner
      - -2.3 ps / -2,317.2 ps
    * - run time
-     - elaboration 12 s, flow synthesis 1,331 s
+     - elaboration 10 s, flow synthesis 959 s
 
-The worst setup path runs from ``phy0_alert_n`` into the scheduler's idle
-precharge register (``idle_row_q``, 35 cells), and the other 19 of the 20
-worst run from the same input into ``idle_row_q`` and the maintenance row
-register ``maint_row_q`` (26 to 30 cells). Against the run on the RTL before
-this release's changes (294,521 cells, +520.5 ps) the build grew by 3,863
-cells and its worst setup slack fell by 73.3 ps. Hold fails at the
-fast corner before clock tree synthesis (ideal clocks), from the admit data
-registers in ``vt_dmc`` (``admit[0].data``) straight into the write data
-buffer tiles of ``vt_txq`` (``u_wdb.u_adm_ram``), with no cell between. These
-are the flop-to-RAM paths between units that the layout section below
+The worst setup path runs from ``phy0_alert_n`` into the scheduler's
+maintenance row register (``maint_row_q``, 23 cells), and the other 19 of the
+20 worst run from the same input into ``maint_row_q`` and the idle precharge
+register ``idle_row_q``. Hold fails at the fast corner before clock tree
+synthesis (ideal clocks) on 1,018 endpoints, each a flop wired straight to a
+RAM tile's write data with no cell between, whose clock-to-Q of 47.7 ps is
+below the tile's 50 ps hold time:
+
+.. list-table::
+   :header-rows: 1
+
+   * - from
+     - into
+     - endpoints
+     - worst slack
+   * - ``admit[*].data`` of ``vt_dmc``
+     - write data buffer tiles of ``vt_txq`` (``u_wdb.u_adm_ram``)
+     - 512
+     - -2.3 ps
+   * - ``rdline[*].data`` of ``vt_dmc``
+     - read data queue tiles of ``vt_rdret`` (``u_line_ram``)
+     - 504
+     - -2.3 ps
+   * - ``rdline[*].status``
+     - the same tiles
+     - 2
+     - -2.0 ps
+
+These are the flop-to-RAM paths between units that the layout section below
 closes.
 
 ``make synth-small-units`` synthesizes
@@ -742,8 +761,8 @@ It is not part of CI. Two cases are run (``dv/gls``):
   time as the RTL run (11,806 ns), and building the model takes about 20
   minutes and 4 GB.
 
-On the netlist of the small build above (commit 6e3c9b0), ``make gls``
-passed all three items in 921 s, which includes compiling the netlist once.
+On the netlist of the small build above (commit 637a4a4), ``make gls``
+passed all three items in 867 s, which includes compiling the netlist once.
 14,261 flops without a reset were started from random bits, and 512 more
 take their D straight from the read data inputs, which the testbench drives
 before the clocks start.
@@ -758,15 +777,15 @@ before the clocks start.
    * - ``reset_known``
      - 236
      - 589.5 ns
-     - 121 s
+     - 112 s
    * - ``smoke``, seed 1
      - 4,722
      - 11,806.2 ns
-     - 362 s
+     - 297 s
    * - ``smoke``, seed 2
      - 4,722
      - 11,806.2 ns
-     - 345 s
+     - 368 s
 
 Both smoke runs end at the same time as the RTL run. The Verilator route was
 not run on this netlist.

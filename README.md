@@ -197,11 +197,11 @@ come from the `bash .ci/run` named in their rows.
 | code coverage of `rtl/` over every simulation of `make test` | at least 90% of lines and of branches | 98.6% of lines (934 of 947), 99.3% of branches (1,216 of 1,225), 24 exclusions, on the simulations of the final `bash .ci/run` without the two items of the CI row | `make coverage` |
 | functional cover points of the test plan | every point hit | 50 of 50 points, 370 of 452 bins | `make coverage` |
 | formal proofs | every property proved or held to its stated depth | every property of the 17 tasks passed in `make formal` with `FORMAL_JOBS=3` on commit 637a4a4 (3 min wall and 443 s of CPU on 8 loaded cores), `vt_refm.window` and `vt_refm.gates` by k-induction, the slowest by CPU `vt_refm.safe_two_ranks` (bounded, 50 cycles) at 94 s (`dv/formal/README.rst`) | `make formal` |
-| controller clock, small build, setup slack at the ASAP7 slow corner after synthesis | 400 MHz (2.5 ns) | +447.2 ps setup (+984.4 ps at the fast corner), 298,384 cells, on the release RTL (commit 6e3c9b0); hold -2.3 ps at the fast corner before clock tree synthesis, a miss (known issues) | `make synth-small` |
+| controller clock, small build, setup slack at the ASAP7 slow corner after synthesis | 400 MHz (2.5 ns) | +590.4 ps setup (+1,062.8 ps at the fast corner), 298,751 cells, on the release RTL (commit 637a4a4); hold -2.3 ps at the fast corner before clock tree synthesis, a miss (known issues) | `make synth-small` |
 | controller clock, large build by unit | 400 MHz (2.5 ns) | on the release RTL (commit 6e3c9b0) the nine units other than `vt_refm` and `vt_sched` meet at both corners with the same figures as before this release's changes, worst setup `vt_qos` +44.1 ps at the slow corner, worst hold `vt_actgov` +1.4 ps at the fast corner. `vt_refm` on commit 9dd1531, without its last request-path change, -96.7 ps setup at the slow corner before placement, a miss (known issues), while its layout meets setup. `vt_sched` +184.3 ps (371,002 cells) from an earlier run before the scheduler's last change, its run on 9dd1531 not finished in time | `make synth-large` |
 | controller clock, whole large build from the unit netlists | 400 MHz (2.5 ns) | on the unit netlists of the RTL before this release's changes, not rerun: setup +292.0 ps (slow corner), +910.6 ps (fast), 1,537,175 cells; hold -2.3 ps at the fast corner before clock tree synthesis on 2,036 flop-to-RAM endpoints between units | `make synth-large-top` |
 | layout of each unit at reduced sizes | routed, no DRC, no negative slack at WC and BC | routed clean, 0 DRC and 0 unrouted nets each (WC / BC), on the current RTL: `vt_refm` (commit 637a4a4) 5,098 cells, setup +24.8 / +278.3 ps, hold +69.9 / +17.4 ps; `vt_tcheck` (8 banks kept) 27,186 cells, setup +61.3 / +344.9 ps, hold +61.6 / +12.6 ps; `vt_pwr` 776 cells, setup +70.3 / +306.1 ps, hold +100.9 / +29.3 ps; `vt_actgov` 18,306 cells, setup +87.8 / +870.3 ps, hold +70.0 / +13.5 ps; `vt_port` 25,109 cells, setup +235.8 / +379.1 ps, hold +44.8 / +14.3 ps; `vt_txq` 29,302 cells and 17 RAM macros, setup +152.0 / +871.4 ps, hold +60.3 / +2.2 ps; `vt_init` 33,363 cells, setup +137.7 / +338.3 ps, hold +84.8 / +14.0 ps; `vt_rdret` 28,484 cells and 27 RAM macros, setup +429.4 / +994.5 ps, hold +63.0 / +14.0 ps. `vt_ecc` clean on its current RTL in an earlier run, `vt_qos` clean on its current RTL, 32,680 cells, setup +27.4 / +278.2 ps, hold +62.4 / +13.3 ps (`doc/synthesis.rst`). `vt_sched` did not finish, a miss: it was stopped in detailed routing, with -296.5 ps of setup slack after global routing on 8 paths across the cut to `vt_tcheck` (known issues) | `make pnr-<unit>`, `make pnr-report` |
-| gate-level small build | reset from X leaves every control output known; one top-level test passes | both pass on Icarus with the ASAP7 cell models on the small build's netlist of the release RTL (commit 6e3c9b0): the reset case from X (236 cycles, 121 s) and the smoke case (4,722 cycles, 362 s and 345 s) on two seeds of random start values for the flops without reset, whose X the cell models would otherwise keep (`doc/synthesis.rst`) | `make gls` |
+| gate-level small build | reset from X leaves every control output known; one top-level test passes | both pass on Icarus with the ASAP7 cell models on the small build's netlist of the release RTL (commit 637a4a4): the reset case from X (236 cycles, 112 s) and the smoke case (4,722 cycles, 297 s and 368 s) on two seeds of random start values for the flops without reset, whose X the cell models would otherwise keep (`doc/synthesis.rst`) | `make gls` |
 | `bash .ci/run` on 8 cores | at most 30 minutes and 150 CPU minutes, lint, elab and test near ten minutes | 24.6 minutes wall and 153.1 CPU minutes on 8 cores shared with a unit synthesis (512 passed, 9 expected failures, 29 of 30 planted faults killed and 1 waived, every proof passed). Two items failed there, `top_abo::alert_after_epoch_boundary` on both builds, on a testbench slip (a measurement table printed from a case that has none). The case passes on both builds with the slip mended. The coverage report on that run's data, with two exclusions moved to their lines, met every figure and failed only on the missing data of those two items. The run before this release took 21.5 minutes and 139.9 CPU minutes on 8 idle cores | `bash .ci/run` |
 | `bash .ci/run` on 2 cores (`taskset` on two cores that ran nothing else, with layouts and syntheses on the other six) | within CI's 120 minutes | 57.7 minutes wall and 113.8 CPU minutes, on the tree before this release; not measured on this release | `bash .ci/run` |
 | planted faults killed | 30, at most two waived | 29 killed, 1 waived as equivalent, in the final `bash .ci/run`. The row of `vt_refm` whose line the refresh levels removed left the table and one drawn row took its place | `make mutants` |
@@ -370,16 +370,17 @@ tFAW 32 and tRC 167 tCK) that is min(7, 8) = 7 ACTs per rank and 1 per bank.
   synthesized. `make synth-large-sched` on 9dd1531 had not finished by the
   release, and `make synth-large-top` was not rerun on this release's RTL
   (`doc/synthesis.rst` says which RTL each row used).
-- The small build's synthesis (+447.2 ps setup, release RTL) and the whole
+- The small build's synthesis (+590.4 ps setup, release RTL) and the whole
   large build's (+292.0 ps) fail hold by 2.3 ps at the fast corner before
-  clock tree synthesis, on flop-to-RAM paths between units: in both, `vt_qos`'s
-  admission data into the write data buffer of `vt_txq`, and in the large
-  build also `vt_ecc`'s read line into the read data queues of `vt_rdret`
-  (the small build's report lists its 20 worst endpoints, all of the first
-  kind). After clock tree synthesis the `vt_qos`, `vt_ecc`, `vt_txq` and
+  clock tree synthesis, on flop-to-RAM paths between units: in both,
+  `vt_qos`'s admission data into the write data buffer of `vt_txq`, and
+  `vt_ecc`'s read line into the read data queues of `vt_rdret` (1,018
+  endpoints in the small build, 512 and 506 of each kind). A flop's
+  clock-to-Q of 47.7 ps is below the tile's hold time of 50 ps with no cell
+  between. After clock tree synthesis the `vt_qos`, `vt_ecc`, `vt_txq` and
   `vt_rdret` layouts meet hold on their ends of these paths (`vt_txq`'s
   admit inputs by 9.4 ps at the fast corner, every path of `vt_rdret` by
-  14.0 ps). `vt_actgov` meets hold by 1.4 ps at the fast corner in its unit
+4.0 ps). `vt_actgov` meets hold by 1.4 ps at the fast corner in its unit
   synthesis.
 - `bash .ci/run` meets its budgets, but its lint, elab and test take about
   21 minutes on 8 cores, twice the ten minutes aimed at. The longest case,
