@@ -380,7 +380,7 @@ tFAW 32 and tRC 167 tCK) that is min(7, 8) = 7 ACTs per rank and 1 per bank.
   between. After clock tree synthesis the `vt_qos`, `vt_ecc`, `vt_txq` and
   `vt_rdret` layouts meet hold on their ends of these paths (`vt_txq`'s
   admit inputs by 9.4 ps at the fast corner, every path of `vt_rdret` by
-4.0 ps). `vt_actgov` meets hold by 1.4 ps at the fast corner in its unit
+  14.0 ps). `vt_actgov` meets hold by 1.4 ps at the fast corner in its unit
   synthesis.
 - `bash .ci/run` meets its budgets, but its lint, elab and test take about
   21 minutes on 8 cores, twice the ten minutes aimed at. The longest case,
