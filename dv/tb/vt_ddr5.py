@@ -317,8 +317,9 @@ class Rank:
 class Alert:
     """One ALERT_n assertion and the ABO recovery that answers it."""
 
-    def __init__(self, cycle, ranks, gate_cycle):
+    def __init__(self, cycle, ranks, gate_cycle, previous=None):
         self.cycle = cycle
+        self.previous = previous
         self.deadline = 8 * cycle + ABO_WINDOW_TCK
         self.gate_cycle = gate_cycle
         self.ranks = ranks
@@ -334,6 +335,8 @@ class Alert:
         self.stuck_until = None
         self.high_cycle = None
         self.first_act = None
+        self.critical_at_release = None
+        self.taken_first = set()
 
     def rfms_done(self, needed):
         return all(self.rfms[rank] >= needed for rank in self.ranks)
@@ -860,6 +863,9 @@ class Ddr5Subchannel:
                         f"debt {rank.debt / unit} above postpone limit {self.postpone}",
                     )
         self._release_after_running_rfm(cycle)
+        for each in self.alerts[-2:]:
+            if each.critical_at_release is None and each.release is not None and 8 * cycle + 7 >= each.release:
+                each.critical_at_release = {index for index in each.ranks if self._critical(index, cycle)}
         alert = self.alert
         if alert is not None and not alert.late_reported and 8 * cycle + 7 > alert.deadline:
             late = [rank for rank in alert.ranks if alert.first_rfm[rank] is None]
@@ -874,7 +880,7 @@ class Ddr5Subchannel:
         ranks = [index for index, rank in enumerate(self.ranks) if rank.mode != "sr"]
         alert_cycle = cycle + 1
         gate = alert_cycle + self.alert_latency + self.act_drain
-        self.alert = Alert(alert_cycle, ranks, gate)
+        self.alert = Alert(alert_cycle, ranks, gate, self.alert)
         self.alerts.append(self.alert)
         self.alert_n = 0
         self._count_running_rfms(self.alert)
@@ -932,8 +938,10 @@ class Ddr5Subchannel:
         index = command.rank
         before_first = index in alert.ranks and alert.first_rfm[index] is None
         if name == "ACT":
-            if alert.release is not None and alert.first_act is None and command.time >= alert.release:
-                alert.first_act = command.time
+            for each in (alert, alert.previous):
+                resumed = each is not None and each.release is not None and command.time >= each.release
+                if resumed and each.first_act is None:
+                    each.first_act = command.time
             if command.cycle >= alert.cycle and before_first:
                 alert.acts_rank[index] += 1
                 alert.acts_bank[index][command.bank_id] += 1
@@ -941,9 +949,11 @@ class Ddr5Subchannel:
             if command.cycle > alert.gate_cycle and blocked:
                 self._violate("abo_act", None, command, f"ACT during ABO of the alert at cycle {alert.cycle}")
         elif name in ("REFab", "REFsb"):
-            waiting = any(alert.first_rfm[r] is None for r in alert.ranks)
-            if command.cycle > alert.gate_cycle and waiting and alert.release is None:
-                self._violate("abo_refresh", None, command, f"refresh before the first RFMs of the alert at cycle {alert.cycle}")
+            # None on a rank before its first RFM once the pick drain is over, except a critical REFab taken first
+            late = command.cycle > alert.gate_cycle and alert.release is None
+            if late and before_first and not self._taken_first(alert, command):
+                self._violate("abo_refresh", None, command,
+                              f"refresh before rank {index}'s first RFM of the alert at cycle {alert.cycle}")
         elif name == "SRE" and index in alert.ranks and alert.release is None:
             late_pick = command.cycle <= alert.cycle + self.alert_latency + SRE_AFTER_ALERT
             if late_pick and alert.first_rfm[index] is None:
@@ -974,6 +984,50 @@ class Ddr5Subchannel:
                 self.alert_n = 1
                 if self.cover is not None:
                     self.cover.alert_released(self, alert)
+
+    def _critical(self, index, cycle):
+        """Debt at the critical level, or one below with the model's tick within the timer skew."""
+        rank = self.ranks[index]
+        if not rank.refresh_started:
+            return False
+        level = max(self.postpone - (2 if rank.refsb else 1), 1)
+        debt = rank.debt / self.refresh_unit(rank)
+        return debt >= level or (debt >= level - 1 and rank.next_due - cycle <= TIMER_SKEW)
+
+    def _running_at(self, index, cycle):
+        """A refresh or RFMab of the rank issued by `cycle` and running to its end."""
+        rank = self.ranks[index]
+        end = 8 * cycle + 7
+        for refresh in reversed(rank.refresh_log):
+            if refresh.cycle <= cycle:
+                length = self.t("T_RFC") if refresh.name == "REFab" else self.t("T_RFCSB")
+                if refresh.time + length > end:
+                    return True
+                break
+        rfm = rank.last.get("RFMab")
+        return rfm is not None and rfm.cycle <= cycle and rfm.time + self.t("T_RFM") > end
+
+    def _taken_first(self, alert, command):
+        """A critical idle rank's one REFab ahead of its first RFM, for an alert seen before ACTs resume."""
+        previous = alert.previous
+        index = command.rank
+        seen = alert.cycle + self.alert_latency
+        if command.name != "REFab" or index in alert.taken_first or previous is None or previous.release is None:
+            return False
+        if previous.last_rfm is None or previous.last_rfm.cycle >= seen:
+            return False
+        if previous.first_act is not None and previous.first_act < 8 * seen:
+            return False
+        if 8 * seen >= previous.release:
+            owing = [rank for rank in previous.critical_at_release or ()
+                     if not any(previous.last_rfm.cycle < refresh.cycle <= seen
+                                for refresh in self.ranks[rank].refresh_log)]
+            if not owing:
+                return False
+        if not self._critical(index, seen) or self._running_at(index, seen):
+            return False
+        alert.taken_first.add(index)
+        return True
 
     # Alerts raised and held by a test
 
