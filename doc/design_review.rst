@@ -454,7 +454,7 @@ review and read once more against these cases.
 Refresh review
 --------------
 
-Four cases came up in the refresh manager when the latency-class target was
+Five cases came up in the refresh manager when the latency-class target was
 measured in REFsb mode, the alert rules for critical ranks were read again
 and the first-RFM window was proved.
 
@@ -525,6 +525,18 @@ and the first-RFM window was proved.
      - The formal task ``vt_refm.window`` (k-induction, ``POSTPONE`` 1 to 15)
        and the refm unit cases ``safe_window_rfm_to_last_rank_*``, which fail
        without the fix
+   * - RF5
+     - A new alert is seen in the cycle rank 1's critical REFab issues, and
+       rank 0 is idle and critical, so rank 0 takes a REFab first. Rank 1's
+       REFab ends first, but the RFM request went to the preferred rank 0
+       and waited out its ``T_RFC``, and rank 1's first RFM came 16 tCK past
+       the window. The order by end time covered only ranks that took a
+       REFab first.
+     - high
+     - Every rank still owed its first RFM takes it in the order in which
+       the refresh or RFM running on it ends.
+     - ``top_refab_first::refab_first_beside_refab_issued_at_alert`` and
+       the formal task ``vt_refm.window``
 
 Scheduler review
 ----------------

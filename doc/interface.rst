@@ -1000,7 +1000,10 @@ ALERT_n and ABO
    tRP fit the window. Every rank that is not in self-refresh is then
    precharged and receives ``CTRL.RFM_COUNT`` RFMab (1, 2 or 4), ranks
    interleaved. A rank in power-down is woken with PDX first. The first RFM
-   of every rank starts within 180 ns of the alert at the device. A refresh
+   of every rank starts within 180 ns of the alert at the device. Ranks
+   still owed their first RFM go first, in the order in which the refresh
+   or RFM running on each ends, so an idle rank never waits for another
+   rank's ``T_RFC``. A refresh
    already running when the alert is seen finishes first, so the window
    needs ``T_RFC`` plus ``ALERT_LAT``, one cycle for a refresh picked as the
    alert is registered and the command output latency to fit in 180 ns.

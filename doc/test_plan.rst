@@ -1630,7 +1630,7 @@ also run in every case, so a debt above ``POSTPONE`` or a late first RFM
 fails it even where the case's own checks do not look.
 
 The ranks of a subchannel share one refresh request, which passes to the
-other rank in the cycle a refresh is issued. That is a rule of the request
+other rank in the cycle after a refresh is issued. That is a rule of the request
 (Refresh), which the slots do not show, and the specification gives no
 bound from the request to the row slot. The levels cases therefore log,
 without a limit, the cycles from a refresh of one rank to the other rank's
@@ -1661,6 +1661,40 @@ started inside a recovery.
 
 A case simulates 6,000 to 32,000 cycles and took 20 to 335 s on the shared
 machine.
+
+``dv/tests/top/top_refab_first.py`` runs the chain of alerts of the cases
+with both ranks critical at the reset values and moves the final alert
+around the end of the last tRFM. It reads each rank's state in the cycle
+the alert is seen from the device model's command log and checks every
+rank's first RFM against the 180 ns window from the PHY command stream.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - stimulus
+     - checks
+   * - ``two_ranks_refab_first_side_by_side``
+     - final alerts 3, 0, 1 and 2 cycles before the end of the last tRFM
+     - some alert finds both ranks critical, idle and with no REFab started,
+       and there the first REFab issues within 5 cycles and the second
+       within 6 of the alert at the controller input, with the first RFMs at
+       least a cycle apart (Two ranks that both take such a REFab)
+   * - ``refab_first_beside_refab_issued_at_alert``
+     - the final alert 2 cycles before the end of the last tRFM, where rank
+       1's critical REFab issues in the cycle the alert is seen and rank 0
+       is idle and critical
+     - rank 0 takes its REFab first, and each rank's first RFM starts within
+       the window. Rank 1's REFab ends first, so its RFM must not wait for
+       rank 0's ``T_RFC``, which it did before the first RFMs went in the
+       order the ranks' refreshes end (16 tCK late)
+
+The first case fails on its precondition. At the top level the later
+rank's critical REFab issues in the very cycle its own tRFM ends, so an
+alert seen earlier finds it inside its RFMab and one seen then or later
+finds it running that REFab. The two REFabs taken first side by side are
+reached only in the ``vt_refm`` unit bench
+(``refab_both_critical_at_new_alert``).
 
 Patrol scrub under load
 -----------------------

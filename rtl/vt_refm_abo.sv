@@ -95,7 +95,6 @@ module vt_refm_abo
   logic          [ NUM_RANKS-1:0]                 ref_own_ready;
   logic          [    RANK_W-1:0]                 own_rank;
   logic          [ NUM_RANKS-1:0]                 sooner;
-  logic          [ NUM_RANKS-1:0]                 ref_taken;
   logic          [ NUM_RANKS-1:0]                 ref_first_now;
   logic          [ NUM_RANKS-1:0]                 ref_first_free;
   logic          [ NUM_RANKS-1:0]                 rfm_busy;
@@ -257,7 +256,6 @@ module vt_refm_abo
       first_pending  <= '0;
       ref_first      <= '0;
       ref_own        <= '0;
-      ref_taken      <= '0;
     end else begin
       abo_event <= 1'b0;
       if (rfm_wait != '0) rfm_wait <= rfm_wait - 1'b1;
@@ -278,7 +276,6 @@ module vt_refm_abo
             first_pending  <= served_now & ~rfm_running;
             ref_first      <= '0;
             ref_own        <= '0;
-            ref_taken      <= '0;
             rfm_left       <= rfm_fresh;
             if (run_left > rfm_wait) rfm_wait <= run_left;
             // Every served rank is inside an RFMab, or every rank is in
@@ -323,7 +320,6 @@ module vt_refm_abo
             first_pending  <= served_now & ~rfm_running;
             ref_first      <= ref_first_next;
             ref_own        <= ref_own_next;
-            ref_taken      <= ref_first_next;
             if (run_left > rfm_wait) rfm_wait <= run_left;
             if (rfm_fresh != '0) state <= ABO_RFM;
           end else if (!high_now) begin
@@ -348,16 +344,17 @@ module vt_refm_abo
   // still owed their first RFM go ahead of the rest. A rank whose RFMab was
   // running at the alert would otherwise take the request and hold it for the
   // rest of its tRFM, and the other ranks would miss the 180 ns window.
-  // Among ranks that took a REFab first, the one whose REFab ends first takes
-  // its first RFM first, so that the other REFab's tRFC does not hold it.
+  // Among them the rank whose refresh or RFM ends first goes first, so that
+  // the request does not wait out another rank's tRFC. A REFab issued as the
+  // alert is seen counts here like one taken first.
   always_comb begin
     for (int r = 0; r < NUM_RANKS; r++) begin
       rfm_ready[r] = rfm_left[r] != '0 && !power_down[r] && !self_refresh[r] &&
           !rfm_issued_rank[r] && !ref_first[r] && !(ref_critical[r] && !first_pending[r]);
     end
     first_ready = rfm_ready & first_pending;
-    if ((first_ready & ref_taken & sooner) != '0) begin
-      rfm_pick = first_ready & ref_taken & sooner;
+    if ((first_ready & sooner) != '0) begin
+      rfm_pick = first_ready & sooner;
     end else if (first_ready != '0) begin
       rfm_pick = first_ready;
     end else begin

@@ -485,14 +485,12 @@ module vt_refm_formal
   // rank takes a REFab first only while it still owes its first RFM.
   logic [NUM_RANKS-1:0] own_set;
   logic [NUM_RANKS-1:0] first_set;
-  logic [NUM_RANKS-1:0] taken_set;
   logic [NUM_RANKS-1:0] owed_set;
   logic [    RANK_W:0] own_count;
   logic                own_ok;
 
   assign own_set   = u_refm.u_abo.ref_own;
   assign first_set = u_refm.u_abo.ref_first;
-  assign taken_set = u_refm.u_abo.ref_taken;
   assign owed_set  = u_refm.u_abo.first_pending;
 
   always_comb begin
@@ -501,7 +499,7 @@ module vt_refm_formal
   end
 
   assign own_ok = (own_set & ~first_set) == '0 && 32'(own_count) < NUM_RANKS &&
-      (first_set & ~taken_set) == '0 && (first_set & ~owed_set) == '0;
+      (first_set & ~owed_set) == '0;
 
   f_window_own :
   assert property (@(posedge clk) !rst_n || own_ok);

@@ -531,16 +531,16 @@ async def abo_alert_stuck(dut):
 
 @cocotb.test()
 async def abo_during_refab(dut):
-    """An alert while a REFab runs: no new refresh, RFMs after tRFC."""
+    """An alert while a REFab runs: no new refresh, the rank's RFM after its tRFC."""
     bench = await started(dut, seed=11, t_refi_cyc=150)
     await wait_for(bench, lambda: bench.count(ROW["REFAB"]) > 0, 2000, "a refresh")
-    last_ref = max(c for c, x, _ in bench.issued if x == ROW["REFAB"])
+    last_ref, ref_rank = max((c, r) for c, x, r in bench.issued if x == ROW["REFAB"])
     bench.alert_n = 0
     await bench.step()
     set_demand(bench, 1)
     await wait_for(bench, lambda: bench.model.abo is not None and all(bench.model.abo.first_rfm), 3000,
                    "first RFMs")
-    first_rfm = min(c for c, x, _ in bench.issued if x == ROW["RFMAB"])
+    first_rfm = min(c for c, x, r in bench.issued if x == ROW["RFMAB"] and r == ref_rank)
     assert first_rfm >= last_ref + cycles(bench.cfg.t_rfc)
     bench.alert_n = 1
     await wait_for(bench, lambda: bench.model.abo is None, 3000, "release")
