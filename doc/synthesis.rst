@@ -82,16 +82,11 @@ period and an output must be stable 40% before the edge. A path from an
 input straight to an output therefore gets only 0.5 ns. These budgets do not
 add up across a unit boundary, so the whole build is timed separately (next
 section). Results for one instance of each unit, each from its own ``make
-synth-large-<unit>`` (the unit's name without the prefix). Every row except
-``vt_refm`` and ``vt_sched`` was run on commit 6e3c9b0 of the release RTL and
-came out exactly as the runs on the RTL before this release's refresh,
-admission and scheduler changes. The ``vt_refm`` row is from commit 9dd1531,
-which has the scheduler's last changes and the refresh manager's handling of
-a REFab that the ABO sequencer requests for another rank, but not its last
-change to the request path. The ``vt_sched`` row is from an earlier run, before
-the scheduler's last change (the latency-class reservation on each read's own
-port, a few gates ahead of a register). Its run on commit 9dd1531 had not
-finished when these figures were written:
+synth-large-<unit>`` (the unit's name without the prefix), all from one
+``make synth-large`` on commit 637a4a4 of the release RTL except the
+``vt_refm`` row, which is from ``make synth-large-refm`` on commit 9f01850,
+whose ABO sequencer orders the first RFMs by the end of each rank's running
+refresh. The other units are the same RTL in both commits:
 
 .. list-table::
    :header-rows: 1
@@ -105,10 +100,10 @@ finished when these figures were written:
      - hold WNS, slow / fast (ps)
    * - ``vt_sched``
      - 2
-     - 371,002
+     - 383,964
      - 0
-     - 39,579.0
-     - +184.3 / +872.0
+     - 40,747.9
+     - +96.7 / +848.8
      - +58.5 / +46.7
    * - ``vt_txq``
      - 2
@@ -119,11 +114,11 @@ finished when these figures were written:
      - +15.1 / +7.2
    * - ``vt_refm``
      - 2
-     - 5,021
+     - 4,977
      - 0
-     - 563.6
-     - -96.7 / +211.7
-     - +59.1 / +46.9
+     - 556.8
+     - +10.4 / +263.8
+     - +60.5 / +46.9
    * - ``vt_ecc``
      - 2
      - 7,300
@@ -181,15 +176,14 @@ finished when these figures were written:
      - +1,185.4 / +1,349.8
      - +35.9 / +43.7
 
-``vt_refm`` misses setup by 96.7 ps at the slow corner before placement
-(TNS -373.2 ps, 9 endpoints), on paths from the issued row command
-(``maint.row_issued``) to the refresh request (``maint.ref_req``) and claims
-(``ref_close``, ``ref_block_act``), which as input-to-output paths get
-500 ps under the port budgets. The worst is 14 cells deep. An earlier run
-on this release's RTL missed by 140.4 ps on the same paths at 15 cells,
-against 12 before this release's refresh changes. The path was not
-shortened further in time. Its layout at the same parameters meets setup
-by 5.0 ps after timing repair, and the README lists the miss.
+``vt_refm`` had missed setup at the slow corner on its input-to-output
+paths from the issued row command (``maint.row_issued``) to the refresh
+request (``maint.ref_req``), which get 500 ps under the port budgets: by
+140.4 ps and 96.7 ps on earlier commits of this release, and by 35.0 ps on
+commit 637a4a4 (12 cells), whose refresh request drops for a cycle instead
+of passing to the other rank in the issue cycle. The first-RFM order of
+commit 9f01850 leaves the RFM pick one term shorter, and the worst path is
+now ``enable`` to ``maint.ref_req`` (9 cells).
 
 The worst setup path of each unit at the slow corner:
 
@@ -199,11 +193,11 @@ The worst setup path of each unit at the slow corner:
    * - unit
      - worst setup path
    * - ``vt_sched``
-     - ``cfg`` to the idle precharge register ``idle_row_q``, 32 cells
+     - ``cfg`` to the idle precharge register ``idle_row_q``
    * - ``vt_txq``
      - ``merge.wq_idx`` to the ``sched.rq_blocked`` register, 22 cells
    * - ``vt_refm``
-     - ``maint.row_issued`` to ``maint.ref_req``, 14 cells, a miss
+     - ``enable`` to ``maint.ref_req``, 9 cells
    * - ``vt_ecc``
      - ``cfg`` to ``scrub_valid``, 4 cells
    * - ``vt_pwr``
@@ -221,12 +215,11 @@ The worst setup path of each unit at the slow corner:
    * - ``vt_ecc_log``
      - ``clear`` to ``ue_addr``, 9 cells
 
-Every unit but ``vt_refm`` meets setup and hold at both corners. ``vt_sched``
-took 2,204 s of flow synthesis in its earlier run, and on commit 9dd1531 it
-was still in technology mapping after 47 minutes. ``vt_refm`` took 18 s. The
-nine other units took 1,326 s together
-on commit 6e3c9b0 (``vt_txq`` 551 s, ``vt_rdret`` 300 s, ``vt_actgov`` 203 s,
-``vt_qos`` 139 s), while a layout shared the machine. The tightest hold is +1.4 ps at the fast corner in ``vt_actgov``,
+Every unit meets setup and hold at both corners. The whole ``make
+synth-large`` took 66 minutes with two cores while another synthesis shared
+the machine, ``vt_sched`` alone 2,316 s of flow synthesis (about 10 GB in
+technology mapping), ``vt_txq`` 486 s, ``vt_rdret`` 231 s, ``vt_actgov`` 182 s
+and ``vt_qos`` 115 s. The tightest hold is +1.4 ps at the fast corner in ``vt_actgov``,
 from the ACT counter read stage into the counter RAM tiles, then +7.2 ps in
 ``vt_txq`` and ``vt_rdret``, into the RAM tiles from a unit input that
 arrives 50 ps after the edge.
@@ -282,10 +275,9 @@ cells by unit instance, and ``sta/across.txt`` the failing endpoints by unit,
 the worst slack of every pair of connected units and the worst paths through
 those crossings.
 
-On the unit netlists of an earlier ``make synth-large``, on the RTL before
-this release's refresh, admission and scheduler changes, it gave the figures
-below. It was not rerun on the release RTL, because the ``vt_sched`` netlist
-of commit 9dd1531 was not ready in time:
+On the unit netlists of ``make synth-large`` on commit 637a4a4 it gave the
+figures below. Its ``vt_refm`` is the one of that commit, not the shorter
+one of 9f01850, and the whole build was not rerun on the latter:
 
 .. list-table::
    :header-rows: 1
@@ -293,27 +285,29 @@ of commit 9dd1531 was not ready in time:
    * - figure
      - value
    * - cells
-     - 1,537,175 (the unit runs' counts and 620 glue cells)
+     - 1,569,959 (the unit runs' counts and the glue cells)
    * - area
-     - 231,649.8 um^2
+     - 234,736.9 um^2
    * - RAM macros
      - 204
    * - setup WNS / TNS (slow corner)
-     - +292.0 ps / 0
+     - +146.8 ps / 0
    * - setup WNS / TNS (fast corner)
-     - +910.6 ps / 0
+     - +847.4 ps / 0
    * - hold WNS / TNS (slow corner)
      - +43.1 ps / 0
    * - hold WNS / TNS (fast corner)
      - -2.3 ps / -4,634.4 ps, 2,036 endpoints
    * - run time
-     - glue elaboration 32 s, glue synthesis 8 s, OpenSTA 259 s at 6.9 GB
+     - glue elaboration 29 s, glue synthesis 8 s, OpenSTA 223 s at 7.0 GB
 
 The worst setup path starts at ``phy0_alert_n``, a top-level input with the
 SDC's input budget, and runs through ``vt_refm`` into the scheduler's idle
-precharge register (46 cells). The tightest crossing between two units is
-``vt_refm`` to ``vt_sched`` at +292.0 ps, then ``vt_pwr`` to ``vt_sched``
-(+358.8 ps) and ``vt_rdret`` to ``vt_txq`` (+395.5 ps). Every other crossing
+precharge register (49 cells). The tightest crossing between two units is
+``vt_refm`` to ``vt_sched`` at +146.8 ps, then ``vt_pwr`` to ``vt_sched``
+(+340.3 ps) and ``vt_rdret`` to ``vt_txq`` (+395.5 ps). The ``vt_refm``
+paths that miss in the unit run of that commit meet here, with +146.8 ps
+from ``vt_refm`` into ``vt_sched`` and +690.3 ps the other way. Every other crossing
 has more than 800 ps.
 
 Hold fails only where a flop in one unit drives the data input of a RAM tile
