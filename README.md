@@ -185,8 +185,8 @@ come from the `bash .ci/run` named in their rows.
 | timing-safe use case, largest difference of a latency bin's share (8-cycle bins) between attacker idle and hammering | at most 2 points | 0.00 points on both builds (400 reads per run); with the mode off 14.25 points (small) and 6.00 points (large) | `make test`, `make safe-histogram` (`top_safe::use_case_histogram`, `top_safe::mode_off_histogram`) |
 | row-hit read streams across bank groups, data-bus use per subchannel, one rank, refresh excluded | at least 90% | 97.6% on both builds | `make test` (`top_perf::row_hit_streams_one_rank`) |
 | the same with streams on both ranks (large) | at least 90% | 94.7% on both subchannels | `make test` (`top_perf::row_hit_streams_two_ranks`) |
-| latency-class worst read under full mixed load, REFab, base case, the four seeds of `dv/tests/cases/latency_seeds.txt` and, on the large build, the four of `latency_seeds_large.txt` | 120 cycles plus one recovery (474 small, 475 large) | base 407 (small), 418 (large); worst over the seeds 416 (small), 431 (large), on commit 637a4a4 | `make test` (`top_latency::worst_read_under_mixed_load_refab`, `_seed_<n>`, `_large_seed_<n>`) |
-| the same, REFsb | 474 small, 475 large | base 351 (small), 358 (large); worst over the seeds 378 (small), 469 (large, seed 4). On the large build's seed 6 (worst 370) the hammer raised no alert in the window, so that case fails its precondition (known issues) | `make test` (`top_latency::worst_read_under_mixed_load_refsb`, `_seed_<n>`, `_large_seed_<n>`) |
+| latency-class worst read under full mixed load, REFab, base case, the four seeds of `dv/tests/cases/latency_seeds.txt` and, on the large build, the four of `latency_seeds_large.txt` | 120 cycles plus one recovery (474 small, 475 large) | base 407 (small), 418 (large); worst over the seeds 416 (small), 431 (large), on commit 9f01850 | `make test` (`top_latency::worst_read_under_mixed_load_refab`, `_seed_<n>`, `_large_seed_<n>`) |
+| the same, REFsb | 474 small, 475 large | base 351 (small), 358 (large); worst over the seeds 378 (small), 452 (large, seed 5) on commit 9f01850, except two known failures of the large build: seed 4 takes 493, and on seed 6 (worst 370) the hammer raised no alert in the window (known issues) | `make test` (`top_latency::worst_read_under_mixed_load_refsb`, `_seed_<n>`, `_large_seed_<n>`) |
 | starved port (quantum 64) against row-hit streams: AR to RD, last W to B, B to WR, in cycles | at most 897, 65, 1344 (large), 849, 17, 1344 (small) | 637, 29, 493 (large); 575, 7, 1055 (small) | `make test` (`top_qos::starvation_bound_at_minimum_weight`) |
 | write drain from `WATERMARK.HIGH` | exactly `HIGH - LOW` WRs | 16 WRs and 8 left (large), 8 and 4 (small) at reset watermarks | `make test` (`top_queue::drain_bursts_*`) |
 | patrol scrub under full port load: wait of a line, bound of "Patrol scrub" in the specification | 1,350 cycles at `SCRUB_INTERVAL` 2 | worst 1,061 cycles (small, row-hit streams, port shares 1.5 points further from the weights than with the scrubber off, limit 2), every line of a whole pass within the bound on both builds | `make test` (`top_scrub::*`) |
@@ -297,12 +297,20 @@ tFAW 32 and tRC 167 tCK) that is min(7, 8) = 7 ACTs per rank and 1 per bank.
   whole-rank closes for refresh used to give them. Their PRAC counts reach
   27 at most and are reset by the RFMab of other rows' alerts (about every
   5,000 cycles on the subchannel) before they reach the threshold of 32.
-- The latency-class bound holds on every other case, but with little
+- The large build's REFsb case on seed 4
+  (`top_latency::worst_read_under_mixed_load_refsb_seed_4`) takes 493 cycles
+  against 475. It took 469 until the first RFMs of an alert went in the
+  order in which each rank's running refresh ends, a fix of the 180 ns
+  window that moves this run's recoveries. The slow read waits a recovery
+  and then, chained behind another port's write of the same line and so
+  without a bank reservation, two catch-up REFsb of its bank index.
+- The latency-class bound holds on the other cases, but with little
   margin, and the refresh policy under traffic was not redesigned further.
   In REFab mode a REFab closes the rank at any level, so REFabs fall right
   after recoveries, where held reads wait (worst 431 against 475). In REFsb
-  mode the worst seed takes 469. The figures move with single cycles of
-  refresh timing. A request rule that handed the refresh request to the
+  mode reads behind a same-line predecessor hold no bank reservation, so
+  catch-up REFsb do not wait for them. The figures move with single cycles
+  of refresh timing. A request rule that handed the refresh request to the
   other rank in the cycle a refresh issued, a cycle earlier than now,
   made `top_latency::worst_read_under_mixed_load_refab_seed_3` take 491
   cycles and `_refsb_large_seed_8` 485, and left the large build's REFsb
@@ -323,14 +331,16 @@ tFAW 32 and tRC 167 tCK) that is min(7, 8) = 7 ACTs per rank and 1 per bank.
   writes under load. The read-queue cap it writes is not observed at the
   ports, and for reads only the AR-to-RD bound is checked, because admission
   of a read cannot be seen there.
-- Two ranks that both take a REFab before their first RFM take them one
-  after the other, so the second rank's RFM comes at least a cycle later. At
-  the reset values the specification's condition
-  `ALERT_LAT + 6 + ceil(T_RFC / 8) <= 72` has no slack left, and in the
-  `vt_refm` unit bench with random scheduler delays the checker's window
-  assertion fired. The top-level cases with both ranks critical
-  (`top_safe_abo::critical_refab_as_recovery_ends_postpone_*`) meet the
-  window. This was not resolved.
+- Two ranks that both take a REFab first at a new alert are served side by
+  side in the `vt_refm` unit bench (`refab_both_critical_at_new_alert`,
+  `refsb_both_critical_at_new_alert`), but the top level never reaches that
+  state: the later rank's critical REFab issues in the cycle its own tRFM
+  ends, so an alert finds it either inside its RFMab or running that REFab.
+  `top_refab_first::two_ranks_refab_first_side_by_side` sweeps the alert
+  around that cycle and fails on its precondition (known failures), so the
+  specification's 5- and 6-cycle REFab bounds are not checked at the top
+  level. Its neighbour, `refab_first_beside_refab_issued_at_alert`, passes
+  with the first RFMs of rank 1 and rank 0 inside the window.
 - In timing-safe mode the first REF window must come within one `T_REFI` of
   entry (`SAFE_REF_WIN.OFFSET` plus its `LENGTH` at most `T_REFI`, rules for
   the windows), or a rank's debt can reach two at `POSTPONE` 1. The rule is
