@@ -620,13 +620,13 @@ waits.
      - DRC / unrouted
      - run time
    * - ``vt_refm``
-     - 5,098
-     - 574.1
-     - 42.5%
-     - +24.8 / +278.3
-     - +69.9 / +17.4
+     - 5,172
+     - 584.2
+     - 42.2%
+     - +5.8 / +272.3
+     - +66.4 / +17.0
      - 0 / 0
-     - 9 min
+     - 12 min
    * - ``vt_tcheck`` (8 banks kept)
      - 27,186
      - 2,893.3
@@ -718,7 +718,9 @@ The first run of ``vt_refm`` on the new refresh levels missed setup by
 65.0 ps at the slow corner, on paths from the scheduler's latency-class wait
 flags through the soft level's gate and the pick to the refresh request. The
 gate now takes a registered reduction of those flags. The run above is on
-commit 637a4a4, the refresh request of the release.
+commit 9f01850, the refresh request and first-RFM order of the release. On
+commit 637a4a4, before the first-RFM order, it gave 5,098 cells and setup
++24.8 / +278.3 ps.
 
 The layout of ``vt_sched`` did not finish. Its run on the current scheduler
 passed global routing and was stopped in detailed routing. The README lists
