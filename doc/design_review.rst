@@ -483,8 +483,9 @@ and the first-RFM window was proved.
        level of ``C - H - 2`` was tried and dropped, because it put REFabs
        right behind recoveries and a large-build REFab seed took 487 cycles.
      - ``top_latency::worst_read_under_mixed_load_refsb`` and its seeds on
-       both builds (the large build's seed 6 meets the bound but its hammer
-       raises no alert in the window, a known failure),
+       both builds (known failures on the large build: seed 6 meets the
+       bound but its hammer raises no alert in the window, and seed 4 takes
+       493 cycles since the first-RFM order of RF5 moved its recoveries),
        ``top_perf::row_hit_streams_one_rank``, the refm unit cases
        ``refab_postpone_under_demand``, ``refsb_postpone_under_demand``,
        ``refab_no_burst_under_demand`` and ``refsb_no_burst_under_demand``
