@@ -194,17 +194,17 @@ come from the `bash .ci/run` named in their rows.
 | refresh debt across self-refresh and across changes of `CTRL.REFSB_MODE`, counted by the device model | never above `REF_CFG.POSTPONE` | within the limit on every rank of both builds | `make test` (`top_power::no_refresh_debt_lost_across_self_refresh`, `top_refmode::*`) |
 | timing commit with every rank in self-refresh | the commit bound (161 cycles) | 82 (large), 81 (small) | `make test` (`top_power::timing_commit_in_self_refresh`) |
 | timing violations seen by the device model | zero | zero in every passing test | `make test` |
-| code coverage of `rtl/` over every simulation of `make test` | at least 90% of lines and of branches | 98.6% of lines (934 of 947), 99.3% of branches (1,216 of 1,225), 24 exclusions, on the simulations of the final `bash .ci/run` without the two items of the CI row | `make coverage` |
-| functional cover points of the test plan | every point hit | 50 of 50 points, 370 of 452 bins | `make coverage` |
-| formal proofs | every property proved or held to its stated depth | every property of the 17 tasks passed in `make formal` with `FORMAL_JOBS=3` on commit 637a4a4 (3 min wall and 443 s of CPU on 8 loaded cores), `vt_refm.window` and `vt_refm.gates` by k-induction, the slowest by CPU `vt_refm.safe_two_ranks` (bounded, 50 cycles) at 94 s (`dv/formal/README.rst`) | `make formal` |
+| code coverage of `rtl/` over every simulation of `make test` | at least 90% of lines and of branches | 98.7% of lines (954 of 967), 99.3% of branches (1,218 of 1,227), 24 exclusions, in the final `bash .ci/run` on commit 9f01850's RTL | `make coverage` |
+| functional cover points of the test plan | every point hit | 50 of 50 points, 372 of 452 bins | `make coverage` |
+| formal proofs | every property proved or held to its stated depth | every property of the 17 tasks passed in the final `bash .ci/run` (761 results), `vt_refm.window` and `vt_refm.gates` by k-induction, the slowest `vt_refm.safe` (bounded, 120 cycles) at 181 s of CPU and 297 s of wall time (`dv/formal/README.rst`) | `make formal` |
 | controller clock, small build, setup slack at the ASAP7 slow corner after synthesis | 400 MHz (2.5 ns) | +590.4 ps setup (+1,062.8 ps at the fast corner), 298,751 cells, on the release RTL (commit 637a4a4); hold -2.3 ps at the fast corner before clock tree synthesis, a miss (known issues) | `make synth-small` |
 | controller clock, large build by unit | 400 MHz (2.5 ns) | every unit meets setup and hold at both corners: `make synth-large` on commit 637a4a4, worst setup `vt_qos` +44.1 ps and `vt_sched` +96.7 ps (383,964 cells) at the slow corner, worst hold `vt_actgov` +1.4 ps at the fast corner; `vt_refm` from `make synth-large-refm` on commit 9f01850, +10.4 ps (on 637a4a4 it missed by 35.0 ps on input-to-output paths) | `make synth-large`, `make synth-large-<unit>` |
 | controller clock, whole large build from the unit netlists | 400 MHz (2.5 ns) | on the unit netlists of commit 637a4a4: setup +146.8 ps (slow corner), +847.4 ps (fast), 1,569,959 cells; hold -2.3 ps at the fast corner before clock tree synthesis on 2,036 flop-to-RAM endpoints between units, a miss (known issues) | `make synth-large-top` |
 | layout of each unit at reduced sizes | routed, no DRC, no negative slack at WC and BC | routed clean, 0 DRC and 0 unrouted nets each (WC / BC), on the current RTL: `vt_refm` (commit 9f01850) 5,172 cells, setup +5.8 / +272.3 ps, hold +66.4 / +17.0 ps; `vt_tcheck` (8 banks kept) 27,186 cells, setup +61.3 / +344.9 ps, hold +61.6 / +12.6 ps; `vt_pwr` 776 cells, setup +70.3 / +306.1 ps, hold +100.9 / +29.3 ps; `vt_actgov` 18,306 cells, setup +87.8 / +870.3 ps, hold +70.0 / +13.5 ps; `vt_port` 25,109 cells, setup +235.8 / +379.1 ps, hold +44.8 / +14.3 ps; `vt_txq` 29,302 cells and 17 RAM macros, setup +152.0 / +871.4 ps, hold +60.3 / +2.2 ps; `vt_init` 33,363 cells, setup +137.7 / +338.3 ps, hold +84.8 / +14.0 ps; `vt_rdret` 28,484 cells and 27 RAM macros, setup +429.4 / +994.5 ps, hold +63.0 / +14.0 ps. `vt_ecc` clean on its current RTL in an earlier run, `vt_qos` clean on its current RTL, 32,680 cells, setup +27.4 / +278.2 ps, hold +62.4 / +13.3 ps (`doc/synthesis.rst`). `vt_sched` did not finish, a miss: it was stopped in detailed routing, with -296.5 ps of setup slack after global routing on 8 paths across the cut to `vt_tcheck` (known issues) | `make pnr-<unit>`, `make pnr-report` |
 | gate-level small build | reset from X leaves every control output known; one top-level test passes | both pass on Icarus with the ASAP7 cell models on the small build's netlist of the release RTL (commit 637a4a4): the reset case from X (236 cycles, 112 s) and the smoke case (4,722 cycles, 297 s and 368 s) on two seeds of random start values for the flops without reset, whose X the cell models would otherwise keep (`doc/synthesis.rst`) | `make gls` |
-| `bash .ci/run` on 8 cores | at most 30 minutes and 150 CPU minutes, lint, elab and test near ten minutes | 24.6 minutes wall and 153.1 CPU minutes on 8 cores shared with a unit synthesis (512 passed, 9 expected failures, 29 of 30 planted faults killed and 1 waived, every proof passed). Two items failed there, `top_abo::alert_after_epoch_boundary` on both builds, on a testbench slip (a measurement table printed from a case that has none). The case passes on both builds with the slip mended. The coverage report on that run's data, with two exclusions moved to their lines, met every figure and failed only on the missing data of those two items. The run before this release took 21.5 minutes and 139.9 CPU minutes on 8 idle cores | `bash .ci/run` |
+| `bash .ci/run` on 8 cores | at most 30 minutes and 150 CPU minutes, lint, elab and test near ten minutes | 18.5 minutes wall and 131.5 CPU minutes on 8 cores shared with a 2-core layout (524 passed, 10 expected failures, 29 of 30 planted faults killed and 1 waived, every proof passed) | `bash .ci/run` |
 | `bash .ci/run` on 2 cores (`taskset` on two cores that ran nothing else, with layouts and syntheses on the other six) | within CI's 120 minutes | 57.7 minutes wall and 113.8 CPU minutes, on the tree before this release; not measured on this release | `bash .ci/run` |
-| planted faults killed | 30, at most two waived | 29 killed, 1 waived as equivalent, in the final `bash .ci/run`. The row of `vt_refm` whose line the refresh levels removed left the table and one drawn row took its place | `make mutants` |
+| planted faults killed | 30, at most two waived | 29 killed, 1 waived as equivalent (m30), in the final `bash .ci/run` | `make mutants` |
 | Murphi line-protocol model | no error, under 5 minutes | 3,639,815 states, no error, 381 s on the loaded machine (49 s on an idle one before) | `make model` |
 | Murphi queue-pipeline model, with the scheduler's write count a cycle late | no error, under 5 minutes | 418,262 states, no error, 536 s on the loaded machine (154 s of CPU) | `make model` |
 
