@@ -382,7 +382,8 @@ tFAW 32 and tRC 167 tCK) that is min(7, 8) = 7 ACTs per rank and 1 per bank.
   14.0 ps). `vt_actgov` meets hold by 1.4 ps at the fast corner in its unit
   synthesis.
 - `bash .ci/run` meets its budgets, but its lint, elab and test take about
-  21 minutes on 8 cores, twice the ten minutes aimed at. The longest case,
+  18 minutes on 8 cores (the tests 17.5 minutes), not the ten minutes
+  aimed at. The longest case,
   `top_safe::open_row_of_bank_5`, simulates 461,554 cycles of the large
   build, and its time is the simulation's. A profile puts 80% of its CPU time
   in the Verilator model (69% clocked logic, 11% the input settle of every
