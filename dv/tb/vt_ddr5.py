@@ -133,6 +133,11 @@ def encode_line(data):
     return lanes
 
 
+def critical_level(postpone, refsb):
+    """Critical debt of the Refresh level table, in refreshes of the mode."""
+    return max(postpone - (2 if refsb else 1), 1)
+
+
 def decode_line(data, lanes):
     """Return (status, syndrome, corrected data) as the specification's ECC table."""
     worst = "clean"
@@ -990,7 +995,7 @@ class Ddr5Subchannel:
         rank = self.ranks[index]
         if not rank.refresh_started:
             return False
-        level = max(self.postpone - (2 if rank.refsb else 1), 1)
+        level = critical_level(self.postpone, rank.refsb)
         debt = rank.debt / self.refresh_unit(rank)
         return debt >= level or (debt >= level - 1 and rank.next_due - cycle <= TIMER_SKEW)
 

@@ -6,7 +6,7 @@ from collections import Counter
 import cocotb
 from cocotb.triggers import ClockCycles
 
-from tb.vt_ddr5 import BANKS_PER_GROUP, ROW_COMMANDS
+from tb.vt_ddr5 import BANKS_PER_GROUP, ROW_COMMANDS, critical_level
 from tb.vt_env import only_on
 from tb.vt_traffic import Bench, HammerTraffic, PortSet, RandomTraffic, fill_lines, latency_report, named_seed
 from top_abo import start_all, stop_all, wait_recovered
@@ -55,7 +55,7 @@ def levels(env, refsb, postpone):
     recovery = abo_recovery_cycles(env)
     interval = env.timing_shadow["T_REFISB" if refsb else "T_REFI"]
     ticks = next((k for k in range(1, 8) if k * interval >= recovery), 7)
-    critical = max(postpone - (2 if refsb else 1), 1)
+    critical = critical_level(postpone, refsb)
     urgent = max(critical - ticks, 1)
     soft = max(critical - ticks - 2, 1) if refsb else urgent
     return soft, urgent, critical
