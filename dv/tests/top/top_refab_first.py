@@ -6,7 +6,7 @@ from cocotb.triggers import ClockCycles
 from tb.vt_ddr5 import ABO_WINDOW_TCK
 from tb.vt_env import only_on
 from top_abo import wait_recovered
-from top_refresh_load import POSTPONE_RESET, ChainBench, debt_faults
+from top_refresh_load import POSTPONE_RESET, calibrated_chain, debt_faults
 from top_safe_abo import describe, recovery_faults
 
 # Device cycles of the final alert from the end of the last tRFM, around
@@ -91,15 +91,12 @@ def window_faults(log, alert, states, label):
 
 async def refab_first_sweep(dut, name, offsets, side_by_side):
     """One final alert per offset as the last tRFM of an alert chain ends, with both ranks critical."""
-    chain_bench = await ChainBench(dut, name, POSTPONE_RESET).start()
+    chain_bench = await calibrated_chain(dut, name, POSTPONE_RESET)
     bench = chain_bench.bench
     env = bench.env
-    env.watchdog(400_000)
     log = chain_bench.log
     device = chain_bench.device
     latency = device.alert_latency
-    await ClockCycles(dut.clk, 1000)
-    await chain_bench.calibrate()
 
     faults = []
     rows = []

@@ -352,15 +352,21 @@ class ChainBench:
         await stop_all(self.generators, self.tasks)
 
 
-async def critical_sweep(dut, name, postpone, offsets):
-    """One final alert per offset, each at its own tick, with both ranks critical from the tick on."""
+async def calibrated_chain(dut, name, postpone):
+    """A chain bench under load, with its cycle watchdog set and its alert chain calibrated."""
     chain_bench = await ChainBench(dut, name, postpone).start()
-    bench = chain_bench.bench
-    env = bench.env
-    env.watchdog(400_000)
-    log = chain_bench.log
+    chain_bench.bench.env.watchdog(400_000)
     await ClockCycles(dut.clk, 1000)
     await chain_bench.calibrate()
+    return chain_bench
+
+
+async def critical_sweep(dut, name, postpone, offsets):
+    """One final alert per offset, each at its own tick, with both ranks critical from the tick on."""
+    chain_bench = await calibrated_chain(dut, name, postpone)
+    bench = chain_bench.bench
+    env = bench.env
+    log = chain_bench.log
 
     faults = []
     rows = []
