@@ -1607,17 +1607,12 @@ async def window_rfm_at_new_alert(dut, postpone, seed, window_rank):
                   postpone, alert, first_rfm, refreshes, release, deadline)
     assert first_rfm[window_rank] == alert + 1, \
         f"window RFMab to rank {window_rank} at {first_rfm[window_rank]}, alert at {alert}"
+    check_first_rfms(bench, [(alert, [r != window_rank for r in range(n)], [False] * n)])
     for r in range(n):
-        assert first_rfm[r] <= deadline, \
-            f"alert at {alert}: rank {r} first RFM at {first_rfm[r]}, deadline {deadline}"
         ahead = [c for c in refreshes[r] if c < first_rfm[r]]
         taken_first = [c for c in ahead if (c, ROW["REFAB"], r) in bench.issued]
         assert len(ahead) == len(taken_first) == (r != window_rank), \
             f"alert at {alert}: rank {r} refreshes {ahead} ahead of its first RFM at {first_rfm[r]}"
-        for c in taken_first:
-            later = [x for rr in range(n) if rr != r for x in refreshes[rr]]
-            assert all(x > c for x in later), \
-                f"alert at {alert}: rank {r} REFab taken first at {c}, other ranks' refreshes at {later}"
         owed = debt_at(bench, since, debt, r, release)
         assert owed < critical, f"rank {r} owes {owed} when ACTs resume at {release}"
     await safe_leave(bench)
