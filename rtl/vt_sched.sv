@@ -14,7 +14,9 @@ module vt_sched
     parameter int unsigned NUM_PORTS = 8,
     parameter int unsigned NUM_RANKS = 2,
     parameter int unsigned RQ_DEPTH  = 64,
-    parameter int unsigned WQ_DEPTH  = 32
+    parameter int unsigned WQ_DEPTH  = 32,
+    // Banks per rank with timing counters; only the layout run lowers it
+    parameter int unsigned TCHECK_KEPT_BANKS = vt_pkg::BANKS_PER_RANK
 ) (
     input logic clk,
     input logic rst_n,
@@ -119,7 +121,8 @@ module vt_sched
   logic [NUM_RANKS-1:0] in_sr;
 
   vt_tcheck #(
-      .NUM_RANKS(NUM_RANKS)
+      .NUM_RANKS (NUM_RANKS),
+      .KEPT_BANKS(TCHECK_KEPT_BANKS)
   ) u_tcheck (
       .clk(clk),
       .rst_n(rst_n),

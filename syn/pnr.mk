@@ -9,7 +9,7 @@ PNR_UNITS = ecc qos txq rdret port actgov init refm pwr sched tcheck
 pnr_params_port = NUM_SUBCH=2 NUM_RANKS=2 PORT_INDEX=0
 pnr_params_qos = NUM_PORTS=4 NUM_SUBCH=2 RQ_DEPTH=32 WQ_DEPTH=16
 pnr_params_txq = RQ_DEPTH=16 WQ_DEPTH=16 NUM_RANKS=1
-pnr_params_sched = NUM_PORTS=2 NUM_RANKS=1 RQ_DEPTH=8 WQ_DEPTH=8
+pnr_params_sched = NUM_PORTS=2 NUM_RANKS=1 RQ_DEPTH=8 WQ_DEPTH=8 TCHECK_KEPT_BANKS=4
 pnr_params_tcheck = NUM_RANKS=1 KEPT_BANKS=8
 pnr_params_refm = NUM_RANKS=2
 pnr_params_actgov = NUM_PORTS=2 NUM_SUBCH=1 NUM_RANKS=1
@@ -48,44 +48,18 @@ pnr: $(addprefix pnr-,$(PNR_UNITS))
 
 # vt_sched is 101,000 cells even with one rank and eight-entry queues, and
 # 84,000 of them are the per-bank timing counters of vt_tcheck. The
-# scheduler's run has vt_tcheck cut out, with its connections made into pins,
-# and vt_tcheck has a target of its own, with counters for 8 of the 32 banks.
-pnr_cut_sched = vt_tcheck
-
-# The cut vt_tcheck takes its clock, reset and configuration at the top, so
-# the scheduler's layout does not pass them through. The configuration was
-# 5,140 of vt_sched's 8,397 pins. The clock's feed-through got an output
-# buffer before clock tree synthesis, which then skipped the net and left
-# every flop on the unbuffered clock.
-pnr_drop_sched = u_tcheck.cfg u_tcheck.clk u_tcheck.rst_n
-
-pnr_elab_cut = \
-	set -e; \
-	mkdir -p $(@D); \
-	echo "synth vt_$(1): elaborate without $(pnr_cut_$(1))"; \
-	$(YOSYS) -q -l $(@D)/elab.log -p " \
-	  read_liberty -lib $(SYNTH_MACRO_LIB); \
-	  read_slang -D SYNTHESIS -D VT_ASAP7 --compat=vcs --ignore-assertions --keep-hierarchy \
-	    --unroll-limit=65536 --allow-toplevel-iface-ports $(addprefix -G ,$(pnr_params_$(1))) \
-	    -f rtl/vt_dmc_common.f --top vt_$(1); \
-	  hierarchy -check -top vt_$(1); \
-	  blackbox $(foreach module,$(pnr_cut_$(1)),$(module)\$$*); \
-	  flatten; \
-	  expose -evert $(foreach module,$(pnr_cut_$(1)),vt_$(1)/t:$(module)\$$*); \
-	  opt_clean; \
-	  bwmuxmap; \
-	  write_verilog -noattr $@"
-
+# scheduler's layout keeps vt_tcheck inside, with counters for 4 of the 32
+# banks, so the paths from the checker through the pick and back stay
+# flop-to-flop in one layout. vt_tcheck alone has a target of its own with 8.
 $(PNR_DIR)/vt_%/elab.v: $(wildcard rtl/*.sv rtl/*.f) | synth-tools
-	@$(if $(pnr_cut_$*),$(call pnr_elab_cut,$*), \
-	  $(call synth_elab,vt_$*,rtl/vt_dmc_common.f,--allow-toplevel-iface-ports $(addprefix -G ,$(pnr_params_$*)),vt_$*))
+	@$(call synth_elab,vt_$*,rtl/vt_dmc_common.f,--allow-toplevel-iface-ports $(addprefix -G ,$(pnr_params_$*)),vt_$*)
 
 # Port bits that connect to nothing are dropped, one pin per bit kept
 $(PNR_DIR)/vt_%/layout.v: $(PNR_DIR)/vt_%/elab.v syn/pnr_ports.py
 	@set -e; \
 	$(YOSYS) -q -l $(@D)/ports.log -p "read_liberty -lib $(SYNTH_MACRO_LIB); read_verilog -sv $<; \
 	  hierarchy -top vt_$*; proc; splitnets -ports; opt_clean -purge; write_json $(@D)/ports.json"; \
-	python3 syn/pnr_ports.py $(@D)/ports.json $(@D)/layout.json vt_$* $(pnr_drop_$*) | tee $(@D)/ports.txt; \
+	python3 syn/pnr_ports.py $(@D)/ports.json $(@D)/layout.json vt_$* | tee $(@D)/ports.txt; \
 	$(YOSYS) -q -p "read_json $(@D)/layout.json; hierarchy -top vt_$*; write_verilog -noattr $@"
 
 # The flow's own Makefile runs serially, because its copy steps race when it

@@ -4,8 +4,6 @@ A unit's interface ports take the interface's default sizes at the top,
 whatever the unit's own parameters, and every unit takes the whole
 configuration vector. Bits that no cell reads or drives would otherwise each
 get a pin. Reads and writes Yosys JSON with single-bit ports (splitnets -ports).
-Ports named by a prefix after the top's name are dropped first, along with
-the input bits that only fed them.
 """
 
 import json
@@ -14,12 +12,9 @@ import sys
 KEEP = {"clk", "rst_n", "pclk", "presetn"}
 
 
-def main(source, target, top, *drop):
+def main(source, target, top):
     netlist = json.loads(open(source).read())
     module = netlist["modules"][top]
-    dropped = [name for name in module["ports"] if name.startswith(drop)] if drop else []
-    for name in dropped:
-        del module["ports"][name]
     connected = {bit for cell in module["cells"].values()
                  for bits in cell["connections"].values() for bit in bits if isinstance(bit, int)}
     inputs = {port["bits"][0] for port in module["ports"].values() if port["direction"] == "input"}
@@ -32,8 +27,7 @@ def main(source, target, top, *drop):
         through = bit in outputs if port["direction"] == "input" else bit in inputs
         if name in KEEP or (isinstance(bit, int) and (bit in connected or through)):
             ports[name] = port
-    total = len(module["ports"]) + len(dropped)
-    print(f"{top}: {len(ports)} of {total} port bits kept, {len(dropped)} dropped by name")
+    print(f"{top}: {len(ports)} of {len(module['ports'])} port bits kept")
     module["ports"] = ports
     open(target, "w").write(json.dumps(netlist))
 
