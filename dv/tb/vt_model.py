@@ -437,22 +437,29 @@ class TransactionModel:
         committed = [v for v in versions if v.committed is not None and v.committed < issued]
         if not committed:
             return [None] * len(offsets)
+
+        # Bytes of a committed write, and of each version the bytes no later write hides
+        written = 0
+        for other in committed:
+            written |= other.live
         visible = []
         for version in versions:
             if version.issued < returned:
-                hiders = [other for other in committed if other is not version and other.after(version)]
-                visible.append((version, hiders))
+                hidden = 0
+                for other in committed:
+                    if other is not version and other.after(version):
+                        hidden |= other.live
+                shown = version.live & ~hidden
+                if shown:
+                    visible.append((shown, version.data))
+
         results = []
         for offset in offsets:
             bit = 1 << offset
-            if not any(other.live & bit for other in committed):
+            if written & bit:
+                results.append({data[offset] for shown, data in visible if shown & bit})
+            else:
                 results.append(None)
-                continue
-            values = set()
-            for version, hiders in visible:
-                if version.live & bit and not any(other.live & bit for other in hiders):
-                    values.add(version.data[offset])
-            results.append(values)
         return results
 
     def _oldest_read(self):
