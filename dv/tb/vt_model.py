@@ -438,7 +438,7 @@ class TransactionModel:
         if not committed:
             return [None] * len(offsets)
 
-        # Bytes of a committed write, and of each version the bytes no later write hides
+        # Committed and still visible bytes
         written = 0
         for other in committed:
             written |= other.live
