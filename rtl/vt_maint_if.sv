@@ -52,10 +52,15 @@ interface vt_maint_if
   logic [NUM_RANKS-1:0][SB_INDICES-1:0] lat_wait;
   // Ranks with any bit of lat_wait set, from a flop of its own
   logic [NUM_RANKS-1:0]                 lat_any;
+  // Reserved banks ({bg, bank} within the rank), and banks whose holder of the
+  // previous cycle no longer holds them. Both are flops.
+  logic [NUM_RANKS-1:0][BANKS_PER_RANK-1:0] lat_bank;
+  logic [NUM_RANKS-1:0][BANKS_PER_RANK-1:0] lat_left;
 
   modport refm(
       output abo_req, ref_req, ref_urgent, abo_block_act, abo_close, ref_block_act, ref_close, abo_col_allow,
-      input commit_hold, row_issued, col_issued, rank_closed, rank_demand, rank_busy, lat_wait, lat_any
+      input commit_hold, row_issued, col_issued, rank_closed, rank_demand, rank_busy, lat_wait, lat_any,
+      input lat_bank, lat_left
   );
 
   modport init(
@@ -72,7 +77,7 @@ interface vt_maint_if
       input abo_req, ref_req, ref_urgent, tbl_req, pwr_req,
       input abo_block_act, abo_close, ref_block_act, ref_close, tbl_block_act, tbl_close, pwr_block_act, pwr_close,
       input abo_col_allow,
-      output row_issued, col_issued, rank_closed, rank_demand, rank_busy, lat_wait, lat_any
+      output row_issued, col_issued, rank_closed, rank_demand, rank_busy, lat_wait, lat_any, lat_bank, lat_left
   );
 
   // Scheduler stage 1, which drives only the latency-class holds
@@ -80,7 +85,7 @@ interface vt_maint_if
       input abo_req, ref_req, ref_urgent, tbl_req, pwr_req,
       input abo_block_act, abo_close, ref_block_act, ref_close, tbl_block_act, tbl_close, pwr_block_act, pwr_close,
       input abo_col_allow, row_issued,
-      output lat_wait, lat_any
+      output lat_wait, lat_any, lat_bank, lat_left
   );
 
   modport subch(
@@ -94,7 +99,7 @@ interface vt_maint_if
       input abo_req, ref_req, ref_urgent, tbl_req, pwr_req,
       input abo_block_act, abo_close, ref_block_act, ref_close, tbl_block_act, tbl_close, pwr_block_act, pwr_close,
       input abo_col_allow, commit_hold, row_issued, col_issued, rank_closed, rank_demand, rank_busy, lat_wait,
-      input lat_any
+      input lat_any, lat_bank, lat_left
   );
 
 endinterface

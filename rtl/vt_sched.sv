@@ -74,6 +74,8 @@ module vt_sched
   assign maint_view.commit_hold   = 1'b0;
   assign maint.lat_wait           = maint_view.lat_wait;
   assign maint.lat_any            = maint_view.lat_any;
+  assign maint.lat_bank           = maint_view.lat_bank;
+  assign maint.lat_left           = maint_view.lat_left;
 
   vt_safe_if #(
       .NUM_PORTS(NUM_PORTS),
@@ -224,6 +226,7 @@ module vt_sched
   // Maintenance claims and candidates
   logic [BANKS-1:0] reserved_q;
   logic [BANKS-1:0] reserved_d;
+  logic [BANKS-1:0] reserved_left;
   logic [BANKS-1:0] lat_hit_q;
   logic [NUM_RANKS-1:0] block_any;
   logic [NUM_RANKS-1:0] col_mask;
@@ -246,6 +249,7 @@ module vt_sched
       .close_req(close_req),
       .reserved(reserved_q),
       .reserved_next(reserved_d),
+      .reserved_left(reserved_left),
       .lat_hit(lat_hit_q),
       .maint_row_flight((w2_row.valid && w2_row.src == SRC_MAINT) || (slot_row.valid && slot_row.src == SRC_MAINT)),
       .maint_col_flight((w2_col.valid && w2_col.src == SRC_MAINT) || (slot_col.valid && slot_col.src == SRC_MAINT)),
@@ -294,9 +298,7 @@ module vt_sched
   logic [NUM_RANKS-1:0] rank_demand_d;
   logic [NUM_RANKS-1:0] lat_hit_rank;
   logic [NUM_RANKS-1:0] faw_ok0, faw_ok1;
-  logic [BANKS-1:0] lat_wait_d;
   logic [BANKS-1:0] lat_wait_hit_d;
-  logic [BANKS-1:0] moved_wait_d;
   logic [BANKS-1:0] moved_wait_hit_d;
   logic lat_held;
 
@@ -372,6 +374,32 @@ module vt_sched
       .owned(owned_q)
   );
 
+  // Latency-class reservations
+  logic [RQ_DEPTH-1:0] holder_q;
+
+  vt_sched_resv #(
+      .NUM_PORTS(NUM_PORTS),
+      .NUM_RANKS(NUM_RANKS),
+      .RQ_DEPTH (RQ_DEPTH)
+  ) u_resv (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg(cfg),
+      .rq_addr(q.rq_addr),
+      .w2_col(w2_col),
+      .slot_col(slot_col),
+      .rq_valid(q.rq_valid),
+      .rq_lat(q.rq_lat),
+      .rq_port(q.rq_port),
+      .rq_older(q.rq_older),
+      .act_hold(act.act_hold),
+      .act_hold_prev(act_hold_q),
+      .holder(holder_q),
+      .reserved(reserved_q),
+      .reserved_next(reserved_d),
+      .left(reserved_left)
+  );
+
   // Banks whose last row command was a WQ entry's PRE
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -401,9 +429,7 @@ module vt_sched
     drain_hit_d = '0;
     first_hit_d = '0;
     want_close_d = '0;
-    lat_wait_d = '0;
     lat_wait_hit_d = '0;
-    moved_wait_d = '0;
     moved_wait_hit_d = '0;
     rank_demand_d = '0;
     lat_hit_rank = '0;
@@ -418,6 +444,7 @@ module vt_sched
           || (slot_col.valid && slot_col.src == SRC_QUEUE && !slot_col.from_wq && slot_col.idx == IDX_W'(i));
       automatic logic live = q.rq_valid[i] && !pend;
       automatic logic ready = live && !q.rq_blocked[i];
+      automatic logic holder = holder_q[i];
       automatic logic first = q.rq_lat[i] || q.rq_promote[i];
       automatic logic urgent = first || q.rq_aged[i];
       automatic logic mode_ok = mode_q == MODE_READ || first;
@@ -425,8 +452,8 @@ module vt_sched
       automatic logic held_q = port_held(act_hold_prev, q.rq_port[i]);
       automatic
       logic
-      miss = ready && !q.rq_row_hit[i] && mode_ok && !bank_busy[b] && !block_any[a.rank]
-          && (!reserved_q[b] || first);
+      miss = (ready || (live && holder)) && !q.rq_row_hit[i] && mode_ok && !bank_busy[b]
+          && !block_any[a.rank] && (!reserved_q[b] || holder);
 
       if (q.rq_valid[i]) rank_demand_d[a.rank] = 1'b1;
       if (q.rq_valid[i] && q.rq_row_hit[i]) hit_pending_d[b] = 1'b1;
@@ -434,19 +461,13 @@ module vt_sched
       if (ready && q.rq_row_hit[i] && first && mode_ok) first_hit_d[b] = 1'b1;
       // A latency-class hit keeps its row while it waits on a same-line
       // predecessor. Otherwise the row is free for an urgent miss between the
-      // predecessor's pick and the read's unblock.
-      if (q.rq_valid[i] && q.rq_row_hit[i] && q.rq_lat[i]) first_hit_d[b] = 1'b1;
-      // A read keeps its class after LAT_PORT moves, and its reservation
-      // follows its own port's token. Only the former port's reads take the
-      // previous cycle's hold, which keeps the late hold off this wide OR.
-      if (q.rq_valid[i] && q.rq_lat[i] && !q.rq_blocked[i]) begin
-        if (q.rq_port[i] == cfg.lat_port) begin
-          lat_wait_d[b] = 1'b1;
-          if (q.rq_row_hit[i]) lat_wait_hit_d[b] = 1'b1;
-        end else if (!held_q) begin
-          moved_wait_d[b] = 1'b1;
-          if (q.rq_row_hit[i]) moved_wait_hit_d[b] = 1'b1;
-        end
+      // predecessor's pick and the read's unblock. At a reserved bank only
+      // the holder does, so a younger read's chain cannot keep the holder out.
+      if (q.rq_valid[i] && q.rq_row_hit[i] && q.rq_lat[i] && (holder || !reserved_q[b]))
+        first_hit_d[b] = 1'b1;
+      if (q.rq_valid[i] && q.rq_lat[i] && !q.rq_blocked[i] && q.rq_row_hit[i]) begin
+        if (q.rq_port[i] == cfg.lat_port) lat_wait_hit_d[b] = 1'b1;
+        else if (!held_q) moved_wait_hit_d[b] = 1'b1;
       end
       if (miss && !held_q && urgent) want_close_d[b] = 1'b1;
       if (ready && q.rq_lat[i] && q.rq_row_hit[i] && !bank_busy[b] && !col_mask[a.rank])
@@ -481,7 +502,7 @@ module vt_sched
       automatic
       logic
       miss = ready && !q.wq_row_hit[j] && mode_ok && !bank_busy[b] && !block_any[a.rank]
-          && (!reserved_q[b] || q.wq_promote[j]);
+          && !reserved_q[b];
 
       if (q.wq_valid[j]) rank_demand_d[a.rank] = 1'b1;
       if (q.wq_valid[j] && q.wq_row_hit[j]) begin
@@ -507,12 +528,8 @@ module vt_sched
           && (!wq_hit_pending[b] || urgent) && !first_hit_q[b] && !held;
     end
 
-    reserved_d = '0;
-    lat_hit_d  = '0;
-    if (cfg.lat_en) begin
-      reserved_d = moved_wait_d | (lat_held ? '0 : lat_wait_d);
-      lat_hit_d  = moved_wait_hit_d | (lat_held ? '0 : lat_wait_hit_d);
-    end
+    lat_hit_d = '0;
+    if (cfg.lat_en) lat_hit_d = moved_wait_hit_d | (lat_held ? '0 : lat_wait_hit_d);
   end
 
   // Stage 1 registers
@@ -546,7 +563,6 @@ module vt_sched
       aged_wait_q <= 1'b0;
       first_hit_q <= '0;
       want_close_q <= '0;
-      reserved_q <= '0;
       lat_hit_q <= '0;
       rank_demand_q <= '0;
       rank_busy_q <= '0;
@@ -571,7 +587,6 @@ module vt_sched
       aged_wait_q <= |(q.rq_valid & q.rq_aged);
       first_hit_q <= first_hit_d;
       want_close_q <= want_close_d;
-      reserved_q <= reserved_d;
       lat_hit_q <= lat_hit_d;
       rank_demand_q <= rank_demand_d;
       for (int unsigned r = 0; r < NUM_RANKS; r++) begin

@@ -24,6 +24,7 @@ module vt_sched_maint
     input  logic                    [    BANKS-1:0] close_req,
     input  logic                    [    BANKS-1:0] reserved,
     input  logic                    [    BANKS-1:0] reserved_next,
+    input  logic                    [    BANKS-1:0] reserved_left,
     input  logic                    [    BANKS-1:0] lat_hit,
     input  logic                                    maint_row_flight,
     input  logic                                    maint_col_flight,
@@ -77,6 +78,14 @@ module vt_sched_maint
     maint.lat_wait = '0;
     for (int unsigned b = 0; b < BANKS; b++) begin
       if (reserved[b]) maint.lat_wait[b/BANKS_PER_RANK][b%BANK_IDX] = 1'b1;
+    end
+  end
+
+  // Reserved banks, and banks whose holder left
+  always_comb begin
+    for (int unsigned b = 0; b < BANKS; b++) begin
+      maint.lat_bank[b/BANKS_PER_RANK][b%BANKS_PER_RANK] = reserved[b];
+      maint.lat_left[b/BANKS_PER_RANK][b%BANKS_PER_RANK] = reserved_left[b];
     end
   end
 
