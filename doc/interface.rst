@@ -1568,15 +1568,26 @@ limit by reading back its own held writes. A write promoted after the
 scheduler's stage 1 took its ACT under its own port's hold is debited to its
 own port.
 
-A queued latency-class read reserves its bank: no other entry may PRE or ACT
-that bank until the read issues. For a read that misses, the reservation
-applies only while the read is not waiting on a predecessor and the read's
-own port has an ACT token for it, so the entries of the read's own chain and
-promoted reads and writes may use the bank. A read that hits the
-open row keeps its bank reserved also while its only blocker is a same-line
-predecessor, so its RD follows the predecessor's column command with the row
-still open. An ordinary (not urgent) refresh does not start on a bank
-that holds an open row a latency-class read hits. A read that a WQ entry
+Each bank has at most one latency-class reservation. It is held by the
+oldest latency-class read queued for the bank (in admission order) while
+that read's own port has an ACT token, and the read keeps it while it waits
+on a same-line predecessor. The reservation passes to the next latency-class
+read of the bank once the holder's RD is picked. Only the holder may PRE or
+ACT a reserved bank. A holder that misses closes the open row and opens its
+own, which is the row of its whole chain, so its predecessors then issue as
+row hits and its RD follows them. Every other entry, younger latency-class
+reads and their chains included, gets no PRE or ACT on the bank until the
+reservation has passed on, while row hits to the open row still go. For
+example, take latency-class reads A and B to rows 10 and 11 of one bank,
+each queued behind another port's write of its own line, with B's write the
+older one. A holds the bank, opens row 10, and its write and then A issue.
+Only then does B close row 10 and open row 11 for its write and its RD.
+
+A latency-class read that hits the open row keeps the row while it waits on
+a same-line predecessor, so its RD follows the predecessor's column command
+with the row still open. At a reserved bank only the holder keeps the row
+this way. An ordinary (not urgent) refresh does not start on a bank that
+holds an open row a latency-class read hits. A read that a WQ entry
 waits on is promoted to the latency class's rank in the pick and may go
 during a drain. Promotion is inherited along a line's chain: the
 predecessor of a latency-class read or of a promoted entry is promoted too,
@@ -1627,6 +1638,31 @@ Issue bound
    B response), and its WR follows within 1344 cycles of B. A port whose
    earlier requests are still queued is admitted as soon as the queue has
    room beyond the reserve, which the bound does not cover.
+
+Reservation progress
+   While a bank keeps the same holder, a command of the holder's chain
+   reaches the command slots within 96 counted cycles of the previous one,
+   or of the cycle the holder took the bank. The chain's commands are the
+   holder's own PRE and ACT and the column commands of the entries of the
+   holder's line. A cycle is not counted while a maintenance owner blocks
+   ACTs on the holder's rank (ABO recovery, refresh, catch-up REFsb, table
+   or power), while a rank-wide timer of that rank runs (tRFC, tRFCsb or
+   tRFM), while no RDQ credit is free, or in timing-safe mode. So a refresh
+   or a recovery in the chain's way adds its own length to the bound. The 96
+   cycles are the largest single step of a chain, which is a write's RMW
+   read followed by its WR: the read latency and merge (40 cycles), one
+   drain start with the ``T_RTW`` turnaround (30), and three pick stages
+   (9), rounded up with the ``T_WTR_L`` turnaround back to the holder's RD.
+   The bound is checked by an assertion in every simulation of the
+   scheduler.
+
+Latency-class budget
+   The 120 cycles of the latency-class target (Targets) count,
+   in both refresh modes, one refresh that was already claimed when the read
+   was queued, with its close and its ``T_RFC`` (REFab) or ``T_RFCSB``
+   (REFsb). A refresh below the urgent level that comes later waits for the
+   holder (Refresh), so it is not in the budget. The ABO recovery is
+   the ``R`` term of the target.
 
 Maintenance claims
    An owner's ACT block raised in cycle ``c`` stops ACTs on the slots from

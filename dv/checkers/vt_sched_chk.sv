@@ -6,7 +6,8 @@ module vt_sched_chk
 #(
     parameter int unsigned NUM_PORTS = 8,
     parameter int unsigned NUM_RANKS = 2,
-    parameter int unsigned RQ_DEPTH  = 64
+    parameter int unsigned RQ_DEPTH  = 64,
+    parameter int unsigned WQ_DEPTH  = 32
 ) (
     input logic                                        clk,
     input logic                                        rst_n,
@@ -32,7 +33,13 @@ module vt_sched_chk
     input logic          [RQ_DEPTH-1:0][RQ_DEPTH-1:0]  rq_older,
     input logic          [NUM_PORTS-1:0]               act_hold,
     // The slot column comes from the timing-safe slot engine
-    input logic                                        fixed_col
+    input logic                                        fixed_col,
+    // Latency-class reservations
+    input logic          [RQ_DEPTH-1:0]                resv_holder,
+    input logic          [NUM_RANKS*BANKS_PER_RANK-1:0] reserved,
+    input vt_line_addr_t [WQ_DEPTH-1:0]                wq_addr,
+    input logic          [NUM_RANKS-1:0]               rank_timer,
+    input logic                                        safe_on
 );
 
   localparam int unsigned BANKS = NUM_RANKS * BANKS_PER_RANK;
@@ -194,12 +201,85 @@ module vt_sched_chk
   a_wq_flight_counted :
   assert property (@(posedge clk) disable iff (!rst_n) wq_total >= $bits(wq_total)'(wq_flight));
 
+  // Latency-class reservations. A bank has at most one holder, and while it
+  // keeps that holder a command of the holder's chain issues within
+  // RESV_BOUND counted cycles: the holder's own PRE or ACT, or a column
+  // command of an entry of the holder's line. Cycles in which a maintenance
+  // owner blocks the holder's rank, a rank-wide timer runs there (tRFC,
+  // tRFCsb, tRFM), no RDQ credit is free or the timing-safe engine runs are
+  // not counted. The bound and its terms are in the specification.
+  localparam int unsigned RESV_BOUND = 96;
+  localparam int unsigned RESV_W = 12;
+
+  logic [BANKS-1:0][RQ_W-1:0] resv_idx;
+  logic [BANKS-1:0][RQ_W-1:0] resv_idx_prev;
+  logic [BANKS-1:0][1:0] resv_count;
+  logic [BANKS-1:0] resv_chain_cmd;
+  logic [BANKS-1:0][RESV_W-1:0] resv_wait;
+  logic [BANKS-1:0] resv_late;
+  logic [BANKS-1:0] resv_lonely;
+  vt_line_addr_t col_line;
+
+  assign col_line = slot_col.from_wq ? wq_addr[$clog2(WQ_DEPTH)'(slot_col.idx)] : rq_addr[RQ_W'(slot_col.idx)];
+
+  always_comb begin
+    resv_idx = '0;
+    resv_count = '0;
+    for (int unsigned i = 0; i < RQ_DEPTH; i++) begin
+      if (resv_holder[i]) begin
+        resv_idx[bank_of(rq_addr[i])] = RQ_W'(i);
+        resv_count[bank_of(rq_addr[i])] += 2'd1;
+      end
+    end
+    for (int unsigned b = 0; b < BANKS; b++) begin
+      resv_lonely[b] = resv_count[b] != 2'(reserved[b]);
+      resv_chain_cmd[b] = 1'b0;
+      if (slot_row.valid && slot_row.src == SRC_QUEUE && !slot_row.from_wq && row_bank == BI_W'(b)
+          && RQ_W'(slot_row.idx) == resv_idx[b]) begin
+        resv_chain_cmd[b] = 1'b1;
+      end
+      if (slot_col.valid && slot_col.src == SRC_QUEUE && col_bank == BI_W'(b)
+          && col_line == rq_addr[resv_idx[b]]) begin
+        resv_chain_cmd[b] = 1'b1;
+      end
+      resv_late[b] = resv_wait[b] > RESV_W'(RESV_BOUND);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned b = 0; b < BANKS; b++) begin
+      if (!rst_n || !reserved[b] || resv_idx[b] != resv_idx_prev[b] || resv_chain_cmd[b]) begin
+        resv_wait[b] <= '0;
+      end else if (!(block_any[b/BANKS_PER_RANK] || rank_timer[b/BANKS_PER_RANK] || credits == '0 || safe_on)
+                   && resv_wait[b] != '1) begin
+        resv_wait[b] <= resv_wait[b] + 1'b1;
+      end
+      resv_idx_prev[b] <= rst_n ? resv_idx[b] : '0;
+    end
+  end
+
+  a_resv_one_holder :
+  assert property (@(posedge clk) disable iff (!rst_n) resv_lonely == '0);
+
+  a_resv_progress :
+  assert property (@(posedge clk) disable iff (!rst_n) resv_late == '0);
+
+  // verilator lint_off UNUSEDSIGNAL
+  logic [RESV_W-1:0] resv_max;
+  always_ff @(posedge clk) begin
+    if (!rst_n) resv_max <= '0;
+    else for (int unsigned b = 0; b < BANKS; b++) if (resv_wait[b] > resv_max) resv_max <= resv_wait[b];
+  end
+  final $display("RESV_MAX_WAIT %0d", resv_max);
+  // verilator lint_on UNUSEDSIGNAL
+
 endmodule
 
 bind vt_sched vt_sched_chk #(
     .NUM_PORTS(NUM_PORTS),
     .NUM_RANKS(NUM_RANKS),
-    .RQ_DEPTH (RQ_DEPTH)
+    .RQ_DEPTH (RQ_DEPTH),
+    .WQ_DEPTH (WQ_DEPTH)
 ) u_vt_sched_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -223,5 +303,10 @@ bind vt_sched vt_sched_chk #(
     .rq_port(q.rq_port),
     .rq_older(q.rq_older),
     .act_hold(act.act_hold),
-    .fixed_col(fixed_col_q)
+    .fixed_col(fixed_col_q),
+    .resv_holder(holder_q),
+    .reserved(reserved_q),
+    .wq_addr(q.wq_addr),
+    .rank_timer(tc.rank_timer),
+    .safe_on(safe_on)
 );

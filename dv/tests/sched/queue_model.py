@@ -116,6 +116,30 @@ class QueueModel:
     def row_hit(self, e):
         return self.open.get((e.rank, e.bg, e.bank)) == e.row
 
+    # Latency-class reservations
+    def holders(self, hold):
+        """Reservation holder of each bank: its oldest queued latency-class read, blocked or not.
+
+        A bank whose oldest latency-class read has no ACT token is not reserved.
+        """
+        oldest = {}
+        for e in self.rq:
+            if e is None or not e.lat:
+                continue
+            key = (e.rank, e.bg, e.bank)
+            if key not in oldest or e.uid < oldest[key].uid:
+                oldest[key] = e
+        return {k: e for k, e in oldest.items() if not (hold >> e.port) & 1}
+
+    def chain(self, e):
+        """Entries that e waits on, nearest first."""
+        out = []
+        p = e.pred
+        while p is not None and not p.done:
+            out.append(p)
+            p = p.pred
+        return out
+
     # Interface vectors, as vt_txq drives them this cycle
     def vectors(self):
         rq, wq = self.fixed("rq"), self.fixed("wq")

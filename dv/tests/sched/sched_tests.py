@@ -61,6 +61,7 @@ class Bench(SchedBench):
         self.abo_col_allow = 0
         self.prev_block = {}
         self.block = {}
+        self.holder_since = {}
 
     async def start(self):
         await self.reset(self.cfg)
@@ -120,6 +121,8 @@ class Bench(SchedBench):
                 self.errors.append(f"cycle {cycle}: ACT without an ACT event")
             else:
                 self.act_ports.append((cycle, self.read("act_port"), row))
+        if self.cfg["lat_en"]:
+            self.check_reservation(row)
         served, errors = self.model.apply(row, col, from_wq, idx, rmw)
         self.errors += [f"cycle {cycle}: {e}" for e in errors]
         if self.read("rd_push"):
@@ -157,6 +160,33 @@ class Bench(SchedBench):
                     o.active = False
                     o.issued_at = cycle
         self.prev_block = dict(self.block)
+
+    # A row command is picked about four cycles before it is on the slot, so
+    # the rule is checked only at banks whose holder is older than that
+    RESV_SETTLE = 8
+
+    def check_reservation(self, row):
+        """At a reserved bank, a PRE or ACT serves the holder: the ACT opens its row, the PRE closes another."""
+        m = self.model
+        holders = m.holders(self.act_hold)
+        self.holder_since = {k: (e.uid, self.holder_since[k][1] if self.holder_since.get(k, (None,))[0] == e.uid
+                                 else m.cycle) for k, e in holders.items()}
+        if row is None or row[0] not in ("ACT", "PRE"):
+            return
+        key = row[1:4]
+        holder = holders.get(key)
+        if holder is None or m.cycle - self.holder_since[key][1] < self.RESV_SETTLE:
+            return
+        if row[0] == "ACT" and row[4] != holder.row:
+            self.errors.append(f"cycle {m.cycle}: ACT of row {row[4]} at {key}, reserved by {holder.name()} "
+                               f"for row {holder.row}")
+        if row[0] == "PRE" and m.open.get(key) == holder.row:
+            self.errors.append(f"cycle {m.cycle}: PRE of {key} closes the row of its holder {holder.name()}")
+
+    def lat_banks(self, name="lat_bank"):
+        """Banks set in one of the scheduler's per-bank reservation outputs, as (rank, bg, bank) keys."""
+        value = self.read(name)
+        return {(b // 32, (b // 4) % 8, b % 4) for b in range(RANKS * 32) if value >> b & 1}
 
     async def step(self, cycles=1):
         for _ in range(cycles):
@@ -707,3 +737,110 @@ async def two_rank_hit_streams(dut):
     dut._log.info("bus use %.3f over %d cycles, %d rank switches", use, span, switches)
     assert use >= 0.9, f"bus use {use:.3f} below 90%"
     await bench.run_until_empty()
+
+
+def chain_order(model, reads):
+    """Column order that the reservation rule gives for latency-class reads of one bank, oldest holder first:
+    each read's chain, nearest predecessor last, then the read. A partial write has its RMW read and its WR."""
+    order = []
+    for r in sorted(reads, key=lambda e: e.uid):
+        for e in list(reversed(model.chain(r))) + [r]:
+            order += [e.name()] * (2 if e.write and e.rmw else 1)
+    return order
+
+
+async def insert_each(bench, *entries):
+    """Insert one entry per cycle, as admission does, and return them."""
+    out = []
+    for args, kwargs in entries:
+        out.append(bench.model.insert(*args, **kwargs))
+        await bench.step()
+    return out
+
+
+async def watch_reservation(bench, read, cycles):
+    """Step until the queues are empty. Return the cycles in which the scheduler did not report the bank of read
+    reserved although the model's rule makes the waiting read its holder, and those in which it reported the
+    bank's holder left."""
+    m = bench.model
+    key = (read.rank, read.bg, read.bank)
+    missing = []
+    left = []
+    held_since = None
+    for _ in range(cycles):
+        if not m.entries():
+            break
+        holder = m.holders(bench.act_hold).get(key)
+        if holder is read and m.blocked(read):
+            held_since = m.cycle if held_since is None else held_since
+            if m.cycle - held_since >= 3 and key not in bench.lat_banks():
+                missing.append(m.cycle)
+        if key in bench.lat_banks("lat_left"):
+            left.append(m.cycle)
+        await bench.step()
+    return missing, left
+
+
+@cocotb.test()
+async def latency_two_chains_one_bank(dut):
+    """Two latency-class reads chained behind other ports' writes to two rows of one bank: the older read holds
+    the bank while it waits, its chain goes first, then the younger read's chain, and nothing hangs."""
+    bench = Bench(dut, lat_en=1, lat_port=3)
+    await bench.start()
+    m = bench.model
+    bank = (0, 3, 2)
+    # The younger read's write is the older write, so age order alone would serve it first
+    w_young, w_old, first, second = await insert_each(
+        bench, ((True, *bank, 11, 4), dict(port=2)), ((True, *bank, 10, 5), dict(port=1)),
+        ((False, *bank, 10, 5), dict(port=3, lat=True)), ((False, *bank, 11, 4), dict(port=3, lat=True)))
+    expected = chain_order(m, [first, second])
+    assert m.holders(0)[bank] is first
+    missing, _ = await watch_reservation(bench, first, 400)
+    await bench.run_until_empty(limit=400)
+    names = {e.name() for e in (w_young, w_old, first, second)}
+    order = [n for n in bench.order() if n in names]
+    dut._log.info("order %s, done at cycle %d", order, m.cycle)
+    assert not missing, f"bank not reserved for its chained holder at cycles {missing}"
+    assert order == expected, f"order {order}, rule gives {expected}"
+
+
+@cocotb.test()
+async def latency_holder_behind_write(dut):
+    """A latency-class read chained behind another port's partial write holds its bank while it waits: an older
+    aged miss of a third port gets no PRE or ACT there until the read is served."""
+    bench = Bench(dut, lat_en=1, lat_port=3, age_cap=20)
+    await bench.start()
+    m = bench.model
+    bank = (0, 5, 1)
+    await open_rows(bench, [bank], row=6)
+    other, write, read = await insert_each(
+        bench, ((False, *bank, 9, 7), dict(port=1)), ((True, *bank, 12, 3), dict(port=2, rmw=True)),
+        ((False, *bank, 12, 3), dict(port=3, lat=True)))
+    expected = chain_order(m, [read]) + [other.name()]
+    missing, _ = await watch_reservation(bench, read, 400)
+    await bench.run_until_empty(limit=400)
+    order = [n for n in bench.order() if n in {other.name(), write.name(), read.name()}]
+    dut._log.info("order %s", order)
+    assert not missing, f"bank not reserved for its chained holder at cycles {missing}"
+    assert order == expected, f"order {order}, rule gives {expected}"
+
+
+@cocotb.test()
+async def latency_younger_read_waits(dut):
+    """A younger latency-class miss to another row of a reserved bank waits for the holder, which is chained behind
+    a write; the holder's bank is reported left once its read goes."""
+    bench = Bench(dut, lat_en=1, lat_port=3)
+    await bench.start()
+    m = bench.model
+    bank = (RANKS - 1, 6, 3)
+    write, holder, younger = await insert_each(
+        bench, ((True, *bank, 10, 5), dict(port=1, rmw=True)), ((False, *bank, 10, 5), dict(port=3, lat=True)),
+        ((False, *bank, 11, 6), dict(port=3, lat=True)))
+    expected = chain_order(m, [holder, younger])
+    missing, left = await watch_reservation(bench, holder, 400)
+    await bench.run_until_empty(limit=400)
+    order = [n for n in bench.order() if n in {write.name(), holder.name(), younger.name()}]
+    dut._log.info("order %s, lat_left at %s", order, left)
+    assert not missing, f"bank not reserved for its chained holder at cycles {missing}"
+    assert order == expected, f"order {order}, rule gives {expected}"
+    assert left, "lat_left never showed the holder's bank"

@@ -99,7 +99,9 @@ module tb_vt_sched
     output vt_rdtag_t                                rd_tag,
     output logic          [           NUM_RANKS-1:0] rank_closed,
     output logic          [           NUM_RANKS-1:0] rank_demand,
-    output logic          [           NUM_RANKS-1:0] rank_busy
+    output logic          [           NUM_RANKS-1:0] rank_busy,
+    output logic          [               BANKS-1:0] lat_bank,
+    output logic          [               BANKS-1:0] lat_left
 );
 
   vt_cfg_t cfg;
@@ -229,5 +231,7 @@ module tb_vt_sched
   assign rank_closed = maint.rank_closed;
   assign rank_demand = maint.rank_demand;
   assign rank_busy = maint.rank_busy;
+  assign lat_bank = maint.lat_bank;
+  assign lat_left = maint.lat_left;
 
 endmodule
