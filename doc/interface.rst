@@ -1641,28 +1641,33 @@ Issue bound
 
 Reservation progress
    While a bank keeps the same holder, a command of the holder's chain
-   reaches the command slots within 96 counted cycles of the previous one,
-   or of the cycle the holder took the bank. The chain's commands are the
-   holder's own PRE and ACT and the column commands of the entries of the
-   holder's line. A cycle is not counted while a maintenance owner blocks
-   ACTs on the holder's rank (ABO recovery, refresh, catch-up REFsb, table
-   or power), while a rank-wide timer of that rank runs (tRFC, tRFCsb or
-   tRFM), while no RDQ credit is free, or in timing-safe mode. So a refresh
-   or a recovery in the chain's way adds its own length to the bound. The 96
-   cycles are the largest single step of a chain, which is a write's RMW
-   read followed by its WR: the read latency and merge (40 cycles), one
-   drain start with the ``T_RTW`` turnaround (30), and three pick stages
-   (9), rounded up with the ``T_WTR_L`` turnaround back to the holder's RD.
-   The bound is checked by an assertion in every simulation of the
-   scheduler.
+   reaches the command slots within 64 counted cycles of the previous one,
+   or of the cycle in which the holder took the bank. The chain's commands
+   are the holder's own PRE and ACT and the column commands of the entries
+   of the holder's line. A cycle is not counted while a maintenance owner
+   blocks ACTs on the holder's rank (ABO recovery, refresh, catch-up REFsb,
+   table or power), while a rank-wide timer of that rank runs (``T_RFC``,
+   ``T_RFCSB`` or ``T_RFM``), while no RDQ credit is free, or in timing-safe
+   mode. So a refresh or a recovery in the chain's way adds its own length
+   to the bound.
+
+   With the reset timing values a step of the chain waits for at most one
+   row or turnaround rule, the longest being ``T_RP`` (15 cycles), with the
+   close of the open row (12), ``T_WTR_L`` (12) and an RMW read's data at
+   ``RDLAT`` plus its merge below it. Three pick stages (3), one ``T_FAW``
+   window (4) and the switch into a drain with ``T_RTW`` (3) come on top,
+   and so does one column command for each older latency-class read that
+   the pick takes first (32, the reads one port can have outstanding). That
+   is 57 cycles, rounded up to 64. The bound is derived, not proved, and an
+   assertion checks it in every simulation of the scheduler.
 
 Latency-class budget
-   The 120 cycles of the latency-class target (Targets) count,
-   in both refresh modes, one refresh that was already claimed when the read
-   was queued, with its close and its ``T_RFC`` (REFab) or ``T_RFCSB``
-   (REFsb). A refresh below the urgent level that comes later waits for the
-   holder (Refresh), so it is not in the budget. The ABO recovery is
-   the ``R`` term of the target.
+   The 120 cycles of the latency-class target (Targets) count, in both
+   refresh modes, one refresh that was already claimed when the read was
+   queued, with its close and its ``T_RFC`` (REFab) or ``T_RFCSB`` (REFsb).
+   A refresh below the urgent level that comes later waits for the holder
+   (Refresh), so it is not in the budget. The ABO recovery is the ``R`` term
+   of the target.
 
 Maintenance claims
    An owner's ACT block raised in cycle ``c`` stops ACTs on the slots from

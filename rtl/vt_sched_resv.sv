@@ -3,7 +3,8 @@
 // queued for it, also while that read waits on its same-line chain. Stage 1
 // lets only the holder precharge or activate a reserved bank, and the holder
 // opens its own row, which is the row of its whole chain. Like the bank owners,
-// the pairwise bank compare gets a cycle of its own, so every output is a flop.
+// the pairwise bank compare gets a cycle of its own, and stage 1 sees the
+// holders and reservations a cycle after the queue state they come from.
 module vt_sched_resv
   import vt_pkg::*;
   import vt_sched_pkg::*;

@@ -208,7 +208,7 @@ module vt_sched_chk
   // owner blocks the holder's rank, a rank-wide timer runs there (tRFC,
   // tRFCsb, tRFM), no RDQ credit is free or the timing-safe engine runs are
   // not counted. The bound and its terms are in the specification.
-  localparam int unsigned RESV_BOUND = 96;
+  localparam int unsigned RESV_BOUND = 64;
   localparam int unsigned RESV_W = 12;
 
   logic [BANKS-1:0][RQ_W-1:0] resv_idx;
@@ -217,7 +217,7 @@ module vt_sched_chk
   logic [BANKS-1:0] resv_chain_cmd;
   logic [BANKS-1:0][RESV_W-1:0] resv_wait;
   logic [BANKS-1:0] resv_late;
-  logic [BANKS-1:0] resv_lonely;
+  logic [BANKS-1:0] resv_mismatch;
   vt_line_addr_t col_line;
 
   assign col_line = slot_col.from_wq ? wq_addr[$clog2(WQ_DEPTH)'(slot_col.idx)] : rq_addr[RQ_W'(slot_col.idx)];
@@ -232,7 +232,7 @@ module vt_sched_chk
       end
     end
     for (int unsigned b = 0; b < BANKS; b++) begin
-      resv_lonely[b] = resv_count[b] != 2'(reserved[b]);
+      resv_mismatch[b] = resv_count[b] != 2'(reserved[b]);
       resv_chain_cmd[b] = 1'b0;
       if (slot_row.valid && slot_row.src == SRC_QUEUE && !slot_row.from_wq && row_bank == BI_W'(b)
           && RQ_W'(slot_row.idx) == resv_idx[b]) begin
@@ -259,19 +259,10 @@ module vt_sched_chk
   end
 
   a_resv_one_holder :
-  assert property (@(posedge clk) disable iff (!rst_n) resv_lonely == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) resv_mismatch == '0);
 
   a_resv_progress :
   assert property (@(posedge clk) disable iff (!rst_n) resv_late == '0);
-
-  // verilator lint_off UNUSEDSIGNAL
-  logic [RESV_W-1:0] resv_max;
-  always_ff @(posedge clk) begin
-    if (!rst_n) resv_max <= '0;
-    else for (int unsigned b = 0; b < BANKS; b++) if (resv_wait[b] > resv_max) resv_max <= resv_wait[b];
-  end
-  final $display("RESV_MAX_WAIT %0d", resv_max);
-  // verilator lint_on UNUSEDSIGNAL
 
 endmodule
 
