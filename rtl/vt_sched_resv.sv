@@ -14,28 +14,28 @@ module vt_sched_resv
     parameter int unsigned RQ_DEPTH = 64,
     localparam int unsigned BANKS = NUM_RANKS * BANKS_PER_RANK
 ) (
-    input  logic                                        clk,
-    input  logic                                        rst_n,
+    input  logic                                          clk,
+    input  logic                                          rst_n,
     // verilator lint_off UNUSEDSIGNAL
     // Only the latency-class fields are used here
-    input  vt_pkg::vt_cfg_t                             cfg,
+    input  vt_pkg::vt_cfg_t                               cfg,
     // Only the bank fields of each address are used here
-    input  vt_line_addr_t [ RQ_DEPTH-1:0]               rq_addr,
+    input  vt_line_addr_t   [ RQ_DEPTH-1:0]               rq_addr,
     // Only the source fields of the picks are used here
-    input  vt_col_pick_t                                w2_col,
-    input  vt_col_pick_t                                slot_col,
+    input  vt_col_pick_t                                  w2_col,
+    input  vt_col_pick_t                                  slot_col,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic          [ RQ_DEPTH-1:0]               rq_valid,
-    input  logic          [ RQ_DEPTH-1:0]               rq_lat,
-    input  logic          [ RQ_DEPTH-1:0][  PORT_W-1:0] rq_port,
-    input  logic          [ RQ_DEPTH-1:0][RQ_DEPTH-1:0] rq_older,
+    input  logic            [ RQ_DEPTH-1:0]               rq_valid,
+    input  logic            [ RQ_DEPTH-1:0]               rq_lat,
+    input  logic            [ RQ_DEPTH-1:0][  PORT_W-1:0] rq_port,
+    input  logic            [ RQ_DEPTH-1:0][RQ_DEPTH-1:0] rq_older,
     // ACT-token holds of this cycle (late) and of the previous one
-    input  logic          [NUM_PORTS-1:0]               act_hold,
-    input  logic          [NUM_PORTS-1:0]               act_hold_prev,
-    output logic          [ RQ_DEPTH-1:0]               holder,
-    output logic          [    BANKS-1:0]               reserved,
-    output logic          [    BANKS-1:0]               reserved_next,
-    output logic          [    BANKS-1:0]               left
+    input  logic            [NUM_PORTS-1:0]               act_hold,
+    input  logic            [NUM_PORTS-1:0]               act_hold_prev,
+    output logic            [ RQ_DEPTH-1:0]               holder,
+    output logic            [    BANKS-1:0]               reserved,
+    output logic            [    BANKS-1:0]               reserved_next,
+    output logic            [    BANKS-1:0]               left
 );
 
   localparam int unsigned BI_W = $clog2(BANKS);
@@ -67,7 +67,7 @@ module vt_sched_resv
       logic
       pend = (w2_col.valid && w2_col.src == SRC_QUEUE && !w2_col.from_wq && w2_col.idx == IDX_W'(i))
           || (slot_col.valid && slot_col.src == SRC_QUEUE && !slot_col.from_wq && slot_col.idx == IDX_W'(i));
-      candidate[i] = cfg.lat_en && rq_valid[i] && rq_lat[i] && !pend;
+      candidate[i]   = cfg.lat_en && rq_valid[i] && rq_lat[i] && !pend;
       on_lat_port[i] = rq_port[i] == cfg.lat_port;
     end
 
@@ -96,7 +96,8 @@ module vt_sched_resv
     for (int unsigned i = 0; i < RQ_DEPTH; i++) begin
       automatic bank_idx_t b = bank_idx_t'(bank_of(rq_addr[i]));
       if (oldest_d[i] && on_lat_port[i]) lat_first[b] = 1'b1;
-      if (oldest_d[i] && !on_lat_port[i] && !port_held(hold_prev, rq_port[i])) moved_first[b] = 1'b1;
+      if (oldest_d[i] && !on_lat_port[i] && !port_held(hold_prev, rq_port[i]))
+        moved_first[b] = 1'b1;
       holder_d[i] = oldest_d[i] && (on_lat_port[i] ? !lat_held : !port_held(hold_prev, rq_port[i]));
     end
     reserved_d = moved_first | (lat_held ? '0 : lat_first);

@@ -210,6 +210,7 @@ module vt_sched_chk
   // not counted. The bound and its terms are in the specification.
   localparam int unsigned RESV_BOUND = 64;
   localparam int unsigned RESV_W = 12;
+  localparam int unsigned WQ_W = $clog2(WQ_DEPTH);
 
   logic [BANKS-1:0][RQ_W-1:0] resv_idx;
   logic [BANKS-1:0][RQ_W-1:0] resv_idx_prev;
@@ -220,10 +221,10 @@ module vt_sched_chk
   logic [BANKS-1:0] resv_mismatch;
   vt_line_addr_t col_line;
 
-  assign col_line = slot_col.from_wq ? wq_addr[$clog2(WQ_DEPTH)'(slot_col.idx)] : rq_addr[RQ_W'(slot_col.idx)];
+  assign col_line = slot_col.from_wq ? wq_addr[WQ_W'(slot_col.idx)] : rq_addr[RQ_W'(slot_col.idx)];
 
   always_comb begin
-    resv_idx = '0;
+    resv_idx   = '0;
     resv_count = '0;
     for (int unsigned i = 0; i < RQ_DEPTH; i++) begin
       if (resv_holder[i]) begin
