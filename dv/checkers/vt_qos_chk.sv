@@ -7,7 +7,8 @@ module vt_qos_chk
     parameter  int unsigned RQ_DEPTH   = 64,
     parameter  int unsigned WQ_DEPTH   = 32,
     localparam int unsigned PORT_IDX_W = NUM_PORTS > 1 ? $clog2(NUM_PORTS) : 1,
-    localparam int unsigned DEFICIT_W  = 17
+    localparam int unsigned DEFICIT_W  = 18,
+    localparam int unsigned PASSED_W   = 17
 ) (
     input logic                                    clk,
     input logic                                    rst_n,
@@ -39,7 +40,8 @@ module vt_qos_chk
     input logic                                    scrub_first,
     input logic    [LONG_CYC_W-1:0]                scrub_age,
     input logic    [PORT_IDX_W-1:0]                current,
-    input logic    [ NUM_PORTS-1:0][DEFICIT_W-1:0] deficit,
+    input logic signed [DEFICIT_W-1:0]             deficit      [NUM_PORTS],
+    input logic    [  PASSED_W-1:0]                passed,
     input logic    [ NUM_PORTS-1:0][         15:0] quantum,
     input logic    [ NUM_PORTS-1:0]                last_was_read,
     input logic    [ NUM_PORTS-1:0][   RQ_IDX_W:0] rq_count,
@@ -267,11 +269,21 @@ module vt_qos_chk
     end
   end
 
-  // Turn length of each port in grants: floor((quantum + 63) / 64)
+  // Own grants of a turn, floor((2 quantum - 1) / 64), because a port may carry less
+  // than a quantum into its turn, and the entries a turn may pass on, ceil(quantum / 64)
+  localparam logic signed [DEFICIT_W-1:0] LINE_SIGNED = DEFICIT_W'(LINE_BYTES);
+
   logic [NUM_PORTS-1:0][TURN_W-1:0] turn;
+  logic [NUM_PORTS-1:0][TURN_W-1:0] pass_budget;
+  logic signed [DEFICIT_W-1:0] deficit_cap[NUM_PORTS];
+  logic signed [DEFICIT_W-1:0] deficit_quantum[NUM_PORTS];
 
   for (genvar n = 0; n < NUM_PORTS; n++) begin : g_turn
-    assign turn[n] = TURN_W'(({1'b0, quantum[n]} + 17'(LINE_BYTES - 1)) >> 6);
+    assign turn[n] = quantum[n] == '0 ? '0 : TURN_W'(({2'b0, quantum[n]} * 2 - 1'b1) >> 6);
+    assign pass_budget[n] = TURN_W'(({1'b0, quantum[n]} + 17'(LINE_BYTES - 1)) >> 6);
+    assign deficit_quantum[n] = $signed(DEFICIT_W'(quantum[n]));
+    assign deficit_cap[n] = quantum[n] > 16'(LINE_BYTES) ? deficit_quantum[n] - 18'sd1 :
+        $signed(DEFICIT_W'(LINE_BYTES - 1));
   end
 
   // Place of a port in the turn order that starts at the current port
@@ -279,13 +291,27 @@ module vt_qos_chk
     return port >= int'(current) ? port - int'(current) : port + NUM_PORTS - int'(current);
   endfunction
 
-  // Round-robin state for the induction. A port that is not current keeps less
-  // than a line of deficit, and the current one less than its quantum.
+  // Round-robin state for the induction. A port that is not current keeps at most a
+  // quantum less one byte (a line less one below a line) and owes at most one quantum.
+  // The current port owes nothing and has at most its cap plus a quantum less a line,
+  // and its passed entries are whole lines.
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_deficit
     f_deficit :
-    assert property (@(posedge clk) !rst_n || deficit[p] < DEFICIT_W'(LINE_BYTES) ||
-                     PORT_IDX_W'(p) == current && deficit[p] < DEFICIT_W'(quantum[p]));
+    assert property (@(posedge clk) !rst_n ||
+                     (PORT_IDX_W'(p) == current ?
+                      deficit[p] >= 0 && (deficit[p] <= deficit_cap[p] ||
+                                          deficit[p] <= deficit_cap[p] + deficit_quantum[p] - LINE_SIGNED) :
+                      deficit[p] <= deficit_cap[p] && deficit[p] >= -deficit_quantum[p]));
   end
+
+  f_passed :
+  assert property (@(posedge clk) !rst_n || passed[5:0] == '0);
+
+  // Entries the current turn may still pass on, the one that ends it included
+  logic [TURN_W-1:0] pass_left;
+
+  assign pass_left = 17'(passed) >= 17'(quantum[current]) ? TURN_W'(1) :
+      TURN_W'((17'(quantum[current]) - 17'(passed) + 17'(LINE_BYTES - 1)) >> 6);
 
   // Latency-class bucket: rate and burst with the overdraft of the other subchannels, 8.8
   logic [PRODUCT_W-1:0] lat_rate;
@@ -322,46 +348,39 @@ module vt_qos_chk
     logic waiting;
     logic [COUNT_W-1:0] other_count;
 
-    // Grants to the other ports' turns, D_n
+    // Grants to the other ports' turns, own and passed on, D_n
     always_comb begin
       drr_bound = '0;
       for (int m = 0; m < NUM_PORTS; m++) begin
-        if (m != n && !is_lat[m]) drr_bound += turn[m];
+        if (m != n && !is_lat[m]) drr_bound += turn[m] + pass_budget[m];
       end
     end
 
-    // Grants the round-robin can still give before port n's turn and within it:
-    // what is left of the current turn, the turns of the ports between the current
-    // one and n, and then maybe one grant of n's other direction, after which a
-    // port whose deficit is used up waits for the other ports' turns once more.
+    // Grants the round-robin can still give to other ports before port n is granted:
+    // what is left of the current turn, own and passed on, and the whole turns of the
+    // ports between the current one and n
     logic [TURN_W-1:0] before_turn;
-    logic own_turn;
-    logic after_other;
 
     always_comb begin
       before_turn = '0;
-      own_turn = current == PORT_IDX_W'(n);
-      if (own_turn) begin
-        if (deficit[n] < DEFICIT_W'(LINE_BYTES)) begin
-          before_turn = drr_bound;
-          after_other = deficit[n] + DEFICIT_W'(quantum[n]) >= DEFICIT_W'(2 * LINE_BYTES);
-        end else begin
-          after_other = deficit[n] >= DEFICIT_W'(2 * LINE_BYTES);
-        end
+      if (current == PORT_IDX_W'(n)) begin
+        if (deficit[n] < LINE_SIGNED) before_turn = drr_bound;
       end else begin
-        after_other = deficit[n] + DEFICIT_W'(quantum[n]) >= DEFICIT_W'(2 * LINE_BYTES);
-        if (!is_lat[current]) before_turn = TURN_W'(deficit[current] >> 6);
+        if (!is_lat[current] && deficit[current] >= LINE_SIGNED) begin
+          before_turn = TURN_W'(deficit[current] >>> 6) + pass_left;
+        end
         for (int m = 0; m < NUM_PORTS; m++) begin
-          if (!is_lat[m] && place(m) > 0 && place(m) < place(n)) before_turn += turn[m];
+          if (!is_lat[m] && place(m) > 0 && place(m) < place(n)) begin
+            before_turn += turn[m] + pass_budget[m];
+          end
         end
       end
     end
 
-    // Cycles without a latency-class or overdue scrub grant, E_n. The other
-    // direction of the same port may go once in the port's turn. Both fit in
-    // one turn only from a quantum of 128 bytes, below that a whole round of
-    // the other ports can come twice.
-    assign cycle_bound = (quantum[n] >= 16'd128) ? drr_bound + 1'b1 : 2 * drr_bound + 1'b1;
+    // Cycles without a latency-class or overdue scrub grant, E_n. The other direction
+    // of the same port may go once first, as the last line of its turn, and then the
+    // other ports' turns can come once more.
+    assign cycle_bound = 2 * drr_bound + 1'b1;
 
     // Closed form W_n <= wait_num / wait_den, kept as a product so that no divider is needed
     assign wait_num = (interval + 1'b1) *
@@ -425,7 +444,7 @@ module vt_qos_chk
       logic [TURN_W-1:0] turns_left;
 
       assign other_first = d == 0 ? last_was_read[n] : !last_was_read[n];
-      assign turns_left = before_turn + (other_first ? (after_other ? TURN_W'(1) : drr_bound + 1'b1) : '0);
+      assign turns_left = before_turn + (other_first ? drr_bound + 1'b1 : '0);
 
       // Helper for the induction: the round-robin grants still to come fit in E_n
       f_admit_turns :
@@ -513,6 +532,7 @@ bind vt_qos_arb vt_qos_chk #(
     .scrub_age    (scrub_age),
     .current      (current),
     .deficit      (deficit),
+    .passed       (passed),
     .quantum      (quantum),
     .last_was_read(last_was_read),
     .rq_count     (rq_count),
