@@ -305,7 +305,9 @@ module vt_qos_chk
   end
 
   f_passed :
-  assert property (@(posedge clk) !rst_n || passed[5:0] == '0);
+  assert property (@(posedge clk) !rst_n || passed[5:0] == '0 && !passed[PASSED_W-1]);
+  f_current :
+  assert property (@(posedge clk) !rst_n || int'(current) < NUM_PORTS);
 
   // Entries the current turn may still pass on, the one that ends it included
   logic [TURN_W-1:0] pass_left;
