@@ -48,21 +48,22 @@ port in increasing port order, wrapping from the highest port to port 0.
 
 While both queues of a subchannel are full, every grant waits for a release,
 and the freed entry is often in the queue that the port holding the turn
-does not need. We therefore tell apart why a port with a request is not
-eligible:
+does not need. We therefore tell apart why the port holding the turn has no
+eligible request:
 
 .. list-table::
    :header-rows: 1
 
-   * - port holding the turn is held back by
+   * - the port is held back by
      - its turn
      - its deficit
    * - queue space alone (the queue it needs is full, reserve included)
      - is kept
      - is kept
-   * - its own cap (the entries it holds reach ``RQ_CAP`` or ``WQ_CAP``) or its byte tokens
+   * - its own cap (the entries it holds reach ``RQ_CAP`` or ``WQ_CAP``) or
+       its byte tokens
      - ends
-     - is kept, cut to ``max(QOS_QUANTUM, 64) - 1`` bytes
+     - is kept up to ``max(QOS_QUANTUM, 64) - 1`` bytes
    * - nothing, because it has no request for this subchannel
      - ends
      - is dropped
@@ -71,20 +72,24 @@ eligible:
      - the remainder is kept
 
 While a port keeps its turn waiting for room, an entry that it cannot use goes
-to the first eligible port after it in turn order. That grant costs the
-receiving port 64 bytes of its deficit, which may go below zero and is then
-paid from its next quantum. A deficit never goes below minus one quantum, and
-a charge that would take it lower is dropped. A turn that starts in debt
-still takes its first line, and the rest of the debt is dropped. The turn
-ends with the passed entry that brings what it passed on to one quantum
-(``ceil(QOS_QUANTUM / 64)`` entries), and the receiving port's own turn starts
-with that grant.
+to the first eligible port after it in turn order. That port pays 64 bytes
+for it from its deficit, which can go below zero and is then paid from its
+next quantum. A port pays for passed entries only as long as its next quantum
+still covers one line after them, so a deficit never goes below
+``64 - QOS_QUANTUM`` bytes, which is above minus one quantum. If the receiving
+port cannot pay, or if the entry brings what the turn passed on to one
+quantum (``ceil(QOS_QUANTUM / 64)`` entries), the turn ends and that entry is
+the first line of the receiving port's own turn. The port that waited for
+room then carries its deficit to its next turn, up to
+``2 QOS_QUANTUM - 65`` bytes (63 for a quantum of 64 bytes or less).
 
 For example, in the small build with quanta 384 and 128, port 0 holds the turn
 with 256 bytes left and sends only reads while the read queue is full. A
 write-queue entry is freed, port 1 takes it and its deficit goes from 0 to
--64. Port 0 keeps its turn and takes the next freed read-queue entry. When
-port 1's turn comes, it adds 128 and has 64 bytes, one line, for that turn.
+-64. Port 0 keeps its turn and takes the next freed read-queue entry. When a
+second write-queue entry is freed before that, port 1 cannot pay for it,
+because 128 - 64 - 64 leaves no line, so it takes it as the first line of its
+turn and port 0 carries its 256 bytes to its next turn.
 
 With every port backlogged and both queues full, each port's share of the
 admitted bytes must lie within 2 points of its quantum's share of the sum of
@@ -226,25 +231,24 @@ a write of the configuration is counted from the write (Writes under
 traffic).
 
 While port *n* is eligible, some port is granted in every cycle, because a
-port that keeps its turn waiting for room passes the freed entries on and
-port *n* can take them. Every other port gets at most one turn before port
-*n*, the one under way included. A turn starts with at most the quantum less
-a byte carried over plus the quantum, so it takes at most
-``floor((2 Q_m - 1) / 64)`` lines of its own. While it waits for queue room it
-passes on at most ``ceil(Q_m / 64)`` entries in all, so we count one release
-wait of that size per turn, and those entries can go to the ports between it
-and port *n*. The other ports therefore take at most
+port that keeps its turn waiting for room passes the freed entries on, and
+port *n* or a port ahead of it takes them. Every other port gets at most one
+turn before port *n*, the one under way included. A turn starts with at most
+the carried deficit plus the quantum, and an entry passed on to a port is
+paid from that port's next turn, so counting one release wait per turn adds
+no grant to it. The other ports therefore take at most
 
 .. math::
 
-   D_n = \sum_{m \ne n,\ m \ne \mathrm{lat}} \left( \left\lfloor \frac{2 Q_m - 1}{64} \right\rfloor
-         + \left\lceil \frac{Q_m}{64} \right\rceil \right)
+   D_n = \sum_{m \ne n,\ m \ne \mathrm{lat}} \left\lfloor \frac{C_m + Q_m}{64} \right\rfloor,
+   \qquad C_m = \max(2 Q_m - 65,\ 63)
 
-grants. Port *n* may also be granted its other direction first, because its
-read and write alternate. That grant can be the only line of its turn,
-because a turn that starts in debt takes only its first line, and then the
-other ports can take ``D_n`` grants again. The cycles without a grant of the
-request, not counting latency-class grants, are therefore at most
+grants, where ``C_m`` is the carry limit above. Port *n* may also be granted
+its other direction first, because its read and write alternate. That grant
+can be the only line of its turn, because a port that paid for passed
+entries can start its turn with one line, and then the other ports can take
+``D_n`` grants again. The cycles without a grant of the request, not
+counting latency-class grants, are therefore at most
 
 .. math::
 
@@ -277,26 +281,26 @@ scrubs, there is no bound.
      - large build (8 ports, S = 2)
      - small build (2 ports, S = 1)
    * - reset values (``LAT_EN`` clear, quanta 256)
-     - 157 (``D_n`` = 77, ``E_n`` = 155)
-     - 25 (``D_n`` = 11, ``E_n`` = 23)
+     - 143 (``D_n`` = 70, ``E_n`` = 141)
+     - 23 (``D_n`` = 10, ``E_n`` = 21)
    * - port *n* at quantum 64, the others at reset
-     - 157 (``E_n`` = 155)
-     - 25 (``E_n`` = 23)
+     - 143 (``E_n`` = 141)
+     - 23 (``E_n`` = 21)
    * - reset quanta and buckets, ``LAT_EN`` set
-     - 400 (``E_n`` = 133)
+     - 376 (``E_n`` = 121)
      - 134 (``E_n`` = 1)
 
 At the reset ``SCRUB_INTERVAL`` every such wait holds at most one overdue
 scrub. With the scrubber off (``CTRL.SCRUB_EN`` clear, its reset value) *K*
-is zero and the bounds are ``E_n + L + 1``: 156, 156 and 398 cycles in the
-large build, 24, 24 and 132 in the small build.
+is zero and the bounds are ``E_n + L + 1``: 142, 142 and 374 cycles in the
+large build, 22, 22 and 132 in the small build.
 
 The admission checker counts, per port and direction, the cycles that an
 eligible request waits and the latency-class and overdue scrub grants among
 them, and starts the counts again in the cycle a write is in force. It
 asserts the range of every deficit (at least minus the quantum and at most
-the cut above for a port that does not hold the turn, at least zero and at
-most the cut plus the quantum less a line for the one that does), the cycles
+the carry limit for a port that does not hold the turn, at least zero and at
+most the carry limit plus the quantum less a line for the one that does), the cycles
 without either grant against ``E_n``, the bucket
 inequality for the latency port, the spacing of the overdue scrubs and the
 closed form ``W_n``, each as a one-expression property for the formal proof,
@@ -395,8 +399,8 @@ The starvation bound holds with the new values for a wait counted from
 cycle *w* + 2, also for a request that was already waiting then. For
 example, in the large build with every quantum at 256 and ``LAT_EN`` clear,
 a request of port 5 that has waited 20 cycles when port 2's quantum drops
-to 64 is granted within ``W_5`` of the new values (138 cycles with the
-scrubber off, ``E_5`` = 137) counted from cycle *w* + 2. A quantum of zero,
+to 64 is granted within ``W_5`` of the new values (124 cycles with the
+scrubber off, ``E_5`` = 123) counted from cycle *w* + 2. A quantum of zero,
 a byte burst below 64 bytes or a cap of zero stops the port's admission for
 as long as it is in force, but no write stops another port. While any
 quantum below 64 bytes is in force the other ports have no bound either,

@@ -64,6 +64,7 @@ module vt_qos_arb
   localparam int unsigned DEFICIT_W = QUANTUM_W + 2;
   localparam int unsigned PASSED_W = QUANTUM_W + 1;
   localparam logic signed [DEFICIT_W-1:0] LINE_COST = DEFICIT_W'(LINE_BYTES);
+  localparam logic signed [DEFICIT_W-1:0] TWO_LINES = DEFICIT_W'(2 * LINE_BYTES);
 
   // Configuration copies
   logic                                lat_en;
@@ -83,6 +84,7 @@ module vt_qos_arb
   // path from cfg to the timer and the deficits.
   logic [LONG_CYC_W-1:0] scrub_interval;
   logic signed [DEFICIT_W-1:0] deficit_cap[NUM_PORTS];
+  logic signed [DEFICIT_W-1:0] deficit_carry[NUM_PORTS];
   logic signed [DEFICIT_W-1:0] deficit_floor[NUM_PORTS];
 
   assign scrub_interval = cfg.scrub_interval_cyc == '0 ? LONG_CYC_W'(1) : cfg.scrub_interval_cyc;
@@ -90,6 +92,8 @@ module vt_qos_arb
   for (genvar n = 0; n < NUM_PORTS; n++) begin : g_cap
     assign deficit_cap[n] = cfg.port[n].quantum > QUANTUM_W'(LINE_BYTES) ?
         DEFICIT_W'(cfg.port[n].quantum) - 1'b1 : LINE_COST - 1'b1;
+    assign deficit_carry[n] = cfg.port[n].quantum > QUANTUM_W'(LINE_BYTES) ?
+        (DEFICIT_W'(cfg.port[n].quantum) << 1) - DEFICIT_W'(LINE_BYTES + 1) : LINE_COST - 1'b1;
     assign deficit_floor[n] = -DEFICIT_W'(cfg.port[n].quantum);
   end
 
@@ -316,13 +320,16 @@ module vt_qos_arb
   // current port while its deficit covers another line, else at the port after
   // it, and the first eligible port in that order goes if its turn can take a
   // line. A current port that only waits for queue room keeps its turn, and the
-  // grant goes to the first eligible port after it as a passed entry.
+  // grant goes to the first eligible port after it as a passed entry. That port
+  // pays for it from its next quantum if the quantum still covers a line after
+  // it, and otherwise the entry starts its turn.
   logic [PORT_IDX_W-1:0] current;
   logic [PASSED_W-1:0] passed;
   logic signed [DEFICIT_W-1:0] deficit[NUM_PORTS];
   logic signed [DEFICIT_W-1:0] refilled[NUM_PORTS];
   logic [NUM_PORTS-1:0] refilled_ok;
   logic [NUM_PORTS-1:0] turn_ok;
+  logic [NUM_PORTS-1:0] credit;
   logic [NUM_PORTS-1:0] quantum_written;
   logic current_ok;
   logic current_idle;
@@ -341,39 +348,39 @@ module vt_qos_arb
   logic signed [DEFICIT_W-1:0] kept[NUM_PORTS];
   logic signed [DEFICIT_W-1:0] spent[NUM_PORTS];
   logic signed [DEFICIT_W-1:0] started[NUM_PORTS];
-  logic signed [DEFICIT_W-1:0] charged[NUM_PORTS];
   logic signed [DEFICIT_W-1:0] ended[NUM_PORTS];
+  logic signed [DEFICIT_W-1:0] carried[NUM_PORTS];
 
-  // The current port may carry up to a quantum less a line into its turn, so its deficit
-  // is cut only when its quantum is written. A port that is not current keeps at most the
-  // cap and owes at most one quantum.
+  // Deficits move only with grants and turn ends, which keep them within their limits,
+  // so a deficit is cut only when its quantum is written
   logic signed [DEFICIT_W-1:0] spent_raw[NUM_PORTS];
   logic signed [DEFICIT_W-1:0] started_raw[NUM_PORTS];
-  logic [NUM_PORTS-1:0] cut_top;
 
   for (genvar n = 0; n < NUM_PORTS; n++) begin : g_refill
     assign quantum_written[n] = cfg.port[n].quantum != quantum[n];
-    assign cut_top[n] = quantum_written[n] || current != PORT_IDX_W'(n);
     assign refilled[n] = deficit[n] + DEFICIT_W'(quantum[n]);
     assign refilled_ok[n] = refilled[n] >= LINE_COST;
     assign turn_ok[n] = refilled_ok[n] || quantum[n] >= QUANTUM_W'(LINE_BYTES);
+    assign credit[n] = refilled[n] >= TWO_LINES;
 
-    assign kept[n] = cut_top[n] && deficit[n] > deficit_cap[n] ? deficit_cap[n] :
+    assign kept[n] = !quantum_written[n] ? deficit[n] :
+        deficit[n] > deficit_cap[n] ? deficit_cap[n] :
         deficit[n] < deficit_floor[n] ? deficit_floor[n] : deficit[n];
 
     assign spent_raw[n] = deficit[n] - LINE_COST;
-    assign spent[n] = quantum_written[n] && spent_raw[n] > deficit_cap[n] ? deficit_cap[n] :
-        spent_raw[n];
+    assign spent[n] = !quantum_written[n] ? spent_raw[n] :
+        spent_raw[n] > deficit_cap[n] ? deficit_cap[n] :
+        spent_raw[n] < deficit_floor[n] ? deficit_floor[n] : spent_raw[n];
 
-    // A turn that starts in debt still takes its first line, and the rest of the debt
-    // is dropped
+    // A turn that starts in debt after a quantum write still takes its first line, and
+    // the rest of the debt is dropped
     assign started_raw[n] = refilled_ok[n] ? refilled[n] - LINE_COST :
         quantum[n] >= QUANTUM_W'(LINE_BYTES) ? '0 : refilled[n];
     assign started[n] = quantum_written[n] && started_raw[n] > deficit_cap[n] ? deficit_cap[n] :
         started_raw[n];
 
-    assign charged[n] = spent_raw[n] < deficit_floor[n] ? deficit_floor[n] : spent_raw[n];
     assign ended[n] = deficit[n] > deficit_cap[n] ? deficit_cap[n] : deficit[n];
+    assign carried[n] = deficit[n] > deficit_carry[n] ? deficit_carry[n] : deficit[n];
   end
 
   assign current_ok = deficit[current] >= LINE_COST;
@@ -422,15 +429,15 @@ module vt_qos_arb
       if (!lat_grant && !safe_mode && !scrub_first) begin
         if (current_continues) begin
           deficit[current] <= spent[current];
-        end else if (keep_turn && !(next_found && pass_last)) begin
-          if (next_found && turn_ok[next_index]) begin
-            deficit[next_index] <= charged[next_index];
-            passed <= passed + PASSED_W'(LINE_BYTES);
-          end
+        end else if (keep_turn && !next_found) begin
+          // Wait for room
+        end else if (keep_turn && !pass_last && credit[next_index]) begin
+          deficit[next_index] <= spent[next_index];
+          passed <= passed + PASSED_W'(LINE_BYTES);
         end else if (next_found) begin
           current <= next_index;
           passed  <= '0;
-          deficit[current] <= current_idle ? '0 : ended[current];
+          deficit[current] <= current_idle ? '0 : keep_turn ? carried[current] : ended[current];
           deficit[next_index] <= started[next_index];
         end
       end

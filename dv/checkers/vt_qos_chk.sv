@@ -269,21 +269,19 @@ module vt_qos_chk
     end
   end
 
-  // Own grants of a turn, floor((2 quantum - 1) / 64), because a port may carry less
-  // than a quantum into its turn, and the entries a turn may pass on, ceil(quantum / 64)
+  // Own grants of a turn at most, from the largest deficit a port carries into it. A
+  // port that kept its turn for room carries up to twice its quantum less 65 bytes.
   localparam logic signed [DEFICIT_W-1:0] LINE_SIGNED = DEFICIT_W'(LINE_BYTES);
 
   logic [NUM_PORTS-1:0][TURN_W-1:0] turn;
-  logic [NUM_PORTS-1:0][TURN_W-1:0] pass_budget;
-  logic signed [DEFICIT_W-1:0] deficit_cap[NUM_PORTS];
   logic signed [DEFICIT_W-1:0] deficit_quantum[NUM_PORTS];
+  logic signed [DEFICIT_W-1:0] deficit_carry[NUM_PORTS];
 
   for (genvar n = 0; n < NUM_PORTS; n++) begin : g_turn
-    assign turn[n] = quantum[n] == '0 ? '0 : TURN_W'(({2'b0, quantum[n]} * 2 - 1'b1) >> 6);
-    assign pass_budget[n] = TURN_W'(({1'b0, quantum[n]} + 17'(LINE_BYTES - 1)) >> 6);
     assign deficit_quantum[n] = $signed(DEFICIT_W'(quantum[n]));
-    assign deficit_cap[n] = quantum[n] > 16'(LINE_BYTES) ? deficit_quantum[n] - 18'sd1 :
-        $signed(DEFICIT_W'(LINE_BYTES - 1));
+    assign deficit_carry[n] = quantum[n] > 16'(LINE_BYTES) ?
+        2 * deficit_quantum[n] - $signed(DEFICIT_W'(LINE_BYTES + 1)) : LINE_SIGNED - 18'sd1;
+    assign turn[n] = TURN_W'((deficit_carry[n] + deficit_quantum[n]) >>> 6);
   end
 
   // Place of a port in the turn order that starts at the current port
@@ -291,29 +289,23 @@ module vt_qos_chk
     return port >= int'(current) ? port - int'(current) : port + NUM_PORTS - int'(current);
   endfunction
 
-  // Round-robin state for the induction. A port that is not current keeps at most a
-  // quantum less one byte (a line less one below a line) and owes at most one quantum.
-  // The current port owes nothing and has at most its cap plus a quantum less a line,
-  // and its passed entries are whole lines.
+  // Round-robin state for the induction. A port that is not current carries at most
+  // the carry limit and owes at most one quantum. The current port owes nothing and has
+  // at most the carry limit plus a quantum less a line, or less than a line below a
+  // quantum of a line. The bytes its turn passed on are whole lines below 64 KiB.
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_deficit
     f_deficit :
     assert property (@(posedge clk) !rst_n ||
                      (PORT_IDX_W'(p) == current ?
-                      deficit[p] >= 0 && (deficit[p] <= deficit_cap[p] ||
-                                          deficit[p] <= deficit_cap[p] + deficit_quantum[p] - LINE_SIGNED) :
-                      deficit[p] <= deficit_cap[p] && deficit[p] >= -deficit_quantum[p]));
+                      deficit[p] >= 0 && (deficit[p] < LINE_SIGNED ||
+                                          deficit[p] <= deficit_carry[p] + deficit_quantum[p] - LINE_SIGNED) :
+                      deficit[p] <= deficit_carry[p] && deficit[p] >= -deficit_quantum[p]));
   end
 
   f_passed :
   assert property (@(posedge clk) !rst_n || passed[5:0] == '0 && !passed[PASSED_W-1]);
   f_current :
   assert property (@(posedge clk) !rst_n || int'(current) < NUM_PORTS);
-
-  // Entries the current turn may still pass on, the one that ends it included
-  logic [TURN_W-1:0] pass_left;
-
-  assign pass_left = 17'(passed) >= 17'(quantum[current]) ? TURN_W'(1) :
-      TURN_W'((17'(quantum[current]) - 17'(passed) + 17'(LINE_BYTES - 1)) >> 6);
 
   // Latency-class bucket: rate and burst with the overdraft of the other subchannels, 8.8
   logic [PRODUCT_W-1:0] lat_rate;
@@ -350,17 +342,18 @@ module vt_qos_chk
     logic waiting;
     logic [COUNT_W-1:0] other_count;
 
-    // Grants to the other ports' turns, own and passed on, D_n
+    // Grants to the other ports' turns, D_n. An entry passed on is paid from the next
+    // turn of the port that takes it, so it counts in that turn.
     always_comb begin
       drr_bound = '0;
       for (int m = 0; m < NUM_PORTS; m++) begin
-        if (m != n && !is_lat[m]) drr_bound += turn[m] + pass_budget[m];
+        if (m != n && !is_lat[m]) drr_bound += turn[m];
       end
     end
 
     // Grants the round-robin can still give to other ports before port n is granted:
-    // what is left of the current turn, own and passed on, and the whole turns of the
-    // ports between the current one and n
+    // what is left of the current turn and the next turns of the ports between the
+    // current one and n, each at least one line
     logic [TURN_W-1:0] before_turn;
 
     always_comb begin
@@ -369,11 +362,12 @@ module vt_qos_chk
         if (deficit[n] < LINE_SIGNED) before_turn = drr_bound;
       end else begin
         if (!is_lat[current] && deficit[current] >= LINE_SIGNED) begin
-          before_turn = TURN_W'(deficit[current] >>> 6) + pass_left;
+          before_turn = TURN_W'(deficit[current] >>> 6);
         end
         for (int m = 0; m < NUM_PORTS; m++) begin
           if (!is_lat[m] && place(m) > 0 && place(m) < place(n)) begin
-            before_turn += turn[m] + pass_budget[m];
+            before_turn += deficit[m] + deficit_quantum[m] < 2 * LINE_SIGNED ? TURN_W'(1) :
+                TURN_W'((deficit[m] + deficit_quantum[m]) >>> 6);
           end
         end
       end

@@ -368,13 +368,14 @@ class QosBench:
 class TurnModel:
     """Deficit round-robin of one subchannel with the latency class off, no scrubs and no
     quantum writes, as the admission rules give it. A port held back only by queue space
-    keeps its turn and its deficit, and each entry it cannot use goes to the first eligible
-    port after it, charged to that port's next quantum with the deficit floored at minus one
-    quantum. A turn ends when its deficit no longer covers a line, when its port has no
-    request, when its port is held back by its cap or tokens (keeping its deficit up to the
-    quantum less a byte), or with the entry that brings what it passed on to a quantum.
-    A turn that starts in debt still takes its first line, and a port with no request loses
-    its deficit when its turn ends."""
+    keeps its turn and its deficit. Each entry it cannot use goes to the first eligible port
+    after it, which pays for it from its next quantum while that quantum still covers a
+    line after it. Otherwise, and with the entry that brings what the turn passed on to a
+    quantum, that entry starts the receiving port's turn, and the port that waited carries
+    its deficit, up to twice the quantum less 65 bytes. A turn also ends when its deficit
+    no longer covers a line, when its port has no request (the deficit is dropped) or when
+    its port is held back by its cap or tokens (the deficit is kept up to the quantum less
+    one byte)."""
 
     def __init__(self, bench, k):
         self.bench = bench
@@ -383,13 +384,17 @@ class TurnModel:
         self.passed = 0
         self.deficit = [0] * bench.ports
         self.last_read = [False] * bench.ports
-        self.events = {"kept": 0, "passed": 0, "floored": 0, "pass_end": 0, "cap_end": 0, "token_end": 0,
-                       "debt_start": 0}
+        self.events = {"kept": 0, "passed": 0, "credit_end": 0, "pass_end": 0, "cap_end": 0,
+                       "token_end": 0, "lowest": 0}
         self.trace = deque(maxlen=6)
 
     def cap(self, n):
         q = self.bench.arb_cfg["quantum"][n]
         return q - 1 if q > LINE else LINE - 1
+
+    def carry(self, n):
+        q = self.bench.arb_cfg["quantum"][n]
+        return 2 * q - LINE - 1 if q > LINE else LINE - 1
 
     def status(self, n):
         """(read ok, write ok, waits for room, has a request) of port n, from the queue
@@ -414,6 +419,13 @@ class TurnModel:
     def describe(self):
         return f"current {self.current}, passed {self.passed}, deficits {self.deficit}, last {list(self.trace)}"
 
+    def start_turn(self, m):
+        q = self.bench.arb_cfg["quantum"]
+        refill = self.deficit[m] + q[m]
+        self.deficit[m] = refill - LINE if refill >= LINE else refill
+        self.current = m
+        self.passed = 0
+
     def step(self):
         """Grant of this cycle as (port, write) or None, and the turn state after it"""
         b = self.bench
@@ -426,41 +438,36 @@ class TurnModel:
         order = [(start + i) % ports for i in range(ports)]
         eligible = [n for n in order if status[n][0] or status[n][1]]
         m = eligible[0] if eligible else None
-        turn_ok = m is not None and (q[m] >= LINE or self.deficit[m] + q[m] >= LINE)
 
         grant = None
-        if m is not None and turn_ok:
+        if m is not None and self.deficit[m] + q[m] >= LINE:
             rd_ok, wr_ok = status[m][0], status[m][1]
             write = wr_ok and (not rd_ok or self.last_read[m])
             grant = (m, int(write))
             self.last_read[m] = not write
 
+        waiting = current_ok and status[c][2]
         if current_ok and m == c:
             self.deficit[c] -= LINE
-        elif current_ok and status[c][2] and not (m is not None and self.passed + LINE >= q[c]):
+        elif waiting and m is None:
             self.events["kept"] += 1
-            if grant is not None:
-                self.events["passed"] += 1
-                if self.deficit[m] - LINE < -q[m]:
-                    self.events["floored"] += 1
-                self.deficit[m] = max(self.deficit[m] - LINE, -q[m])
-                self.passed += LINE
+        elif waiting and self.passed + LINE < q[c] and self.deficit[m] + q[m] >= 2 * LINE:
+            self.events["passed"] += 1
+            self.deficit[m] -= LINE
+            self.passed += LINE
+            if self.deficit[m] + q[m] < 2 * LINE:
+                self.events["lowest"] += 1
         elif m is not None:
-            if current_ok and status[c][2]:
-                self.events["pass_end"] += 1
-            if status[c][3]:
-                if current_ok and not status[c][2] and c != m:
+            if waiting:
+                self.events["pass_end" if self.passed + LINE >= q[c] else "credit_end"] += 1
+                self.deficit[c] = min(self.deficit[c], self.carry(c))
+            elif status[c][3]:
+                if current_ok and c != m:
                     self.events["token_end" if b.level[c] < LINE << 8 else "cap_end"] += 1
                 self.deficit[c] = min(self.deficit[c], self.cap(c))
             else:
                 self.deficit[c] = 0
-            refill = self.deficit[m] + q[m]
-            if refill < LINE and q[m] >= LINE:
-                self.events["debt_start"] += 1
-                refill = LINE
-            self.deficit[m] = refill - LINE if refill >= LINE else refill
-            self.current = m
-            self.passed = 0
+            self.start_turn(m)
         self.trace.append(grant)
         return grant
 
@@ -1276,13 +1283,13 @@ def events(models):
 
 @cocotb.test()
 async def turn_kept_for_queue_room(dut):
-    """Reads only from even ports and writes only from odd ports into slowly draining
-    queues: a port held back by a full queue keeps its turn and deficit, entries it cannot
-    use go to the next eligible port against its next quantum, deficits stop at minus one
-    quantum, and a turn ends once it has passed on a quantum's worth. Grant by grant against
-    the turn model."""
+    """Each port sends only reads or only writes, switching every 1000 cycles, into slowly
+    draining queues: a port held back by a full queue keeps its turn and deficit, entries it
+    cannot use go to the next eligible port against its next quantum down to the last line
+    of that quantum, the entry it cannot pay for starts its turn, and a turn ends once it
+    has passed on a quantum's worth. Grant by grant against the turn model."""
     ports, subch = sizes(dut)
-    quantum = [(64, 192, 128, 320)[n % 4] for n in range(ports)]
+    quantum = [(192, 320, 128, 64)[n % 4] for n in range(ports)]
     cfg = ample_cfg(ports, subch, quantum)
     cfg["rq_cap"] = [64] * ports
     cfg["wq_cap"] = [32] * ports
@@ -1298,7 +1305,7 @@ async def turn_kept_for_queue_room(dut):
         await bench.cycle()
     seen = events(models)
     dut._log.info("turn events %s, grants per port %s", seen, bench.grants)
-    for name in ("kept", "passed", "floored", "pass_end"):
+    for name in ("kept", "passed", "lowest", "credit_end", "pass_end"):
         assert seen[name] > 0, f"no {name} event in {seen}"
     bench.turns = None
     await drain_all(bench)
