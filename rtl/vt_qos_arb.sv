@@ -429,9 +429,7 @@ module vt_qos_arb
       if (!lat_grant && !safe_mode && !scrub_first) begin
         if (current_continues) begin
           deficit[current] <= spent[current];
-        end else if (keep_turn && !next_found) begin
-          // Wait for room
-        end else if (keep_turn && !pass_last && credit[next_index]) begin
+        end else if (keep_turn && next_found && !pass_last && credit[next_index]) begin
           deficit[next_index] <= spent[next_index];
           passed <= passed + PASSED_W'(LINE_BYTES);
         end else if (next_found) begin
