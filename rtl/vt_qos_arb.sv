@@ -434,7 +434,7 @@ module vt_qos_arb
           passed <= passed + PASSED_W'(LINE_BYTES);
         end else if (next_found) begin
           current <= next_index;
-          passed  <= '0;
+          passed <= '0;
           deficit[current] <= current_idle ? '0 : keep_turn ? carried[current] : ended[current];
           deficit[next_index] <= started[next_index];
         end

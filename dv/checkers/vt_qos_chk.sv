@@ -10,50 +10,50 @@ module vt_qos_chk
     localparam int unsigned DEFICIT_W  = 18,
     localparam int unsigned PASSED_W   = 17
 ) (
-    input logic                                    clk,
-    input logic                                    rst_n,
+    input logic                                     clk,
+    input logic                                     rst_n,
     // verilator lint_off UNUSEDSIGNAL
     // Only the latency, scrub and per-port QoS fields are read.
-    input vt_cfg_t                                 cfg,
+    input vt_cfg_t                                  cfg,
     // verilator lint_on UNUSEDSIGNAL
-    input logic    [ NUM_PORTS-1:0]                eligible,
-    input logic    [ NUM_PORTS-1:0]                rd_valid,
-    input logic    [ NUM_PORTS-1:0]                wr_valid,
-    input logic    [ NUM_PORTS-1:0]                rd_eligible,
-    input logic    [ NUM_PORTS-1:0]                wr_eligible,
-    input logic    [ NUM_PORTS-1:0]                rq_room,
-    input logic    [ NUM_PORTS-1:0]                wq_room,
-    input logic    [ NUM_PORTS-1:0]                rq_holds,
-    input logic    [ NUM_PORTS-1:0]                wq_holds,
-    input logic    [ NUM_PORTS-1:0]                byte_ok,
-    input logic                                    lat_en,
-    input logic    [ NUM_PORTS-1:0]                is_lat,
-    input logic    [ NUM_PORTS-1:0]                grant,
-    input logic    [ NUM_PORTS-1:0]                rq_grant,
-    input logic    [ NUM_PORTS-1:0]                wq_grant,
-    input logic                                    lat_grant,
-    input logic                                    scrub_pick,
-    input logic                                    scrub_valid,
-    input logic                                    scrub_room,
-    input logic                                    scrub_overdue,
-    input logic                                    scrub_halfway,
-    input logic                                    scrub_first,
-    input logic    [LONG_CYC_W-1:0]                scrub_age,
-    input logic    [PORT_IDX_W-1:0]                current,
-    input logic signed [DEFICIT_W-1:0]             deficit      [NUM_PORTS],
-    input logic    [  PASSED_W-1:0]                passed,
-    input logic    [ NUM_PORTS-1:0][         15:0] quantum,
-    input logic    [ NUM_PORTS-1:0]                last_was_read,
-    input logic    [ NUM_PORTS-1:0][   RQ_IDX_W:0] rq_count,
-    input logic    [ NUM_PORTS-1:0][   WQ_IDX_W:0] wq_count,
-    input logic                                    safe_on,
-    input logic    [    RQ_IDX_W:0]                rq_free,
-    input logic    [    WQ_IDX_W:0]                wq_free,
-    input logic    [  RQ_IDX_W+1:0]                rq_free_copy,
-    input logic    [  WQ_IDX_W+1:0]                wq_free_copy,
-    input logic                                    insert_valid,
-    input logic                                    insert_write,
-    input logic                                    safe_mode
+    input logic        [ NUM_PORTS-1:0]             eligible,
+    input logic        [ NUM_PORTS-1:0]             rd_valid,
+    input logic        [ NUM_PORTS-1:0]             wr_valid,
+    input logic        [ NUM_PORTS-1:0]             rd_eligible,
+    input logic        [ NUM_PORTS-1:0]             wr_eligible,
+    input logic        [ NUM_PORTS-1:0]             rq_room,
+    input logic        [ NUM_PORTS-1:0]             wq_room,
+    input logic        [ NUM_PORTS-1:0]             rq_holds,
+    input logic        [ NUM_PORTS-1:0]             wq_holds,
+    input logic        [ NUM_PORTS-1:0]             byte_ok,
+    input logic                                     lat_en,
+    input logic        [ NUM_PORTS-1:0]             is_lat,
+    input logic        [ NUM_PORTS-1:0]             grant,
+    input logic        [ NUM_PORTS-1:0]             rq_grant,
+    input logic        [ NUM_PORTS-1:0]             wq_grant,
+    input logic                                     lat_grant,
+    input logic                                     scrub_pick,
+    input logic                                     scrub_valid,
+    input logic                                     scrub_room,
+    input logic                                     scrub_overdue,
+    input logic                                     scrub_halfway,
+    input logic                                     scrub_first,
+    input logic        [LONG_CYC_W-1:0]             scrub_age,
+    input logic        [PORT_IDX_W-1:0]             current,
+    input logic signed [ DEFICIT_W-1:0]             deficit      [NUM_PORTS],
+    input logic        [  PASSED_W-1:0]             passed,
+    input logic        [ NUM_PORTS-1:0][      15:0] quantum,
+    input logic        [ NUM_PORTS-1:0]             last_was_read,
+    input logic        [ NUM_PORTS-1:0][RQ_IDX_W:0] rq_count,
+    input logic        [ NUM_PORTS-1:0][WQ_IDX_W:0] wq_count,
+    input logic                                     safe_on,
+    input logic        [    RQ_IDX_W:0]             rq_free,
+    input logic        [    WQ_IDX_W:0]             wq_free,
+    input logic        [  RQ_IDX_W+1:0]             rq_free_copy,
+    input logic        [  WQ_IDX_W+1:0]             wq_free_copy,
+    input logic                                     insert_valid,
+    input logic                                     insert_write,
+    input logic                                     safe_mode
 );
 
   // Wait counters saturate, and a saturated counter fails f_*_count. Products are wide
@@ -279,8 +279,9 @@ module vt_qos_chk
 
   for (genvar n = 0; n < NUM_PORTS; n++) begin : g_turn
     assign deficit_quantum[n] = $signed(DEFICIT_W'(quantum[n]));
-    assign deficit_carry[n] = quantum[n] > 16'(LINE_BYTES) ?
-        2 * deficit_quantum[n] - $signed(DEFICIT_W'(LINE_BYTES + 1)) : LINE_SIGNED - 18'sd1;
+    assign deficit_carry[n] = quantum[n] > 16'(LINE_BYTES) ? 2 * deficit_quantum[n] - $signed(
+        DEFICIT_W'(LINE_BYTES + 1)
+    ) : LINE_SIGNED - 18'sd1;
     assign turn[n] = TURN_W'((deficit_carry[n] + deficit_quantum[n]) >>> 6);
   end
 
@@ -440,7 +441,7 @@ module vt_qos_chk
       logic [TURN_W-1:0] turns_left;
 
       assign other_first = d == 0 ? last_was_read[n] : !last_was_read[n];
-      assign turns_left = before_turn + (other_first ? drr_bound + 1'b1 : '0);
+      assign turns_left  = before_turn + (other_first ? drr_bound + 1'b1 : '0);
 
       // Helper for the induction: the round-robin grants still to come fit in E_n
       f_admit_turns :
