@@ -76,12 +76,12 @@ SHARE_SETTLE = 1000
 SHARE_WINDOW = 3000
 
 
-async def share_windows(dut, name):
+async def share_windows(dut, name, window=SHARE_WINDOW):
     """Run the load through the four groups of quantum writes and return the bench and the windows."""
     bench = await Bench(dut, name).start()
     env = bench.env
     build = bench.build
-    env.watchdog(200000)
+    env.watchdog(200000 + 4 * window)
     first, second = SHARE_WEIGHTS[bench.build_name]
     ports = range(build.ports)
 
@@ -94,7 +94,7 @@ async def share_windows(dut, name):
     windows = []
 
     async def measure(label, quanta):
-        shares, rate = await window_shares(bench, SHARE_WINDOW)
+        shares, rate = await window_shares(bench, window)
         windows.append((label, quanta, shares, rate))
 
     await measure("first weights", first)
@@ -137,20 +137,23 @@ async def quantum_writes_move_shares(dut):
                          + ", ".join(f"{shares[port]:.1%} against {expected[port]:.1%}" for port in off))
 
 
-# The same load checked against the specification's rule for full queues:
-# each share lies between the quantum's share and an even split.
+# The same load checked against the rule for full queues: every share within
+# 2 points of the quantum's share, never drawn toward an even split. Reads
+# count at R, so the windows are three times as long to keep the reads a
+# port has queued at either end well below those 2 points.
+
+FULL_QUEUE_LIMIT = 0.02
+FULL_QUEUE_WINDOW = 3 * SHARE_WINDOW
+
 
 @cocotb.test()
 async def quantum_writes_keep_shares_between_quanta_and_even_split(dut):
-    bench, windows = await share_windows(dut, "qos-writes-split")
-    even = 1 / bench.build.ports
+    bench, windows = await share_windows(dut, "qos-writes-split", window=FULL_QUEUE_WINDOW)
     for label, quanta, shares, _ in windows:
         expected = weight_shares(quanta)
-        outside = [port for port in range(bench.build.ports)
-                   if not min(expected[port], even) <= shares[port] <= max(expected[port], even)]
-        assert not outside, (f"{label}: ports {outside} outside their quantum's share and an even split, "
-                             + ", ".join(f"{shares[port]:.1%} against {expected[port]:.1%} and {even:.1%}"
-                                         for port in outside))
+        off = [port for port in range(bench.build.ports) if abs(shares[port] - expected[port]) > FULL_QUEUE_LIMIT]
+        assert not off, (f"{label}: ports {off} more than {FULL_QUEUE_LIMIT:.0%} from their quantum's share, "
+                         + ", ".join(f"{shares[port]:.1%} against {expected[port]:.1%}" for port in off))
 
 
 # Starvation bound from quantum writes. Port 0 is written down to 64 bytes
