@@ -920,11 +920,88 @@ stopped at the first quantum write on ``vt_qos_chk`` (``f_deficit``,
 to 28 s of wall time on the small build and 23 to 118 s on the large build,
 and up to 20 minutes on a machine loaded by other compiles.
 
-A share of the port bandwidth shows a quantum write only where the quanta
-set the shares, and under a load that keeps both queues full they do so
-only in part, with no figure given (Admission). ``quantum_writes_move_shares``
-therefore fails on its load, and at the top level a quantum write is checked
-only through the starvation bound and the assertions of ``vt_qos_chk``.
+Both share cases run a load that keeps both queues full, where each port's
+share of the admitted bytes must lie within 2 points of its quantum's share
+(Admission). ``quantum_writes_keep_shares_between_quanta_and_even_split``
+checks exactly that over windows of 9,000 cycles, because reads are counted
+at their last R beat and a 3,000-cycle window leaves the reads queued at its
+ends too large a part of the bytes. ``quantum_writes_move_shares`` keeps its
+3,000-cycle windows and its limits of 3 and 5 points.
+
+Admission with both queues full
+-------------------------------
+
+``dv/tests/top/top_qos_full.py`` runs on both builds. When both queues of a
+subchannel are full, each grant waits for a release, and the port whose turn
+it is keeps its turn and its deficit while it waits for room it can use. A
+port held back by its own cap, its own held entries or its tokens ends its
+turn. We check the shares and the starvation bound under such loads from
+the ports, and we observe the read-queue limits (``RQ_CAP`` and
+``LAT_RESERVE``) from AR and R while they are written under traffic.
+
+Shares are taken from the bytes of reads at their last R beat and of full
+writes at B, which comes at admission. A read is admitted between its AR and
+its R, so a port's share can be off by the reads it has queued at either end
+of the window. Each case prints that error as the read queues' whole depth
+in points of the bytes moved, and the windows are long enough to keep it
+well below the 2-point limit.
+
+The read-queue limits are seen through reads that cannot issue. Port 0 gets
+no ACT token (``QOS_ACT_BURST`` 0), so its misses stay queued, and behind them
+it reads hits to a row that port 1 opened, one at a time. A hit comes back
+only if it was admitted. With the port holding ``H`` misses, a limit above
+``H`` lets the hits flow one by one, and a limit at ``H`` stops them. Refresh is
+pushed out as in the queue cases so that the row stays open, and the other
+ports write into subchannel 0 and read and write in subchannel 1, so that
+the free count of the read queue of subchannel 0 is port 0's alone. A
+flowing phase must have hits back, each within the read bound (6 + *A* + 1 +
+``AGE_CAP`` + 320 cycles) of its AR or of the write in force. A stopped
+phase may return the one hit admitted before the write and no other.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus
+     - checks
+   * - ``shares_under_full_queues``
+     - every port walks row hits of its own bank in two-line bursts, half of
+       them writes, with 48 requests outstanding and open byte buckets, at
+       quanta 384, 128, 256, 128, 384, 256, 128 and 256 (large) or 128 and
+       320 (small). After 2,000 cycles the bytes are counted for two windows
+       of 12,000 cycles (large) or 16,000 (small).
+     - each port's share of the bytes of both windows within 2 points of its
+       quantum's share
+   * - ``throttled_port_at_cap_keeps_bound_and_shares``
+     - port 1 at quantum 512 reads lines sixteen to a row, nearly all misses,
+       with ``RQ_CAP`` 8 and ACT tokens at rate 0x0100 and burst 2
+       (throttling off). Port 0 at quantum 64 sends 16 requests one at a time
+       as in ``top_qos::starvation_bound_at_minimum_weight``. In the large
+       build ports 2 to 7 stream row hits as above at quanta 384, 128, 256,
+       128, 384 and 256.
+     - port 0's reads within the read bound from AR to RD, its writes within
+       6 + *A* + 1 cycles from the last W beat to B and ``WR_AGE_CAP`` + 320
+       from B to WR, and in the large build each of ports 2 to 7 within 2
+       points of its quantum's share of their own bytes
+   * - ``read_cap_written_under_traffic``
+     - port 0 holds 5 misses. ``RQ_CAP`` is written to 6, 5, 7, 0 and 6, one
+       phase of 2,500 cycles each.
+     - hits flow at 6 and 7 and stop at 5 and 0
+   * - ``lat_reserve_written_under_traffic``
+     - ``LAT_EN`` with port 1 as the latency-class port. Port 0 holds ``D -
+       LAT_RESERVE - P`` misses at the reset reserve of 4 (26 in the small
+       build, 52 in the large one, in FIXED bursts of two reads of one line).
+       ``LAT_RESERVE`` is written to 5, 3, 7 and 4, one phase of 2,500
+       cycles each after one at the reset value.
+     - hits flow at 4 and 3 and stop at 5 and 7, because a port that holds
+       entries needs ``LAT_RESERVE + P`` free entries
+   * - ``scrub_interval_written_under_traffic``
+     - every port reads and writes 256 lines at random with 3 requests
+       outstanding. The scrubber is enabled at the reset interval, and
+       ``SCRUB_INTERVAL`` is then written to 64, 8 and 4096.
+     - ``SCRUB_ADDR0``, polled back to back, advances in each 3,000-cycle
+       window (from the first step after each write) by at most one line per
+       interval and at least one line per interval plus the scrub bound
 
 Scheduler rules
 ---------------
