@@ -13,7 +13,7 @@ from top_abo import start_all, stop_all
 from top_qos import (ISSUE_SLACK, STARVED_PORT, STARVED_QUANTUM, WRITE_COMMIT, OneRequest, StarvedWatch,
                      admission_bound, read_issue_bound, row_hit_streams, starvation_settings, starved_targets,
                      wait_issued)
-from top_queue import bounds, hold_acts, miss_lines, preload_zero, probe_line, quiet_bench, release_acts
+from top_queue import hold_acts, miss_lines, preload_zero, probe_line, quiet_bench, release_acts
 
 BYTE_RATE_MAX = 0xFFFF
 THROTTLE_EN = 1 << 24
@@ -78,8 +78,9 @@ async def write_quanta(env, quanta):
 
 
 # Shares with both queues full. Every port walks row hits of its own bank in
-# two-line bursts, half of them writes, and keeps 48 requests outstanding,
-# which the AXI limits of 32 reads and 16 writes allow. Reads count at their
+# four-line bursts, half of them writes, and keeps 48 requests outstanding,
+# so that even the port with the largest quantum has requests waiting at
+# its AXI limits of 32 reads and 16 writes. Reads count at their
 # last R beat and writes at B, which comes at admission. A read sits in the
 # queue between admission and R, so we measure over windows long enough that
 # the read queues' whole depth is a small part of the bytes moved.
@@ -89,6 +90,7 @@ FULL_QUANTA = {
     "small": (128, 320),
 }
 FULL_DEPTH = 48
+FULL_BURST_LINES = 4
 FULL_SETTLE = 2000
 FULL_WINDOW = {"large": 12000, "small": 16000}
 
@@ -106,7 +108,7 @@ async def shares_under_full_queues(dut):
 
     await open_byte_rates(env, ports)
     await write_quanta(env, quanta)
-    streams = row_hit_streams(bench, name, ports, depth=FULL_DEPTH)
+    streams = row_hit_streams(bench, name, ports, burst_lines=FULL_BURST_LINES, depth=FULL_DEPTH)
     tasks = start_all(streams, RUN_COUNT)
     await ClockCycles(dut.clk, FULL_SETTLE)
 
@@ -201,7 +203,8 @@ async def throttled_port_at_cap_keeps_bound_and_shares(dut):
     write_issue_bound = write_age_cap + ISSUE_SLACK
 
     # Load
-    streams = row_hit_streams(bench, name, backlogged, depth=FULL_DEPTH) if backlogged else []
+    streams = (row_hit_streams(bench, name, backlogged, burst_lines=FULL_BURST_LINES, depth=FULL_DEPTH)
+               if backlogged else [])
     misses = RowMisses(bench.ports[THROTTLED_PORT], f"{name}-throttled", bench.model.map, build.subchannels,
                        depth=FULL_DEPTH, ids=8)
     hosts = backlogged or [THROTTLED_PORT]
@@ -352,7 +355,8 @@ async def limit_phases(bench, name, held, steps, ctrl=None):
     dut = bench.dut
     build = bench.build
     port, opener = 0, 1
-    read_bound, _ = await bounds(bench, port)
+    quanta, age_cap, _ = await starvation_settings(env, build.ports)
+    read_bound = read_issue_bound(admission_bound(quanta, port), age_cap)
 
     opened = probe_line(bench, 0, 0)
     hits = [probe_line(bench, 0, column) for column in range(1, 9)]
