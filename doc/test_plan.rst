@@ -965,8 +965,8 @@ phase may return the one hit admitted before the write and no other.
      - stimulus
      - checks
    * - ``shares_under_full_queues``
-     - every port walks row hits of its own bank in two-line bursts, half of
-       them writes, with 48 requests outstanding and open byte buckets, at
+     - every port walks row hits of its own bank in four-line bursts, half
+       of them writes, with 48 requests outstanding and open byte buckets, at
        quanta 384, 128, 256, 128, 384, 256, 128 and 256 (large) or 128 and
        320 (small). After 2,000 cycles the bytes are counted for two windows
        of 12,000 cycles (large) or 16,000 (small).
@@ -994,7 +994,9 @@ phase may return the one hit admitted before the write and no other.
        ``LAT_RESERVE`` is written to 5, 3, 7 and 4, one phase of 2,500
        cycles each after one at the reset value.
      - hits flow at 4 and 3 and stop at 5 and 7, because a port that holds
-       entries needs ``LAT_RESERVE + P`` free entries
+       entries needs ``LAT_RESERVE + P`` free entries. The read bound is kept
+       as the limit of a flowing hit although it is stated for ``LAT_EN``
+       clear, because port 1 sends no reads.
    * - ``scrub_interval_written_under_traffic``
      - every port reads and writes 256 lines at random with 3 requests
        outstanding. The scrubber is enabled at the reset interval, and

@@ -78,9 +78,9 @@ async def write_quanta(env, quanta):
 
 
 # Shares with both queues full. Every port walks row hits of its own bank in
-# four-line bursts, half of them writes, and keeps 48 requests outstanding,
-# so that even the port with the largest quantum has requests waiting at
-# its AXI limits of 32 reads and 16 writes. Reads count at their
+# four-line bursts, half of them writes, and keeps 48 requests outstanding.
+# The AXI limits of 32 reads and 16 writes then leave even the port with the
+# largest quantum more lines in flight than the queues hold. Reads count at their
 # last R beat and writes at B, which comes at admission. A read sits in the
 # queue between admission and R, so we measure over windows long enough that
 # the read queues' whole depth is a small part of the bytes moved.
