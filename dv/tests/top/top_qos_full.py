@@ -297,11 +297,6 @@ class HitReads:
         return [(begin, finish) for begin, finish, address in self.probe.read_log
                 if first <= finish <= last and address - address % LINE_BYTES in hits]
 
-    async def stop(self):
-        self.stopped = True
-        await self.task
-        self.probe.stop()
-
 
 def side_load(bench, name, ports):
     """Writes into the banks port 0 does not use in subchannel 0, reads and writes in subchannel 1."""
@@ -385,8 +380,11 @@ async def limit_phases(bench, name, held, steps, ctrl=None):
     for phase in phases:
         phase.hits = reads.returned(phase.start, phase.end)
 
+    # The probe stops before the held misses return, because it never saw their AR
+    reads.probe.stop()
+    reads.stopped = True
     await release_acts(env, port)
-    await reads.stop()
+    await reads.task
     await stop_all(generators, tasks)
     await bench.finish()
     return phases, read_bound
