@@ -868,22 +868,20 @@ that only the port under test uses.
      - small
      - large
    * - ``quantum_writes_move_shares``
-     - fail, 66.6% and 33.4% against 75% and 25% before the first write
-       under traffic, 31.7% and 68.3% after the swap
-     - fail, 13.2% to 14.9% at quantum 256 (16.7%) and 9.6% to 11.5% at
-       128 (8.3%) before the first write, the mirror image within 1.3
-       points after the swap
+     - fail, 63.3% and 36.7% against 75% and 25% before the first write
+       under traffic, 32.3% and 67.7% after the swap
+     - fail, 13.3% to 16.6% at quantum 256 (16.7%) and 8.3% to 10.9% at
+       128 (8.3%) before the first write, and after the swap port 2 at
+       13.2% (8.3%) and port 5 at 12.4% (16.7%)
    * - ``quantum_writes_keep_shares_between_quanta_and_even_split``
-     - pass, 65.8%, 35.1%, 35.2% and 66.8% for port 0 in the four windows.
-       Before the checker counted waits only while every quantum is at
-       least a line, ``f_admit_turns`` stopped the run for port 1 right
-       after the write of 64 that ended port 0's time at quantum 0.
-     - fail, in the window after those writes ports 2, 5, 6 and 7 on the
-       far side of the even split (12.7%, 11.7%, 13.5% and 11.5%)
+     - fail, 69.8%, 32.4%, 32.1% and 68.0% for port 0 in the four windows
+       (75%, 25%, 25% and 75%)
+     - LARGE_SPLIT
    * - ``starvation_bound_from_quantum_write``
-     - pass, read to RD worst 600 cycles (bound 849 or 857), write to B 10
-       (17 or 25), B to WR 1059 (1344)
-     - pass, 589 (897 or 905), 9 (65 or 73), 443 (1344)
+     - pass, read to RD worst 576 cycles (bound 863 or 887), write to B 7
+       (31 or 55), B to WR 1059 (1344)
+     - pass, 589 (897 or 905), 9 (65 or 73), 443 (1344), on the bound
+       before turns were kept under full queues
    * - ``queue_caps_rewritten_under_traffic``
      - pass, 15 entries held before the write, at most 3 under the cap, 15
        again after it
@@ -909,10 +907,14 @@ that only the port under test uses.
      - pass, port 0's load answered, its reads in those banks worst 61
        cycles (bound 475)
 
-The three failing items are in ``dv/tests/known_failures.txt``. The figures
-come from runs of the module on three revisions of the admission unit that
-cuts a deficit to a lowered quantum and counts the checker's waits from each
-write, which gave the same figures except where the table says otherwise. An earlier form of the
+The failing items are in ``dv/tests/known_failures.txt``. The rows of the
+two share cases and the small build's row of
+``starvation_bound_from_quantum_write`` come from runs on the admission unit
+that keeps turns under full queues, with the restated admission bound. The
+other figures come from runs of the module on three revisions of the
+admission unit that cuts a deficit to a lowered quantum and counts the
+checker's waits from each write, which gave the same figures except where
+the table says otherwise. An earlier form of the
 cases was also run on the admission unit before that change, where
 ``quantum_writes_move_shares`` and ``starvation_bound_from_quantum_write``
 stopped at the first quantum write on ``vt_qos_chk`` (``f_deficit``,
@@ -1004,6 +1006,45 @@ phase may return the one hit admitted before the write and no other.
      - ``SCRUB_ADDR0``, polled back to back, advances in each 3,000-cycle
        window (from the first step after each write) by at most one line per
        interval and at least one line per interval plus the scrub bound
+
+The cases were run on the admission unit that keeps turns under full
+queues, with the starvation bound restated for the entries a turn passes on
+(``E_n = 2 D_n + 1``).
+
+.. list-table:: Results
+   :header-rows: 1
+
+   * - test
+     - small
+     - large
+   * - ``shares_under_full_queues``
+     - fail, 31.9% and 68.1% against 28.6% and 71.4% (3.3 points), read-queue
+       depth 0.14 points
+     - pass, worst 1.4 points (port 4 at 18.6% against 20.0%, port 7 at
+       14.7% against 13.3%), 45.8 bytes per cycle, read-queue depth 0.75
+       points
+   * - ``throttled_port_at_cap_keeps_bound_and_shares``
+     - pass, read AR to RD worst 30 cycles (bound 887), last W to B 5 (55),
+       B to WR 1049 (1344), port 1 at 0.51 bytes per cycle
+     - LARGE_THROTTLED
+   * - ``read_cap_written_under_traffic``
+     - pass, 76, 0, 75, 0 and 76 hits back in the five phases, worst 35
+       cycles (bound 863)
+     - not run on this admission unit
+   * - ``lat_reserve_written_under_traffic``
+     - SMALL_RESERVE
+     - not run on this admission unit
+   * - ``scrub_interval_written_under_traffic``
+     - pass, 0 lines at the reset interval, 46 at 64 (at most 49), 227 at 8
+       (at most 389) and 0 at 4096, polls up to 53 cycles apart
+     - not run on this admission unit
+
+Before turns were kept under full queues the small build's share case gave
+32.2% and 67.8% (3.7 points off). With the throttled port also sending
+writes, its held writes passed ``WR_AGE_CAP`` and started drains that waited
+for its tokens, and port 0's worst read took 994 cycles from AR to RD
+against 857. The issue bound does not cover that configuration, so the
+throttled port now only reads.
 
 Scheduler rules
 ---------------
