@@ -1032,7 +1032,8 @@ queues, with the starvation bound restated for the entries a turn passes on
        cycles (bound 863)
      - not run on this admission unit
    * - ``lat_reserve_written_under_traffic``
-     - SMALL_RESERVE
+     - pass, 82, 0, 83, 0 and 82 hits back in the five phases, worst 35
+       cycles (bound 863)
      - not run on this admission unit
    * - ``scrub_interval_written_under_traffic``
      - pass, 0 lines at the reset interval, 46 at 64 (at most 49), 227 at 8

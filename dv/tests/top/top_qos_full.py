@@ -147,7 +147,8 @@ async def shares_under_full_queues(dut):
 # top_qos::starvation_bound_at_minimum_weight does. The other ports stream
 # row hits at unequal quanta, and their shares are taken over their own
 # bytes, since the throttled and the starved port get far less than their
-# quanta.
+# quanta. The shares are counted over the starved requests and at least the
+# window of the share case.
 
 THROTTLED_PORT = 1
 THROTTLED_QUANTUM = 512
@@ -231,6 +232,9 @@ async def throttled_port_at_cap_keeps_bound_and_shares(dut):
         await wait_issued(dut, request, write_issue_bound)
         done.append(request)
     watch.stop()
+    window = FULL_WINDOW[bench.build_name]
+    if env.cycle - started < window:
+        await ClockCycles(dut.clk, window - (env.cycle - started))
     elapsed = env.cycle - started
     moved = [after - start for after, start in zip(port_bytes(bench), before)]
     await stop_all(generators, tasks)
