@@ -66,6 +66,10 @@ async def write_quanta(env, quanta):
 # writes, so that no port is held by its own R or W channel at the share its
 # weight gives it. The byte buckets are open. Shares are those of the bytes
 # completed in a window that starts a settling time after the last write.
+# Requests are four-line bursts with 48 outstanding. With two-line bursts and
+# 24 outstanding every port saw about the same read latency, so each port's
+# rate was set by its outstanding requests and not by admission, and the
+# ports with the larger quanta had nothing waiting.
 
 SHARE_WEIGHTS = {
     "large": ((256, 128, 256, 128, 256, 128, 256, 128), (128, 256, 128, 256, 128, 256, 128, 256)),
@@ -73,6 +77,8 @@ SHARE_WEIGHTS = {
 }
 SHARE_TOLERANCE = {"large": 0.03, "small": 0.05}
 SHARE_SETTLE = 1000
+SHARE_BURST_LINES = 4
+SHARE_DEPTH = 48
 SHARE_WINDOW = 3000
 
 
@@ -87,7 +93,7 @@ async def share_windows(dut, name, window=SHARE_WINDOW):
 
     await open_byte_rates(env, ports)
     await write_quanta(env, first)
-    streams = row_hit_streams(bench, name, ports)
+    streams = row_hit_streams(bench, name, ports, burst_lines=SHARE_BURST_LINES, depth=SHARE_DEPTH)
     tasks = start_all(streams, RUN_COUNT)
     await ClockCycles(dut.clk, SHARE_SETTLE)
 
