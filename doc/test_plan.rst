@@ -793,8 +793,9 @@ that only the port under test uses.
      - stimulus
      - checks
    * - ``quantum_writes_move_shares``
-     - every port walks row hits of its own bank in two-line bursts, half of
-       them writes, with open byte buckets. Quanta 256 and 128 on alternate
+     - every port walks row hits of its own bank in four-line bursts, half
+       of them writes, with 48 requests outstanding and open byte buckets.
+       Quanta 256 and 128 on alternate
        ports (384 and 128 in the small build), then swapped, then port 0
        through 0 and 64 back to its quantum, then every port through 64
        back to the first quanta, each group of writes back to back.
@@ -802,10 +803,11 @@ that only the port under test uses.
        completed in 3,000 cycles is within 3 points (large) or 5 points
        (small) of its quantum's share
    * - ``quantum_writes_keep_shares_between_quanta_and_even_split``
-     - the same load and writes on other random streams
-     - every share of every window between the quantum's share and an even
-       split, a rule for full queues that an earlier form of the
-       specification gave and Admission no longer gives
+     - the same load and writes on other random streams, with windows of
+       9,000 cycles
+     - every port's share in every window within 2 points of its quantum's
+       share (Admission, for every port backlogged and both queues full).
+       The name is kept from an earlier form of the check.
    * - ``starvation_bound_from_quantum_write``
      - the load of ``top_qos::starvation_bound_at_minimum_weight``. Port 0's
        quantum drops from 256 to 64 while its first request waits, and port
@@ -929,6 +931,15 @@ checks exactly that over windows of 9,000 cycles, because reads are counted
 at their last R beat and a 3,000-cycle window leaves the reads queued at its
 ends too large a part of the bytes. ``quantum_writes_move_shares`` keeps its
 3,000-cycle windows and its limits of 3 and 5 points.
+
+The load of both cases was two-line bursts with 24 requests outstanding until
+turns were kept under full queues. On that load every port of the large build
+had about the same mean read latency (665 to 716 cycles), so each port's rate
+was set by its own outstanding requests and not by admission, and the ports
+with the larger quanta had no request waiting. The load then gave 13.5% to
+14.6% at quantum 256 and 10.3% to 11.7% at 128 in the first 9,000-cycle window
+of the large build. The rule holds only for backlogged ports, so the
+bursts are now four lines long with 48 requests outstanding.
 
 Admission with both queues full
 -------------------------------
