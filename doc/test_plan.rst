@@ -870,13 +870,13 @@ that only the port under test uses.
      - small
      - large
    * - ``quantum_writes_move_shares``
-     - fail, 63.3% and 36.7% against 75% and 25% before the first write
-       under traffic, 32.3% and 67.7% after the swap
+     - fail, 66.3% and 33.7% against 75% and 25% before the first write
+       under traffic, 32.7% and 67.3% after the swap
      - fail, 13.3% to 16.6% at quantum 256 (16.7%) and 8.3% to 10.9% at
        128 (8.3%) before the first write, and after the swap port 2 at
        13.2% (8.3%) and port 5 at 12.4% (16.7%)
    * - ``quantum_writes_keep_shares_between_quanta_and_even_split``
-     - fail, 69.8%, 32.4%, 32.1% and 68.0% for port 0 in the four windows
+     - fail, 70.8%, 29.9%, 31.3% and 68.1% for port 0 in the four windows
        (75%, 25%, 25% and 75%)
      - LARGE_SPLIT
    * - ``starvation_bound_from_quantum_write``
@@ -1037,7 +1037,10 @@ queues, with the starvation bound restated for the entries a turn passes on
    * - ``throttled_port_at_cap_keeps_bound_and_shares``
      - pass, read AR to RD worst 30 cycles (bound 887), last W to B 5 (55),
        B to WR 1049 (1344), port 1 at 0.51 bytes per cycle
-     - LARGE_THROTTLED
+     - fail, the bound holds (read 483 cycles against 1019, write to B 28
+       against 187), and of ports 2 to 7 at quanta 384, 128, 256, 128, 384
+       and 256 port 6 gets 20.9% against 25.0% (24.8%, 9.9%, 18.1%, 8.4%,
+       20.9% and 17.8%), read-queue depth 0.73 points
    * - ``read_cap_written_under_traffic``
      - pass, 76, 0, 75, 0 and 76 hits back in the five phases, worst 35
        cycles (bound 863)
