@@ -878,7 +878,9 @@ that only the port under test uses.
    * - ``quantum_writes_keep_shares_between_quanta_and_even_split``
      - fail, 70.8%, 29.9%, 31.3% and 68.1% for port 0 in the four windows
        (75%, 25%, 25% and 75%)
-     - LARGE_SPLIT
+     - pass, every port within 1.7 points in the four windows, for example
+       15.8%, 7.5%, 15.7%, 8.6%, 16.2%, 10.0%, 16.7% and 9.5% at the first
+       quanta
    * - ``starvation_bound_from_quantum_write``
      - pass, read to RD worst 576 cycles (bound 863 or 887), write to B 7
        (31 or 55), B to WR 1059 (1344)
