@@ -872,9 +872,9 @@ that only the port under test uses.
    * - ``quantum_writes_move_shares``
      - fail, 66.3% and 33.7% against 75% and 25% before the first write
        under traffic, 32.7% and 67.3% after the swap
-     - fail, 13.3% to 16.6% at quantum 256 (16.7%) and 8.3% to 10.9% at
-       128 (8.3%) before the first write, and after the swap port 2 at
-       13.2% (8.3%) and port 5 at 12.4% (16.7%)
+     - fail, port 0 at 10.4% (16.7%) and port 1 at 14.2% (8.3%) in the
+       first window, every port within 2.1 points in the three later
+       windows
    * - ``quantum_writes_keep_shares_between_quanta_and_even_split``
      - fail, 70.8%, 29.9%, 31.3% and 68.1% for port 0 in the four windows
        (75%, 25%, 25% and 75%)
