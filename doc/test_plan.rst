@@ -1056,6 +1056,12 @@ queues, with the starvation bound restated for the entries a turn passes on
        (at most 389) and 0 at 4096, polls up to 53 cycles apart
      - not run on this admission unit
 
+``top_qos::starvation_bound_at_minimum_weight`` checks the restated bound
+with the same code. On this admission unit its worst read takes 564 cycles
+from AR to RD against 995 in the large build (575 against 863 in the small
+build), its worst write 27 cycles from the last W beat to B against 163 (7
+against 31), and 430 cycles from B to WR against 1344 (1055 against 1344).
+
 Before turns were kept under full queues the small build's share case gave
 32.2% and 67.8% (3.7 points off). With the throttled port also sending
 writes, its held writes passed ``WR_AGE_CAP`` and started drains that waited

@@ -383,6 +383,7 @@ async def limit_phases(bench, name, held, steps, ctrl=None):
         phases.append(phase)
     for phase in phases:
         phase.hits = reads.returned(phase.start, phase.end)
+    dut._log.info("%s: phases before the held misses are released\n%s", name, "\n".join(phase_rows(phases)))
 
     # The probe stops before the held misses return, because it never saw their AR
     reads.probe.stop()
