@@ -7,7 +7,7 @@ import cocotb
 from cocotb.triggers import ClockCycles
 
 from tb.vt_model import LINE_BYTES, BurstType
-from tb.vt_probe import PortProbe, clock_cycle, line_key
+from tb.vt_probe import ColumnWatch, PortProbe, clock_cycle, line_key
 from tb.vt_traffic import Bench, RandomTraffic, Traffic, fill_lines, latency_report, named_seed
 from top_abo import start_all, stop_all
 from top_qos import (ISSUE_SLACK, STARVED_PORT, STARVED_QUANTUM, WRITE_COMMIT, OneRequest, StarvedWatch,
@@ -370,6 +370,10 @@ async def limit_phases(bench, name, held, steps, ctrl=None):
     queue_misses(bench, port, misses, held)
     await ClockCycles(dut.clk, 400)
 
+    hit_keys = {line_key(env, line) for line in hits}
+    issued = []
+    column_watch = ColumnWatch(env, lambda kind, cycle, key: issued.append(cycle)
+                               if kind == "RD" and key in hit_keys else None)
     reads = HitReads(bench, port, hits)
     reads.start()
     offset = clock_cycle() - env.cycle
@@ -383,7 +387,9 @@ async def limit_phases(bench, name, held, steps, ctrl=None):
         phases.append(phase)
     for phase in phases:
         phase.hits = reads.returned(phase.start, phase.end)
-    dut._log.info("%s: phases before the held misses are released\n%s", name, "\n".join(phase_rows(phases)))
+    column_watch.stop()
+    dut._log.info("%s: phases before the held misses are released, %d RD of the hits at the device\n%s", name,
+                  len(issued), "\n".join(phase_rows(phases)))
 
     # The probe stops before the held misses return, because it never saw their AR
     reads.probe.stop()
@@ -437,7 +443,7 @@ async def read_cap_written_under_traffic(dut):
     bench = await quiet_bench(dut, name)
     env = bench.env
     build = bench.build
-    env.watchdog(200000)
+    env.watchdog(80000)
     caps = build.qcap_reset & ~0x7F
 
     def cap(value):
@@ -474,7 +480,7 @@ async def lat_reserve_written_under_traffic(dut):
     bench = await quiet_bench(dut, name)
     env = bench.env
     build = bench.build
-    env.watchdog(200000)
+    env.watchdog(80000)
     await env.reg_write("CTRL", env.ctrl_value({"LAT_EN": 1, "LAT_PORT": LAT_PORT}))
     sched = await env.reg_read("SCHED_CFG")
     reserve = (sched >> 8) & 0xF
