@@ -1046,11 +1046,13 @@ queues, with the starvation bound restated for the entries a turn passes on
    * - ``read_cap_written_under_traffic``
      - pass, 76, 0, 75, 0 and 76 hits back in the five phases, worst 35
        cycles (bound 863)
-     - not run on this admission unit
+     - fail, no hit back and no RD of a hit at the device in any phase, and
+       the run did not end after port 0's ACT tokens were restored (stopped
+       by hand), not yet traced
    * - ``lat_reserve_written_under_traffic``
      - pass, 82, 0, 83, 0 and 82 hits back in the five phases, worst 35
        cycles (bound 863)
-     - not run on this admission unit
+     - fail, as ``read_cap_written_under_traffic``
    * - ``scrub_interval_written_under_traffic``
      - pass, 0 lines at the reset interval, 46 at 64 (at most 49), 227 at 8
        (at most 389) and 0 at 4096, polls up to 53 cycles apart
@@ -1061,6 +1063,13 @@ with the same code. On this admission unit its worst read takes 564 cycles
 from AR to RD against 995 in the large build (575 against 863 in the small
 build), its worst write 27 cycles from the last W beat to B against 163 (7
 against 31), and 430 cycles from B to WR against 1344 (1055 against 1344).
+
+The ``top_scrub`` cases pass on this admission unit with their share limit.
+The large build's worst scrub wait is 334 cycles (bound 1,350) and the small
+build's 847, and no port moves further from its weight's share with the
+scrubber on. Under those loads the shares are not those of the quanta (port
+4 of the large build gets 16.7% against 21.1%, and the small build 58.1% and
+41.9% against 75% and 25%), and these cases do not check them.
 
 Before turns were kept under full queues the small build's share case gave
 32.2% and 67.8% (3.7 points off). With the throttled port also sending
