@@ -1056,7 +1056,7 @@ queues, with the starvation bound restated for the entries a turn passes on
    * - ``scrub_interval_written_under_traffic``
      - pass, 0 lines at the reset interval, 46 at 64 (at most 49), 227 at 8
        (at most 389) and 0 at 4096, polls up to 53 cycles apart
-     - not run on this admission unit
+     - pass, 0, 46 (49), 346 (390) and 0, polls up to 56 cycles apart
 
 ``top_qos::starvation_bound_at_minimum_weight`` checks the restated bound
 with the same code. On this admission unit its worst read takes 564 cycles
