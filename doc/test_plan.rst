@@ -793,8 +793,9 @@ that only the port under test uses.
      - stimulus
      - checks
    * - ``quantum_writes_move_shares``
-     - every port walks row hits of its own bank in two-line bursts, half of
-       them writes, with open byte buckets. Quanta 256 and 128 on alternate
+     - every port walks row hits of its own bank in four-line bursts, half
+       of them writes, with 48 requests outstanding and open byte buckets.
+       Quanta 256 and 128 on alternate
        ports (384 and 128 in the small build), then swapped, then port 0
        through 0 and 64 back to its quantum, then every port through 64
        back to the first quanta, each group of writes back to back.
@@ -802,10 +803,11 @@ that only the port under test uses.
        completed in 3,000 cycles is within 3 points (large) or 5 points
        (small) of its quantum's share
    * - ``quantum_writes_keep_shares_between_quanta_and_even_split``
-     - the same load and writes on other random streams
-     - every share of every window between the quantum's share and an even
-       split, a rule for full queues that an earlier form of the
-       specification gave and Admission no longer gives
+     - the same load and writes on other random streams, with windows of
+       9,000 cycles
+     - every port's share in every window within 2 points of its quantum's
+       share (Admission, for every port backlogged and both queues full).
+       The name is kept from an earlier form of the check.
    * - ``starvation_bound_from_quantum_write``
      - the load of ``top_qos::starvation_bound_at_minimum_weight``. Port 0's
        quantum drops from 256 to 64 while its first request waits, and port
@@ -868,22 +870,22 @@ that only the port under test uses.
      - small
      - large
    * - ``quantum_writes_move_shares``
-     - fail, 66.6% and 33.4% against 75% and 25% before the first write
-       under traffic, 31.7% and 68.3% after the swap
-     - fail, 13.2% to 14.9% at quantum 256 (16.7%) and 9.6% to 11.5% at
-       128 (8.3%) before the first write, the mirror image within 1.3
-       points after the swap
+     - fail, 66.3% and 33.7% against 75% and 25% before the first write
+       under traffic, 32.7% and 67.3% after the swap
+     - fail, port 0 at 10.4% (16.7%) and port 1 at 14.2% (8.3%) in the
+       first window, every port within 2.1 points in the three later
+       windows
    * - ``quantum_writes_keep_shares_between_quanta_and_even_split``
-     - pass, 65.8%, 35.1%, 35.2% and 66.8% for port 0 in the four windows.
-       Before the checker counted waits only while every quantum is at
-       least a line, ``f_admit_turns`` stopped the run for port 1 right
-       after the write of 64 that ended port 0's time at quantum 0.
-     - fail, in the window after those writes ports 2, 5, 6 and 7 on the
-       far side of the even split (12.7%, 11.7%, 13.5% and 11.5%)
+     - fail, 70.8%, 29.9%, 31.3% and 68.1% for port 0 in the four windows
+       (75%, 25%, 25% and 75%)
+     - pass, every port within 1.7 points in the four windows, for example
+       15.8%, 7.5%, 15.7%, 8.6%, 16.2%, 10.0%, 16.7% and 9.5% at the first
+       quanta
    * - ``starvation_bound_from_quantum_write``
-     - pass, read to RD worst 600 cycles (bound 849 or 857), write to B 10
-       (17 or 25), B to WR 1059 (1344)
-     - pass, 589 (897 or 905), 9 (65 or 73), 443 (1344)
+     - pass, read to RD worst 576 cycles (bound 863 or 887), write to B 7
+       (31 or 55), B to WR 1059 (1344)
+     - pass, 589 (897 or 905), 9 (65 or 73), 443 (1344), on the bound
+       before turns were kept under full queues
    * - ``queue_caps_rewritten_under_traffic``
      - pass, 15 entries held before the write, at most 3 under the cap, 15
        again after it
@@ -909,10 +911,14 @@ that only the port under test uses.
      - pass, port 0's load answered, its reads in those banks worst 61
        cycles (bound 475)
 
-The three failing items are in ``dv/tests/known_failures.txt``. The figures
-come from runs of the module on three revisions of the admission unit that
-cuts a deficit to a lowered quantum and counts the checker's waits from each
-write, which gave the same figures except where the table says otherwise. An earlier form of the
+The failing items are in ``dv/tests/known_failures.txt``. The rows of the
+two share cases and the small build's row of
+``starvation_bound_from_quantum_write`` come from runs on the admission unit
+that keeps turns under full queues, with the restated admission bound. The
+other figures come from runs of the module on three revisions of the
+admission unit that cuts a deficit to a lowered quantum and counts the
+checker's waits from each write, which gave the same figures except where
+the table says otherwise. An earlier form of the
 cases was also run on the admission unit before that change, where
 ``quantum_writes_move_shares`` and ``starvation_bound_from_quantum_write``
 stopped at the first quantum write on ``vt_qos_chk`` (``f_deficit``,
@@ -920,11 +926,157 @@ stopped at the first quantum write on ``vt_qos_chk`` (``f_deficit``,
 to 28 s of wall time on the small build and 23 to 118 s on the large build,
 and up to 20 minutes on a machine loaded by other compiles.
 
-A share of the port bandwidth shows a quantum write only where the quanta
-set the shares, and under a load that keeps both queues full they do so
-only in part, with no figure given (Admission). ``quantum_writes_move_shares``
-therefore fails on its load, and at the top level a quantum write is checked
-only through the starvation bound and the assertions of ``vt_qos_chk``.
+Both share cases run a load that keeps both queues full, where each port's
+share of the admitted bytes must lie within 2 points of its quantum's share
+(Admission). ``quantum_writes_keep_shares_between_quanta_and_even_split``
+checks exactly that over windows of 9,000 cycles, because reads are counted
+at their last R beat and a 3,000-cycle window leaves the reads queued at its
+ends too large a part of the bytes. ``quantum_writes_move_shares`` keeps its
+3,000-cycle windows and its limits of 3 and 5 points.
+
+The load of both cases was two-line bursts with 24 requests outstanding until
+turns were kept under full queues. On that load every port of the large build
+had about the same mean read latency (665 to 716 cycles), so each port's rate
+was set by its own outstanding requests and not by admission, and the ports
+with the larger quanta had no request waiting. The load then gave 13.5% to
+14.6% at quantum 256 and 10.3% to 11.7% at 128 in the first 9,000-cycle window
+of the large build. The rule holds only for backlogged ports, so the
+bursts are now four lines long with 48 requests outstanding.
+
+Admission with both queues full
+-------------------------------
+
+``dv/tests/top/top_qos_full.py`` runs on both builds. When both queues of a
+subchannel are full, each grant waits for a release, and the port whose turn
+it is keeps its turn and its deficit while it waits for room it can use. A
+port held back by its own cap, its own held entries or its tokens ends its
+turn. We check the shares and the starvation bound under such loads from
+the ports, and we observe the read-queue limits (``RQ_CAP`` and
+``LAT_RESERVE``) from AR and R while they are written under traffic.
+
+Shares are taken from the bytes of reads at their last R beat and of full
+writes at B, which comes at admission. A read is admitted between its AR and
+its R, so a port's share can be off by the reads it has queued at either end
+of the window. Each case prints that error as the read queues' whole depth
+in points of the bytes moved, and the windows are long enough to keep it
+well below the 2-point limit.
+
+The read-queue limits are seen through reads that cannot issue. Port 0 gets
+no ACT token (``QOS_ACT_BURST`` 0), so its misses stay queued, and behind them
+it reads hits to a row that port 1 opened, one at a time. A hit comes back
+only if it was admitted. With the port holding ``H`` misses, a limit above
+``H`` lets the hits flow one by one, and a limit at ``H`` stops them. Refresh is
+pushed out as in the queue cases so that the row stays open, and the other
+ports write into subchannel 0 and read and write in subchannel 1, so that
+the free count of the read queue of subchannel 0 is port 0's alone. A
+flowing phase must have hits back, each within the read bound (6 + *A* + 1 +
+``AGE_CAP`` + 320 cycles) of its AR or of the write in force. A stopped
+phase may return the one hit admitted before the write and no other.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus
+     - checks
+   * - ``shares_under_full_queues``
+     - every port walks row hits of its own bank in four-line bursts, half
+       of them writes, with 48 requests outstanding and open byte buckets, at
+       quanta 384, 128, 256, 128, 384, 256, 128 and 256 (large) or 128 and
+       320 (small). After 2,000 cycles the bytes are counted for two windows
+       of 12,000 cycles (large) or 16,000 (small).
+     - each port's share of the bytes of both windows within 2 points of its
+       quantum's share
+   * - ``throttled_port_at_cap_keeps_bound_and_shares``
+     - port 1 at quantum 512 reads lines sixteen to a row, nearly all misses,
+       with ``RQ_CAP`` 8 and ACT tokens at rate 0x0100 and burst 2
+       (throttling off). Port 0 at quantum 64 sends 16 requests one at a time
+       as in ``top_qos::starvation_bound_at_minimum_weight``. In the large
+       build ports 2 to 7 stream row hits as above at quanta 384, 128, 256,
+       128, 384 and 256.
+     - port 0's reads within the read bound from AR to RD, its writes within
+       6 + *A* + 1 cycles from the last W beat to B and ``WR_AGE_CAP`` + 320
+       from B to WR, and in the large build each of ports 2 to 7 within 2
+       points of its quantum's share of their own bytes
+   * - ``read_cap_written_under_traffic``
+     - port 0 holds 5 misses. ``RQ_CAP`` is written to 6, 5, 7, 0 and 6, one
+       phase of 2,500 cycles each.
+     - hits flow at 6 and 7 and stop at 5 and 0
+   * - ``lat_reserve_written_under_traffic``
+     - ``LAT_EN`` with port 1 as the latency-class port. Port 0 holds ``D -
+       LAT_RESERVE - P`` misses at the reset reserve of 4 (26 in the small
+       build, 52 in the large one, in FIXED bursts of two reads of one line).
+       ``LAT_RESERVE`` is written to 5, 3, 7 and 4, one phase of 2,500
+       cycles each after one at the reset value.
+     - hits flow at 4 and 3 and stop at 5 and 7, because a port that holds
+       entries needs ``LAT_RESERVE + P`` free entries. The read bound is kept
+       as the limit of a flowing hit although it is stated for ``LAT_EN``
+       clear, because port 1 sends no reads.
+   * - ``scrub_interval_written_under_traffic``
+     - every port reads and writes 256 lines at random with 3 requests
+       outstanding. The scrubber is enabled at the reset interval, and
+       ``SCRUB_INTERVAL`` is then written to 64, 8 and 4096.
+     - ``SCRUB_ADDR0``, polled back to back, advances in each 3,000-cycle
+       window (from the first step after each write) by at most one line per
+       interval and at least one line per interval plus the scrub bound
+
+The cases were run on the admission unit that keeps turns under full
+queues, with the starvation bound restated for the entries a turn passes on
+(``E_n = 2 D_n + 1``).
+
+.. list-table:: Results
+   :header-rows: 1
+
+   * - test
+     - small
+     - large
+   * - ``shares_under_full_queues``
+     - fail, 31.9% and 68.1% against 28.6% and 71.4% (3.3 points), read-queue
+       depth 0.14 points
+     - pass, worst 1.4 points (port 4 at 18.6% against 20.0%, port 7 at
+       14.7% against 13.3%), 45.8 bytes per cycle, read-queue depth 0.75
+       points
+   * - ``throttled_port_at_cap_keeps_bound_and_shares``
+     - pass, read AR to RD worst 30 cycles (bound 887), last W to B 5 (55),
+       B to WR 1049 (1344), port 1 at 0.51 bytes per cycle
+     - fail, the bound holds (read 483 cycles against 1019, write to B 28
+       against 187), and of ports 2 to 7 at quanta 384, 128, 256, 128, 384
+       and 256 port 6 gets 20.9% against 25.0% (24.8%, 9.9%, 18.1%, 8.4%,
+       20.9% and 17.8%), read-queue depth 0.73 points
+   * - ``read_cap_written_under_traffic``
+     - pass, 76, 0, 75, 0 and 76 hits back in the five phases, worst 35
+       cycles (bound 863)
+     - fail, no hit back and no RD of a hit at the device in any phase, and
+       the run did not end after port 0's ACT tokens were restored (stopped
+       by hand), not yet traced
+   * - ``lat_reserve_written_under_traffic``
+     - pass, 82, 0, 83, 0 and 82 hits back in the five phases, worst 35
+       cycles (bound 863)
+     - fail, as ``read_cap_written_under_traffic``
+   * - ``scrub_interval_written_under_traffic``
+     - pass, 0 lines at the reset interval, 46 at 64 (at most 49), 227 at 8
+       (at most 389) and 0 at 4096, polls up to 53 cycles apart
+     - pass, 0, 46 (49), 346 (390) and 0, polls up to 56 cycles apart
+
+``top_qos::starvation_bound_at_minimum_weight`` checks the restated bound
+with the same code. On this admission unit its worst read takes 564 cycles
+from AR to RD against 995 in the large build (575 against 863 in the small
+build), its worst write 27 cycles from the last W beat to B against 163 (7
+against 31), and 430 cycles from B to WR against 1344 (1055 against 1344).
+
+The ``top_scrub`` cases pass on this admission unit with their share limit.
+The large build's worst scrub wait is 334 cycles (bound 1,350) and the small
+build's 847, and no port moves further from its weight's share with the
+scrubber on. Under those loads the shares are not those of the quanta (port
+4 of the large build gets 16.7% against 21.1%, and the small build 58.1% and
+41.9% against 75% and 25%), and these cases do not check them.
+
+Before turns were kept under full queues the small build's share case gave
+32.2% and 67.8% (3.7 points off). With the throttled port also sending
+writes, its held writes passed ``WR_AGE_CAP`` and started drains that waited
+for its tokens, and port 0's worst read took 994 cycles from AR to RD
+against 857. The issue bound does not cover that configuration, so the
+throttled port now only reads.
 
 Scheduler rules
 ---------------
