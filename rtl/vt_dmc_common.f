@@ -44,6 +44,7 @@ rtl/vt_sched_issue.sv
 rtl/vt_sched_slot.sv
 rtl/vt_sched_drain.sv
 rtl/vt_sched_owner.sv
+rtl/vt_sched_turn.sv
 rtl/vt_sched.sv
 rtl/vt_refm_rank.sv
 rtl/vt_refm_abo.sv

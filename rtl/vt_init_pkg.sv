@@ -190,6 +190,11 @@ package vt_init_pkg;
   localparam int unsigned THROTTLE_EN = 24;
   localparam int unsigned THROTTLE_RATE_W = 16;
 
+  // Bank turns: ROW_TURN at 0x0274
+  localparam logic [5:0] ROW_TURN_WORD = 6'h1D;
+  localparam vt_reg_word_t ROW_TURN_MASK = 32'h0000_00FF;
+  localparam vt_reg_word_t ROW_TURN_RESET = 32'd8;
+
   // Field masks of the RW control registers
   localparam vt_reg_word_t CTRL_MASK = 32'h0003_73FF;
   localparam vt_reg_word_t CTRL_RESET = 32'h0001_0002;

@@ -302,6 +302,7 @@ package vt_pkg;
     logic [5:0]                    wm_high;
     logic [5:0]                    wm_low;
     logic [4:0]                    rank_switch;
+    logic [7:0]                    row_turn;
     logic [3:0]                    lat_reserve;
     logic [LONG_CYC_W-1:0]         epoch_cyc;
     logic [LONG_CYC_W-1:0]         zq_interval_cyc;

@@ -235,6 +235,7 @@ module vt_regfile
     logic       scrub;
     logic       throttle;
     logic       throttle_rate;
+    logic       row_turn;
     logic [5:0] word;
     logic [2:0] port;
     logic [1:0] subch;
@@ -275,6 +276,7 @@ module vt_regfile
     dec.throttle = block == BLOCK_POLICY && word == THROTTLE_WORD;
     dec.throttle_rate = block == BLOCK_ACTGOV && word[5:3] == THROTTLE_RATE_GROUP &&
         32'(word[2:0]) < NUM_PORTS;
+    dec.row_turn = block == BLOCK_POLICY && word == ROW_TURN_WORD;
   end
 
   always_comb begin
@@ -471,6 +473,17 @@ module vt_regfile
       throttle_q <= THROTTLE_RESET;
     end else if (wr && dec_q.throttle) begin
       throttle_q <= masked_write(throttle_q, reg_wdata, byte_mask, THROTTLE_MASK);
+    end
+  end
+
+  // Bank turns
+  vt_reg_word_t row_turn_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      row_turn_q <= ROW_TURN_RESET;
+    end else if (wr && dec_q.row_turn) begin
+      row_turn_q <= masked_write(row_turn_q, reg_wdata, byte_mask, ROW_TURN_MASK);
     end
   end
 
@@ -687,6 +700,8 @@ module vt_regfile
       end
     end else if (dec_q.throttle) begin
       block_word = throttle_q;
+    end else if (dec_q.row_turn) begin
+      block_word = row_turn_q;
     end else if (dec_q.throttle_rate) begin
       for (int unsigned p = 0; p < NUM_PORTS; p++) begin
         if (32'(dec_q.word[2:0]) == p) block_word = APB_DATA_W'(throttle_rate[p]);
@@ -756,6 +771,7 @@ module vt_regfile
     cfg.throttle_floor     = throttle_q[THROTTLE_FLOOR+:16];
     cfg.throttle_step      = throttle_q[THROTTLE_STEP+:4];
     cfg.throttle_en        = throttle_q[THROTTLE_EN];
+    cfg.row_turn           = row_turn_q[7:0];
     cfg.safe               = safe_cfg;
     for (int unsigned p = 0; p < MAX_PORTS; p++) begin
       cfg.port[p] = qos_cfg(QOS_RESET);

@@ -372,6 +372,45 @@ module vt_sched
       .owned(owned_q)
   );
 
+  // Bank turns
+  logic [BANKS-1:0] turn_close;
+  logic [BANKS-1:0][MAX_PORTS-1:0] turn_act_block;
+
+  vt_sched_turn #(
+      .NUM_PORTS(NUM_PORTS),
+      .NUM_RANKS(NUM_RANKS),
+      .RQ_DEPTH (RQ_DEPTH),
+      .WQ_DEPTH (WQ_DEPTH)
+  ) u_turn (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg(cfg),
+      .mode(mode_q),
+      .rq_valid(q.rq_valid),
+      .rq_blocked(q.rq_blocked),
+      .rq_row_hit(q.rq_row_hit),
+      .rq_addr(q.rq_addr),
+      .wq_addr(q.wq_addr),
+      .rq_port(q.rq_port),
+      .wq_valid(q.wq_valid),
+      .wq_blocked(q.wq_blocked),
+      .wq_row_hit(q.wq_row_hit),
+      .wq_port(q.wq_port),
+      .wq_scrub(q.wq_scrub),
+      .wq_need_rmw_rd(q.wq_need_rmw_rd),
+      .wq_wr_ready(q.wq_wr_ready),
+      .block_any(block_any),
+      .reserved(reserved_q),
+      .act_hold(act_hold_q),
+      .bank_open(bank_open),
+      .row_cmd(row_cmd),
+      .col_pick(w2_col),
+      .act_valid(act.act_valid),
+      .act_port(act.act_port),
+      .close(turn_close),
+      .act_block(turn_act_block)
+  );
+
   // Banks whose last row command was a WQ entry's PRE
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -454,11 +493,14 @@ module vt_sched
 
       rq_col_d[i] = ready && q.rq_row_hit[i] && mode_ok && !bank_busy[b] && !col_mask[a.rank]
           && rd_soon[b] && col_follow_ok(w2_col, 1'b0, a, col_ok16_q) &&
-          !(want_close_q[b] && !urgent) && !(behind_miss_q[i] && !first);
+          !(want_close_q[b] && !urgent) && !(behind_miss_q[i] && !first)
+          && !(turn_close[b] && !urgent);
       rq_act_d[i] = miss && !bank_open[b] && act_soon[b] && act_follow_ok(w2_row, a, act_ok16_q) &&
-          faw_ok0[a.rank] && !held && !(behind_miss_q[i] && !first);
+          faw_ok0[a.rank] && !held && !(behind_miss_q[i] && !first)
+          && !(turn_act_block[b][q.rq_port[i]] && !urgent);
       rq_pre_d[i] = miss && bank_open[b] && pre_soon[b] && !col_flight_bank[b]
-          && (!hit_pending_q[b] || urgent) && !first_hit_q[b] && !held && !(behind_hit_q[i] && !first);
+          && (!hit_pending_q[b] || urgent || turn_close[b]) && !first_hit_q[b] && !held
+          && !(behind_hit_q[i] && !first);
     end
 
     for (int unsigned j = 0; j < WQ_DEPTH; j++) begin
@@ -497,14 +539,15 @@ module vt_sched
       wq_col_d[j] = ready && q.wq_row_hit[j] && mode_ok && !bank_busy[b] && !col_mask[a.rank]
           && !(write && lat_hit_rank[a.rank])
           && (write ? wr_soon[b] : rd_soon[b]) && col_follow_ok(w2_col, write, a, col_ok16_q) &&
-          !(want_close_q[b] && !urgent);
+          !(want_close_q[b] && !urgent) && !(turn_close[b] && !urgent);
       // A drain write does not open a closed bank that an aged read owns, so
       // the owner's ACT follows its PRE. A bank that a WQ entry closed is
       // exempt, because the owner cannot open it during the drain.
       wq_act_d[j] = miss && !bank_open[b] && act_soon[b] && act_follow_ok(w2_row, a, act_ok16_q) &&
-          faw_ok0[a.rank] && !held && !(owned_q[b] && !wq_closed_q[b] && !urgent);
+          faw_ok0[a.rank] && !held && !(owned_q[b] && !wq_closed_q[b] && !urgent)
+          && !(turn_act_block[b][q.wq_port[j]] && !urgent);
       wq_pre_d[j] = miss && bank_open[b] && pre_soon[b] && !col_flight_bank[b]
-          && (!wq_hit_pending[b] || urgent) && !first_hit_q[b] && !held;
+          && (!wq_hit_pending[b] || urgent || turn_close[b]) && !first_hit_q[b] && !held;
     end
 
     reserved_d = '0;

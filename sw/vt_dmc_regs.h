@@ -142,6 +142,7 @@
 #define VT_SCRUB_INTERVAL         0x0230u
 #define VT_CADENCE                0x0234u
 #define VT_SAFE_ACT_CAP           0x0238u
+#define VT_ROW_TURN               0x0274u
 
 #define VT_REF_CFG_POSTPONE_SHIFT 0
 #define VT_REF_CFG_PULLIN_SHIFT   4
@@ -165,6 +166,7 @@
 #define VT_SCRUB_INTERVAL_RESET   4096u
 #define VT_CADENCE_RESET          1560u
 #define VT_SAFE_ACT_CAP_RESET     8u
+#define VT_ROW_TURN_RESET         8u
 
 /* Patrol-scrub status, per subchannel */
 #define VT_SCRUB_ADDR(k)          (0x0260u + 0x4u * (k))

@@ -34,6 +34,7 @@ SOURCES = [
     REPO / "rtl/vt_sched_slot.sv",
     REPO / "rtl/vt_sched_drain.sv",
     REPO / "rtl/vt_sched_owner.sv",
+    REPO / "rtl/vt_sched_turn.sv",
     REPO / "rtl/vt_sched.sv",
     REPO / "dv/checkers/vt_tcheck_chk.sv",
     REPO / "dv/checkers/vt_sched_chk.sv",

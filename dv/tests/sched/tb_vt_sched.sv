@@ -19,6 +19,8 @@ module tb_vt_sched
     input  logic                                     lat_en,
     input  logic          [              PORT_W-1:0] lat_port,
     input  logic          [               CYC_W-1:0] adapt_idle,
+    input  logic          [                     7:0] row_turn,
+    input  logic                                     timing_safe,
     // Timing-safe mode
     input  logic          [                     1:0] safe_state,
     input  logic                                     safe_start,
@@ -125,6 +127,8 @@ module tb_vt_sched
     cfg.lat_en = lat_en;
     cfg.lat_port = lat_port;
     cfg.adapt_idle_cyc = adapt_idle;
+    cfg.row_turn = row_turn;
+    cfg.timing_safe = timing_safe;
     cfg.safe.slot_len = slot_len;
     cfg.safe.frame_slots = frame_slots;
     cfg.safe.slot = slot_table;
