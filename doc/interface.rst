@@ -1285,6 +1285,11 @@ table.
        unsigned 0.16; [19:16] ``STEP``, the shift of one throttle step;
        [24] ``EN``
      - ``0x01020480``
+   * - 0x0274
+     - ``ROW_TURN``
+     - [7:0] column commands the opener's hits may still take once another
+       port waits for a turn at the bank (bank turns below)
+     - 8
 
 .. list-table:: Patrol-scrub status
    :header-rows: 1
@@ -1593,6 +1598,81 @@ Within the row-hit class the pick prefers the rank of the last column
 command and switches rank only when that rank has no eligible hit or after
 ``RANK_SWITCH`` column commands.
 
+Bank turns between ports
+   Age order alone does not protect one port from another at a shared bank.
+   When port 0 keeps reads to two rows of one bank queued, its hits to the
+   open row go first, then its older misses to the other row, and another
+   port's miss to that bank waits until it is older than ``AGE_CAP``. So each
+   bank remembers the port of its last ACT (the opener), and a miss of another
+   port can wait for a turn at the bank.
+
+   A miss waits for a turn only if, apart from the turn, it could take its ACT
+   now. It must be a read in read mode, a write in a drain or the read of a
+   partial write, with no pending same-line predecessor, on a rank that no
+   maintenance owner has claimed, at a bank that no latency-class read
+   reserves, and its port must have an ACT token. A port waits at one bank at
+   a time, the lowest-numbered bank where it qualifies, because one token pays
+   for one ACT. A scrub's ACT has no port, so no turn waits at a bank a scrub
+   opened until its next ACT.
+
+   While a turn waits and the opener also has a miss queued at the bank (the
+   hammer case), the opener's hits to the open row get at most ``ROW_TURN``
+   more column commands. Then no ordinary column command goes to the bank and
+   any ready miss may close it, even though hits are still queued. A port that
+   only sends hits to its open row keeps it. The opener gets no ACT at the
+   bank until a waiting port has had its ACT. When several ports wait, the
+   next one after the opener in port order takes the bank (after port 7 comes
+   port 0), and since the port that takes the ACT becomes the opener, the
+   waiting ports follow in round-robin order. For example, with port 5 the
+   opener and ports 0, 2 and 6 waiting, the ACTs go to ports 6, 0 and 2, and
+   port 5's own miss comes last.
+
+   A turn lapses when the bank has been closed for ``ceil(T_RP / 8) + 4``
+   cycles (19 at reset) without the turn's ACT, for example because the
+   four-ACT window holds it back. No turn then waits at that bank until its
+   next ACT, and the bank opens in age order again.
+
+   Latency-class reads, promoted entries and entries older than their age cap
+   are never held back by a turn, so the aged owner and the latency-class
+   reservation work as above. A bank is not closed for a turn while an entry
+   older than its age cap hits the open row. Writes in a drain follow the
+   drain rules, and a turn only decides which port's write takes the ACT.
+   Turns are off while ``CTRL.TIMING_SAFE`` is set, because the slots already
+   separate the ports.
+
+   The hits are counted on the column slot from the third cycle after the
+   waiting miss is queued. The close is decided three picks ahead, so when
+   the opener has enough hits queued at least ``ROW_TURN - 3`` of them issue.
+   Values of ``ROW_TURN`` below 3 act as 3.
+
+   .. list-table:: Outcome of the turn rule
+      :header-rows: 1
+
+      * - case at a bank opened by port A
+        - outcome
+      * - port B misses, A has hits and a miss queued
+        - at most ``ROW_TURN`` more hits of A, then B's ACT, then A's miss
+      * - port B misses, A has only hits queued
+        - A keeps the row (B waits for the hits to end or for ``AGE_CAP``)
+      * - A's miss is older than B's, no hits queued
+        - B's ACT first, A's ACT next
+      * - ports B, C and D miss
+        - ACTs in port order after A, A's own miss last
+      * - B's write in read mode below ``HIGH``
+        - no turn
+      * - B's read waits on A's read of the same line
+        - no turn, A's read and then B's read issue in order
+      * - B has no ACT token
+        - no turn
+      * - B misses at several banks
+        - B waits at one bank at a time
+      * - B's ACT does not follow within the lapse
+        - turn lapses, bank opens in age order
+      * - A's miss is latency-class, promoted or aged, or A's write is aged
+        - A's entry goes first as without turns
+      * - ``CTRL.TIMING_SAFE`` set
+        - no turns
+
 Issue bound
    With the reset settings (``LAT_EN`` clear) and no alert, an RQ entry issues
    its RD at most ``AGE_CAP + 320`` cycles (832) after its insert, plus one
@@ -1611,8 +1691,11 @@ Issue bound
    entry is aged, a drain's writes do not wait on read hits that cannot
    issue in the drain. A WQ entry is written at most ``WR_AGE_CAP + 320``
    cycles (1344) after its insert, because a drain starts at the latest when
-   it passes ``WR_AGE_CAP`` and the same terms follow. The bound is derived,
-   not proved.
+   it passes ``WR_AGE_CAP`` and the same terms follow. Bank turns leave both
+   bounds as they are. A turn never holds back an entry older than its age
+   cap, a bank is not closed for a turn while such an entry hits its row, and
+   a turn's ACT takes the place of an ACT the opener would otherwise have
+   had. The bound is derived, not proved.
 
    Seen at the ports and the command slots, with the port's other requests
    to that subchannel already issued (its previous RD, or its previous WR,

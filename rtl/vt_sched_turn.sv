@@ -13,45 +13,47 @@ module vt_sched_turn
     parameter int unsigned WQ_DEPTH = 32,
     localparam int unsigned BANKS = NUM_RANKS * BANKS_PER_RANK
 ) (
-    input  logic                                         clk,
-    input  logic                                         rst_n,
+    input  logic                                           clk,
+    input  logic                                           rst_n,
     // verilator lint_off UNUSEDSIGNAL
     // ROW_TURN, tRP and the mode bit are used here
-    input  vt_pkg::vt_cfg_t                              cfg,
+    input  vt_pkg::vt_cfg_t                                cfg,
     // verilator lint_on UNUSEDSIGNAL
-    input  vt_bus_mode_e                                 mode,
-    input  logic           [ RQ_DEPTH-1:0]               rq_valid,
-    input  logic           [ RQ_DEPTH-1:0]               rq_blocked,
-    input  logic           [ RQ_DEPTH-1:0]               rq_row_hit,
+    input  vt_bus_mode_e                                   mode,
+    input  logic            [ RQ_DEPTH-1:0]                rq_valid,
+    input  logic            [ RQ_DEPTH-1:0]                rq_blocked,
+    input  logic            [ RQ_DEPTH-1:0]                rq_row_hit,
+    input  logic            [ RQ_DEPTH-1:0]                rq_aged,
     // verilator lint_off UNUSEDSIGNAL
     // Only the bank fields of each address are used here
-    input  vt_line_addr_t  [ RQ_DEPTH-1:0]               rq_addr,
-    input  vt_line_addr_t  [ WQ_DEPTH-1:0]               wq_addr,
+    input  vt_line_addr_t   [ RQ_DEPTH-1:0]                rq_addr,
+    input  vt_line_addr_t   [ WQ_DEPTH-1:0]                wq_addr,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic           [ RQ_DEPTH-1:0][  PORT_W-1:0] rq_port,
-    input  logic           [ WQ_DEPTH-1:0]               wq_valid,
-    input  logic           [ WQ_DEPTH-1:0]               wq_blocked,
-    input  logic           [ WQ_DEPTH-1:0]               wq_row_hit,
-    input  logic           [ WQ_DEPTH-1:0][  PORT_W-1:0] wq_port,
-    input  logic           [ WQ_DEPTH-1:0]               wq_scrub,
-    input  logic           [ WQ_DEPTH-1:0]               wq_need_rmw_rd,
-    input  logic           [ WQ_DEPTH-1:0]               wq_wr_ready,
-    input  logic           [NUM_RANKS-1:0]               block_any,
-    input  logic           [    BANKS-1:0]               reserved,
+    input  logic            [ RQ_DEPTH-1:0][   PORT_W-1:0] rq_port,
+    input  logic            [ WQ_DEPTH-1:0]                wq_valid,
+    input  logic            [ WQ_DEPTH-1:0]                wq_blocked,
+    input  logic            [ WQ_DEPTH-1:0]                wq_row_hit,
+    input  logic            [ WQ_DEPTH-1:0]                wq_aged,
+    input  logic            [ WQ_DEPTH-1:0][   PORT_W-1:0] wq_port,
+    input  logic            [ WQ_DEPTH-1:0]                wq_scrub,
+    input  logic            [ WQ_DEPTH-1:0]                wq_need_rmw_rd,
+    input  logic            [ WQ_DEPTH-1:0]                wq_wr_ready,
+    input  logic            [NUM_RANKS-1:0]                block_any,
+    input  logic            [    BANKS-1:0]                reserved,
     // ACT-token holds of the previous cycle
-    input  logic           [NUM_PORTS-1:0]               act_hold,
-    input  logic           [    BANKS-1:0]               bank_open,
+    input  logic            [NUM_PORTS-1:0]                act_hold,
+    input  logic            [    BANKS-1:0]                bank_open,
     // verilator lint_off UNUSEDSIGNAL
     // Command and bank fields of the slot and of the pick register
-    input  vt_row_slot_t                                 row_cmd,
-    input  vt_col_pick_t                                 col_pick,
+    input  vt_row_slot_t                                   row_cmd,
+    input  vt_col_pick_t                                   col_pick,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic                                         act_valid,
-    input  logic           [   PORT_W-1:0]               act_port,
+    input  logic                                           act_valid,
+    input  logic            [   PORT_W-1:0]                act_port,
     // Column commands of this bank that are not urgent are held back
-    output logic           [    BANKS-1:0]               close,
+    output logic            [    BANKS-1:0]                close,
     // Non-urgent ACTs of a port to this bank are held back
-    output logic           [    BANKS-1:0][MAX_PORTS-1:0] act_block
+    output logic            [    BANKS-1:0][MAX_PORTS-1:0] act_block
 );
 
   localparam int unsigned BI_W = $clog2(BANKS);
@@ -74,19 +76,26 @@ module vt_sched_turn
   assign enable = !cfg.timing_safe;
   assign hold   = MAX_PORTS'(act_hold);
 
-  // Ready misses and queued misses per port and bank
+  // Ready misses and queued misses per port and bank, and aged hits per bank
   logic [NUM_PORTS-1:0][BANKS-1:0] ready_d, ready_q;
   logic [NUM_PORTS-1:0][BANKS-1:0] queued_d, queued_q;
+  logic [BANKS-1:0] aged_hit_d, aged_hit_q;
 
   always_comb begin
-    ready_d  = '0;
-    queued_d = '0;
+    ready_d    = '0;
+    queued_d   = '0;
+    aged_hit_d = '0;
 
     for (int unsigned i = 0; i < RQ_DEPTH; i++) begin
       automatic bank_idx_t b = bank_idx_t'(bank_of(rq_addr[i]));
       automatic logic miss = rq_valid[i] && !rq_row_hit[i];
-      automatic logic can_act = miss && !rq_blocked[i] && mode == MODE_READ
-          && !block_any[rq_addr[i].rank] && !reserved[b] && !port_held(hold, rq_port[i]);
+      automatic
+      logic
+      can_act = miss && !rq_blocked[i] && mode == MODE_READ
+          && !block_any[rq_addr[i].rank] && !reserved[b] && !port_held(
+          hold, rq_port[i]
+      );
+      if (rq_valid[i] && rq_row_hit[i] && rq_aged[i]) aged_hit_d[b] = 1'b1;
       for (int unsigned p = 0; p < NUM_PORTS; p++) begin
         if (rq_port[i] == PORT_W'(p)) begin
           if (miss) queued_d[p][b] = 1'b1;
@@ -101,8 +110,13 @@ module vt_sched_turn
       automatic logic rmw = wq_need_rmw_rd[j];
       automatic logic write = wq_wr_ready[j] && !rmw;
       automatic logic miss = wq_valid[j] && !wq_row_hit[j] && !wq_scrub[j];
-      automatic logic can_act = miss && !wq_blocked[j] && (rmw || (write && mode == MODE_DRAIN))
-          && !block_any[wq_addr[j].rank] && !reserved[b] && !port_held(hold, wq_port[j]);
+      automatic
+      logic
+      can_act = miss && !wq_blocked[j] && (rmw || (write && mode == MODE_DRAIN))
+          && !block_any[wq_addr[j].rank] && !reserved[b] && !port_held(
+          hold, wq_port[j]
+      );
+      if (wq_valid[j] && wq_row_hit[j] && wq_aged[j]) aged_hit_d[b] = 1'b1;
       for (int unsigned p = 0; p < NUM_PORTS; p++) begin
         if (wq_port[j] == PORT_W'(p)) begin
           if (miss) queued_d[p][b] = 1'b1;
@@ -114,11 +128,13 @@ module vt_sched_turn
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      ready_q  <= '0;
-      queued_q <= '0;
+      ready_q    <= '0;
+      queued_q   <= '0;
+      aged_hit_q <= '0;
     end else begin
-      ready_q  <= ready_d;
-      queued_q <= queued_d;
+      ready_q    <= ready_d;
+      queued_q   <= queued_d;
+      aged_hit_q <= aged_hit_d;
     end
   end
 
@@ -231,7 +247,8 @@ module vt_sched_turn
     end
   end
 
-  // Masks for stage 1
+  // Masks for stage 1. A bank with an aged hit is not closed, so a turn adds
+  // nothing to the issue bound of an aged read.
   logic [BANKS-1:0] close_d, close_q;
   logic [BANKS-1:0][MAX_PORTS-1:0] act_block_d, act_block_q;
 
@@ -239,7 +256,7 @@ module vt_sched_turn
     close_d = '0;
     act_block_d = '0;
     for (int unsigned b = 0; b < BANKS; b++) begin
-      close_d[b] = enable && any_wait[b] && opener_valid_q[b] && opener_miss[b] &&
+      close_d[b] = enable && any_wait[b] && opener_valid_q[b] && opener_miss[b] && !aged_hit_q[b] &&
           (COUNT_W + 1)'(count_q[b]) + PICK_LEAD >= (COUNT_W + 1)'(cfg.row_turn);
       for (int unsigned p = 0; p < NUM_PORTS; p++) begin
         act_block_d[b][p] = enable && any_wait[b] && first[b] != PORT_W'(p);

@@ -313,3 +313,48 @@ class QueueModel:
                 e.merge_left -= 1
         self.cycle += 1
         return served, errors
+
+
+# Bank turns between ports: picks already in the pipeline when a close is
+# decided, and the cycles from the turn's start to its first counted column
+PICK_LEAD = 3
+TURN_START = 3
+# Cycles of pick latency that a closed bank allows a turn's ACT after tRP
+TURN_PICK_LATENCY = 4
+
+
+class TurnRule:
+    """Expected outcome of the bank-turn rule, from the openers seen on the slots."""
+
+    def __init__(self, model, ports, row_turn):
+        self.model = model
+        self.ports = ports
+        self.row_turn = row_turn
+        self.opener = {}
+
+    def note_act(self, bank, port):
+        self.opener[bank] = port
+
+    def waiting(self, e, read_mode=True, held=0, claimed=False):
+        """A miss is a waiting turn only if, apart from the turn, it could take its ACT now."""
+        m = self.model
+        bank = (e.rank, e.bg, e.bank)
+        if bank not in self.opener or self.opener[bank] == e.port:
+            return False
+        if m.row_hit(e) or m.blocked(e) or claimed or held >> e.port & 1:
+            return False
+        if e.write:
+            return not read_mode or (e.rmw and not e.rmw_read_done)
+        return read_mode
+
+    def order(self, bank, ports):
+        """Waiting ports in the order they take the bank, starting after the opener."""
+        start = self.opener[bank]
+        return sorted(set(ports), key=lambda p: (p - start - 1) % self.ports)
+
+    def hit_limit(self):
+        """Bounds on the opener's column commands counted from TURN_START cycles after the waiting miss."""
+        return max(self.row_turn, PICK_LEAD) - PICK_LEAD, max(self.row_turn, PICK_LEAD)
+
+    def lapse_cycles(self, t_rp):
+        return -(-t_rp // PHASES) + TURN_PICK_LATENCY

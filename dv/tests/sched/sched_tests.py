@@ -6,11 +6,12 @@ from collections import deque
 import cocotb
 from cocotb.triggers import FallingEdge
 
-from queue_model import COL_NAMES, ROW_NAMES, QueueModel
+from queue_model import COL_NAMES, ROW_NAMES, QueueModel, TurnRule
 from tests.sched.sched_bench import PORTS, RANKS, RQ_DEPTH, WQ_DEPTH, SchedBench
 from tests.tcheck.timing_model import RESET_TIMING
 
 RDQ_DEPTH = 16
+ROW_TURN_RESET = 8
 
 MAINT_FIELDS = [("valid", 1), ("slot", 2), ("row_cmd", 4), ("col_cmd", 2), ("rank", 1), ("bg", 3), ("bank", 2),
                 ("mr_addr", 8), ("mr_data", 8)]
@@ -41,12 +42,15 @@ class Owner:
 
 class Bench(SchedBench):
     def __init__(self, dut, timing=None, age_cap=512, wr_age_cap=1024, page_policy=0, wm_high=24, wm_low=8,
-                 rank_switch=16, lat_en=0, lat_port=0, credit_delay=12, seed=1):
+                 rank_switch=16, lat_en=0, lat_port=0, credit_delay=12, seed=1, row_turn=ROW_TURN_RESET,
+                 timing_safe=0):
         super().__init__(dut, timing)
         self.model = QueueModel(RANKS, RQ_DEPTH, WQ_DEPTH, self.timing, age_cap, wr_age_cap)
         self.model.rng = random.Random(seed)
         self.cfg = dict(page_policy=page_policy, wm_high=wm_high, wm_low=wm_low, rank_switch=rank_switch,
-                        lat_en=lat_en, lat_port=lat_port, adapt_idle=32)
+                        lat_en=lat_en, lat_port=lat_port, adapt_idle=32, row_turn=row_turn,
+                        timing_safe=timing_safe)
+        self.turn = TurnRule(self.model, PORTS, row_turn)
         self.credit_delay = credit_delay
         self.returns = deque()
         self.outstanding = 0
@@ -120,6 +124,7 @@ class Bench(SchedBench):
                 self.errors.append(f"cycle {cycle}: ACT without an ACT event")
             else:
                 self.act_ports.append((cycle, self.read("act_port"), row))
+                self.turn.note_act(row[1:4], self.read("act_port"))
         served, errors = self.model.apply(row, col, from_wq, idx, rmw)
         self.errors += [f"cycle {cycle}: {e}" for e in errors]
         if self.read("rd_push"):

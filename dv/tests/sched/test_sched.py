@@ -13,3 +13,9 @@ def test_sched(build):
     # VT_SCHED_TEST picks one cocotb test, for debugging
     bench_run("sched", build, "sched_tests", Path(__file__).resolve().parent,
               testcase=os.environ.get("VT_SCHED_TEST"))
+
+
+@pytest.mark.parametrize("build", ["large", "small"])
+def test_turn(build):
+    bench_run("sched", build, "turn_tests", Path(__file__).resolve().parent,
+              testcase=os.environ.get("VT_SCHED_TEST"))
