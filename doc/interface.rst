@@ -1625,7 +1625,8 @@ Bank turns between ports
    port 0), and since the port that takes the ACT becomes the opener, the
    waiting ports follow in round-robin order. For example, with port 5 the
    opener and ports 0, 2 and 6 waiting, the ACTs go to ports 6, 0 and 2, and
-   port 5's own miss comes last.
+   port 5's own miss comes last. A port that does not wait at the bank is not
+   held back, and if it takes the ACT it becomes the opener.
 
    A turn lapses when the bank has been closed for ``ceil(T_RP / 8) + 4``
    cycles (19 at reset) without the turn's ACT, for example because the

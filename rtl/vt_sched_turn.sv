@@ -2,7 +2,8 @@
 // opener), and a ready miss of another port waits for a turn there, one bank
 // per port. Once the opener's hits have had ROW_TURN column commands while it
 // also has a miss of its own at the bank, we close the bank for the waiting
-// port and keep every other port's ACT off it until the turn has had its ACT.
+// port, and the opener and the later waiting ports get no ACT there until the
+// first waiting port after the opener has had its ACT.
 module vt_sched_turn
   import vt_pkg::*;
   import vt_sched_pkg::*;
@@ -236,10 +237,16 @@ module vt_sched_turn
             turn_valid_q[p] <= 1'b0;
           end
         end else begin
+          // Lowest bank, one whose opener also misses there first
           for (int unsigned k = BANKS; k >= 1; k--) begin
             if (eligible[p][k-1]) begin
               turn_valid_q[p] <= 1'b1;
               turn_bank_q[p]  <= BI_W'(k - 1);
+            end
+          end
+          for (int unsigned k = BANKS; k >= 1; k--) begin
+            if (eligible[p][k-1] && opener_miss[k-1]) begin
+              turn_bank_q[p] <= BI_W'(k - 1);
             end
           end
         end
@@ -259,7 +266,8 @@ module vt_sched_turn
       close_d[b] = enable && any_wait[b] && opener_valid_q[b] && opener_miss[b] && !aged_hit_q[b] &&
           (COUNT_W + 1)'(count_q[b]) + PICK_LEAD >= (COUNT_W + 1)'(cfg.row_turn);
       for (int unsigned p = 0; p < NUM_PORTS; p++) begin
-        act_block_d[b][p] = enable && any_wait[b] && first[b] != PORT_W'(p);
+        act_block_d[b][p] = enable && any_wait[b] && first[b] != PORT_W'(p)
+            && (opener_q[b] == PORT_W'(p) || waiting[b][p]);
       end
     end
   end

@@ -36,13 +36,19 @@ def served_at(bench, entries):
     return [c for c, _, e in bench.cols if e is not None and e.name() in names]
 
 
+async def queue_hits(bench, bank, count, port=0):
+    """Hits to the open row, queued a few cycles ahead of the misses so that stage 1 has seen them."""
+    hits = [bench.model.insert(False, *bank, OPEN_ROW, c, port=port) for c in range(count)]
+    await bench.step(2)
+    return hits
+
+
 async def hammer(bench, bank=BANK, hits=20, victim_port=None):
     """The opener (port 0) has hits to its open row and a miss to another row, and another port misses."""
     m = bench.model
     await open_by(bench, bank, 0)
+    hit_entries = await queue_hits(bench, bank, hits)
     own = m.insert(False, *bank, OWN_ROW, 1, port=0)
-    hit_entries = [m.insert(False, *bank, OPEN_ROW, c, port=0) for c in range(hits)]
-    await bench.step(2)
     victim = m.insert(False, *bank, TURN_ROW, 2, port=other(3) if victim_port is None else victim_port)
     return own, hit_entries, victim, m.cycle
 
@@ -132,8 +138,8 @@ async def no_turn_for_write_below_high_or_chained_read(dut):
     # Write miss of another port in read mode
     bank = (0, 4, 1)
     await open_by(bench, bank, 0)
+    hits = await queue_hits(bench, bank, 16)
     m.insert(False, *bank, OWN_ROW, 1, port=0)
-    hits = [m.insert(False, *bank, OPEN_ROW, c, port=0) for c in range(16)]
     write = m.insert(True, *bank, TURN_ROW, 2, port=other(2))
     await uncut(bench, bank, write, hits, m.cycle)
     await bench.run_until_empty()
@@ -141,8 +147,8 @@ async def no_turn_for_write_below_high_or_chained_read(dut):
     # Read chained behind the opener's read of the same line
     bank = (0, 5, 2)
     await open_by(bench, bank, 0)
+    hits = await queue_hits(bench, bank, 16)
     first = m.insert(False, *bank, OWN_ROW, 3, port=0)
-    hits = [m.insert(False, *bank, OPEN_ROW, c, port=0) for c in range(16)]
     chained = m.insert(False, *bank, OWN_ROW, 3, port=other(2))
     await uncut(bench, bank, chained, hits, m.cycle)
     await bench.run_until_empty()
@@ -160,8 +166,8 @@ async def no_turn_for_throttled_port(dut):
     await open_by(bench, bank, 0)
     port = other(2)
     bench.act_hold = 1 << port
+    hits = await queue_hits(bench, bank, 16)
     m.insert(False, *bank, OWN_ROW, 1, port=0)
-    hits = [m.insert(False, *bank, OPEN_ROW, c, port=0) for c in range(16)]
     victim = m.insert(False, *bank, TURN_ROW, 2, port=port)
     assert not bench.turn.waiting(victim, held=bench.act_hold)
     await uncut(bench, bank, victim, hits, m.cycle)
@@ -217,8 +223,8 @@ async def turn_lapses(dut):
     # Let the opening ACT leave the four-ACT window
     await bench.step(160)
     start = m.cycle
+    hits = await queue_hits(bench, BANK, 12)
     own = m.insert(False, *BANK, OWN_ROW, 1, port=0)
-    hits = [m.insert(False, *BANK, OPEN_ROW, c, port=0) for c in range(12)]
     victim = m.insert(False, *BANK, TURN_ROW, 2, port=other(2))
     # Four ACTs elsewhere fill the window, so the turn's ACT cannot follow the close
     for bg in (4, 5, 6, 7):
@@ -242,7 +248,7 @@ async def latency_class_before_turn(dut):
     m = bench.model
     await open_by(bench, BANK, 0)
     start = m.cycle
-    [m.insert(False, *BANK, OPEN_ROW, c, port=0) for c in range(8)]
+    await queue_hits(bench, BANK, 8)
     victim = m.insert(False, *BANK, TURN_ROW, 2, port=other(3))
     lat = m.insert(False, *BANK, OWN_ROW, 3, port=0, lat=True)
     await bench.run_until_empty()
@@ -259,7 +265,7 @@ async def promoted_before_turn(dut):
     m = bench.model
     await open_by(bench, BANK, 0)
     start = m.cycle
-    [m.insert(False, *BANK, OPEN_ROW, c, port=0) for c in range(12)]
+    await queue_hits(bench, BANK, 12)
     read = m.insert(False, *BANK, OWN_ROW, 4, port=0)
     m.insert(True, *BANK, OWN_ROW, 4, port=other(3))
     victim = m.insert(False, *BANK, TURN_ROW, 2, port=other(2))
@@ -276,6 +282,7 @@ async def aged_owner_before_turn(dut):
     m = bench.model
     await open_by(bench, BANK, 0)
     start = m.cycle
+    await queue_hits(bench, BANK, 4)
     own = m.insert(False, *BANK, OWN_ROW, 1, port=0)
     await bench.step(4)
     victim = m.insert(False, *BANK, TURN_ROW, 2, port=other(2))
@@ -300,6 +307,7 @@ async def drain_write_before_turn(dut):
     m = bench.model
     await open_by(bench, BANK, 0)
     start = m.cycle
+    await queue_hits(bench, BANK, 4)
     own = m.insert(True, *BANK, OWN_ROW, 1, port=0)
     await bench.step(4)
     victim = m.insert(True, *BANK, TURN_ROW, 2, port=other(2))
