@@ -1644,7 +1644,9 @@ Bank turns between ports
    The hits are counted on the column slot from the third cycle after the
    waiting miss is queued. The close is decided three picks ahead, so when
    the opener has enough hits queued at least ``ROW_TURN - 3`` of them issue.
-   Values of ``ROW_TURN`` below 3 act as 3.
+   Every value of ``ROW_TURN`` is legal, and values below 3 act as 3. A write
+   to ``ROW_TURN`` applies from the next cycle, also to a turn that already
+   waits. No status register shows the turns.
 
    .. list-table:: Outcome of the turn rule
       :header-rows: 1
