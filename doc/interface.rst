@@ -1669,6 +1669,8 @@ Bank turns between ports
         - no turn
       * - B misses at several banks
         - B waits at one bank at a time
+      * - B misses at every bank, the other ports send only hits
+        - no row is cut, B's misses issue once older than ``AGE_CAP``
       * - B's ACT does not follow within the lapse
         - turn lapses, bank opens in age order
       * - A's miss is latency-class, promoted or aged, or A's write is aged
