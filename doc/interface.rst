@@ -1288,8 +1288,8 @@ table.
    * - 0x0274
      - ``ROW_TURN``
      - [7:0] column commands the opener's hits may still take once another
-       port waits for a turn at the bank (bank turns below)
-     - 8
+       port waits for a turn at the bank, 0 for no turns (bank turns below)
+     - 0
 
 .. list-table:: Patrol-scrub status
    :header-rows: 1
@@ -1644,9 +1644,43 @@ Bank turns between ports
    The hits are counted on the column slot from the third cycle after the
    waiting miss is queued. The close is decided three picks ahead, so when
    the opener has enough hits queued at least ``ROW_TURN - 3`` of them issue.
-   Every value of ``ROW_TURN`` is legal, and values below 3 act as 3. A write
-   to ``ROW_TURN`` applies from the next cycle, also to a turn that already
-   waits. No status register shows the turns.
+   Every value of ``ROW_TURN`` is legal. A value of 0 turns the rule off, and
+   1 and 2 act as 3. A write to ``ROW_TURN`` applies from the next cycle, also
+   to a turn that already waits. No status register shows the turns.
+
+   ``ROW_TURN`` resets to 0 because no value we measured helps the hammer use
+   case on every seed. The table gives the lowest share of ports 1 to 7 (their
+   bandwidth under the hammer against the same streams with port 0 sending
+   row hits) in the large build, measured with ``make test`` on
+   ``top/large/top_abo::hammering_tenant_deep_attacker`` and its seeds 1 to 3
+   with the reset value set to each figure. The target is 85%. The row for 0
+   was measured on the scheduler before turns were added, which ``ROW_TURN``
+   0 leaves unchanged. Turns raise the share of the base case at 8 but lower
+   it on every seed, and we have not yet found where the seeds lose it.
+
+   .. list-table:: Lowest victim share against ``ROW_TURN``
+      :header-rows: 1
+
+      * - ``ROW_TURN``
+        - base case
+        - seed 1
+        - seed 2
+        - seed 3
+      * - 0 (no turns)
+        - 76.1%
+        - 69.3%
+        - 75.0%
+        - 65.1%
+      * - 4
+        - 65.1%
+        - 42.6%
+        - 49.3%
+        - 58.7%
+      * - 8
+        - 78.6%
+        - 51.1%
+        - 68.4%
+        - 54.1%
 
    .. list-table:: Outcome of the turn rule
       :header-rows: 1

@@ -193,7 +193,7 @@ package vt_init_pkg;
   // Bank turns: ROW_TURN at 0x0274
   localparam logic [5:0] ROW_TURN_WORD = 6'h1D;
   localparam vt_reg_word_t ROW_TURN_MASK = 32'h0000_00FF;
-  localparam vt_reg_word_t ROW_TURN_RESET = 32'd8;
+  localparam vt_reg_word_t ROW_TURN_RESET = 32'd0;
 
   // Field masks of the RW control registers
   localparam vt_reg_word_t CTRL_MASK = 32'h0003_73FF;

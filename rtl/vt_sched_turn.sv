@@ -74,7 +74,7 @@ module vt_sched_turn
   logic enable;
   logic [MAX_PORTS-1:0] hold;
 
-  assign enable = !cfg.timing_safe;
+  assign enable = !cfg.timing_safe && cfg.row_turn != '0;
   assign hold   = MAX_PORTS'(act_hold);
 
   // Ready misses and queued misses per port and bank, and aged hits per bank

@@ -166,7 +166,7 @@
 #define VT_SCRUB_INTERVAL_RESET   4096u
 #define VT_CADENCE_RESET          1560u
 #define VT_SAFE_ACT_CAP_RESET     8u
-#define VT_ROW_TURN_RESET         8u
+#define VT_ROW_TURN_RESET         0u
 
 /* Patrol-scrub status, per subchannel */
 #define VT_SCRUB_ADDR(k)          (0x0260u + 0x4u * (k))

@@ -68,7 +68,7 @@ def register_map(build):
         ("ZQ_INTERVAL", 262144, 0xFFFFFF), ("SCRUB_INTERVAL", 4096, 0xFFFFFF),
         ("CADENCE", 1560, 0xFFFF), ("SAFE_ACT_CAP", 8, 0xFF),
         ("THROTTLE", 0x01020480, 0xFFFF | 0xF << 16 | 1 << 24),
-        ("ROW_TURN", 8, 0xFF),
+        ("ROW_TURN", 0, 0xFF),
     ]
     for name, reset, mask in policy:
         regs.append(Reg(name, h.value("VT_" + name), RW, reset, mask))

@@ -11,7 +11,7 @@ from tests.sched.sched_bench import PORTS, RANKS, RQ_DEPTH, WQ_DEPTH, SchedBench
 from tests.tcheck.timing_model import RESET_TIMING
 
 RDQ_DEPTH = 16
-ROW_TURN_RESET = 8
+ROW_TURN_RESET = 0
 
 MAINT_FIELDS = [("valid", 1), ("slot", 2), ("row_cmd", 4), ("col_cmd", 2), ("rank", 1), ("bg", 3), ("bank", 2),
                 ("mr_addr", 8), ("mr_data", 8)]

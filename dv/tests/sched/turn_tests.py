@@ -75,7 +75,7 @@ async def turn_after_row_turn_hits(dut):
 @cocotb.test()
 async def opener_act_held(dut):
     """The opener's older miss gets no ACT until the waiting turn has had its ACT."""
-    bench = Bench(dut)
+    bench = Bench(dut, row_turn=8)
     await bench.start()
     m = bench.model
     bank = (0, 3, 2)
@@ -91,7 +91,7 @@ async def opener_act_held(dut):
 @cocotb.test()
 async def waiting_ports_in_port_order(dut):
     """Several waiting ports take the bank in port order after the opener, the opener's own miss last."""
-    bench = Bench(dut)
+    bench = Bench(dut, row_turn=8)
     await bench.start()
     m = bench.model
     bank = (0, 5, 3)
@@ -322,6 +322,17 @@ async def drain_write_before_turn(dut):
     acts = act_ports(bench, BANK, start)
     assert acts[0] == own.port, f"ACT ports {acts}"
     assert victim.done
+
+
+@cocotb.test()
+async def no_turns_at_row_turn_zero(dut):
+    """ROW_TURN 0, the reset value, turns the rule off."""
+    bench = Bench(dut, row_turn=0)
+    await bench.start()
+    own, hits, victim, start = await hammer(bench)
+    await bench.run_until_empty()
+    pre = row_events(bench, BANK, "PRE", start)[0]
+    assert max(served_at(bench, hits)) < pre, "hits were cut with ROW_TURN 0"
 
 
 @cocotb.test()
