@@ -1642,8 +1642,11 @@ Bank turns between ports
    separate the ports.
 
    The hits are counted on the column slot from the third cycle after the
-   waiting miss is queued. The close is decided three picks ahead, so when
-   the opener has enough hits queued at least ``ROW_TURN - 3`` of them issue.
+   waiting miss is queued, and the count runs until the next ACT at the bank.
+   A turn that a maintenance claim, a drain or a lost ACT token interrupts
+   therefore closes the bank as soon as it waits again. The close is decided
+   three picks ahead, so when the opener has enough hits queued at least
+   ``ROW_TURN - 3`` of them issue.
    Every value of ``ROW_TURN`` is legal. A value of 0 turns the rule off, and
    1 and 2 act as 3. A write to ``ROW_TURN`` applies from the next cycle, also
    to a turn that already waits. No status register shows the turns.

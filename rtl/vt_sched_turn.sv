@@ -214,9 +214,12 @@ module vt_sched_turn
           lapsed_q[b] <= 1'b1;
         end
 
-        if (!any_wait[b] || !opener_miss[b] || (row_act && row_bank == BI_W'(b))) begin
+        // The count runs until the next ACT, so a turn that a claim or a drain
+        // interrupts does not give the opener ROW_TURN more hits when it is back
+        if (row_act && row_bank == BI_W'(b)) begin
           count_q[b] <= '0;
-        end else if (col_queue && col_bank == BI_W'(b) && count_q[b] != '1) begin
+        end else if (any_wait[b] && opener_miss[b] && col_queue && col_bank == BI_W'(b)
+                     && count_q[b] != '1) begin
           count_q[b] <= count_q[b] + COUNT_W'(1);
         end
 
