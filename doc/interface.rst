@@ -1656,10 +1656,11 @@ Bank turns between ports
    bandwidth under the hammer against the same streams with port 0 sending
    row hits) in the large build, measured with ``make test`` on
    ``top/large/top_abo::hammering_tenant_deep_attacker`` and its seeds 1 to 3
-   with the reset value set to each figure. The target is 85%. The row for 0
-   was measured on the scheduler before turns were added, which ``ROW_TURN``
-   0 leaves unchanged. Turns raise the share of the base case at 8 but lower
-   it on every seed, and we have not yet found where the seeds lose it.
+   with the reset value set to each figure. The target is 85%. In the row for
+   0 the base case was measured with the rule in place, and the seeds on the
+   scheduler before turns were added, which ``ROW_TURN`` 0 leaves unchanged.
+   Turns raise the share of the base case at 8 but lower it on every seed,
+   and we have not yet found where the seeds lose it.
 
    .. list-table:: Lowest victim share against ``ROW_TURN``
       :header-rows: 1
