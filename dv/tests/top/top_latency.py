@@ -19,6 +19,7 @@ RFM_COUNT_FIELD = 1
 LOAD_CYCLES = 24000
 LAT_PORT = 1
 ABO_WINDOW_CYCLES = 72
+POOL_ROWS = (0x700, 0x701, 0x702, 0x703)
 
 
 def abo_recovery_cycles(env):
@@ -142,76 +143,141 @@ def refresh_counts(env, kind):
                for command in rank.refresh_log if command.name == kind)
 
 
-async def worst_read_under_mixed_load(dut, name, refsb):
-    bench = await Bench(dut, name).start(ctrl={"REFSB_MODE": int(refsb), "RFM_COUNT": RFM_COUNT_FIELD,
-                                              "LAT_EN": 1, "LAT_PORT": LAT_PORT})
-    env = bench.env
-    env.watchdog(LOAD_CYCLES + 400000)
-    rng = random.Random(named_seed(name))
-    for device in env.dev:
-        device.alert_threshold = ALERT_THRESHOLD
-    load_ports = [port for port in range(bench.build.ports) if port != LAT_PORT]
-
-    # Two rows of one bank for the hammer, a shared pool for everyone else
+def index_lines(bench, rng, bank, count, rows):
+    """Lines of one bank index of subchannel 0, rank 0, in every bank group."""
     amap = bench.model.map
-    hammer = [amap.address(bank_group=1, bank=1, row=row) for row in (0x500, 0x9A0)]
-    lines = spread_lines(bench, rng, 192, rows=(0x700, 0x701, 0x702, 0x703))
-    await fill_lines(bench.ports[0], hammer + lines, f"{name}-fill")
-    for port in load_ports:
-        await env.reg_write(f"QOS_BYTE_RATE({port})", 0xFFFF)
+    found = set()
+    while len(found) < count:
+        found.add(amap.address(bank_group=rng.randrange(8), bank=bank, row=rng.choice(rows),
+                               column=rng.randrange(64)))
+    return sorted(found)
 
-    # Throttling off, so the hammer keeps raising alerts for the whole measurement
-    throttle = await env.reg_read("THROTTLE")
-    await env.reg_write("THROTTLE", throttle & ~(1 << 24))
 
-    # Load first, so the queues are full when the first latency-class read goes
-    generators = [HammerTraffic(bench.ports[0], f"{name}-hammer", *hammer, depth=8)]
-    for port in load_ports:
-        generators.append(RandomTraffic(bench.ports[port], f"{name}-port{port}", lines,
-                                        depth=16, ids=8))
-    tasks = [cocotb.start_soon(generator.run(count=10 ** 6)) for generator in generators]
-    await ClockCycles(dut.clk, 1000)
+def highest_debts(env):
+    """Highest debt each rank reached, in refreshes of its mode, keyed (subchannel, rank)."""
+    return {(device.index, index): rank.debt_max for device in env.dev for index, rank in enumerate(device.ranks)}
 
-    kind = "REFsb" if refsb else "REFab"
-    refreshes = refresh_counts(env, kind)
-    alerts = sum(len(device.alerts) for device in env.dev)
-    probe = PortProbe(dut, LAT_PORT)
-    slow = SlowReadLog(bench, probe, lines, hammer)
-    latency = LatencyReads(bench.ports[LAT_PORT], f"{name}-lat", lines, write_fraction=0.0,
-                           narrow_fraction=0.0, depth=2)
-    latency_task = cocotb.start_soon(latency.run(count=10 ** 6))
-    await ClockCycles(dut.clk, LOAD_CYCLES)
-    latency.stop()
-    await latency_task
-    probe.stop()
-    slow.watch.stop()
-    for generator in generators:
-        generator.stop()
-    for task in tasks:
-        await task
 
-    alerts = sum(len(device.alerts) for device in env.dev) - alerts
-    hammer_alerts = len(slow.hammer_alerts())
-    for start, end, _ in probe.read_log:
-        if any(start <= alert.cycle + slow.offset <= end for device in env.dev for alert in device.alerts):
-            sample_latency_across_recovery(kind)
-            break
-    refreshes = refresh_counts(env, kind) - refreshes
-    recovery = abo_recovery_cycles(env)
-    bound = TARGET_CYCLES + recovery
-    worst, address = probe.worst_read
-    count = len(probe.read_latencies)
-    dut._log.info("%s: %d latency-class reads, worst %d cycles (0x%x), bound %d "
-                  "(%d plus recovery %d), %d alerts (%d from the hammer), %d %s\n%s",
-                  name, count, worst, address or 0, bound, TARGET_CYCLES, recovery, alerts,
-                  hammer_alerts, refreshes, kind, latency_report(bench.model))
-    slowest = sorted(probe.read_log, key=lambda item: item[0] - item[1])[:6]
-    dut._log.info("%s: slowest reads\n%s", name, "\n".join(slow.describe(*item) for item in slowest))
-    await bench.finish()
-    assert hammer_alerts > 0, f"the hammer raised none of the {alerts} alerts while the latency-class port was measured"
-    assert refreshes > 0, f"no {kind} while the latency-class port was measured"
-    assert count > 100, f"only {count} latency-class reads measured"
-    assert worst <= bound, f"latency-class read of 0x{address:x} took {worst} cycles, bound {bound}"
+class MixedLoad:
+    """One run of the hammer, the random load and the measured latency-class reads."""
+
+    def __init__(self, dut, name, refsb):
+        self.dut = dut
+        self.name = name
+        self.refsb = refsb
+        self.kind = "REFsb" if refsb else "REFab"
+        self.rng = random.Random(named_seed(name))
+
+    async def start(self, latency_bank=None):
+        """Bring up the bench and the load. With `latency_bank` the latency-class port reads that bank index only."""
+        dut = self.dut
+        name = self.name
+        self.bench = bench = await Bench(dut, name).start(ctrl={
+            "REFSB_MODE": int(self.refsb), "RFM_COUNT": RFM_COUNT_FIELD, "LAT_EN": 1, "LAT_PORT": LAT_PORT})
+        self.env = env = bench.env
+        env.watchdog(LOAD_CYCLES + 400000)
+        for device in env.dev:
+            device.alert_threshold = ALERT_THRESHOLD
+        load_ports = [port for port in range(bench.build.ports) if port != LAT_PORT]
+
+        # Two rows of one bank for the hammer, a shared pool for everyone else
+        amap = bench.model.map
+        self.hammer = hammer = [amap.address(bank_group=1, bank=1, row=row) for row in (0x500, 0x9A0)]
+        pool = spread_lines(bench, self.rng, 192, rows=POOL_ROWS)
+        self.lines = pool
+        if latency_bank is not None:
+            self.lines = index_lines(bench, self.rng, latency_bank, 32, rows=POOL_ROWS)
+            pool = sorted(set(pool) | set(self.lines))
+        await fill_lines(bench.ports[0], hammer + pool, f"{name}-fill")
+        for port in load_ports:
+            await env.reg_write(f"QOS_BYTE_RATE({port})", 0xFFFF)
+
+        # Throttling off, so the hammer keeps raising alerts for the whole measurement
+        throttle = await env.reg_read("THROTTLE")
+        await env.reg_write("THROTTLE", throttle & ~(1 << 24))
+
+        # Load first, so the queues are full when the first latency-class read goes.
+        # The hammer keeps one read of each row in flight, so that every read
+        # of it misses and closes the other row.
+        self.generators = [HammerTraffic(bench.ports[0], f"{name}-hammer", *hammer, depth=2)]
+        for port in load_ports:
+            self.generators.append(RandomTraffic(bench.ports[port], f"{name}-port{port}", pool,
+                                                 depth=16, ids=8))
+        self.tasks = [cocotb.start_soon(generator.run(count=10 ** 6)) for generator in self.generators]
+        await ClockCycles(dut.clk, 1000)
+
+    async def measure(self, during=None):
+        """The measured window, with `during(self)` run alongside it."""
+        dut = self.dut
+        env = self.env
+        bench = self.bench
+        self.refreshes = refresh_counts(env, self.kind)
+        self.alerts = sum(len(device.alerts) for device in env.dev)
+        self.logs = {(device.index, index): len(rank.refresh_log)
+                     for device in env.dev for index, rank in enumerate(device.ranks)}
+        self.probe = probe = PortProbe(dut, LAT_PORT)
+        self.slow = slow = SlowReadLog(bench, probe, self.lines, self.hammer)
+        latency = LatencyReads(bench.ports[LAT_PORT], f"{self.name}-lat", self.lines, write_fraction=0.0,
+                               narrow_fraction=0.0, depth=2)
+        latency_task = cocotb.start_soon(latency.run(count=10 ** 6))
+        side_task = cocotb.start_soon(during(self)) if during else None
+        await ClockCycles(dut.clk, LOAD_CYCLES)
+        if side_task is not None:
+            await side_task
+        latency.stop()
+        await latency_task
+        probe.stop()
+        slow.watch.stop()
+        for generator in self.generators:
+            generator.stop()
+        for task in self.tasks:
+            await task
+
+        self.alerts = sum(len(device.alerts) for device in env.dev) - self.alerts
+        self.hammer_alerts = len(slow.hammer_alerts())
+        for start, end, _ in probe.read_log:
+            if any(start <= alert.cycle + slow.offset <= end for device in env.dev for alert in device.alerts):
+                sample_latency_across_recovery(self.kind)
+                break
+        self.refreshes = refresh_counts(env, self.kind) - self.refreshes
+        self.bound = TARGET_CYCLES + abo_recovery_cycles(env)
+        self.worst, self.address = probe.worst_read
+        self.count = len(probe.read_latencies)
+
+    def window_refreshes(self, subchannel, rank):
+        """Refreshes of one rank in the measured window."""
+        log = self.env.dev[subchannel].ranks[rank].refresh_log
+        return log[self.logs[subchannel, rank]:]
+
+    async def finish(self):
+        dut = self.dut
+        env = self.env
+        debts = highest_debts(env)
+        dut._log.info("%s: %d latency-class reads, worst %d cycles (0x%x), bound %d "
+                      "(%d plus recovery %d), %d alerts (%d from the hammer), %d %s, highest debt %s "
+                      "(POSTPONE %d)\n%s",
+                      self.name, self.count, self.worst, self.address or 0, self.bound, TARGET_CYCLES,
+                      self.bound - TARGET_CYCLES, self.alerts, self.hammer_alerts, self.refreshes, self.kind,
+                      max(debts.values()), env.dev[0].postpone, latency_report(self.bench.model))
+        slowest = sorted(self.probe.read_log, key=lambda item: item[0] - item[1])[:6]
+        dut._log.info("%s: slowest reads\n%s", self.name, "\n".join(self.slow.describe(*item) for item in slowest))
+        await self.bench.finish()
+
+    def check(self):
+        assert self.hammer_alerts > 0, (
+            f"the hammer raised none of the {self.alerts} alerts while the latency-class port was measured")
+        assert self.refreshes > 0, f"no {self.kind} while the latency-class port was measured"
+        assert self.count > 100, f"only {self.count} latency-class reads measured"
+        assert self.worst <= self.bound, (
+            f"latency-class read of 0x{self.address:x} took {self.worst} cycles, bound {self.bound}")
+
+
+async def worst_read_under_mixed_load(dut, name, refsb):
+    load = MixedLoad(dut, name, refsb)
+    await load.start()
+    await load.measure()
+    await load.finish()
+    load.check()
 
 
 @cocotb.test()
@@ -234,6 +300,18 @@ async def worst_read_under_mixed_load_refab_seed(dut, seed):
 @seeded("latency_seeds.txt")
 async def worst_read_under_mixed_load_refsb_seed(dut, seed):
     await worst_read_under_mixed_load(dut, f"lat-worst-refsb-seed{seed}", refsb=True)
+
+
+# Drawn seeds on both builds, listed in dv/tests/cases/latency_seeds_drawn.txt
+
+@seeded("latency_seeds_drawn.txt")
+async def worst_read_under_mixed_load_refab_drawn_seed(dut, seed):
+    await worst_read_under_mixed_load(dut, f"lat-worst-refab-drawn-seed{seed}", refsb=False)
+
+
+@seeded("latency_seeds_drawn.txt")
+async def worst_read_under_mixed_load_refsb_drawn_seed(dut, seed):
+    await worst_read_under_mixed_load(dut, f"lat-worst-refsb-drawn-seed{seed}", refsb=True)
 
 
 # Large build only, listed in dv/tests/cases/latency_seeds_large.txt
