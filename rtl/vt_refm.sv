@@ -1,17 +1,15 @@
 // Refresh manager of one subchannel.
 // Every rank has a refresh timer and a debt. Refreshes are pulled in while the
-// rank has no queued entry. Under traffic a due refresh waits for the soft level,
-// where it goes in every cycle in which no latency-class read of the rank is
-// queued, and the urgent level forces it (ACT block and close). The soft level
-// reads the scheduler's registered lat_any flag, which matches lat_wait in the
-// same cycle, so the gate has no cycle of lag. Both levels sit low enough that
-// the ticks of one alert recovery cannot take the debt to the critical level.
-// Alert back-off runs in vt_refm_abo, which also holds a rank's refresh starts
-// until its first RFM. In REFsb mode a soft refresh and the refreshes owed
-// after an alert's RFMs close only their bank index, and a critical debt is
-// paid inside a recovery with REFab in both modes. Each rank follows a change
-// of REFSB_MODE on its own, once it has paid its debt in the old mode (see
-// vt_refm_rank).
+// rank has no queued entry. Under traffic a due refresh waits for the soft level
+// and then once for the latency-class reads that hold its rank (REFab) or bank
+// index (REFsb) at that point, and the urgent level forces it without waiting.
+// Both levels sit low enough that the ticks of one alert recovery cannot take
+// the debt to the critical level. Alert back-off runs in vt_refm_abo, which also
+// holds a rank's refresh starts until its first RFM. In REFsb mode a soft
+// refresh and the refreshes owed after an alert's RFMs close only their bank
+// index, and a critical debt is paid inside a recovery with REFab in both
+// modes. Each rank follows a change of REFSB_MODE on its own, once it has paid
+// its debt in the old mode (see vt_refm_rank).
 module vt_refm
   import vt_pkg::*;
 #(
@@ -41,7 +39,7 @@ module vt_refm
   localparam int unsigned DEBT_W = 8;
   localparam int unsigned CRITICAL_MARGIN_AB = 1;
   localparam int unsigned CRITICAL_MARGIN_SB = 2;
-  // The REFsb soft level sits two refreshes below the urgent level
+  // The soft level sits two refreshes below the urgent level
   localparam int unsigned SOFT_MARGIN = 2;
   // Interval ticks that one recovery may span, counted up to SPAN_MAX
   localparam int unsigned SPAN_MAX = 7;
@@ -77,6 +75,7 @@ module vt_refm
   logic          [   MULT_W-1:0]             recovery_cyc;
   logic          [   SPAN_W-1:0]             span_ab;
   logic          [   SPAN_W-1:0]             span_sb;
+  logic signed   [   DEBT_W-1:0]             soft_ab;
   logic signed   [   DEBT_W-1:0]             soft_sb;
   logic signed   [   DEBT_W-1:0]             urgent_ab;
   logic signed   [   DEBT_W-1:0]             urgent_sb;
@@ -96,7 +95,6 @@ module vt_refm
   logic          [NUM_RANKS-1:0]             changing;
   logic          [NUM_RANKS-1:0]             due;
   logic          [NUM_RANKS-1:0]             soft_due;
-  logic          [NUM_RANKS-1:0]             soft_go;
   logic          [NUM_RANKS-1:0]             light;
   logic          [NUM_RANKS-1:0]             urgent;
   logic          [NUM_RANKS-1:0]             pull;
@@ -105,14 +103,14 @@ module vt_refm
   logic          [NUM_RANKS-1:0]             claim;
   logic          [NUM_RANKS-1:0]             catch_up_q;
   logic          [NUM_RANKS-1:0]             catch_up;
-  logic          [NUM_RANKS-1:0]             lat_first;
+  logic          [NUM_RANKS-1:0]             lat_free;
+  logic          [NUM_RANKS-1:0]             lat_held;
+  logic          [NUM_RANKS-1:0]             lat_hold;
   logic          [NUM_RANKS-1:0]             critical;
   logic          [NUM_RANKS-1:0]             above_floor;
   logic          [NUM_RANKS-1:0]             srx_owed;
   logic          [NUM_RANKS-1:0]             ref_critical;
   logic          [NUM_RANKS-1:0]             wanted;
-  logic          [NUM_RANKS-1:0]             lat_passed_q;
-  logic          [NUM_RANKS-1:0]             lat_gate;
   logic          [NUM_RANKS-1:0]             owed;
   logic                                      safe_off;
   logic          [NUM_RANKS-1:0]             power_down;
@@ -180,11 +178,8 @@ module vt_refm
   // Every output to the scheduler must stay clear of cfg, so we keep our own
   // copy of REFSB_MODE as the ranks' target mode, one cycle after the write.
   // The ranks compare their next debt with the levels of their next mode.
-  // Urgent is C - H, so a recovery that starts below it ends below C. In REFsb
-  // mode the soft level is two refreshes lower. A REFab closes the whole rank
-  // at any level, and a lower REFab level only moved refreshes right behind
-  // recoveries, where chained latency-class reads that lat_wait does not show
-  // were waiting, so in REFab mode the soft level is the urgent level.
+  // Urgent is C - H, so a recovery that starts below it ends below C. The soft
+  // level is two refreshes lower, which leaves room for the latency-class hold.
   assign critical_ab = postpone_less(DEBT_W'(cfg.ref_postpone), DEBT_W'(CRITICAL_MARGIN_AB));
   assign critical_sb = postpone_less(DEBT_W'(cfg.ref_postpone), DEBT_W'(CRITICAL_MARGIN_SB));
   assign urgent_ab = postpone_less(
@@ -192,6 +187,9 @@ module vt_refm
   );
   assign urgent_sb = postpone_less(
       DEBT_W'(cfg.ref_postpone), DEBT_W'(CRITICAL_MARGIN_SB) + DEBT_W'(span_sb)
+  );
+  assign soft_ab = postpone_less(
+      DEBT_W'(cfg.ref_postpone), DEBT_W'(CRITICAL_MARGIN_AB + SOFT_MARGIN) + DEBT_W'(span_ab)
   );
   assign soft_sb = postpone_less(
       DEBT_W'(cfg.ref_postpone), DEBT_W'(CRITICAL_MARGIN_SB + SOFT_MARGIN) + DEBT_W'(span_sb)
@@ -267,6 +265,11 @@ module vt_refm
         .self_refresh  (self_refresh[r]),
         .refresh_issued(refresh_issued[r]),
         .refab_issued  (refab_issued),
+        .issued_bank   (maint.row_issued.bank),
+        .lat_wait      (maint.lat_wait[r]),
+        .hold_wanted   (wanted[r] && !lat_free[r]),
+        .requested     (ready[r]),
+        .soft_ab       (soft_ab),
         .soft_sb       (soft_sb),
         .urgent_ab     (urgent_ab),
         .urgent_sb     (urgent_sb),
@@ -282,7 +285,8 @@ module vt_refm
         .critical      (critical[r]),
         .above_floor   (above_floor[r]),
         .srx_owed      (srx_owed[r]),
-        .sb_bank       (sb_bank[r])
+        .sb_bank       (sb_bank[r]),
+        .lat_held      (lat_held[r])
     );
 
     assign ref_critical[r] = enable && critical[r] && !power_down[r] && !self_refresh[r] &&
@@ -302,28 +306,16 @@ module vt_refm
     end
     assign catch_up[r] = catch_up_q[r] && due[r];
 
-    // Latency-class reads waiting on the next bank index go first while the debt
-    // is below the critical level. Once the index has been free of them, reads
-    // arriving later do not hold this REFsb.
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        lat_passed_q[r] <= 1'b0;
-      end else if (!catch_up[r] || refresh_issued[r]) begin
-        lat_passed_q[r] <= 1'b0;
-      end else if (!abo_active && !maint.lat_wait[r][sb_bank[r]]) begin
-        lat_passed_q[r] <= 1'b1;
-      end
-    end
+    // Latency-class hold
+    // Below the urgent level a refresh waits once for the holders of its rank
+    // or bank index. Urgent and critical refreshes, the refresh owed at SRX,
+    // the debt ahead of a mode change and refreshes inside a recovery never
+    // wait. Every term is a register, to keep lat_wait off the request path.
+    assign lat_free[r] = urgent[r] || critical[r] || srx_owed[r] || changing[r] || abo_active;
+    assign lat_hold[r] = !lat_free[r] && lat_held[r];
 
-    assign lat_gate[r] = catch_up[r] && !abo_active && !critical[r] && !lat_passed_q[r];
-    assign lat_first[r] = lat_gate[r] && maint.lat_wait[r][sb_bank[r]];
-
-    // Soft refreshes yield to every latency-class read of the rank. In REFsb
-    // mode they close only their bank index, like a catch-up REFsb.
-    // The scheduler registers lat_any from the reservation's next state, so
-    // the gate starts at a flop and has no cycle of lag behind lat_wait.
-    assign soft_go[r] = soft_due[r] && !maint.lat_any[r];
-    assign light[r] = catch_up[r] || (rank_refsb[r] && !changing[r] && soft_go[r] && !urgent[r]);
+    // In REFsb mode a soft refresh closes only its bank index, like a catch-up REFsb
+    assign light[r] = catch_up[r] || (rank_refsb[r] && !changing[r] && soft_due[r] && !urgent[r]);
 
     // During a recovery only a critical refresh goes, and pull-ins stop in
     // timing-safe mode. No refresh for a rank in power-down or self-refresh;
@@ -335,18 +327,18 @@ module vt_refm
     // leaves self-refresh closed, and so does the debt ahead of a mode change,
     // which the rank flags as urgent.
     assign owed[r] = abo_active ? critical[r] :
-        (urgent[r] || catch_up[r] || soft_go[r] || (srx_owed[r] && due[r]) ||
+        (urgent[r] || catch_up[r] || soft_due[r] || (srx_owed[r] && due[r]) ||
          (due[r] && !maint.rank_demand[r]));
     assign wanted[r] = owed[r] || (!abo_active && pull[r] && safe_off);
 
     // The pick goes by ready, and enable gates only the request and claims, so
     // enable stays off the path through the pick to the rank's command type
-    assign ready[r] = !power_down[r] && !self_refresh[r] && !first_hold[r] && !lat_first[r] &&
+    assign ready[r] = !power_down[r] && !self_refresh[r] && !first_hold[r] && !lat_hold[r] &&
         wanted[r];
     assign want[r] = enable && ready[r];
 
     always_comb begin
-      if (urgent[r] || catch_up[r] || soft_go[r] || abo_active) rank_class[r] = CLASS_URGENT;
+      if (urgent[r] || catch_up[r] || soft_due[r] || abo_active) rank_class[r] = CLASS_URGENT;
       else if (due[r]) rank_class[r] = CLASS_DUE;
       else rank_class[r] = CLASS_PULL;
     end

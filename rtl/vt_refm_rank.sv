@@ -1,12 +1,17 @@
-// Refresh interval timer, debt, debt levels, refresh mode and REFsb bank index of one rank.
+// Refresh interval timer, debt, debt levels, refresh mode, REFsb bank index and
+// latency-class hold of one rank.
 // The rank keeps its own refresh mode. When REFSB_MODE changes, the rank pays what
 // it owes in its old mode first, as urgent refreshes, and switches in the first
 // cycle its debt is at or below zero. The switch restarts the timer with the new
 // interval and restates the credit in refreshes of the new mode.
+// A refresh below the urgent level takes a copy of lat_wait in the cycle it is
+// first wanted and then waits until each bank index it needs has been seen free
+// once. REFsb takes the indices of a set in any order, so a free one goes first.
 module vt_refm_rank
   import vt_pkg::*;
 #(
-    parameter int unsigned DEBT_W = 8
+    parameter  int unsigned DEBT_W = 8,
+    localparam int unsigned SB_IDX = 1 << BA_W
 ) (
     input  logic                     clk,
     input  logic                     rst_n,
@@ -18,6 +23,11 @@ module vt_refm_rank
     input  logic                     self_refresh,
     input  logic                     refresh_issued,
     input  logic                     refab_issued,
+    input  logic        [  BA_W-1:0] issued_bank,
+    input  logic        [ SB_IDX-1:0] lat_wait,
+    input  logic                     hold_wanted,
+    input  logic                     requested,
+    input  logic signed [DEBT_W-1:0] soft_ab,
     input  logic signed [DEBT_W-1:0] soft_sb,
     input  logic signed [DEBT_W-1:0] urgent_ab,
     input  logic signed [DEBT_W-1:0] urgent_sb,
@@ -33,7 +43,8 @@ module vt_refm_rank
     output logic                     critical,
     output logic                     above_floor,
     output logic                     srx_owed,
-    output logic        [  BA_W-1:0] sb_bank
+    output logic        [  BA_W-1:0] sb_bank,
+    output logic                     lat_held
 );
 
   localparam int unsigned SUM_W = DEBT_W + 3;
@@ -62,6 +73,12 @@ module vt_refm_rank
   logic signed [DEBT_W-1:0] soft_level;
   logic signed [DEBT_W-1:0] urgent_level;
   logic signed [DEBT_W-1:0] critical_level;
+  logic                     armed;
+  logic        [SB_IDX-1:0] hold;
+  logic        [SB_IDX-1:0] hold_d;
+  logic        [SB_IDX-1:0] done;
+  logic        [SB_IDX-1:0] done_d;
+  logic        [  BA_W-1:0] next_bank;
 
   // Mode switch
   // Every term is a register, so the switch stays off the debt's long path. A
@@ -138,9 +155,9 @@ module vt_refm_rank
   end
 
   // Levels of the next cycle's mode. While a change waits for the debt, every
-  // owed refresh is urgent. REFab mode has no soft level of its own.
+  // owed refresh is urgent.
   assign changing_d     = mode_d != target_next;
-  assign soft_level     = changing_d ? DEBT_ONE : (mode_d ? soft_sb : urgent_ab);
+  assign soft_level     = changing_d ? DEBT_ONE : (mode_d ? soft_sb : soft_ab);
   assign urgent_level   = changing_d ? DEBT_ONE : (mode_d ? urgent_sb : urgent_ab);
   assign critical_level = mode_d ? critical_sb : critical_ab;
 
@@ -174,14 +191,59 @@ module vt_refm_rank
     end
   end
 
-  // REFsb walks bank indices 0 to 3, and a REFab restarts the walk
+  // Latency-class hold
+  // The copy is taken in the first cycle the refresh is wanted, so holders that
+  // come later never hold it. An index seen free once stays free for this refresh.
+  always_comb begin
+    hold_d = (armed ? hold : '1) & lat_wait;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      armed <= 1'b0;
+      hold  <= '0;
+    end else begin
+      armed <= enable && hold_wanted && !refresh_issued;
+      hold  <= hold_d;
+    end
+  end
+
+  assign lat_held = !armed || (refsb_mode ? hold[sb_bank] : |hold);
+
+  // REFsb order
+  // Each index goes once per set of four, in any order, and a REFab starts a new
+  // set. The next index is the lowest one left in the set that no holder needs,
+  // or the lowest one left. It stays put while the rank requests its refresh.
+  always_comb begin
+    done_d = done;
+    if (refresh_issued && refab_issued) begin
+      done_d = '0;
+    end else if (refresh_issued) begin
+      done_d[issued_bank] = 1'b1;
+      if (&done_d) done_d = '0;
+    end
+  end
+
+  always_comb begin
+    next_bank = sb_bank;
+    if (!requested || refresh_issued) begin
+      next_bank = '0;
+      for (int i = SB_IDX - 1; i >= 0; i--) begin
+        if (!done_d[i]) next_bank = BA_W'(i);
+      end
+      for (int i = SB_IDX - 1; i >= 0; i--) begin
+        if (!done_d[i] && !hold_d[i]) next_bank = BA_W'(i);
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n || !enable) begin
+      done    <= '0;
       sb_bank <= '0;
-    end else if (refresh_issued && refab_issued) begin
-      sb_bank <= '0;
-    end else if (refresh_issued) begin
-      sb_bank <= sb_bank + 1'b1;
+    end else begin
+      done    <= done_d;
+      sb_bank <= next_bank;
     end
   end
 

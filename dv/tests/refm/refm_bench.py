@@ -49,6 +49,8 @@ class Bench:
         self.seen = {}
         self.prev = None
         self.issued = []
+        # REFsb issued, with their bank index: (cycle, rank, index)
+        self.refsb_banks = []
         self.hold_row = None
         # Refresh requests left waiting, as a busy scheduler may leave them
         self.ref_stall = False
@@ -227,10 +229,12 @@ class Bench:
     def apply(self, issue):
         if issue is None:
             return
-        cmd, r, _, phase = issue
+        cmd, r, bank, phase = issue
         cfg = self.cfg
         now = self.cycle
         self.issued.append((now, cmd, r))
+        if cmd == ROW["REFSB"]:
+            self.refsb_banks.append((now, r, bank))
         if cmd == ROW["ACT"]:
             self.closed[r] = False
         elif cmd in (ROW["PRE"], ROW["PREAB"]):
@@ -277,6 +281,7 @@ class Bench:
                    closed=list(self.closed), lat_wait=[list(row) for row in self.lat_wait],
                    cmd=None if issue is None else issue[0],
                    rank=None if issue is None else issue[1],
+                   bank=0 if issue is None else issue[2],
                    phase=0 if issue is None else issue[3])
         self.model.step(self.cycle, inp, out)
         self.apply(issue)

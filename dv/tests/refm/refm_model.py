@@ -4,15 +4,19 @@ Written from the specification's "Refresh, ABO and power rules". It follows the
 commands on the row slot and the inputs, keeps its own refresh debt per rank,
 and reports every cycle in which the unit's requests or claims break a rule.
 While a rank has queued entries, nothing is requested for it below the soft
-level, and at the soft level only while no latency-class read of the rank
-waits. The urgent level forces the refresh. Both sit below the critical level
-by the interval ticks of one recovery, and in REFsb mode the soft level by two
-more, so a postponed debt is never paid back to back ahead of its traffic. The one
+level. The urgent level forces the refresh. Both sit below the critical level
+by the interval ticks of one recovery, and the soft level by two more, so a
+postponed debt is never paid back to back ahead of its traffic. The one
 refresh owed at SRX is requested at once all the same.
+Below the urgent level a refresh waits once for the latency-class reads that
+hold its rank (REFab) or bank index (REFsb) in the cycle it is first wanted:
+an index held then stays held until lat_wait shows it free. Urgent and
+critical refreshes, the refresh owed at SRX, the debt ahead of a mode change
+and refreshes inside a recovery never wait. REFsb takes each bank index once
+per set of four, in any order, and a REFab starts a new set.
 In REFsb mode a soft REFsb claims no rank, and the ranks an alert served owe
-catch-up REFsb from the alert until their debt is paid; those are urgent, claim
-no rank, and wait while a latency-class read holds a bank of the next index
-(below the critical level).
+catch-up REFsb from the alert until their debt is paid; those are urgent and
+claim no rank.
 Inside a recovery only a critical refresh goes (a REFab in both modes), ahead of
 the rank's next RFM or before ACTs resume. An RFMab still in its tRFM when an
 alert is seen is the rank's first RFM for that alert.
@@ -117,9 +121,7 @@ class Cfg:
         return max(self.ref_postpone - margin, 1)
 
     def soft_level_in(self, refsb_mode):
-        """Two below the urgent level in REFsb mode, the urgent level in REFab mode."""
-        if not refsb_mode:
-            return self.urgent_level_in(refsb_mode)
+        """Two below the urgent level."""
         margin = self.critical_margin(refsb_mode) + self.span_in(refsb_mode) + 2
         return max(self.ref_postpone - margin, 1)
 
@@ -176,12 +178,16 @@ class RefmModel:
         # two registered steps, so its levels follow a change that much later
         self.levels = [self.level_set()] * LEVEL_LAG
         self.debt = [0] * nranks
-        # Ranks with a latency-class read queued in this cycle
-        self.lat_seen = [False] * nranks
+        # Latency-class hold: the cycle each rank's refresh was first wanted
+        # below the urgent level, and the cycle from which each index has been
+        # held without a break
+        self.claim_at = [None] * nranks
+        self.held_since = [[None] * 4 for _ in range(nranks)]
+        self.sb_done = [set() for _ in range(nranks)]
         # A release decided in the cycle a tick lands is allowed
         self.prev_debt = [0] * nranks
         self.count = [0] * nranks
-        self.sb_index = [0] * nranks
+        self.issued_bank = 0
         self.pd = [False] * nranks
         self.sr = [False] * nranks
         self.srx_at = [None] * nranks
@@ -194,7 +200,6 @@ class RefmModel:
         self.busy_end = [-1] * nranks
         self.commit = 0
         self.catch_up = [False] * nranks
-        self.lat_passed = [False] * nranks
         self.enabled = False
         # The unit takes CTRL.REFSB_MODE one cycle after it changes, and each
         # rank follows it once its debt is paid
@@ -236,15 +241,14 @@ class RefmModel:
             return 1
         return self.levels[0][self.mode[r]][0]
 
-    def soft_go(self, r, lat_wait):
-        """At the soft level a refresh goes while no latency-class read of the rank waits."""
-        return self.debt[r] >= self.soft_level(r) and not self.lat_seen[r]
+    def soft_go(self, r):
+        return self.debt[r] >= self.soft_level(r)
 
-    def light(self, r, lat_wait):
+    def light(self, r):
         """A REFsb that closes only its bank index: catch-up, or soft below the urgent level."""
         if self.catching(r):
             return True
-        return (bool(self.mode[r]) and not self.changing(r) and self.soft_go(r, lat_wait)
+        return (bool(self.mode[r]) and not self.changing(r) and self.soft_go(r)
                 and self.debt[r] < self.urgent_level(r))
 
     def critical_level(self, r):
@@ -257,13 +261,13 @@ class RefmModel:
     def pull_ok(self, r, demand):
         return not demand[r] and self.debt[r] > -self.cfg.ref_pullin
 
-    def requestable(self, r, demand, lat_wait):
+    def requestable(self, r, demand):
         """A due refresh waits for the soft level while the rank has traffic queued,
         except the one owed at SRX. A catch-up REFsb is urgent."""
         if self.pull_ok(r, demand):
             return True
         return self.due(r) and (not demand[r] or self.debt[r] >= self.urgent_level(r)
-                                or self.catching(r) or self.srx_owed[r] or self.soft_go(r, lat_wait))
+                                or self.catching(r) or self.srx_owed[r] or self.soft_go(r))
 
     def avail(self, r):
         return not self.pd[r] and not self.sr[r]
@@ -302,12 +306,32 @@ class RefmModel:
         return (self.rfms_done() and a.high_since and alert_n
                 and (a.last_issue >= 0 or none_served) and k >= a.rfm_end and not owed)
 
-    def lat_first(self, r, lat_wait):
-        """A catch-up REFsb waits for the latency-class reads on its bank index, unless
-        one more interval would take the debt past the postpone limit. Once the index
-        has been free of them after the alert, later reads do not hold it."""
-        return (self.catching(r) and self.abo is None and not self.critical(r)
-                and not self.lat_passed[r] and bool(lat_wait[r][self.sb_index[r]]))
+    def lat_exempt(self, r, abo_on):
+        """Refreshes that never wait for latency-class reads."""
+        return (self.debt[r] >= self.urgent_level(r) or self.critical(r) or self.srx_owed[r]
+                or self.changing(r) or abo_on)
+
+    def sb_left(self, r):
+        return [i for i in range(4) if i not in self.sb_done[r]]
+
+    def held(self, r, index, k, slack):
+        """Bank index held for the rank's refresh in cycle k. The unit's claim may
+        sit a cycle either side of ours, so `slack` -1 tells what must hold the
+        refresh and +1 what may."""
+        if self.claim_at[r] is None:
+            return slack > 0
+        if k <= self.claim_at[r] + max(slack, 0):
+            return slack > 0
+        since = self.held_since[r][index]
+        return since is not None and since <= self.claim_at[r] + slack
+
+    def lat_blocked(self, r, k, slack):
+        """Below the urgent level, no index left in the set, or for a REFab no index
+        at all, is free of the holders the refresh waits for."""
+        indices = self.sb_left(r) if self.mode[r] else range(4)
+        if self.mode[r]:
+            return all(self.held(r, i, k, slack) for i in indices)
+        return any(self.held(r, i, k, slack) for i in indices)
 
     def catching(self, r):
         return self.catch_up[r] and self.due(r)
@@ -323,7 +347,6 @@ class RefmModel:
         enable = inp["enable"]
         alert_n = inp["alert_n"]
         lat_wait = inp.get("lat_wait", [[0] * 4 for _ in range(n)])
-        self.lat_seen = [any(row) for row in lat_wait]
         commit = inp.get("commit_hold", 0)
         self.commit = commit
 
@@ -335,9 +358,9 @@ class RefmModel:
             self.enabled = False
             self.debt = [0] * n
             self.count = [0] * n
-            self.sb_index = [0] * n
             self.catch_up = [False] * n
-            self.lat_passed = [False] * n
+            self.claim_at = [None] * n
+            self.sb_done = [set() for _ in range(n)]
             self.srx_owed = [False] * n
             self.mode = [self.refsb_mode] * n
             return
@@ -432,13 +455,18 @@ class RefmModel:
                 want_cmd = ROW["REFSB"] if self.mode[r] and not abo_on else ROW["REFAB"]
                 if out["ref_req_cmd"] != want_cmd:
                     self.error(k, f"refresh request type {out['ref_req_cmd']}")
-                if want_cmd == ROW["REFSB"] and out["ref_req_bank"] != self.sb_index[r]:
-                    self.error(k, f"REFsb bank {out['ref_req_bank']}, expected {self.sb_index[r]}")
-                if self.lat_first(r, lat_wait):
-                    self.error(k, f"REFsb requested for rank {r} index {self.sb_index[r]} while a "
-                                  "latency-class read waits there")
+                bank = out["ref_req_bank"]
+                if want_cmd == ROW["REFSB"] and bank in self.sb_done[r]:
+                    self.error(k, f"REFsb bank {bank} again in one set {sorted(self.sb_done[r])}")
+                if not self.lat_exempt(r, abo_on):
+                    if want_cmd == ROW["REFSB"] and self.held(r, bank, k, -1):
+                        self.error(k, f"REFsb requested for rank {r} index {bank} while a "
+                                      "latency-class read queued before it holds the index")
+                    if want_cmd == ROW["REFAB"] and self.lat_blocked(r, k, -1):
+                        self.error(k, f"REFab requested for rank {r} below the urgent level "
+                                      "while a latency-class read queued before it waits")
                 urgent = (self.debt[r] >= self.urgent_level(r) or self.catching(r) or abo_on
-                          or self.soft_go(r, lat_wait))
+                          or self.soft_go(r))
                 if demand[r] and not urgent and not self.srx_owed[r]:
                     self.error(k, f"refresh requested for rank {r} at debt {self.debt[r]} "
                                   "below the soft level, or at it with a latency-class read "
@@ -455,8 +483,9 @@ class RefmModel:
                 # The request drops in the cycle its refresh is issued
                 continue
             urgent = self.debt[r] >= self.urgent_level(r)
-            wants = self.requestable(r, demand, lat_wait)
-            if self.avail(r) and not hold(r) and wants and not self.lat_first(r, lat_wait):
+            wants = self.requestable(r, demand)
+            lat_wait_free = self.lat_exempt(r, abo_on) or not self.lat_blocked(r, k, 1)
+            if self.avail(r) and not hold(r) and wants and lat_wait_free:
                 any_want = True
             claimed = out["ref_block_act"][r] or out["ref_close"][r]
             if out["ref_block_act"][r] != out["ref_close"][r]:
@@ -472,14 +501,14 @@ class RefmModel:
                         and not claimed and not abo_refab):
                     self.error(k, f"rank {r} critical at debt {self.debt[r]} during a recovery "
                                   "but not claimed")
-            elif self.light(r, lat_wait):
+            elif self.light(r):
                 if claimed:
                     self.error(k, f"rank {r} claimed for a catch-up or soft REFsb")
             elif self.avail(r) and not hold(r) and urgent and not claimed:
                 self.error(k, f"rank {r} urgent at debt {self.debt[r]} but not claimed")
             if claimed and not wants:
                 self.error(k, f"rank {r} claimed with no refresh owed or pulled in")
-            if claimed and not urgent and demand[r] and not self.srx_owed[r] and not self.soft_go(r, lat_wait):
+            if claimed and not urgent and demand[r] and not self.srx_owed[r] and not self.soft_go(r):
                 self.error(k, f"rank {r} claimed for a postponed refresh while traffic waits")
         # During an ABO the unit may hold pulled-in refreshes back. A refresh
         # issued in this cycle drops the request, and the other rank's request
@@ -557,8 +586,8 @@ class RefmModel:
         debt_before = list(self.debt)
         due_before = [self.due(r) for r in range(n)]
         catching_before = [self.catching(r) for r in range(n)]
-        index_before = list(self.sb_index)
         if cmd is not None:
+            self.issued_bank = inp.get("bank", 0)
             self.issue(k, cmd, rank, inp.get("phase", 0), out)
 
         # alert_n high since the last RFM
@@ -574,13 +603,20 @@ class RefmModel:
         # Catch-up: ranks served by the alert, from the cycle after it is seen
         # until their debt is paid
         a = self.abo
-        no_abo = a is None or (k == a.seen and not a.chained)
+        abo_after = a is not None and (k >= a.seen or a.chained)
         for r in range(n):
             refreshed = cmd in (ROW["REFAB"], ROW["REFSB"]) and rank == r
-            if not catching_before[r] or refreshed:
-                self.lat_passed[r] = False
-            elif no_abo and not lat_wait[r][index_before[r]]:
-                self.lat_passed[r] = True
+            low = (self.requestable(r, demand) and not refreshed
+                   and not self.lat_exempt(r, abo_after))
+            if not low:
+                self.claim_at[r] = None
+            elif self.claim_at[r] is None:
+                self.claim_at[r] = k
+            for i in range(4):
+                if not lat_wait[r][i]:
+                    self.held_since[r][i] = None
+                elif self.held_since[r][i] is None:
+                    self.held_since[r][i] = k
         for r in range(n):
             if not self.mode[r] or self.changing(r) or not due_before[r]:
                 self.catch_up[r] = False
@@ -633,9 +669,14 @@ class RefmModel:
             self.srx_owed[r] = False
             self.busy_end[r] = k + cycles(cfg.t_rfc if cmd == ROW["REFAB"] else cfg.t_rfcsb, phase)
             if cmd == ROW["REFSB"]:
-                self.sb_index[r] = (self.sb_index[r] + 1) % 4
+                bank = self.issued_bank
+                if bank in self.sb_done[r]:
+                    self.error(k, f"REFsb to rank {r} index {bank} twice in one set")
+                self.sb_done[r].add(bank)
+                if len(self.sb_done[r]) == 4:
+                    self.sb_done[r] = set()
             else:
-                self.sb_index[r] = 0
+                self.sb_done[r] = set()
             self.stats.ref_debt_at_issue[r].append(self.debt[r])
             # A refresh of the other kind, picked before a mode change, pays
             # what it covers: four REFsb for a REFab, nothing in REFab mode for a REFsb

@@ -832,28 +832,18 @@ async def refsb_catch_up_after_alert(dut):
 
 
 @cocotb.test()
-async def refsb_catch_up_lat_read_first(dut):
-    """A latency-class read on the next REFsb index holds the catch-up back until the
-    debt reaches the critical level; the other rank goes on."""
+async def refsb_catch_up_urgent_does_not_wait(dut):
+    """A catch-up REFsb at the urgent level goes while latency-class reads hold every
+    bank index of its rank."""
     held = 0
     bench = await refsb_alert_at_urgent(dut, 33, lat_rank=held)
     model = bench.model
     assert model.catching(held), f"rank {held} owes no catch-up, debt {model.debt}"
-    index = model.sb_index[held]
+    assert model.debt[held] >= bench.cfg.urgent_level, model.debt
     start = bench.cycle
-    waited = 0
-    while model.sb_index[held] == index:
-        assert bench.cycle - start < 200 * 12, "REFsb never went at the critical level"
-        if model.lat_first(held, bench.lat_wait):
-            waited += 1
-        await bench.step()
-    issued = [c for c, x, r in bench.issued if x == ROW["REFSB"] and r == held and c >= start]
-    assert waited > 0 and issued
-    # The REFsb went only once the debt had reached the critical level
-    assert model.stats.ref_debt_at_issue[held][-1] == bench.cfg.critical_level, \
-        model.stats.ref_debt_at_issue[held]
-    for r in range(1, bench.n):
-        assert bench.count(ROW["REFSB"], r, since=start) >= 1
+    await wait_for(bench, lambda: bench.count(ROW["REFSB"], held, since=start) >= 1,
+                   cycles(bench.cfg.t_rp) + 40, "the urgent catch-up REFsb")
+    assert model.stats.ref_debt_at_issue[held][-1] >= bench.cfg.urgent_level
     bench.lat_wait[held] = [0] * 4
     await wait_for(bench, lambda: not any(model.catching(r) for r in range(bench.n)),
                    200 * 20, "catch-up done")
@@ -861,24 +851,155 @@ async def refsb_catch_up_lat_read_first(dut):
     bench.check()
 
 
-@cocotb.test()
-async def refsb_catch_up_lat_read_released(dut):
-    """The held REFsb goes once the latency-class read has gone, even if another
-    read arrives on the same index right after."""
-    rank = 0
-    bench = await refsb_alert_at_urgent(dut, 35, lat_rank=rank)
+async def below_urgent_catch_up(dut, seed, rank):
+    """An alert at the urgent level with latency-class reads on every index of `rank`;
+    returns once the rank's urgent catch-up is paid and it owes REFsb below it."""
+    bench = await refsb_alert_at_urgent(dut, seed, lat_rank=rank)
     model = bench.model
+    level = bench.cfg.urgent_level
+    await wait_for(bench, lambda: model.debt[rank] < level, 400, "catch-up below the urgent level")
     assert model.catching(rank), f"rank {rank} owes no catch-up, debt {model.debt}"
-    index = model.sb_index[rank]
-    await bench.run(40)
-    assert model.sb_index[rank] == index or model.debt[rank] >= bench.cfg.critical_level
+    return bench
+
+
+@cocotb.test()
+async def refsb_catch_up_holds_once(dut):
+    """After a recovery a catch-up REFsb below the urgent level waits for the reads that
+    held its indices when it was wanted. An index seen free once releases it, and a
+    read that arrives there right after does not hold it again."""
+    rank = 0
+    bench = await below_urgent_catch_up(dut, 35, rank)
+    model = bench.model
+    start = bench.cycle
+    await bench.run(60)
+    assert bench.count(ROW["REFSB"], rank, since=start) == 0, bench.issued[-6:]
+    index = model.sb_left(rank)[-1]
     bench.lat_wait[rank][index] = 0
     cleared = bench.cycle
     await bench.step()
     bench.lat_wait[rank][index] = 1
-    await wait_for(bench, lambda: model.sb_index[rank] != index, 200, "the held REFsb")
-    assert bench.cycle - cleared <= cycles(bench.cfg.t_rp) + 20, bench.cycle - cleared
+    await wait_for(bench, lambda: bench.count(ROW["REFSB"], rank, since=cleared) >= 1,
+                   200, "the released REFsb")
+    issued = [(c, b) for c, r, b in bench.refsb_banks if r == rank and c >= cleared]
+    assert issued[0][1] == index, (issued, index)
+    assert issued[0][0] - cleared <= cycles(bench.cfg.t_rp) + 20, issued
+    assert model.stats.ref_debt_at_issue[rank][-1] < bench.cfg.urgent_level
+    # The next catch-up REFsb is a new refresh and waits again
+    after = bench.cycle
+    await bench.run(40)
+    if model.catching(rank) and model.debt[rank] < bench.cfg.urgent_level:
+        assert bench.count(ROW["REFSB"], rank, since=after + 1) == 0, bench.issued[-6:]
+    bench.lat_wait[rank] = [0] * 4
+    await wait_for(bench, lambda: not any(model.catching(r) for r in range(bench.n)),
+                   200 * 20, "catch-up done")
     await bench.run(300)
+    bench.check()
+
+
+@cocotb.test()
+async def refsb_soft_takes_free_index_first(dut):
+    """A latency-class read that stays on one bank index: the soft REFsb take the other
+    indices of each set first, and the held index goes only at the urgent level."""
+    bench = await started(dut, seed=41, refsb_mode=1, t_refisb_cyc=120, ref_postpone=8,
+                          ref_pullin=0)
+    set_demand(bench, 1)
+    held, index = 0, 2
+    bench.lat_wait[held][index] = 1
+    await bench.run(120 * 40)
+    bench.check()
+    cfg = bench.cfg
+    model = bench.model
+    banks = [b for _, r, b in bench.refsb_banks if r == held]
+    debts = model.stats.ref_debt_at_issue[held]
+    assert len(banks) == len(debts) and len(banks) >= 30, (len(banks), len(debts))
+    for b, d in zip(banks, debts):
+        if b == index:
+            assert d >= cfg.urgent_level, (banks, debts)
+        else:
+            assert d < cfg.urgent_level, (banks, debts)
+    # Each set of four takes the held index last
+    for k in range(0, len(banks) - 3, 4):
+        assert sorted(banks[k:k + 4]) == [0, 1, 2, 3] and banks[k + 3] == index, banks
+    assert max(model.stats.max_debt) <= cfg.ref_postpone
+
+
+@cocotb.test()
+async def refab_soft_holds_once(dut):
+    """REFab mode: a soft REFab waits until every bank index that a latency-class read
+    held when it was wanted has been seen free once, even though new reads arrive on
+    each index at once."""
+    bench = await started(dut, seed=43, t_refi_cyc=300, ref_postpone=8, ref_pullin=0)
+    cfg = bench.cfg
+    model = bench.model
+    set_demand(bench, 1)
+    rank = 0
+    bench.lat_wait[rank] = [1] * 4
+    level = cfg.soft_level
+    assert level < cfg.urgent_level
+    await wait_for(bench, lambda: model.debt[rank] >= level, 300 * (level + 2), "soft debt")
+    start = bench.cycle
+    await bench.run(50)
+    for index in range(3):
+        assert bench.count(ROW["REFAB"], rank, since=start) == 0, bench.issued[-6:]
+        bench.lat_wait[rank][index] = 0
+        await bench.step()
+        bench.lat_wait[rank][index] = 1
+        await bench.run(20)
+    assert bench.count(ROW["REFAB"], rank, since=start) == 0, bench.issued[-6:]
+    bench.lat_wait[rank][3] = 0
+    cleared = bench.cycle
+    await bench.step()
+    bench.lat_wait[rank][3] = 1
+    await wait_for(bench, lambda: bench.count(ROW["REFAB"], rank, since=cleared) >= 1,
+                   cycles(cfg.t_rp) + 30, "the released REFab")
+    assert model.stats.ref_debt_at_issue[rank][-1] < cfg.urgent_level
+    # With the reads staying, the next REFab waits for the urgent level
+    await bench.run(300 * (cfg.urgent_level + 1))
+    debts = model.stats.ref_debt_at_issue[rank]
+    assert len(debts) >= 2 and debts[-1] >= cfg.urgent_level, debts
+    bench.lat_wait[rank] = [0] * 4
+    await bench.run(300)
+    bench.check()
+
+
+@cocotb.test()
+async def srx_refresh_does_not_wait(dut):
+    """The refresh owed at SRX goes at once although latency-class reads hold every
+    bank index of the rank."""
+    bench = await started(dut, seed=45, sr_en=1, pd_en=1, pd_idle_cyc=20, sr_idle_cyc=400,
+                          t_refi_cyc=150, ref_pullin=2)
+    await wait_for(bench, lambda: all(bench.sr), 4000, "self-refresh")
+    set_demand(bench, 1)
+    bench.lat_wait = [[1] * 4 for _ in range(bench.n)]
+    await wait_for(bench, lambda: not any(bench.sr), 200, "SRX")
+    srx = max(c for c, x, _ in bench.issued if x == ROW["SRX"])
+    await bench.run(cycles(bench.cfg.t_xs) + 40)
+    for r in range(bench.n):
+        refs = [c for c, x, rr in bench.issued if x == ROW["REFAB"] and rr == r and c > srx]
+        assert refs and refs[0] <= srx + cycles(bench.cfg.t_xs) + 30, (srx, refs)
+    bench.check()
+
+
+@cocotb.test()
+async def mode_change_does_not_wait(dut):
+    """The refreshes owed at a change of REFSB_MODE go while latency-class reads hold
+    every bank index, and the rank switches."""
+    bench = await started(dut, seed=47, refsb_mode=1)
+    cfg = bench.cfg
+    model = bench.model
+    set_demand(bench, 1)
+    bench.lat_wait = [[1] * 4 for _ in range(bench.n)]
+    await wait_for(bench, lambda: min(model.debt) >= 3, 20 * cfg.t_refisb_cyc, "owed refreshes")
+    at = bench.cycle
+    debts = list(model.debt)
+    bench.set_cfg(refsb_mode=0)
+    bound = max(debts) * bench.n * (cycles(cfg.t_rfcsb) + cycles(cfg.t_rp) + 10) + 60
+    await wait_for(bench, lambda: all(model.switches[r] for r in range(bench.n)), bound, "switch")
+    for r in range(bench.n):
+        paid = [x for c, x in refreshes(bench, r, at) if c < model.switches[r][-1]]
+        assert len(paid) >= debts[r] and all(x == ROW["REFSB"] for x in paid), (debts, paid)
+    bench.lat_wait = [[0] * 4 for _ in range(bench.n)]
+    await bench.run(600)
     bench.check()
 
 
