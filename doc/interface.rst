@@ -854,8 +854,8 @@ Refresh
    zero, when the init sequence completes (``STATUS.INIT_DONE``). In REFab
    mode the debt rises by one every ``T_REFI`` cycles and each REFab pays one.
    In REFsb mode (``CTRL.REFSB_MODE``) the debt rises by one every
-   ``T_REFISB`` cycles and each REFsb pays one, the bank index walking 0, 1,
-   2, 3. A REFab restarts the REFsb bank walk at index 0. The debt is always
+   ``T_REFISB`` cycles and each REFsb pays one, in sets that cover each of
+   the four bank indices once (REFsb order, below). The debt is always
    counted in refreshes of the rank's own mode, which follows
    ``CTRL.REFSB_MODE`` as described under refresh mode change below.
 
@@ -887,8 +887,8 @@ Refresh
         - REFab, reset values
         - REFsb, reset values
       * - soft
-        - ``C - H - 2`` (REFsb), ``C - H`` (REFab)
-        - 6
+        - ``C - H - 2``
+        - 4
         - 2
       * - urgent
         - ``C - H``
@@ -897,28 +897,19 @@ Refresh
 
    With the reset values ``H`` is 1 in REFab mode and 2 in REFsb mode. With
    four RFMs per alert it is 4 in REFsb mode, so the levels are 1 and 2. From
-   the soft level a refresh is requested in every cycle in which no
-   latency-class read of the rank is queued (the bank reservation under
-   admission and scheduling), and from the urgent level whatever waits. A
-   latency-class read that takes its reservation in a cycle holds the soft
-   refresh off in that same cycle. Such a refresh blocks new ACTs to the
-   rank and closes its banks, except a REFsb below the urgent level, which
-   closes only the banks of its own bank index like a catch-up REFsb (below).
-   Each refresh pays one, so under steady traffic the rank takes one refresh
-   per interval whatever the level, and its debt moves between the soft level
-   and one below it. A recovery that starts below the urgent level spans at
-   most ``H`` ticks, so it ends below ``C`` and no critical refresh falls into
-   it. For example, in REFsb mode with the reset values the debt under traffic
-   stays at 1 or 2 while no latency-class read holds the refresh back, and a
-   recovery of 355 cycles can add 2, which leaves it below 6.
+   the soft level a refresh is requested whatever waits, after the
+   latency-class hold described next, and from the urgent level at once.
+   Such a refresh blocks new ACTs to the rank and closes its banks, except a
+   REFsb below the urgent level, which closes only the banks of its own bank
+   index like a catch-up REFsb (below). Each refresh pays one, so under
+   steady traffic the rank takes one refresh per interval, and its debt
+   moves between the soft level and one below it. A recovery that starts
+   below the urgent level spans at most ``H`` ticks, so it ends below ``C``
+   and no critical refresh falls into it. For example, in REFsb mode with
+   the reset values the debt under traffic stays at 1 or 2, and a recovery
+   of 355 cycles can add 2, which leaves it below 6.
 
-   In REFab mode the two levels are the same. A REFab closes the whole rank
-   at any level, so a lower level makes no refresh cheaper. It only moves
-   REFabs to the cycles right after a recovery, where reads held by the
-   recovery wait, latency-class reads behind a same-line predecessor among
-   them, which do not hold a bank reservation.
-
-   The postponed refreshes are paid once the rank has no queued entry. A rank
+   The postponed refreshes are paid once the rank has no queued entry.   The postponed refreshes are paid once the rank has no queued entry. A rank
    that is closed while its entries wait, for example right after an urgent
    REFab, does not take the rest of its debt ahead of them. The one refresh
    owed at SRX is one exception. It is requested at once, entries queued or
@@ -932,11 +923,49 @@ Refresh
    the REFsb's own timing comes within its look-ahead until the REFsb is
    issued, and it closes only the banks of the REFsb's bank index with
    single-bank PRE, so ACTs go to the other banks while a REFsb is in
-   progress. A catch-up REFsb waits while a latency-class read holds a bank
-   of its index (the bank reservation under admission and scheduling) and
-   the debt is below the critical level ``C`` defined next. Once its index
-   has been free of such reads after the RFMs, reads that arrive later no
-   longer hold it.
+   progress. Below the urgent level each catch-up REFsb takes the
+   latency-class hold like any other refresh.
+
+Latency-class hold
+   A latency-class read that holds its bank reservation (under admission and
+   scheduling) is shown to us per rank and bank index (``lat_wait``). A
+   refresh below the urgent level waits once for the reads that held a
+   reservation when the refresh was first wanted. In that cycle we note the
+   bank indices of the rank that have a holder. A REFsb does not start on a
+   noted index, and a REFab does not start while any noted index is left. A
+   noted index is released once it has been seen without a holder for one
+   cycle, and it stays released for this refresh. The next refresh notes the
+   holders again. The hold is kept in registers, so a refresh below the
+   urgent level is requested one cycle after it is first wanted at the
+   earliest.
+
+   The following refreshes never wait for a holder: urgent and critical
+   refreshes, the refresh owed at SRX, the refreshes owed at a refresh mode
+   change, and refreshes inside a recovery. After a recovery the refreshes
+   below the urgent level take the hold as usual, the catch-up REFsb
+   included.
+
+   A read queued after the refresh was first wanted holds it only while it
+   shares a noted index with a holder that was there before, because
+   ``lat_wait`` does not tell the two apart. The urgent level bounds the
+   wait in every case. For example, with the reset values in REFab mode a
+   refresh noted with a latency-class read on index 1 waits until index 1
+   has been free for a cycle, or until the debt reaches 6.
+
+   For the latency-class target (under Targets) the refresh side counts one
+   refresh that had already been wanted when the read was queued, with its
+   close and its ``T_RFC`` or ``T_RFCSB``, in both modes. A refresh wanted
+   later below the urgent level waits for the read.
+
+REFsb order
+   A set of REFsb covers each of the four bank indices of the rank exactly
+   once, in any order. The set ends with its fourth REFsb, and a REFab
+   starts a new one. Within a set the rank takes
+   the lowest index left that no noted holder needs, or the lowest index
+   left if every index left is noted. The index is fixed while the refresh is
+   requested. With no latency-class read the walk is 0, 1, 2, 3. With a
+   latency-class read that stays on index 2, each set goes 0, 1, 3 from the
+   soft level, and index 2 follows once the debt reaches the urgent level.
 
    The debt never exceeds ``REF_CFG.POSTPONE``, whatever the spacing of the
    alerts. A rank is critical when its debt is at least ``C``, which is
@@ -1034,7 +1063,7 @@ ALERT_n and ABO
    paid after ACTs resume, in REFsb mode as catch-up as described under
    refresh. A refresh inside a recovery is a REFab in both modes, because the
    ranks are closed anyway and a REFab pays four REFsb in one ``T_RFC``. In
-   REFsb mode it restarts the bank walk at index 0.
+   REFsb mode it starts a new REFsb set.
 
    Alerts that follow each other closely need one more rule. When a new
    alert is seen after the RFMs of the previous one and before ACTs resume,

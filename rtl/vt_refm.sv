@@ -266,7 +266,8 @@ module vt_refm
         .refresh_issued(refresh_issued[r]),
         .refab_issued  (refab_issued),
         .issued_bank   (maint.row_issued.bank),
-        .lat_wait      (maint.lat_wait[r]),
+        .lat_bank      (maint.lat_bank[r]),
+        .lat_left      (maint.lat_left[r]),
         .hold_wanted   (wanted[r] && !lat_free[r]),
         .requested     (ready[r]),
         .soft_ab       (soft_ab),
@@ -310,7 +311,7 @@ module vt_refm
     // Below the urgent level a refresh waits once for the holders of its rank
     // or bank index. Urgent and critical refreshes, the refresh owed at SRX,
     // the debt ahead of a mode change and refreshes inside a recovery never
-    // wait. Every term is a register, to keep lat_wait off the request path.
+    // wait. Every term is a register, to keep lat_bank off the request path.
     assign lat_free[r] = urgent[r] || critical[r] || srx_owed[r] || changing[r] || abo_active;
     assign lat_hold[r] = !lat_free[r] && lat_held[r];
 

@@ -4,47 +4,48 @@
 // it owes in its old mode first, as urgent refreshes, and switches in the first
 // cycle its debt is at or below zero. The switch restarts the timer with the new
 // interval and restates the credit in refreshes of the new mode.
-// A refresh below the urgent level takes a copy of lat_wait in the cycle it is
-// first wanted and then waits until each bank index it needs has been seen free
-// once. REFsb takes the indices of a set in any order, so a free one goes first.
+// A refresh below the urgent level notes the reserved banks in the cycle it is
+// first wanted and waits until each noted holder has left. REFsb takes the
+// indices of a set in any order, so an index without a noted holder goes first.
 module vt_refm_rank
   import vt_pkg::*;
 #(
     parameter  int unsigned DEBT_W = 8,
     localparam int unsigned SB_IDX = 1 << BA_W
 ) (
-    input  logic                     clk,
-    input  logic                     rst_n,
-    input  logic                     enable,
-    input  logic        [ CYC_W-1:0] t_refi,
-    input  logic        [ CYC_W-1:0] t_refisb,
-    input  logic                     target_mode,
-    input  logic                     target_next,
-    input  logic                     self_refresh,
-    input  logic                     refresh_issued,
-    input  logic                     refab_issued,
-    input  logic        [  BA_W-1:0] issued_bank,
-    input  logic        [ SB_IDX-1:0] lat_wait,
-    input  logic                     hold_wanted,
-    input  logic                     requested,
-    input  logic signed [DEBT_W-1:0] soft_ab,
-    input  logic signed [DEBT_W-1:0] soft_sb,
-    input  logic signed [DEBT_W-1:0] urgent_ab,
-    input  logic signed [DEBT_W-1:0] urgent_sb,
-    input  logic signed [DEBT_W-1:0] critical_ab,
-    input  logic signed [DEBT_W-1:0] critical_sb,
-    input  logic signed [DEBT_W-1:0] floor_level,
-    output logic                     refsb_mode,
-    output logic                     changing,
-    output logic signed [DEBT_W-1:0] debt,
-    output logic                     due,
-    output logic                     soft_due,
-    output logic                     urgent,
-    output logic                     critical,
-    output logic                     above_floor,
-    output logic                     srx_owed,
-    output logic        [  BA_W-1:0] sb_bank,
-    output logic                     lat_held
+    input  logic                             clk,
+    input  logic                             rst_n,
+    input  logic                             enable,
+    input  logic        [         CYC_W-1:0] t_refi,
+    input  logic        [         CYC_W-1:0] t_refisb,
+    input  logic                             target_mode,
+    input  logic                             target_next,
+    input  logic                             self_refresh,
+    input  logic                             refresh_issued,
+    input  logic                             refab_issued,
+    input  logic        [          BA_W-1:0] issued_bank,
+    input  logic        [BANKS_PER_RANK-1:0] lat_bank,
+    input  logic        [BANKS_PER_RANK-1:0] lat_left,
+    input  logic                             hold_wanted,
+    input  logic                             requested,
+    input  logic signed [        DEBT_W-1:0] soft_ab,
+    input  logic signed [        DEBT_W-1:0] soft_sb,
+    input  logic signed [        DEBT_W-1:0] urgent_ab,
+    input  logic signed [        DEBT_W-1:0] urgent_sb,
+    input  logic signed [        DEBT_W-1:0] critical_ab,
+    input  logic signed [        DEBT_W-1:0] critical_sb,
+    input  logic signed [        DEBT_W-1:0] floor_level,
+    output logic                             refsb_mode,
+    output logic                             changing,
+    output logic signed [        DEBT_W-1:0] debt,
+    output logic                             due,
+    output logic                             soft_due,
+    output logic                             urgent,
+    output logic                             critical,
+    output logic                             above_floor,
+    output logic                             srx_owed,
+    output logic        [          BA_W-1:0] sb_bank,
+    output logic                             lat_held
 );
 
   localparam int unsigned SUM_W = DEBT_W + 3;
@@ -56,29 +57,31 @@ module vt_refm_rank
   localparam logic signed [SUM_W-1:0] SB_ROUND = SUM_W'(3);
   localparam logic signed [SUM_W-1:0] SUM_ONE = SUM_W'(1);
 
-  logic        [ CYC_W-1:0] interval;
-  logic        [ CYC_W-1:0] elapsed;
-  logic                     tick;
-  logic                     self_refresh_q;
-  logic                     srx;
-  logic                     switch_now;
-  logic                     mode_d;
-  logic                     changing_d;
-  logic signed [ SUM_W-1:0] payment;
-  logic signed [ SUM_W-1:0] credit;
-  logic signed [ SUM_W-1:0] debt_sum;
-  logic signed [ SUM_W-1:0] scaled;
-  logic signed [DEBT_W-1:0] debt_next;
-  logic signed [DEBT_W-1:0] debt_d;
-  logic signed [DEBT_W-1:0] soft_level;
-  logic signed [DEBT_W-1:0] urgent_level;
-  logic signed [DEBT_W-1:0] critical_level;
-  logic                     armed;
-  logic        [SB_IDX-1:0] hold;
-  logic        [SB_IDX-1:0] hold_d;
-  logic        [SB_IDX-1:0] done;
-  logic        [SB_IDX-1:0] done_d;
-  logic        [  BA_W-1:0] next_bank;
+  logic        [         CYC_W-1:0] interval;
+  logic        [         CYC_W-1:0] elapsed;
+  logic                             tick;
+  logic                             self_refresh_q;
+  logic                             srx;
+  logic                             switch_now;
+  logic                             mode_d;
+  logic                             changing_d;
+  logic signed [         SUM_W-1:0] payment;
+  logic signed [         SUM_W-1:0] credit;
+  logic signed [         SUM_W-1:0] debt_sum;
+  logic signed [         SUM_W-1:0] scaled;
+  logic signed [        DEBT_W-1:0] debt_next;
+  logic signed [        DEBT_W-1:0] debt_d;
+  logic signed [        DEBT_W-1:0] soft_level;
+  logic signed [        DEBT_W-1:0] urgent_level;
+  logic signed [        DEBT_W-1:0] critical_level;
+  logic                             armed;
+  logic        [BANKS_PER_RANK-1:0] noted;
+  logic        [BANKS_PER_RANK-1:0] noted_d;
+  logic        [        SB_IDX-1:0] hold;
+  logic        [        SB_IDX-1:0] hold_d;
+  logic        [        SB_IDX-1:0] done;
+  logic        [        SB_IDX-1:0] done_d;
+  logic        [          BA_W-1:0] next_bank;
 
   // Mode switch
   // Every term is a register, so the switch stays off the debt's long path. A
@@ -192,18 +195,24 @@ module vt_refm_rank
   end
 
   // Latency-class hold
-  // The copy is taken in the first cycle the refresh is wanted, so holders that
-  // come later never hold it. An index seen free once stays free for this refresh.
+  // The holders are noted in the first cycle the refresh is wanted, so holders
+  // that come later, the next holder of a noted bank included, never hold it
   always_comb begin
-    hold_d = (armed ? hold : '1) & lat_wait;
+    noted_d = armed ? noted & lat_bank & ~lat_left : lat_bank;
+    hold_d  = '0;
+    for (int b = 0; b < BANKS_PER_RANK; b++) begin
+      if (noted_d[b]) hold_d[b%SB_IDX] = 1'b1;
+    end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       armed <= 1'b0;
+      noted <= '0;
       hold  <= '0;
     end else begin
       armed <= enable && hold_wanted && !refresh_issued;
+      noted <= noted_d;
       hold  <= hold_d;
     end
   end

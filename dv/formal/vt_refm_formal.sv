@@ -50,7 +50,8 @@ module vt_refm_formal
     input logic         [NUM_RANKS-1:0]          rank_closed,
     input logic         [NUM_RANKS-1:0]          rank_demand,
     input logic         [NUM_RANKS-1:0]          rank_busy,
-    input logic         [NUM_RANKS-1:0][(1 << BA_W)-1:0] lat_wait
+    input logic         [NUM_RANKS-1:0][BANKS_PER_RANK-1:0] lat_bank,
+    input logic         [NUM_RANKS-1:0][BANKS_PER_RANK-1:0] lat_left
 );
 
   localparam int unsigned WAIT_W = 8;
@@ -109,10 +110,21 @@ module vt_refm_formal
   assign maint.rank_closed = rank_closed;
   assign maint.rank_demand = rank_demand;
   assign maint.rank_busy   = rank_busy;
-  assign maint.lat_wait    = lat_wait;
+  assign maint.lat_bank    = lat_bank;
+  assign maint.lat_left    = lat_left;
+
+  // Reservation holders are free, and lat_wait and lat_any follow from them
+  always_comb begin
+    maint.lat_wait = '0;
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      for (int b = 0; b < BANKS_PER_RANK; b++) begin
+        if (lat_bank[r][b]) maint.lat_wait[r][b%(1<<BA_W)] = 1'b1;
+      end
+    end
+  end
 
   for (genvar r = 0; r < NUM_RANKS; r++) begin : g_lat_any
-    assign maint.lat_any[r] = |lat_wait[r];
+    assign maint.lat_any[r] = |lat_bank[r];
   end
 
   vt_refm #(

@@ -61,8 +61,15 @@ class Bench:
         self.cfg_dirty = False
         # Timing commit under way: every rank claimed, maintenance requests held
         self.commit_hold = 0
-        # Bank indices per rank where a latency-class read waits
+        # Reserved banks per rank: lat_wait[r][i] is bank i (bank group 0), and
+        # lat_extra[r] a mask of any other banks ({bg, bank}) of the rank
         self.lat_wait = [[0] * 4 for _ in range(self.n)]
+        self.lat_extra = [0] * self.n
+        # Banks whose holder leaves in the next cycle, the reservation passing to
+        # another read, and the chance per cycle that a reserved bank does so
+        self.lat_left = [0] * self.n
+        self.lat_churn = 0.0
+        self.lat_bank_prev = [0] * self.n
         # Timing-safe mode state and the frame start pulse
         self.safe_state = 0
         self.safe_start = 0
@@ -116,8 +123,15 @@ class Bench:
         dut.rank_closed.value = sum(int(c) << r for r, c in enumerate(self.closed))
         dut.rank_demand.value = sum(int(d) << r for r, d in enumerate(self.demand))
         dut.rank_busy.value = sum(int(self.cycle < b) << r for r, b in enumerate(self.busy_until))
-        dut.lat_wait.value = sum(bit << (4 * r + i) for r, row in enumerate(self.lat_wait)
-                                 for i, bit in enumerate(row))
+        lat_bank = self.lat_banks()
+        if self.lat_churn:
+            for r in range(self.n):
+                for b in range(32):
+                    if (self.lat_bank_prev[r] >> b) & 1 and self.rng.random() < self.lat_churn:
+                        self.lat_left[r] |= 1 << b
+        self.lat_left = [m & p for m, p in zip(self.lat_left, self.lat_bank_prev)]
+        dut.lat_bank.value = sum(m << (32 * r) for r, m in enumerate(lat_bank))
+        dut.lat_left.value = sum(m << (32 * r) for r, m in enumerate(self.lat_left))
         dut.commit_hold.value = self.commit_hold
 
     def sample(self):
@@ -278,16 +292,22 @@ class Bench:
         out = self.sample()
         inp = dict(enable=self.enable, alert_n=self.alert_n, demand=list(self.demand),
                    commit_hold=self.commit_hold,
-                   closed=list(self.closed), lat_wait=[list(row) for row in self.lat_wait],
+                   closed=list(self.closed), lat_bank=lat_bank, lat_left=list(self.lat_left),
                    cmd=None if issue is None else issue[0],
                    rank=None if issue is None else issue[1],
                    bank=0 if issue is None else issue[2],
                    phase=0 if issue is None else issue[3])
         self.model.step(self.cycle, inp, out)
         self.apply(issue)
+        self.lat_bank_prev = lat_bank
+        self.lat_left = [0] * self.n
         self.prev = out
         self.cycle += 1
         return out
+
+    def lat_banks(self):
+        return [sum(bit << i for i, bit in enumerate(self.lat_wait[r])) | self.lat_extra[r]
+                for r in range(self.n)]
 
     async def run(self, n):
         for _ in range(n):

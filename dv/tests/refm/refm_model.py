@@ -9,8 +9,8 @@ by the interval ticks of one recovery, and the soft level by two more, so a
 postponed debt is never paid back to back ahead of its traffic. The one
 refresh owed at SRX is requested at once all the same.
 Below the urgent level a refresh waits once for the latency-class reads that
-hold its rank (REFab) or bank index (REFsb) in the cycle it is first wanted:
-an index held then stays held until lat_wait shows it free. Urgent and
+hold a bank of its rank (REFab) or bank index (REFsb) in the cycle it is first
+wanted, until each of them has left its bank (lat_bank clear or lat_left). Urgent and
 critical refreshes, the refresh owed at SRX, the debt ahead of a mode change
 and refreshes inside a recovery never wait. REFsb takes each bank index once
 per set of four, in any order, and a REFab starts a new set.
@@ -179,10 +179,10 @@ class RefmModel:
         self.levels = [self.level_set()] * LEVEL_LAG
         self.debt = [0] * nranks
         # Latency-class hold: the cycle each rank's refresh was first wanted
-        # below the urgent level, and the cycle from which each index has been
-        # held without a break
+        # below the urgent level, and the cycle from which the holder of each
+        # bank has held it
         self.claim_at = [None] * nranks
-        self.held_since = [[None] * 4 for _ in range(nranks)]
+        self.held_since = [[None] * 32 for _ in range(nranks)]
         self.sb_done = [set() for _ in range(nranks)]
         # A release decided in the cycle a tick lands is allowed
         self.prev_debt = [0] * nranks
@@ -322,8 +322,8 @@ class RefmModel:
             return slack > 0
         if k <= self.claim_at[r] + max(slack, 0):
             return slack > 0
-        since = self.held_since[r][index]
-        return since is not None and since <= self.claim_at[r] + slack
+        return any(since is not None and since <= self.claim_at[r] + slack
+                   for since in self.held_since[r][index::4])
 
     def lat_blocked(self, r, k, slack):
         """Below the urgent level, no index left in the set, or for a REFab no index
@@ -346,7 +346,8 @@ class RefmModel:
         cmd, rank = inp["cmd"], inp["rank"]
         enable = inp["enable"]
         alert_n = inp["alert_n"]
-        lat_wait = inp.get("lat_wait", [[0] * 4 for _ in range(n)])
+        lat_bank = inp.get("lat_bank", [0] * n)
+        lat_left = inp.get("lat_left", [0] * n)
         commit = inp.get("commit_hold", 0)
         self.commit = commit
 
@@ -484,8 +485,8 @@ class RefmModel:
                 continue
             urgent = self.debt[r] >= self.urgent_level(r)
             wants = self.requestable(r, demand)
-            lat_wait_free = self.lat_exempt(r, abo_on) or not self.lat_blocked(r, k, 1)
-            if self.avail(r) and not hold(r) and wants and lat_wait_free:
+            lat_free = self.lat_exempt(r, abo_on) or not self.lat_blocked(r, k, 1)
+            if self.avail(r) and not hold(r) and wants and lat_free:
                 any_want = True
             claimed = out["ref_block_act"][r] or out["ref_close"][r]
             if out["ref_block_act"][r] != out["ref_close"][r]:
@@ -612,11 +613,11 @@ class RefmModel:
                 self.claim_at[r] = None
             elif self.claim_at[r] is None:
                 self.claim_at[r] = k
-            for i in range(4):
-                if not lat_wait[r][i]:
-                    self.held_since[r][i] = None
-                elif self.held_since[r][i] is None:
-                    self.held_since[r][i] = k
+            for b in range(32):
+                if not (lat_bank[r] >> b) & 1:
+                    self.held_since[r][b] = None
+                elif (lat_left[r] >> b) & 1 or self.held_since[r][b] is None:
+                    self.held_since[r][b] = k
         for r in range(n):
             if not self.mode[r] or self.changing(r) or not due_before[r]:
                 self.catch_up[r] = False

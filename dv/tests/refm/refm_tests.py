@@ -865,25 +865,34 @@ async def below_urgent_catch_up(dut, seed, rank):
 @cocotb.test()
 async def refsb_catch_up_holds_once(dut):
     """After a recovery a catch-up REFsb below the urgent level waits for the reads that
-    held its indices when it was wanted. An index seen free once releases it, and a
-    read that arrives there right after does not hold it again."""
+    held its indices when it was wanted. Once the holder of one index has gone, the
+    REFsb takes that index, although the next read has taken the bank at once."""
     rank = 0
     bench = await below_urgent_catch_up(dut, 35, rank)
     model = bench.model
-    start = bench.cycle
-    await bench.run(60)
-    assert bench.count(ROW["REFSB"], rank, since=start) == 0, bench.issued[-6:]
+    level = bench.cfg.urgent_level
+    # A tick may take the debt back to the urgent level, where the REFsb goes
+    # without waiting, so we try again below it
+    for _ in range(4):
+        await wait_for(bench, lambda: model.debt[rank] < level, 400, "debt below urgent")
+        start = bench.cycle
+        while bench.cycle - start < 40 and model.debt[rank] < level:
+            assert bench.count(ROW["REFSB"], rank, since=start + 1) == 0, bench.issued[-6:]
+            await bench.step()
+        if model.debt[rank] < level:
+            break
+    assert model.debt[rank] < level and model.catching(rank), model.debt
+    # The highest index left goes only if its holder has gone, because the unit
+    # would otherwise take the lowest
+    assert len(model.sb_left(rank)) > 1, model.sb_left(rank)
     index = model.sb_left(rank)[-1]
-    bench.lat_wait[rank][index] = 0
+    bench.lat_left[rank] |= 1 << index
     cleared = bench.cycle
-    await bench.step()
-    bench.lat_wait[rank][index] = 1
     await wait_for(bench, lambda: bench.count(ROW["REFSB"], rank, since=cleared) >= 1,
                    200, "the released REFsb")
     issued = [(c, b) for c, r, b in bench.refsb_banks if r == rank and c >= cleared]
     assert issued[0][1] == index, (issued, index)
     assert issued[0][0] - cleared <= cycles(bench.cfg.t_rp) + 20, issued
-    assert model.stats.ref_debt_at_issue[rank][-1] < bench.cfg.urgent_level
     # The next catch-up REFsb is a new refresh and waits again
     after = bench.cycle
     await bench.run(40)
@@ -925,9 +934,9 @@ async def refsb_soft_takes_free_index_first(dut):
 
 @cocotb.test()
 async def refab_soft_holds_once(dut):
-    """REFab mode: a soft REFab waits until every bank index that a latency-class read
-    held when it was wanted has been seen free once, even though new reads arrive on
-    each index at once."""
+    """REFab mode: a soft REFab waits until every latency-class read that held a bank
+    of the rank when it was wanted has gone, even though new reads take those banks
+    at once and another read holds a further bank from after the claim."""
     bench = await started(dut, seed=43, t_refi_cyc=300, ref_postpone=8, ref_pullin=0)
     cfg = bench.cfg
     model = bench.model
@@ -938,18 +947,22 @@ async def refab_soft_holds_once(dut):
     assert level < cfg.urgent_level
     await wait_for(bench, lambda: model.debt[rank] >= level, 300 * (level + 2), "soft debt")
     start = bench.cycle
-    await bench.run(50)
+    await bench.run(10)
+    bench.lat_extra[rank] = 1 << (4 * 3 + 1)
+    await bench.run(40)
     for index in range(3):
         assert bench.count(ROW["REFAB"], rank, since=start) == 0, bench.issued[-6:]
-        bench.lat_wait[rank][index] = 0
-        await bench.step()
-        bench.lat_wait[rank][index] = 1
+        if index == 0:
+            bench.lat_wait[rank][index] = 0
+            await bench.step()
+            bench.lat_wait[rank][index] = 1
+        else:
+            bench.lat_left[rank] |= 1 << index
+            await bench.step()
         await bench.run(20)
     assert bench.count(ROW["REFAB"], rank, since=start) == 0, bench.issued[-6:]
-    bench.lat_wait[rank][3] = 0
+    bench.lat_left[rank] |= 1 << 3
     cleared = bench.cycle
-    await bench.step()
-    bench.lat_wait[rank][3] = 1
     await wait_for(bench, lambda: bench.count(ROW["REFAB"], rank, since=cleared) >= 1,
                    cycles(cfg.t_rp) + 30, "the released REFab")
     assert model.stats.ref_debt_at_issue[rank][-1] < cfg.urgent_level
@@ -958,6 +971,7 @@ async def refab_soft_holds_once(dut):
     debts = model.stats.ref_debt_at_issue[rank]
     assert len(debts) >= 2 and debts[-1] >= cfg.urgent_level, debts
     bench.lat_wait[rank] = [0] * 4
+    bench.lat_extra[rank] = 0
     await bench.run(300)
     bench.check()
 
@@ -1010,9 +1024,12 @@ async def refsb_random_alerts_and_lat_reads(dut):
     bench = await started(dut, seed=37, refsb_mode=1, rfm_count=1, t_refisb_cyc=200,
                           ref_postpone=8, ref_pullin=2)
     rng = bench.rng
+    bench.lat_churn = 0.02
     for _ in range(45):
         bench.demand = [rng.random() < 0.8 for _ in range(bench.n)]
         bench.lat_wait = [[int(rng.random() < 0.3) for _ in range(4)] for _ in range(bench.n)]
+        bench.lat_extra = [rng.getrandbits(32) & rng.getrandbits(32) & rng.getrandbits(32)
+                           for _ in range(bench.n)]
         catching = any(bench.model.catching(r) for r in range(bench.n))
         if rng.random() < 0.4 and not catching:
             await alert_pulse(bench)
@@ -1027,9 +1044,12 @@ async def alerts_any_time(dut, mode, seed):
     bench = await started(dut, seed=seed, refsb_mode=mode, t_refi_cyc=780, t_refisb_cyc=195,
                           ref_postpone=8, ref_pullin=2)
     rng = bench.rng
+    bench.lat_churn = 0.02
     for _ in range(60):
         bench.demand = [rng.random() < 0.8 for _ in range(bench.n)]
         bench.lat_wait = [[int(rng.random() < 0.3) for _ in range(4)] for _ in range(bench.n)]
+        bench.lat_extra = [rng.getrandbits(32) & rng.getrandbits(32) & rng.getrandbits(32)
+                           for _ in range(bench.n)]
         if bench.model.abo is None and bench.alert_n and rng.random() < 0.3:
             bench.set_cfg(rfm_count=rng.randrange(4))
         bench.alert_n = int(rng.random() < 0.5)

@@ -40,16 +40,17 @@ module tb_refm
     output logic       window_err,
 
     // Scheduler side
-    input logic                   row_valid,
-    input logic [            3:0] row_cmd,
-    input logic [     RANK_W-1:0] row_rank,
-    input logic [       BA_W-1:0] row_bank,
-    input logic [    PHASE_W-1:0] row_phase,
-    input logic [  NUM_RANKS-1:0] rank_closed,
-    input logic [  NUM_RANKS-1:0] rank_demand,
-    input logic [  NUM_RANKS-1:0] rank_busy,
-    input logic [NUM_RANKS*4-1:0] lat_wait,
-    input logic                   commit_hold,
+    input logic                    row_valid,
+    input logic [             3:0] row_cmd,
+    input logic [      RANK_W-1:0] row_rank,
+    input logic [        BA_W-1:0] row_bank,
+    input logic [     PHASE_W-1:0] row_phase,
+    input logic [   NUM_RANKS-1:0] rank_closed,
+    input logic [   NUM_RANKS-1:0] rank_demand,
+    input logic [   NUM_RANKS-1:0] rank_busy,
+    input logic [NUM_RANKS*32-1:0] lat_bank,
+    input logic [NUM_RANKS*32-1:0] lat_left,
+    input logic                    commit_hold,
 
     // Requests and claims
     output logic                 abo_req_valid,
@@ -122,13 +123,20 @@ module tb_refm
     maint.row_issued.bank  = row_bank;
     maint.row_issued.phase = row_phase;
   end
-  assign maint.col_issued    = '0;
-  assign maint.rank_closed   = rank_closed;
-  assign maint.rank_demand   = rank_demand;
-  assign maint.rank_busy     = rank_busy;
-  assign maint.lat_wait      = lat_wait;
+  assign maint.col_issued  = '0;
+  assign maint.rank_closed = rank_closed;
+  assign maint.rank_demand = rank_demand;
+  assign maint.rank_busy   = rank_busy;
+  assign maint.lat_bank    = lat_bank;
+  assign maint.lat_left    = lat_left;
+  always_comb begin
+    maint.lat_wait = '0;
+    for (int b = 0; b < NUM_RANKS * 32; b++) begin
+      if (lat_bank[b]) maint.lat_wait[b/32][b%4] = 1'b1;
+    end
+  end
   for (genvar r = 0; r < NUM_RANKS; r++) begin : g_lat_any
-    assign maint.lat_any[r] = |lat_wait[4*r+:4];
+    assign maint.lat_any[r] = |lat_bank[32*r+:32];
   end
   assign maint.tbl_req       = '0;
   assign maint.tbl_block_act = {NUM_RANKS{commit_hold}};
