@@ -454,8 +454,25 @@ beat. A seeded case repeats its base case under the seed name
 ``dv/tests/cases/latency_seeds.txt`` (1 to 4), one pytest item per seed.
 The large build also runs seeds 5 to 8 of
 ``dv/tests/cases/latency_seeds_large.txt`` under the seed name
-``lat-worst-<mode>-large-seed<n>``. These were chosen and committed before
-any of them was run, and they are never replaced.
+``lat-worst-<mode>-large-seed<n>``. Both builds run the four seeds of
+``dv/tests/cases/latency_seeds_drawn.txt`` (932538, 461435, 686349 and
+30990, drawn at random) under the seed name ``lat-worst-<mode>-drawn-seed<n>``,
+so that one file makes 16 items, ``worst_read_under_mixed_load_refab_drawn_seed_<n>``
+and ``worst_read_under_mixed_load_refsb_drawn_seed_<n>`` on each build. Note
+that each large REFab item takes about 9 minutes. The seeds were chosen and
+committed before any of them was run, and they are never replaced.
+
+Every case of the family must see at least one alert raised by its hammer
+in the measured time, or it does not measure what it claims. The hammer
+keeps one read of each of its two rows in flight, so every hammer read
+misses and closes the other row. It used to keep eight reads in flight,
+and the scheduler then served the hits to the open row in batches, so each
+row was closed only about once per 185 cycles. In REFsb mode, where a
+refresh below the urgent level closes only its own bank index, the large
+build's REFsb seed 6 then saw none of its alerts come from the hammer. The
+hammered rows reached a count of 27 and were reset by the RFMs of other
+rows' alerts before they reached the threshold of 32. With one read per
+row the hammer raised 6 to 9 alerts per run on the small build.
 The seeded cases are expanded from the files when the tests are collected
 (``seeded`` in ``dv/tb/vt_cases.py``), so a seed added to a file adds its
 cases and a seed taken out removes them, with no change to the code.
@@ -471,7 +488,8 @@ cases and a seed taken out removes them, with no change to the code.
      - random reads and writes on every other port over 192 lines of four
        rows, a row hammer on port 0 with the alert threshold at 32 and the
        throttle off, then 24,000 cycles in which port 1 keeps up to two
-       one-line reads outstanding, in REFab and REFsb mode
+       one-line reads outstanding, in REFab and REFsb mode. The hammer
+       keeps one read of each row in flight.
      - every latency-class read within the bound, more than 100 reads, at
        least one alert from the hammer and one refresh of the mode in the
        measured time
@@ -482,6 +500,10 @@ cases and a seed taken out removes them, with no change to the code.
    * - ``worst_read_under_mixed_load_refab_large_seed_<n>``,
        ``worst_read_under_mixed_load_refsb_large_seed_<n>``
      - as above, under each seed of the large build's file, large build only
+     - as above
+   * - ``worst_read_under_mixed_load_refab_drawn_seed_<n>``,
+       ``worst_read_under_mixed_load_refsb_drawn_seed_<n>``
+     - as above, under each drawn seed, on both builds
      - as above
    * - ``same_line_predecessor_keeps_row``
      - ``AGE_CAP`` 64 and 16 row hits to row R of one bank in flight from
@@ -518,6 +540,37 @@ time were:
    * - 8
      - 431 cycles, 1 of 7
      - 437 cycles, 2 of 9
+
+``dv/tests/top/top_latency_refresh.py`` runs the same load against the
+refresh side of the latency class. A refresh below the urgent level waits
+once for the latency-class reads that hold a reservation on its rank or bank
+index, and we check that this hold never lets the debt grow past
+``REF_CFG.POSTPONE`` and that the refreshes owed at a refresh mode change
+never wait. Every case checks the bound, the hammer's alerts, the refreshes
+and the read count of ``top_latency``, and the highest debt of every rank as
+the device model counts it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus
+     - checks
+   * - ``one_bank_index_refsb``,
+       ``one_bank_index_refab``
+     - the load of ``worst_read_under_mixed_load``, but the latency-class
+       port reads 32 lines of bank index 2 of subchannel 0, rank 0, in every
+       bank group, which the other ports read and write as well. The hammer
+       stays on bank index 1.
+     - as above, the debt of every rank at most ``POSTPONE``, and at least one
+       REFsb of index 2 (REFab in REFab mode) on that rank in the measured time
+   * - ``refresh_mode_change_under_latency_load``
+     - the load of ``worst_read_under_mixed_load_refsb``, with
+       ``CTRL.REFSB_MODE`` cleared 8,000 cycles into the measured time and
+       set again 8,000 cycles later
+     - as above, and every rank switches after each change within the bound
+       of ``top_refmode`` (each owed refresh with its close, plus one recovery
+       for each alert in between)
 
 Queues and write drains
 -----------------------
