@@ -20,6 +20,7 @@ LOAD_CYCLES = 24000
 LAT_PORT = 1
 ABO_WINDOW_CYCLES = 72
 POOL_ROWS = (0x700, 0x701, 0x702, 0x703)
+RANDOM_DEPTH = 16
 
 
 def abo_recovery_cycles(env):
@@ -198,11 +199,17 @@ class MixedLoad:
 
         # Load first, so the queues are full when the first latency-class read goes.
         # The hammer keeps one read of each row in flight, so that every read
-        # of it misses and closes the other row.
+        # of it misses and closes the other row. Where the build has ports to
+        # spare, port 0 carries the hammer alone and the other ports take over
+        # its share of the random load. Behind port 0's own random requests the
+        # hammer's reads waited so long for admission that the hammered rows
+        # were often reset by other rows' alerts before they reached the threshold.
+        random_ports = [port for port in load_ports if port != 0] or load_ports
+        depth = -(-RANDOM_DEPTH * len(load_ports) // len(random_ports))
         self.generators = [HammerTraffic(bench.ports[0], f"{name}-hammer", *hammer, depth=2)]
-        for port in load_ports:
+        for port in random_ports:
             self.generators.append(RandomTraffic(bench.ports[port], f"{name}-port{port}", pool,
-                                                 depth=16, ids=8))
+                                                 depth=depth, ids=8))
         self.tasks = [cocotb.start_soon(generator.run(count=10 ** 6)) for generator in self.generators]
         await ClockCycles(dut.clk, 1000)
 
