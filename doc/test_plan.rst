@@ -471,8 +471,16 @@ row was closed only about once per 185 cycles. In REFsb mode, where a
 refresh below the urgent level closes only its own bank index, the large
 build's REFsb seed 6 then saw none of its alerts come from the hammer. The
 hammered rows reached a count of 27 and were reset by the RFMs of other
-rows' alerts before they reached the threshold of 32. With one read per
-row the hammer raised 6 to 9 alerts per run on the small build.
+rows' alerts before they reached the threshold of 32. In the large build
+port 0 also carries only the hammer, and ports 2 to 7 keep 19 random
+requests in flight each instead of 16, so the total random load stays about
+that of seven ports. Behind port 0's own random requests the hammer's
+reads waited at admission for so long that the large build saw only about
+3 hammer alerts per run, and none at all when the latency-class port read
+one bank index. The small build has no spare port, so there port 0 still
+carries both. With one read per row the hammer raised 6 to 9 alerts per
+run on the small build.
+
 The seeded cases are expanded from the files when the tests are collected
 (``seeded`` in ``dv/tb/vt_cases.py``), so a seed added to a file adds its
 cases and a seed taken out removes them, with no change to the code.
@@ -485,8 +493,9 @@ cases and a seed taken out removes them, with no change to the code.
      - checks
    * - ``worst_read_under_mixed_load_refab``,
        ``worst_read_under_mixed_load_refsb``
-     - random reads and writes on every other port over 192 lines of four
-       rows, a row hammer on port 0 with the alert threshold at 32 and the
+     - random reads and writes on every other port (ports 2 to 7 in the
+       large build) over 192 lines of four rows, a row hammer on port 0 with
+       the alert threshold at 32 and the
        throttle off, then 24,000 cycles in which port 1 keeps up to two
        one-line reads outstanding, in REFab and REFsb mode. The hammer
        keeps one read of each row in flight.

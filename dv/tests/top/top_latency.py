@@ -20,7 +20,7 @@ LOAD_CYCLES = 24000
 LAT_PORT = 1
 ABO_WINDOW_CYCLES = 72
 POOL_ROWS = (0x700, 0x701, 0x702, 0x703)
-RANDOM_DEPTH = 16
+HAMMER_ROWS = (0x500, 0x9A0)
 
 
 def abo_recovery_cycles(env):
@@ -100,12 +100,12 @@ class SlowReadLog:
             self.open_rows[bank] = row
             return
         if bank + (self.open_rows.pop(bank, None),) in {key[:5] for key in self.hammer}:
-            self.hammer_closes.add(cycle)
+            self.hammer_closes.add((bank[0], cycle))
 
     def hammer_alerts(self):
         """Alerts raised by closing a hammered row."""
         return [alert for device in self.env.dev for alert in device.alerts
-                if alert.cycle - 1 + self.offset in self.hammer_closes]
+                if (device.index, alert.cycle - 1 + self.offset) in self.hammer_closes]
 
     def describe(self, start, end, address):
         env = self.env
@@ -130,6 +130,17 @@ class SlowReadLog:
                 f"b{location.bank} row 0x{location.row:x}: {end - start} cycles, other ports had "
                 f"{writes} writes and {reads} reads of the line outstanding, alerts {alerts or 'none'}"
                 f"\n    line {columns}\n    bank {rows}")
+
+
+class PairHammer(HammerTraffic):
+    """The two-row hammer with one ID per row, apart from the other hammer's IDs."""
+
+    def __init__(self, driver, name, first, second, first_ident):
+        super().__init__(driver, name, first, second, depth=2)
+        self.first_ident = first_ident
+
+    def ident(self):
+        return self.first_ident + self.issued % 2
 
 
 class LatencyReads(RandomTraffic):
@@ -181,9 +192,11 @@ class MixedLoad:
             device.alert_threshold = ALERT_THRESHOLD
         load_ports = [port for port in range(bench.build.ports) if port != LAT_PORT]
 
-        # Two rows of one bank for the hammer, a shared pool for everyone else
+        # Two rows of one bank for the hammer of each subchannel, a shared pool for everyone else
         amap = bench.model.map
-        self.hammer = hammer = [amap.address(bank_group=1, bank=1, row=row) for row in (0x500, 0x9A0)]
+        pairs = [[amap.address(subchannel=subchannel, bank_group=1, bank=1, row=row) for row in HAMMER_ROWS]
+                 for subchannel in range(bench.build.subchannels)]
+        self.hammer = hammer = [line for pair in pairs for line in pair]
         pool = spread_lines(bench, self.rng, 192, rows=POOL_ROWS)
         self.lines = pool
         if latency_bank is not None:
@@ -198,18 +211,13 @@ class MixedLoad:
         await env.reg_write("THROTTLE", throttle & ~(1 << 24))
 
         # Load first, so the queues are full when the first latency-class read goes.
-        # The hammer keeps one read of each row in flight, so that every read
-        # of it misses and closes the other row. Where the build has ports to
-        # spare, port 0 carries the hammer alone and the other ports take over
-        # its share of the random load. Behind port 0's own random requests the
-        # hammer's reads waited so long for admission that the hammered rows
-        # were often reset by other rows' alerts before they reached the threshold.
-        random_ports = [port for port in load_ports if port != 0] or load_ports
-        depth = -(-RANDOM_DEPTH * len(load_ports) // len(random_ports))
-        self.generators = [HammerTraffic(bench.ports[0], f"{name}-hammer", *hammer, depth=2)]
-        for port in random_ports:
+        # Each hammer keeps one read of each of its rows in flight, so that
+        # every read of it misses and closes the other row.
+        self.generators = [PairHammer(bench.ports[0], f"{name}-hammer{subchannel}", *rows, first_ident=2 * subchannel)
+                           for subchannel, rows in enumerate(pairs)]
+        for port in load_ports:
             self.generators.append(RandomTraffic(bench.ports[port], f"{name}-port{port}", pool,
-                                                 depth=depth, ids=8))
+                                                 depth=16, ids=8))
         self.tasks = [cocotb.start_soon(generator.run(count=10 ** 6)) for generator in self.generators]
         await ClockCycles(dut.clk, 1000)
 
