@@ -463,23 +463,21 @@ that each large REFab item takes about 9 minutes. The seeds were chosen and
 committed before any of them was run, and they are never replaced.
 
 Every case of the family must see at least one alert raised by its hammer
-in the measured time, or it does not measure what it claims. The hammer
-keeps one read of each of its two rows in flight, so every hammer read
-misses and closes the other row. It used to keep eight reads in flight,
-and the scheduler then served the hits to the open row in batches, so each
-row was closed only about once per 185 cycles. In REFsb mode, where a
-refresh below the urgent level closes only its own bank index, the large
-build's REFsb seed 6 then saw none of its alerts come from the hammer. The
-hammered rows reached a count of 27 and were reset by the RFMs of other
-rows' alerts before they reached the threshold of 32. In the large build
-port 0 also carries only the hammer, and ports 2 to 7 keep 19 random
-requests in flight each instead of 16, so the total random load stays about
-that of seven ports. Behind port 0's own random requests the hammer's
-reads waited at admission for so long that the large build saw only about
-3 hammer alerts per run, and none at all when the latency-class port read
-one bank index. The small build has no spare port, so there port 0 still
-carries both. With one read per row the hammer raised 6 to 9 alerts per
-run on the small build.
+in the measured time, or it does not measure what it claims. Port 0
+hammers two rows (0x500 and 0x9A0) of bank group 1, bank 1, rank 0 on every
+subchannel, with one read of each row in flight and one AXI ID per row, so
+every hammer read misses and closes the other row. It used to hammer
+subchannel 0 alone with eight reads in flight. The scheduler then served
+the hits to the open row in batches, and in REFsb mode, where a refresh
+below the urgent level closes only its own bank index, the large build's
+REFsb seed 6 saw none of its alerts come from the hammer. The hammered rows
+reached a count of 27 and were reset by the RFMs of other rows' alerts
+before they reached the threshold of 32. With one read per row the large
+build's cases still saw only 1 to 3 hammer alerts in a run, because a
+hammer read took about 220 cycles on average under the load, and the case
+with the latency-class port on one bank index saw none. An RFM resets
+both hammered rows of a subchannel at every alert there, so a hammer on
+each subchannel gives two chances that do not reset each other.
 
 The seeded cases are expanded from the files when the tests are collected
 (``seeded`` in ``dv/tb/vt_cases.py``), so a seed added to a file adds its
@@ -493,12 +491,11 @@ cases and a seed taken out removes them, with no change to the code.
      - checks
    * - ``worst_read_under_mixed_load_refab``,
        ``worst_read_under_mixed_load_refsb``
-     - random reads and writes on every other port (ports 2 to 7 in the
-       large build) over 192 lines of four rows, a row hammer on port 0 with
-       the alert threshold at 32 and the
+     - random reads and writes on every other port over 192 lines of four
+       rows, a row hammer on port 0 with the alert threshold at 32 and the
        throttle off, then 24,000 cycles in which port 1 keeps up to two
-       one-line reads outstanding, in REFab and REFsb mode. The hammer
-       keeps one read of each row in flight.
+       one-line reads outstanding, in REFab and REFsb mode. Port 0 also
+       hammers two rows on each subchannel, one read of each in flight.
      - every latency-class read within the bound, more than 100 reads, at
        least one alert from the hammer and one refresh of the mode in the
        measured time
