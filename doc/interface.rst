@@ -898,7 +898,7 @@ Refresh
    With the reset values ``H`` is 1 in REFab mode and 2 in REFsb mode. With
    four RFMs per alert it is 4 in REFsb mode, so the levels are 1 and 2. From
    the soft level a refresh is requested whatever waits, after the
-   latency-class hold described next, and from the urgent level at once.
+   latency-class hold (below), and from the urgent level at once.
    Such a refresh blocks new ACTs to the rank and closes its banks, except a
    REFsb below the urgent level, which closes only the banks of its own bank
    index like a catch-up REFsb (below). Each refresh pays one, so under
@@ -909,7 +909,7 @@ Refresh
    the reset values the debt under traffic stays at 1 or 2, and a recovery
    of 355 cycles can add 2, which leaves it below 6.
 
-   The postponed refreshes are paid once the rank has no queued entry.   The postponed refreshes are paid once the rank has no queued entry. A rank
+   The postponed refreshes are paid once the rank has no queued entry. A rank
    that is closed while its entries wait, for example right after an urgent
    REFab, does not take the rest of its debt ahead of them. The one refresh
    owed at SRX is one exception. It is requested at once, entries queued or
@@ -926,47 +926,6 @@ Refresh
    progress. Below the urgent level each catch-up REFsb takes the
    latency-class hold like any other refresh.
 
-Latency-class hold
-   A latency-class read that holds its bank reservation (under admission and
-   scheduling) is shown to us per rank and bank index (``lat_wait``). A
-   refresh below the urgent level waits once for the reads that held a
-   reservation when the refresh was first wanted. In that cycle we note the
-   bank indices of the rank that have a holder. A REFsb does not start on a
-   noted index, and a REFab does not start while any noted index is left. A
-   noted index is released once it has been seen without a holder for one
-   cycle, and it stays released for this refresh. The next refresh notes the
-   holders again. The hold is kept in registers, so a refresh below the
-   urgent level is requested one cycle after it is first wanted at the
-   earliest.
-
-   The following refreshes never wait for a holder: urgent and critical
-   refreshes, the refresh owed at SRX, the refreshes owed at a refresh mode
-   change, and refreshes inside a recovery. After a recovery the refreshes
-   below the urgent level take the hold as usual, the catch-up REFsb
-   included.
-
-   A read queued after the refresh was first wanted holds it only while it
-   shares a noted index with a holder that was there before, because
-   ``lat_wait`` does not tell the two apart. The urgent level bounds the
-   wait in every case. For example, with the reset values in REFab mode a
-   refresh noted with a latency-class read on index 1 waits until index 1
-   has been free for a cycle, or until the debt reaches 6.
-
-   For the latency-class target (under Targets) the refresh side counts one
-   refresh that had already been wanted when the read was queued, with its
-   close and its ``T_RFC`` or ``T_RFCSB``, in both modes. A refresh wanted
-   later below the urgent level waits for the read.
-
-REFsb order
-   A set of REFsb covers each of the four bank indices of the rank exactly
-   once, in any order. The set ends with its fourth REFsb, and a REFab
-   starts a new one. Within a set the rank takes
-   the lowest index left that no noted holder needs, or the lowest index
-   left if every index left is noted. The index is fixed while the refresh is
-   requested. With no latency-class read the walk is 0, 1, 2, 3. With a
-   latency-class read that stays on index 2, each set goes 0, 1, 3 from the
-   soft level, and index 2 follows once the debt reaches the urgent level.
-
    The debt never exceeds ``REF_CFG.POSTPONE``, whatever the spacing of the
    alerts. A rank is critical when its debt is at least ``C``, which is
    ``REF_CFG.POSTPONE - 1`` in REFab mode and ``REF_CFG.POSTPONE - 2`` in
@@ -982,6 +941,50 @@ REFsb order
    the wait is 251 cycles, against 780 and 390. A timing commit holds
    refreshes for its own bound, so a commit that meets an alert is not
    covered by this condition.
+
+Latency-class hold
+   The scheduler shows every bank reservation of a latency-class read
+   (under admission and scheduling) to the refresh manager, per bank
+   (``lat_bank``), together with a flag for each bank whose holder of the
+   previous cycle has gone (``lat_left``). A refresh below the urgent level
+   waits once for the reads that held a reservation when the refresh was
+   first wanted. In that cycle we note the reserved banks of the rank. A
+   noted bank is released when its holder goes, whether another read takes
+   the reservation or not. A REFsb does not start while a noted bank of its
+   bank index is left, and a REFab does not start while any noted bank of
+   the rank is left. Reads that take a reservation later never hold the
+   refresh. The next refresh notes the holders again. The hold is kept in
+   registers, so a refresh below the urgent level is requested one cycle
+   after it is first wanted at the earliest.
+
+   The following refreshes never wait for a holder: urgent and critical
+   refreshes, the refresh owed at SRX, the refreshes owed at a refresh mode
+   change, and refreshes inside a recovery. After a recovery the refreshes
+   below the urgent level take the hold as usual, the catch-up REFsb
+   included.
+
+   A refresh that stops being wanted before it starts (a pull-in when
+   entries arrive, for example) notes the holders again when it is next
+   wanted. The urgent level bounds the wait in every case. For example, with
+   the reset values in REFab mode, a refresh wanted while a latency-class
+   read holds bank 5 and a younger latency-class read of bank 5 waits
+   behind it waits until the first read has gone, and not for the second.
+   It never waits past a debt of 6.
+
+   For the latency-class target (under Targets) the refresh side counts one
+   refresh that had already been wanted when the read was queued, with its
+   close and its ``T_RFC`` or ``T_RFCSB``, in both modes. A refresh wanted
+   later below the urgent level waits for the read.
+
+REFsb order
+   A set of REFsb covers each of the four bank indices of the rank exactly
+   once, in any order. The set ends with its fourth REFsb, and a REFab
+   starts a new one. Within a set the rank takes the lowest index left that
+   has no noted bank, or the lowest index left if every index left has one.
+   The index is fixed while the refresh is requested. With no latency-class
+   read the walk is 0, 1, 2, 3. With a latency-class read that stays on index
+   2, each set goes 0, 1, 3 from the soft level, and index 2 follows once the
+   debt reaches the urgent level.
 
 Refresh mode change
    Every rank follows a change of ``CTRL.REFSB_MODE`` on its own, starting
@@ -1000,8 +1003,9 @@ Refresh mode change
    keeps that mode and its timer, and its debt follows the usual levels
    again.
 
-   For example, a rank under traffic in REFab mode at the reset values owes
-   6 REFab when ``REFSB_MODE`` is set. It takes six urgent REFab back to back
+   For example, a rank in REFab mode at the reset values, whose refreshes
+   latency-class reads have held up to the urgent level, owes 6 REFab when
+   ``REFSB_MODE`` is set. It takes six urgent REFab back to back
    and then starts REFsb mode with no debt, so its first REFsb is due
    ``T_REFISB`` later and urgent after four intervals. Restating the debt at
    once would have made it 24 REFsb against a limit of 8. An idle rank at

@@ -338,8 +338,11 @@ module vt_refm
         wanted[r];
     assign want[r] = enable && ready[r];
 
+    // The refresh owed at SRX is urgent too, so the scheduler never holds it
+    // for a latency-class read
     always_comb begin
-      if (urgent[r] || catch_up[r] || soft_due[r] || abo_active) rank_class[r] = CLASS_URGENT;
+      if (urgent[r] || catch_up[r] || soft_due[r] || (srx_owed[r] && due[r]) || abo_active)
+        rank_class[r] = CLASS_URGENT;
       else if (due[r]) rank_class[r] = CLASS_DUE;
       else rank_class[r] = CLASS_PULL;
     end

@@ -123,7 +123,7 @@ class Bench:
         dut.rank_closed.value = sum(int(c) << r for r, c in enumerate(self.closed))
         dut.rank_demand.value = sum(int(d) << r for r, d in enumerate(self.demand))
         dut.rank_busy.value = sum(int(self.cycle < b) << r for r, b in enumerate(self.busy_until))
-        lat_bank = self.lat_banks()
+        lat_bank = self.lat_bank_now = self.lat_banks()
         if self.lat_churn:
             for r in range(self.n):
                 for b in range(32):
@@ -292,14 +292,15 @@ class Bench:
         out = self.sample()
         inp = dict(enable=self.enable, alert_n=self.alert_n, demand=list(self.demand),
                    commit_hold=self.commit_hold,
-                   closed=list(self.closed), lat_bank=lat_bank, lat_left=list(self.lat_left),
+                   closed=list(self.closed), lat_bank=self.lat_bank_now,
+                   lat_left=list(self.lat_left),
                    cmd=None if issue is None else issue[0],
                    rank=None if issue is None else issue[1],
                    bank=0 if issue is None else issue[2],
                    phase=0 if issue is None else issue[3])
         self.model.step(self.cycle, inp, out)
         self.apply(issue)
-        self.lat_bank_prev = lat_bank
+        self.lat_bank_prev = self.lat_bank_now
         self.lat_left = [0] * self.n
         self.prev = out
         self.cycle += 1

@@ -467,7 +467,7 @@ class RefmModel:
                         self.error(k, f"REFab requested for rank {r} below the urgent level "
                                       "while a latency-class read queued before it waits")
                 urgent = (self.debt[r] >= self.urgent_level(r) or self.catching(r) or abo_on
-                          or self.soft_go(r))
+                          or self.soft_go(r) or (self.srx_owed[r] and self.due(r)))
                 if demand[r] and not urgent and not self.srx_owed[r]:
                     self.error(k, f"refresh requested for rank {r} at debt {self.debt[r]} "
                                   "below the soft level, or at it with a latency-class read "

@@ -882,10 +882,11 @@ async def refsb_catch_up_holds_once(dut):
         if model.debt[rank] < level:
             break
     assert model.debt[rank] < level and model.catching(rank), model.debt
-    # The highest index left goes only if its holder has gone, because the unit
-    # would otherwise take the lowest
-    assert len(model.sb_left(rank)) > 1, model.sb_left(rank)
-    index = model.sb_left(rank)[-1]
+    # The highest index left goes first only if its holder has gone, because the
+    # unit would otherwise take the lowest. With one index left, the debt at the
+    # issue tells instead.
+    left = model.sb_left(rank)
+    index = left[-1]
     bench.lat_left[rank] |= 1 << index
     cleared = bench.cycle
     await wait_for(bench, lambda: bench.count(ROW["REFSB"], rank, since=cleared) >= 1,
@@ -893,6 +894,8 @@ async def refsb_catch_up_holds_once(dut):
     issued = [(c, b) for c, r, b in bench.refsb_banks if r == rank and c >= cleared]
     assert issued[0][1] == index, (issued, index)
     assert issued[0][0] - cleared <= cycles(bench.cfg.t_rp) + 20, issued
+    assert len(left) > 1 or model.stats.ref_debt_at_issue[rank][-1] < level, \
+        (left, model.stats.ref_debt_at_issue[rank])
     # The next catch-up REFsb is a new refresh and waits again
     after = bench.cycle
     await bench.run(40)
