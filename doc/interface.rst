@@ -887,8 +887,8 @@ Refresh
         - REFab, reset values
         - REFsb, reset values
       * - soft
-        - ``C - H - 2``
-        - 4
+        - ``C - H - 2`` (REFsb), ``C - H`` (REFab)
+        - 6
         - 2
       * - urgent
         - ``C - H``
@@ -908,6 +908,12 @@ Refresh
    and no critical refresh falls into it. For example, in REFsb mode with
    the reset values the debt under traffic stays at 1 or 2, and a recovery
    of 355 cycles can add 2, which leaves it below 6.
+
+   In REFab mode the two levels are the same. A REFab closes the whole rank
+   at any level, so a lower level makes no refresh cheaper. Under traffic
+   every REFab is therefore urgent and does not wait for latency-class reads,
+   and the latency-class hold applies to REFab only while the rank has no
+   queued entry.
 
    The postponed refreshes are paid once the rank has no queued entry. A rank
    that is closed while its entries wait, for example right after an urgent
@@ -966,10 +972,10 @@ Latency-class hold
    A refresh that stops being wanted before it starts (a pull-in when
    entries arrive, for example) notes the holders again when it is next
    wanted. The urgent level bounds the wait in every case. For example, with
-   the reset values in REFab mode, a refresh wanted while a latency-class
-   read holds bank 5 and a younger latency-class read of bank 5 waits
-   behind it waits until the first read has gone, and not for the second.
-   It never waits past a debt of 6.
+   the reset values in REFsb mode, a REFsb of index 1 wanted while a
+   latency-class read holds bank 5 (bank group 1, index 1) and a younger
+   latency-class read of bank 5 waits behind it waits until the first read
+   has gone, and not for the second. It never waits past a debt of 4.
 
    For the latency-class target (under Targets) the refresh side counts one
    refresh that had already been wanted when the read was queued, with its
@@ -1003,9 +1009,8 @@ Refresh mode change
    keeps that mode and its timer, and its debt follows the usual levels
    again.
 
-   For example, a rank in REFab mode at the reset values, whose refreshes
-   latency-class reads have held up to the urgent level, owes 6 REFab when
-   ``REFSB_MODE`` is set. It takes six urgent REFab back to back
+   For example, a rank under traffic in REFab mode at the reset values owes
+   6 REFab when ``REFSB_MODE`` is set. It takes six urgent REFab back to back
    and then starts REFsb mode with no debt, so its first REFsb is due
    ``T_REFISB`` later and urgent after four intervals. Restating the debt at
    once would have made it 24 REFsb against a limit of 8. An idle rank at

@@ -39,7 +39,7 @@ module vt_refm
   localparam int unsigned DEBT_W = 8;
   localparam int unsigned CRITICAL_MARGIN_AB = 1;
   localparam int unsigned CRITICAL_MARGIN_SB = 2;
-  // The soft level sits two refreshes below the urgent level
+  // The REFsb soft level sits two refreshes below the urgent level
   localparam int unsigned SOFT_MARGIN = 2;
   // Interval ticks that one recovery may span, counted up to SPAN_MAX
   localparam int unsigned SPAN_MAX = 7;
@@ -75,7 +75,6 @@ module vt_refm
   logic          [   MULT_W-1:0]             recovery_cyc;
   logic          [   SPAN_W-1:0]             span_ab;
   logic          [   SPAN_W-1:0]             span_sb;
-  logic signed   [   DEBT_W-1:0]             soft_ab;
   logic signed   [   DEBT_W-1:0]             soft_sb;
   logic signed   [   DEBT_W-1:0]             urgent_ab;
   logic signed   [   DEBT_W-1:0]             urgent_sb;
@@ -178,8 +177,9 @@ module vt_refm
   // Every output to the scheduler must stay clear of cfg, so we keep our own
   // copy of REFSB_MODE as the ranks' target mode, one cycle after the write.
   // The ranks compare their next debt with the levels of their next mode.
-  // Urgent is C - H, so a recovery that starts below it ends below C. The soft
-  // level is two refreshes lower, which leaves room for the latency-class hold.
+  // Urgent is C - H, so a recovery that starts below it ends below C. In REFsb
+  // mode the soft level is two refreshes lower. A REFab closes the whole rank
+  // at any level, so in REFab mode the soft level is the urgent level.
   assign critical_ab = postpone_less(DEBT_W'(cfg.ref_postpone), DEBT_W'(CRITICAL_MARGIN_AB));
   assign critical_sb = postpone_less(DEBT_W'(cfg.ref_postpone), DEBT_W'(CRITICAL_MARGIN_SB));
   assign urgent_ab = postpone_less(
@@ -187,9 +187,6 @@ module vt_refm
   );
   assign urgent_sb = postpone_less(
       DEBT_W'(cfg.ref_postpone), DEBT_W'(CRITICAL_MARGIN_SB) + DEBT_W'(span_sb)
-  );
-  assign soft_ab = postpone_less(
-      DEBT_W'(cfg.ref_postpone), DEBT_W'(CRITICAL_MARGIN_AB + SOFT_MARGIN) + DEBT_W'(span_ab)
   );
   assign soft_sb = postpone_less(
       DEBT_W'(cfg.ref_postpone), DEBT_W'(CRITICAL_MARGIN_SB + SOFT_MARGIN) + DEBT_W'(span_sb)
@@ -270,7 +267,6 @@ module vt_refm
         .lat_left      (maint.lat_left[r]),
         .hold_wanted   (wanted[r] && !lat_free[r]),
         .requested     (ready[r]),
-        .soft_ab       (soft_ab),
         .soft_sb       (soft_sb),
         .urgent_ab     (urgent_ab),
         .urgent_sb     (urgent_sb),

@@ -28,7 +28,6 @@ module vt_refm_rank
     input  logic        [BANKS_PER_RANK-1:0] lat_left,
     input  logic                             hold_wanted,
     input  logic                             requested,
-    input  logic signed [        DEBT_W-1:0] soft_ab,
     input  logic signed [        DEBT_W-1:0] soft_sb,
     input  logic signed [        DEBT_W-1:0] urgent_ab,
     input  logic signed [        DEBT_W-1:0] urgent_sb,
@@ -158,9 +157,9 @@ module vt_refm_rank
   end
 
   // Levels of the next cycle's mode. While a change waits for the debt, every
-  // owed refresh is urgent.
+  // owed refresh is urgent. REFab mode has no soft level of its own.
   assign changing_d     = mode_d != target_next;
-  assign soft_level     = changing_d ? DEBT_ONE : (mode_d ? soft_sb : soft_ab);
+  assign soft_level     = changing_d ? DEBT_ONE : (mode_d ? soft_sb : urgent_ab);
   assign urgent_level   = changing_d ? DEBT_ONE : (mode_d ? urgent_sb : urgent_ab);
   assign critical_level = mode_d ? critical_sb : critical_ab;
 

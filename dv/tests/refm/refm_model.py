@@ -5,8 +5,8 @@ commands on the row slot and the inputs, keeps its own refresh debt per rank,
 and reports every cycle in which the unit's requests or claims break a rule.
 While a rank has queued entries, nothing is requested for it below the soft
 level. The urgent level forces the refresh. Both sit below the critical level
-by the interval ticks of one recovery, and the soft level by two more, so a
-postponed debt is never paid back to back ahead of its traffic. The one
+by the interval ticks of one recovery, and in REFsb mode the soft level by two
+more, so a postponed debt is never paid back to back ahead of its traffic. The one
 refresh owed at SRX is requested at once all the same.
 Below the urgent level a refresh waits once for the latency-class reads that
 hold a bank of its rank (REFab) or bank index (REFsb) in the cycle it is first
@@ -121,7 +121,9 @@ class Cfg:
         return max(self.ref_postpone - margin, 1)
 
     def soft_level_in(self, refsb_mode):
-        """Two below the urgent level."""
+        """Two below the urgent level in REFsb mode, the urgent level in REFab mode."""
+        if not refsb_mode:
+            return self.urgent_level_in(refsb_mode)
         margin = self.critical_margin(refsb_mode) + self.span_in(refsb_mode) + 2
         return max(self.ref_postpone - margin, 1)
 

@@ -936,19 +936,18 @@ async def refsb_soft_takes_free_index_first(dut):
 
 
 @cocotb.test()
-async def refab_soft_holds_once(dut):
-    """REFab mode: a soft REFab waits until every latency-class read that held a bank
-    of the rank when it was wanted has gone, even though new reads take those banks
-    at once and another read holds a further bank from after the claim."""
-    bench = await started(dut, seed=43, t_refi_cyc=300, ref_postpone=8, ref_pullin=0)
+async def refab_pullin_holds_once(dut):
+    """REFab mode, no traffic: a pulled-in REFab waits until every latency-class read
+    that held a bank of the rank when it was wanted has gone, even though new reads
+    take those banks at once and another read holds a further bank from after the
+    claim. With the reads staying, the next REFab waits for the urgent level."""
+    bench = await started(dut, seed=43, t_refi_cyc=300, ref_postpone=8, ref_pullin=2)
     cfg = bench.cfg
     model = bench.model
-    set_demand(bench, 1)
     rank = 0
     bench.lat_wait[rank] = [1] * 4
-    level = cfg.soft_level
-    assert level < cfg.urgent_level
-    await wait_for(bench, lambda: model.debt[rank] >= level, 300 * (level + 2), "soft debt")
+    # A REFab wanted before the reads came does not wait for them
+    await bench.run(60)
     start = bench.cycle
     await bench.run(10)
     bench.lat_extra[rank] = 1 << (4 * 3 + 1)
@@ -969,8 +968,7 @@ async def refab_soft_holds_once(dut):
     await wait_for(bench, lambda: bench.count(ROW["REFAB"], rank, since=cleared) >= 1,
                    cycles(cfg.t_rp) + 30, "the released REFab")
     assert model.stats.ref_debt_at_issue[rank][-1] < cfg.urgent_level
-    # With the reads staying, the next REFab waits for the urgent level
-    await bench.run(300 * (cfg.urgent_level + 1))
+    await bench.run(300 * (cfg.urgent_level + cfg.ref_pullin + 2))
     debts = model.stats.ref_debt_at_issue[rank]
     assert len(debts) >= 2 and debts[-1] >= cfg.urgent_level, debts
     bench.lat_wait[rank] = [0] * 4
