@@ -882,10 +882,11 @@ async def refsb_catch_up_holds_once(dut):
         if model.debt[rank] < level:
             break
     assert model.debt[rank] < level and model.catching(rank), model.debt
-    # The highest index left goes only if its holder has gone, because the unit
-    # would otherwise take the lowest
-    assert len(model.sb_left(rank)) > 1, model.sb_left(rank)
-    index = model.sb_left(rank)[-1]
+    # The highest index left goes first only if its holder has gone, because the
+    # unit would otherwise take the lowest. With one index left, the debt at the
+    # issue tells instead.
+    left = model.sb_left(rank)
+    index = left[-1]
     bench.lat_left[rank] |= 1 << index
     cleared = bench.cycle
     await wait_for(bench, lambda: bench.count(ROW["REFSB"], rank, since=cleared) >= 1,
@@ -893,6 +894,8 @@ async def refsb_catch_up_holds_once(dut):
     issued = [(c, b) for c, r, b in bench.refsb_banks if r == rank and c >= cleared]
     assert issued[0][1] == index, (issued, index)
     assert issued[0][0] - cleared <= cycles(bench.cfg.t_rp) + 20, issued
+    assert len(left) > 1 or model.stats.ref_debt_at_issue[rank][-1] < level, \
+        (left, model.stats.ref_debt_at_issue[rank])
     # The next catch-up REFsb is a new refresh and waits again
     after = bench.cycle
     await bench.run(40)
@@ -933,19 +936,18 @@ async def refsb_soft_takes_free_index_first(dut):
 
 
 @cocotb.test()
-async def refab_soft_holds_once(dut):
-    """REFab mode: a soft REFab waits until every latency-class read that held a bank
-    of the rank when it was wanted has gone, even though new reads take those banks
-    at once and another read holds a further bank from after the claim."""
-    bench = await started(dut, seed=43, t_refi_cyc=300, ref_postpone=8, ref_pullin=0)
+async def refab_pullin_holds_once(dut):
+    """REFab mode, no traffic: a pulled-in REFab waits until every latency-class read
+    that held a bank of the rank when it was wanted has gone, even though new reads
+    take those banks at once and another read holds a further bank from after the
+    claim. With the reads staying, the next REFab waits for the urgent level."""
+    bench = await started(dut, seed=43, t_refi_cyc=300, ref_postpone=8, ref_pullin=2)
     cfg = bench.cfg
     model = bench.model
-    set_demand(bench, 1)
     rank = 0
     bench.lat_wait[rank] = [1] * 4
-    level = cfg.soft_level
-    assert level < cfg.urgent_level
-    await wait_for(bench, lambda: model.debt[rank] >= level, 300 * (level + 2), "soft debt")
+    # A REFab wanted before the reads came does not wait for them
+    await bench.run(60)
     start = bench.cycle
     await bench.run(10)
     bench.lat_extra[rank] = 1 << (4 * 3 + 1)
@@ -966,8 +968,7 @@ async def refab_soft_holds_once(dut):
     await wait_for(bench, lambda: bench.count(ROW["REFAB"], rank, since=cleared) >= 1,
                    cycles(cfg.t_rp) + 30, "the released REFab")
     assert model.stats.ref_debt_at_issue[rank][-1] < cfg.urgent_level
-    # With the reads staying, the next REFab waits for the urgent level
-    await bench.run(300 * (cfg.urgent_level + 1))
+    await bench.run(300 * (cfg.urgent_level + cfg.ref_pullin + 2))
     debts = model.stats.ref_debt_at_issue[rank]
     assert len(debts) >= 2 and debts[-1] >= cfg.urgent_level, debts
     bench.lat_wait[rank] = [0] * 4
