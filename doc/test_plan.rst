@@ -458,9 +458,9 @@ The large build also runs seeds 5 to 8 of
 ``dv/tests/cases/latency_seeds_drawn.txt`` (932538, 461435, 686349 and
 30990, drawn at random) under the seed name ``lat-worst-<mode>-drawn-seed<n>``,
 so that one file makes 16 items, ``worst_read_under_mixed_load_refab_drawn_seed_<n>``
-and ``worst_read_under_mixed_load_refsb_drawn_seed_<n>`` on each build. Note
-that each large REFab item takes about 9 minutes. The seeds were chosen and
-committed before any of them was run, and they are never replaced.
+and ``worst_read_under_mixed_load_refsb_drawn_seed_<n>`` on each build. The
+seeds were chosen and committed before any of them was run, and they are
+never replaced.
 
 Every case of the family must see at least one alert raised by its hammer
 in the measured time, or it does not measure what it claims. Port 0
@@ -523,30 +523,6 @@ cases and a seed taken out removes them, with no change to the code.
        at least four trials in which the miss was older than ``AGE_CAP``
        and still queued at the first RD
 
-The large build's seeds 5 to 8 were run once each on the current design,
-and all eight cases passed. Their worst latency-class reads, against the
-bound of 475 cycles, and the alerts raised by the hammer in the measured
-time were:
-
-.. list-table::
-   :header-rows: 1
-
-   * - seed
-     - REFab mode
-     - REFsb mode
-   * - 5
-     - 386 cycles, 2 hammer alerts of 8
-     - 371 cycles, 3 of 10
-   * - 6
-     - 402 cycles, 2 of 8
-     - 423 cycles, 2 of 9
-   * - 7
-     - 427 cycles, 2 of 7
-     - 369 cycles, 3 of 10
-   * - 8
-     - 431 cycles, 1 of 7
-     - 437 cycles, 2 of 9
-
 ``dv/tests/top/top_latency_refresh.py`` runs the same load against the
 refresh side of the latency class. A refresh below the urgent level waits
 once for the latency-class reads that hold a reservation on its rank or bank
@@ -577,6 +553,66 @@ the device model counts it.
      - as above, and every rank switches after each change within the bound
        of ``top_refmode`` (each owed refresh with its close, plus one recovery
        for each alert in between)
+
+Results on the latency-class reservation that follows its chain and the
+refresh hold below the urgent level, one run of each item with ``make test``
+and a ``test_top.py`` filter. Every item of ``top_latency`` and
+``top_latency_refresh`` was run on both builds. All passed except
+``one_bank_index_refab`` on the large build, which is listed in
+``dv/tests/known_failures.txt``. The worst latency-class read over every
+seed of the ``worst_read_under_mixed_load`` cases (base case, seeds 1 to 4,
+the large build's seeds 5 to 8 and the drawn seeds) was:
+
+.. list-table::
+   :header-rows: 1
+
+   * - build, mode
+     - worst read (bound)
+     - runs
+     - hammer alerts in the measured time, per run
+   * - small, REFab
+     - 437 cycles (474), seed 2
+     - 9
+     - 7 to 8, of 8 to 9 alerts
+   * - small, REFsb
+     - 401 cycles (474), drawn seed 30990
+     - 9
+     - 6 to 7, of 7 to 8
+   * - large, REFab
+     - 441 cycles (475), seed 4
+     - 13
+     - 5 to 9, of 8 to 12
+   * - large, REFsb
+     - 463 cycles (475), large seed 8
+     - 13
+     - 5 to 9, of 8 to 11
+
+The cases of ``top_latency_refresh`` gave:
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - small
+     - large
+   * - ``one_bank_index_refsb``
+     - pass, worst 418 cycles, 31 REFsb of index 2, highest debt 3
+     - pass, worst 381 cycles, 31 REFsb of index 2, highest debt 4
+   * - ``one_bank_index_refab``
+     - pass, worst 402 cycles, highest debt 6
+     - fail, worst 542 cycles against 475, highest debt 6
+   * - ``refresh_mode_change_under_latency_load``
+     - pass, worst 353 cycles, switch to REFsb after 265 cycles owing 5
+       REFab (bound 467), highest debt 6
+     - pass, worst 381 cycles, switch to REFsb after 265 to 561 cycles owing
+       5 REFab (bound 467, or 822 across an alert), highest debt 6
+
+In the failing case the slow read (sc0, rank 0, bank group 6, bank 2) was
+chained behind three or four partial writes of other ports to its line. An
+alert came 68 cycles after its AR, and right after the recovery the rank
+took a REFab at a debt of 6. In REFab mode that REFab is urgent under
+traffic, so it does not wait for the holder, and it closed the bank
+between two writes of the chain. The read took 542 cycles.
 
 Queues and write drains
 -----------------------
