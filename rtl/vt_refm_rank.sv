@@ -1,39 +1,50 @@
-// Refresh interval timer, debt, debt levels, refresh mode and REFsb bank index of one rank.
+// Refresh interval timer, debt, debt levels, refresh mode, REFsb bank index and
+// latency-class hold of one rank.
 // The rank keeps its own refresh mode. When REFSB_MODE changes, the rank pays what
 // it owes in its old mode first, as urgent refreshes, and switches in the first
 // cycle its debt is at or below zero. The switch restarts the timer with the new
 // interval and restates the credit in refreshes of the new mode.
+// A refresh below the urgent level notes the reserved banks in the cycle it is
+// first wanted and waits until each noted holder has left. REFsb takes the
+// indices of a set in any order, so an index without a noted holder goes first.
 module vt_refm_rank
   import vt_pkg::*;
 #(
-    parameter int unsigned DEBT_W = 8
+    parameter  int unsigned DEBT_W = 8,
+    localparam int unsigned SB_IDX = 1 << BA_W
 ) (
-    input  logic                     clk,
-    input  logic                     rst_n,
-    input  logic                     enable,
-    input  logic        [ CYC_W-1:0] t_refi,
-    input  logic        [ CYC_W-1:0] t_refisb,
-    input  logic                     target_mode,
-    input  logic                     target_next,
-    input  logic                     self_refresh,
-    input  logic                     refresh_issued,
-    input  logic                     refab_issued,
-    input  logic signed [DEBT_W-1:0] soft_sb,
-    input  logic signed [DEBT_W-1:0] urgent_ab,
-    input  logic signed [DEBT_W-1:0] urgent_sb,
-    input  logic signed [DEBT_W-1:0] critical_ab,
-    input  logic signed [DEBT_W-1:0] critical_sb,
-    input  logic signed [DEBT_W-1:0] floor_level,
-    output logic                     refsb_mode,
-    output logic                     changing,
-    output logic signed [DEBT_W-1:0] debt,
-    output logic                     due,
-    output logic                     soft_due,
-    output logic                     urgent,
-    output logic                     critical,
-    output logic                     above_floor,
-    output logic                     srx_owed,
-    output logic        [  BA_W-1:0] sb_bank
+    input  logic                             clk,
+    input  logic                             rst_n,
+    input  logic                             enable,
+    input  logic        [         CYC_W-1:0] t_refi,
+    input  logic        [         CYC_W-1:0] t_refisb,
+    input  logic                             target_mode,
+    input  logic                             target_next,
+    input  logic                             self_refresh,
+    input  logic                             refresh_issued,
+    input  logic                             refab_issued,
+    input  logic        [          BA_W-1:0] issued_bank,
+    input  logic        [BANKS_PER_RANK-1:0] lat_bank,
+    input  logic        [BANKS_PER_RANK-1:0] lat_left,
+    input  logic                             hold_wanted,
+    input  logic                             requested,
+    input  logic signed [        DEBT_W-1:0] soft_sb,
+    input  logic signed [        DEBT_W-1:0] urgent_ab,
+    input  logic signed [        DEBT_W-1:0] urgent_sb,
+    input  logic signed [        DEBT_W-1:0] critical_ab,
+    input  logic signed [        DEBT_W-1:0] critical_sb,
+    input  logic signed [        DEBT_W-1:0] floor_level,
+    output logic                             refsb_mode,
+    output logic                             changing,
+    output logic signed [        DEBT_W-1:0] debt,
+    output logic                             due,
+    output logic                             soft_due,
+    output logic                             urgent,
+    output logic                             critical,
+    output logic                             above_floor,
+    output logic                             srx_owed,
+    output logic        [          BA_W-1:0] sb_bank,
+    output logic                             lat_held
 );
 
   localparam int unsigned SUM_W = DEBT_W + 3;
@@ -45,23 +56,31 @@ module vt_refm_rank
   localparam logic signed [SUM_W-1:0] SB_ROUND = SUM_W'(3);
   localparam logic signed [SUM_W-1:0] SUM_ONE = SUM_W'(1);
 
-  logic        [ CYC_W-1:0] interval;
-  logic        [ CYC_W-1:0] elapsed;
-  logic                     tick;
-  logic                     self_refresh_q;
-  logic                     srx;
-  logic                     switch_now;
-  logic                     mode_d;
-  logic                     changing_d;
-  logic signed [ SUM_W-1:0] payment;
-  logic signed [ SUM_W-1:0] credit;
-  logic signed [ SUM_W-1:0] debt_sum;
-  logic signed [ SUM_W-1:0] scaled;
-  logic signed [DEBT_W-1:0] debt_next;
-  logic signed [DEBT_W-1:0] debt_d;
-  logic signed [DEBT_W-1:0] soft_level;
-  logic signed [DEBT_W-1:0] urgent_level;
-  logic signed [DEBT_W-1:0] critical_level;
+  logic        [         CYC_W-1:0] interval;
+  logic        [         CYC_W-1:0] elapsed;
+  logic                             tick;
+  logic                             self_refresh_q;
+  logic                             srx;
+  logic                             switch_now;
+  logic                             mode_d;
+  logic                             changing_d;
+  logic signed [         SUM_W-1:0] payment;
+  logic signed [         SUM_W-1:0] credit;
+  logic signed [         SUM_W-1:0] debt_sum;
+  logic signed [         SUM_W-1:0] scaled;
+  logic signed [        DEBT_W-1:0] debt_next;
+  logic signed [        DEBT_W-1:0] debt_d;
+  logic signed [        DEBT_W-1:0] soft_level;
+  logic signed [        DEBT_W-1:0] urgent_level;
+  logic signed [        DEBT_W-1:0] critical_level;
+  logic                             armed;
+  logic        [BANKS_PER_RANK-1:0] noted;
+  logic        [BANKS_PER_RANK-1:0] noted_d;
+  logic        [        SB_IDX-1:0] hold;
+  logic        [        SB_IDX-1:0] hold_d;
+  logic        [        SB_IDX-1:0] done;
+  logic        [        SB_IDX-1:0] done_d;
+  logic        [          BA_W-1:0] next_bank;
 
   // Mode switch
   // Every term is a register, so the switch stays off the debt's long path. A
@@ -174,14 +193,65 @@ module vt_refm_rank
     end
   end
 
-  // REFsb walks bank indices 0 to 3, and a REFab restarts the walk
+  // Latency-class hold
+  // The holders are noted in the first cycle the refresh is wanted, so holders
+  // that come later, the next holder of a noted bank included, never hold it
+  always_comb begin
+    noted_d = armed ? noted & lat_bank & ~lat_left : lat_bank;
+    hold_d  = '0;
+    for (int b = 0; b < BANKS_PER_RANK; b++) begin
+      if (noted_d[b]) hold_d[b%SB_IDX] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      armed <= 1'b0;
+      noted <= '0;
+      hold  <= '0;
+    end else begin
+      armed <= enable && hold_wanted && !refresh_issued;
+      noted <= noted_d;
+      hold  <= hold_d;
+    end
+  end
+
+  assign lat_held = !armed || (refsb_mode ? hold[sb_bank] : |hold);
+
+  // REFsb order
+  // Each index goes once per set of four, in any order, and a REFab starts a new
+  // set. The next index is the lowest one left in the set that no holder needs,
+  // or the lowest one left. It stays put while the rank requests its refresh.
+  always_comb begin
+    done_d = done;
+    if (refresh_issued && refab_issued) begin
+      done_d = '0;
+    end else if (refresh_issued) begin
+      done_d[issued_bank] = 1'b1;
+      if (&done_d) done_d = '0;
+    end
+  end
+
+  always_comb begin
+    next_bank = sb_bank;
+    if (!requested || refresh_issued) begin
+      next_bank = '0;
+      for (int i = SB_IDX - 1; i >= 0; i--) begin
+        if (!done_d[i]) next_bank = BA_W'(i);
+      end
+      for (int i = SB_IDX - 1; i >= 0; i--) begin
+        if (!done_d[i] && !hold_d[i]) next_bank = BA_W'(i);
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n || !enable) begin
+      done    <= '0;
       sb_bank <= '0;
-    end else if (refresh_issued && refab_issued) begin
-      sb_bank <= '0;
-    end else if (refresh_issued) begin
-      sb_bank <= sb_bank + 1'b1;
+    end else begin
+      done    <= done_d;
+      sb_bank <= next_bank;
     end
   end
 
