@@ -597,9 +597,110 @@ was measured at the ports.
        returns, so its reads in flight fall and port 4 keeps 76.1% of its
        baseline bandwidth against the target of 85%.
      - high
-     - None kept. Row turns after 16 column commands raised the case to
-       81.2% but cut its three seeds to between 42.3% and 53.9%. Holding the
-       opening port's ACTs as well reached 90.2% but broke the latency-class
-       bound on a REFab seed (497 against 475 cycles).
-     - ``top_abo::hammering_tenant_deep_attacker`` and its seeds 1 to 3,
-       known failures, with the per-port measurement in their logs
+     - Bank turns between ports (BT1, BT2) are built and behind
+       ``ROW_TURN``, which resets to 0 (off). With turns on the deep
+       attacker did worse: 65.1% at ``ROW_TURN`` 4 and 78.6% at 8 on the
+       base case, 42.6% to 68.4% on the three seeds. Row turns without the
+       ACT order had given 81.2% and 42.3% to 53.9% before. The miss stands
+       (README, known issues).
+     - ``top_abo::hammering_tenant_deep_attacker`` and its seeds, known
+       failures, with the per-port measurement, the alerts in the window and
+       port 0's throttle state in their logs
+
+Review of the rules added before release
+----------------------------------------
+
+The bank-turn, reservation and admission-turn rules were read against the
+refresh, scheduling and admission rules of the specification before they were
+built.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covering test or run
+   * - BT1
+     - A bank turn goes to a miss that cannot take its ACT: another port's
+       write in read mode below ``WATERMARK.HIGH``, or a read chained behind
+       the opener's older read of the same line. The bank closes and sits
+       idle until a drain or the age cap, and the chained case waits on
+       itself.
+     - high
+     - Only a miss that could take its ACT now waits for a turn (a read in
+       read mode, a write in a drain or an RMW read, no pending predecessor,
+       rank not claimed, bank not reserved, its port holding an ACT token). A
+       turn lapses when its ACT does not follow within tRP plus the pick
+       latency of the close.
+     - scheduler unit cases ``no_turn_for_write_below_high_or_chained_read``,
+       ``no_turn_for_throttled_port`` and ``turn_lapses``;
+       ``top_turns::mixed_traffic_at_shared_banks`` (issue bound and cycle
+       watchdog, turns on)
+   * - BT2
+     - One ACT token starts turns at every bank. An attacker with one miss
+       queued at each of 32 banks closes 32 victim rows per ACT it pays for,
+       and the victims' reopening ACTs raise alerts that attribution then
+       charges to them.
+     - high
+     - A port waits for a turn at one bank at a time. The opener's hits are
+       cut only while the opener also has a miss queued at that bank, so a
+       port that sends only hits keeps its row.
+     - scheduler unit case ``one_turn_per_token``;
+       ``top_turns::misses_at_every_bank_against_row_hits`` (streaming ports'
+       bandwidth, alerts and attribution)
+   * - BT3
+     - Under full queues with a cap of 8, a throttled port's turn waits on
+       its own cap or held entries while the other deficits are never
+       refilled, so nothing is admitted, or deficits fall without a floor and
+       the starvation bound depends on the throttle floor.
+     - high
+     - A turn waits only for queue room. A port held back by its own cap or
+       tokens ends its turn and keeps its deficit up to one quantum. A passed
+       entry is paid from the receiver's next quantum while that quantum
+       still covers a line, and otherwise starts the receiver's turn, so no
+       deficit falls below one quantum. The starvation bound is restated
+       with carried deficits and one release wait per turn.
+     - ``make formal`` (``vt_qos`` tasks with caps, tokens and every field
+       free, ``starvation_three_ports`` among them); vt_qos unit cases
+       ``turn_kept_for_queue_room``, ``turn_ends_on_cap_or_tokens``,
+       ``shares_under_full_queues``;
+       ``top_qos_full::throttled_port_at_cap_keeps_bound_and_shares`` and
+       ``top_qos_full::shares_under_full_queues`` (known failures where the
+       2-point share rule is missed)
+   * - BT4
+     - Holding urgent refreshes for latency-class reads that keep one bank
+       index busy pushes the debt to the critical level, where a refresh
+       starts under a chained read anyway (about 121 cycles in REFsb, 127 in
+       REFab), and the refreshes owed at a mode change never finish.
+     - high
+     - A refresh below the urgent level notes the reserved banks in the
+       first cycle it is wanted and waits once until each noted holder has
+       left. Urgent and critical refreshes, the refresh owed at SRX and the
+       refreshes owed at a mode change never wait. REFsb takes a free index
+       of its set first.
+     - ``make formal`` (``vt_refm.debt*`` with ``lat_bank`` and ``lat_left``
+       free); refresh unit cases ``refsb_catch_up_holds_once``,
+       ``refsb_catch_up_urgent_does_not_wait``,
+       ``refsb_soft_takes_free_index_first``, ``refab_pullin_holds_once``,
+       ``srx_refresh_does_not_wait``, ``mode_change_does_not_wait``;
+       ``top_latency_refresh::one_bank_index_refsb``,
+       ``one_bank_index_refab`` (a known failure on the large build) and
+       ``refresh_mode_change_under_latency_load``
+   * - BT5
+     - Two latency-class reads chained behind other ports' writes to
+       different rows of one bank each reserve it for their own chain, so
+       neither chain can PRE or ACT, and the bank and the latency-class port
+       hang.
+     - high
+     - One reservation per bank, held by its oldest latency-class read also
+       while it waits on its chain. Only the holder may PRE or ACT the bank,
+       and younger latency-class reads and their chains wait. A bound
+       checker asserts that a reserved bank issues a command of its holder's
+       chain within 64 counted cycles.
+     - scheduler unit cases ``latency_two_chains_one_bank``,
+       ``latency_holder_behind_write``, ``latency_younger_read_waits``;
+       ``vt_sched_chk`` properties ``a_resv_one_holder`` and
+       ``a_resv_progress`` in every simulation
