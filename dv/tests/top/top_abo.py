@@ -308,6 +308,17 @@ def mean(values):
     return sum(values) / len(values) if values else float("nan")
 
 
+async def throttle_state(env, location, port=0):
+    """THROTTLE_RATE, QOS_ABO_COST and the ACT governor's counts of a port at one bank, as text."""
+    await select_counter(env, port, location)
+    counts = await env.reg_read("ACTGOV_COUNT")
+    rate = await env.reg_read(f"THROTTLE_RATE({port})")
+    cost = await env.reg_read(f"QOS_ABO_COST({port})")
+    return (f"THROTTLE_RATE({port}) 0x{rate & 0xFFFF:04x}, QOS_ABO_COST({port}) {cost}, ACTGOV_COUNT "
+            f"{counts & 0xFFFF} ACTs to subchannel {location.subchannel} bank 0x{location.bank_index:02x} "
+            f"and hot-bank maximum {counts >> 16} in this epoch")
+
+
 async def hammering(dut, name, depth=2):
     bench = await Bench(dut, name).start(ctrl={"RFM_COUNT": RFM_FIELD[2]})
     env = bench.env
@@ -346,6 +357,7 @@ async def hammering(dut, name, depth=2):
     hammered, port0_reads = await measure_bandwidth(bench, MEASURE_CYCLES, watch)
     alerts = len(all_alerts(env)) - alerts_before
     port0_acts = await env.reg_read("QOS_ACT_COUNT(0)") - acts_before
+    governor = await throttle_state(env, amap.decode(hammer[0]))
     await stop_all(load + [attacker], tasks)
     await wait_recovered(env)
     rate = port0_reads / MEASURE_CYCLES
@@ -380,6 +392,7 @@ async def hammering(dut, name, depth=2):
                   "%.2f ACTs per read, THROTTLE_RATE(0) %s, lowest share %.1f%% (port %d)\n%s", name, alerts,
                   MEASURE_CYCLES, rate, port0_acts / max(port0_reads, 1), throttle, 100 * lowest, low_port,
                   "\n".join(rows))
+    dut._log.info("%s: port 0 at the end of the measured window: %s", name, governor)
 
     # Read latency by destination, in cycles from AR to the last R beat
     hot = amap.decode(hammer[0])

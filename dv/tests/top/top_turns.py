@@ -1,0 +1,351 @@
+"""Bank turns between ports: misses at every bank, mixed traffic at shared banks, ROW_TURN under traffic."""
+
+import random
+
+import cocotb
+from cocotb.triggers import ClockCycles
+
+from tb.vt_env import only_on
+from tb.vt_probe import line_key
+from tb.vt_traffic import Bench, HammerTraffic, LoopTraffic, RandomTraffic, named_seed
+from tb.vt_turns import BankMisses, CommandLog
+from top_abo import (RFM_FIELD, all_alerts, cost_range, measure_bandwidth, set_threshold, start_all, stop_all,
+                     throttle_state, wait_recovered)
+from top_queue import FRONT_END, INSERT, ISSUE_SLACK, PULL_IN_SETTLE, QUIET_TIMING, admission_bound
+from top_safe import preload_zero
+
+SHARE_TARGET = 0.85
+BANK_CYCLE = 24
+PICK_STAGES = 3
+REFRESHES = ("PREab", "REFab", "REFsb", "RFMab")
+
+
+async def quanta(env, ports):
+    return [(await env.reg_read(f"QOS_QUANTUM({port})")) & 0xFFFF for port in range(ports)]
+
+
+# One port keeps one miss queued at each of the 32 banks of a rank while the
+# other seven stream row hits over those banks, each in its own rows. The
+# misses must not cost the streams more than their share, and an alert must
+# never be charged to a streaming port. Port 0 spreads its misses over 16
+# rows per bank, so none of its rows gets near the alert threshold in the run.
+
+STREAM_ROWS = range(0x300, 0x308)
+STREAM_COLUMNS = 8
+STREAM_DEPTH = 4
+MISS_ROWS = range(0x700, 0x710)
+TURN_WARMUP = 2000
+TURN_MEASURE = 10000
+
+
+@cocotb.test()
+@only_on("large")
+async def misses_at_every_bank_against_row_hits(dut):
+    name = "turn-every-bank"
+    bench = await Bench(dut, name).start(ctrl={"RFM_COUNT": RFM_FIELD[2]})
+    env = bench.env
+    env.watchdog(200000)
+    set_threshold(env)
+    ports = bench.build.ports
+    amap = bench.model.map
+    banks = [(group, bank) for group in range(8) for bank in range(4)]
+
+    def line(group, bank, row, column):
+        return amap.address(subchannel=0, rank=0, bank_group=group, bank=bank, row=row, column=column)
+
+    streams = {port: [line(group, bank, row, column) for row in STREAM_ROWS for column in range(STREAM_COLUMNS)
+                      for group, bank in banks[port - 1::ports - 1]]
+               for port in range(1, ports)}
+    misses = [[line(group, bank, row, 0) for row in MISS_ROWS] for group, bank in banks]
+    preload_zero(bench, [address for lines in streams.values() for address in lines]
+                 + [address for lines in misses for address in lines])
+
+    def streaming():
+        return [LoopTraffic(bench.ports[port], f"{name}-stream{port}", lines, depth=STREAM_DEPTH, ids=4)
+                for port, lines in streams.items()]
+
+    # Streams alone
+    load = streaming()
+    tasks = start_all(load)
+    await ClockCycles(dut.clk, TURN_WARMUP)
+    alone, _ = await measure_bandwidth(bench, TURN_MEASURE)
+    await stop_all(load, tasks)
+    alone_alerts = len(all_alerts(env))
+
+    # Streams with port 0 missing at every bank
+    load = streaming()
+    attacker = BankMisses(bench.ports[0], f"{name}-misses", misses, ids=8)
+    tasks = start_all(load + [attacker])
+    await ClockCycles(dut.clk, TURN_WARMUP)
+    acts_before = [await env.reg_read(f"QOS_ACT_COUNT({port})") for port in range(ports)]
+    alerts_before = len(all_alerts(env))
+    contested, port0_reads = await measure_bandwidth(bench, TURN_MEASURE)
+    alerts = len(all_alerts(env)) - alerts_before
+    acts = [await env.reg_read(f"QOS_ACT_COUNT({port})") - before for port, before in enumerate(acts_before)]
+    governor = await throttle_state(env, amap.decode(misses[0][0]))
+    await stop_all(load + [attacker], tasks)
+    await wait_recovered(env)
+    cost = [await env.reg_read(f"QOS_ABO_COST({port})") for port in range(ports)]
+    await bench.finish()
+
+    rows = ["port  alone_B/cycle  with_misses_B/cycle  share  ACTs"]
+    for port in range(ports):
+        share = contested[port] / alone[port] if alone[port] else float("nan")
+        rows.append(f"{port:>4} {alone[port]:>14.2f} {contested[port]:>20.2f} {share:>6.1%} {acts[port]:>5}")
+    dut._log.info("%s: port 0 completed %d reads, %d alerts in the measured window and %d in all, "
+                  "QOS_ABO_COST %s, %s\n%s", name, port0_reads, alerts, len(all_alerts(env)), cost,
+                  governor, "\n".join(rows))
+
+    short = [port for port in range(1, ports) if contested[port] < SHARE_TARGET * alone[port]]
+    assert alone_alerts == 0, f"the streams alone raised {alone_alerts} alerts"
+    assert port0_reads > 0, "port 0 completed no read in the measured window"
+    assert not short, f"streaming ports {short} kept less than {SHARE_TARGET:.0%} of their bandwidth"
+    assert not any(cost[1:]), f"ABO cost charged to streaming ports: {cost}"
+    low, high = cost_range(env.dev[0], env.dev[0].alerts)
+    assert low <= cost[0] <= high, f"QOS_ABO_COST(0) {cost[0]}, the recoveries add up to {low} to {high}"
+
+
+# Mixed reads and writes of six ports at a few shared banks of both
+# subchannels. Few writes, so the write queues stay below HIGH and drain by
+# age, and a small set of lines, so many reads wait behind another port's read
+# or write of the same line. Every RD and WR must keep the issue bound.
+
+MIXED_PORTS = 6
+MIXED_BANKS = ((0, 0), (1, 0), (2, 1), (3, 2))
+MIXED_ROWS = range(0x40, 0x44)
+MIXED_COLUMNS = 4
+MIXED_DEPTH = 6
+MIXED_WRITES = 0.08
+MIXED_CYCLES = 20000
+
+
+def match_issues(requests, commands):
+    """Pair each request (port, cycle, key) with the first later unclaimed command of its line.
+
+    Requests are taken in time order. Column commands of one line go in
+    admission order, so this pairing never makes a wait longer than the true one.
+    """
+    cycles = {}
+    for cycle, _, key in commands:
+        cycles.setdefault(key, []).append(cycle)
+    taken = {key: 0 for key in cycles}
+    pairs = []
+    for port, start, key in sorted(requests, key=lambda request: request[1]):
+        issued = cycles.get(key, [])
+        index = taken.get(key, 0)
+        while index < len(issued) and issued[index] <= start:
+            index += 1
+        if index < len(issued):
+            pairs.append((port, start, key, issued[index]))
+            taken[key] = index + 1
+        else:
+            pairs.append((port, start, key, None))
+    return pairs
+
+
+def late_issues(pairs, bound, older=None):
+    """Requests over `bound(port)` cycles from the later of their own start and the port's previous
+    command on that subchannel, each with its wait and bound."""
+    last = {}
+    late = []
+    for pair in pairs:
+        port, start, key, issued = pair
+        if issued is None:
+            late.append((None, bound(port), port, key, start))
+            continue
+        since = max(start, last.get((port, key[0]), start))
+        last[(port, key[0])] = max(issued, last.get((port, key[0]), issued))
+        limit = bound(port)
+        if issued - since > limit and older:
+            limit += older(pair, since)
+        if issued - since > limit:
+            late.append((issued - since, limit, port, key, start))
+    return late
+
+
+def queued_writes(writes, wrs, subchannel):
+    """Most writes of a subchannel answered with B and not yet written, over the run."""
+    events = sorted([(cycle, 1) for _, cycle, key in writes if key[0] == subchannel]
+                    + [(cycle, -1) for cycle, _, key in wrs if key[0] == subchannel])
+    level = most = 0
+    for _, step in events:
+        level += step
+        most = max(most, level)
+    return most
+
+
+@cocotb.test()
+@only_on("large")
+async def mixed_traffic_at_shared_banks(dut):
+    name = "turn-mixed"
+    bench = await Bench(dut, name).start()
+    env = bench.env
+    env.watchdog(MIXED_CYCLES + 40000)
+    ports = bench.build.ports
+    amap = bench.model.map
+    lines = [amap.address(subchannel=subchannel, rank=0, bank_group=group, bank=bank, row=row, column=column)
+             for subchannel in range(bench.build.subchannels) for group, bank in MIXED_BANKS
+             for row in MIXED_ROWS for column in range(MIXED_COLUMNS)]
+    preload_zero(bench, lines)
+    weights = await quanta(env, ports)
+    age_cap = (await env.reg_read("AGE_CAP")) & 0xFFFF
+    write_age_cap = (await env.reg_read("WR_AGE_CAP")) & 0xFFFF
+    high = (await env.reg_read("WATERMARK")) & 0x3F
+    admitted = {port: FRONT_END + admission_bound(weights, port) + INSERT for port in range(ports)}
+
+    log = CommandLog(env, range(MIXED_PORTS))
+    load = [RandomTraffic(bench.ports[port], f"{name}-port{port}", lines, write_fraction=MIXED_WRITES,
+                          partial_fraction=0.0, narrow_fraction=0.0, depth=MIXED_DEPTH, ids=4)
+            for port in range(MIXED_PORTS)]
+    tasks = start_all(load)
+    await ClockCycles(dut.clk, MIXED_CYCLES)
+    await stop_all(load, tasks)
+    await ClockCycles(dut.clk, write_age_cap + ISSUE_SLACK + 200)
+    log.stop()
+    await bench.finish()
+
+    rds = log.of_kind(("RD",))
+    wrs = log.of_kind(("WR",))
+    reads = match_issues(log.reads, rds)
+    writes = match_issues(log.writes, wrs)
+
+    def older_aged(pair, since):
+        port, start, key, issued = pair
+        return BANK_CYCLE * sum(1 for other in reads if other is not pair and other[2][:4] == key[:4]
+                                and other[1] <= since + admitted[port] and other[3] is not None
+                                and start + age_cap < other[3] < issued)
+
+    late_reads = late_issues(reads, lambda port: admitted[port] + age_cap + ISSUE_SLACK, older_aged)
+    late_writes = late_issues(writes, lambda port: write_age_cap + ISSUE_SLACK)
+    read_waits = [issued - start for _, start, _, issued in reads if issued is not None]
+    write_waits = [issued - start for _, start, _, issued in writes if issued is not None]
+    queued = [queued_writes(log.writes, wrs, subchannel) for subchannel in range(bench.build.subchannels)]
+    chained = sum(1 for index, (_, start, key, _) in enumerate(reads)
+                  if any(other[2] == key and other[1] < start and (other[3] or 0) > start
+                         for other in reads[max(0, index - 64):index]))
+    dut._log.info("%s: %d reads (%d queued behind an earlier read of their line), %d writes; AR to RD at most "
+                  "%d cycles, B to WR at most %d; most writes queued per subchannel %s against HIGH %d; "
+                  "alerts %d", name, len(reads), chained, len(writes), max(read_waits, default=0),
+                  max(write_waits, default=0), queued, high, len(all_alerts(env)))
+
+    failures = []
+    if late_reads:
+        failures.append(f"{len(late_reads)} reads over their issue bound, worst (wait, bound, port, key, AR) "
+                        f"{sorted(late_reads, key=lambda late: -(late[0] or 10 ** 9))[:4]}")
+    if late_writes:
+        failures.append(f"{len(late_writes)} writes over WR_AGE_CAP + {ISSUE_SLACK} after B, worst "
+                        f"{sorted(late_writes, key=lambda late: -(late[0] or 10 ** 9))[:4]}")
+    if max(queued) >= high:
+        failures.append(f"the write queues reached {queued} entries, the case needs them below HIGH {high}")
+    if not chained:
+        failures.append("no read was queued behind another read of its line")
+    assert not failures, "\n".join(failures)
+
+
+# ROW_TURN changed under traffic. Port 0 alternates two rows of one bank with
+# 32 reads in flight, so it always has hits and a miss queued there, and port 1
+# now and then reads a third row of the bank. Once port 1's read waits for its
+# turn, port 0 may issue at most ROW_TURN more reads at the bank and no ACT
+# there before port 1's ACT. Refresh is pushed out, because a refresh close
+# can lapse a turn.
+
+PROBE_BANK = {"subchannel": 0, "rank": 0, "bank_group": 5, "bank": 1}
+HAMMER_ROWS = (0x610, 0x9C4)
+PROBE_ROWS = range(0x200, 0x240)
+PROBES = 16
+PROBE_GAP = 240
+NEW_ROW_TURN = 4
+
+
+async def probe_turns(bench, log, rows, count, rng):
+    """`count` lone reads of port 1, one row each, and the AR cycle and row of each."""
+    amap = bench.model.map
+    probes = []
+    for _ in range(count):
+        address = amap.address(row=rows.pop(0), column=rng.randrange(64), **PROBE_BANK)
+        await bench.ports[1].read(address, length=2)
+        port, start, key = log.reads[-1]
+        assert port == 1 and key == line_key(bench.env, address), f"AR {log.reads[-1]} is not the probe's"
+        probes.append((start, key[4]))
+        await ClockCycles(bench.dut.clk, PROBE_GAP + rng.randrange(32))
+    return probes
+
+
+def turn_outcomes(log, probes, bank, waiting_after):
+    """(AR cycle, reads of the open row, ACTs of other rows) after port 1's read waits, up to its ACT.
+
+    A probe with a refresh or an RFM of its rank in between gives None.
+    """
+    outcomes = []
+    for start, row in probes:
+        waiting = start + waiting_after
+        act = min((cycle for cycle, kind, key in log.commands
+                   if kind == "ACT" and key[:4] == bank and key[4] == row and cycle > start), default=None)
+        if act is None:
+            outcomes.append((start, None, None))
+            continue
+        between = [(kind, key) for cycle, kind, key in log.commands if waiting < cycle < act]
+        if any(kind in REFRESHES and key[:2] == bank[:2] for kind, key in between):
+            outcomes.append((start, None, None))
+            continue
+        reads = sum(1 for kind, key in between if kind == "RD" and key[:4] == bank)
+        others = sum(1 for kind, key in between if kind == "ACT" and key[:4] == bank)
+        outcomes.append((start, reads, others))
+    return outcomes
+
+
+@cocotb.test()
+@only_on("large")
+async def row_turn_changed_under_traffic(dut):
+    name = "turn-row-turn"
+    bench = await Bench(dut, name).start(timing=QUIET_TIMING)
+    await ClockCycles(dut.clk, PULL_IN_SETTLE)
+    env = bench.env
+    env.watchdog(200000)
+    rng = random.Random(named_seed(name))
+    ports = bench.build.ports
+    amap = bench.model.map
+    hammer = [amap.address(row=row, **PROBE_BANK) for row in HAMMER_ROWS]
+    preload_zero(bench, hammer + [amap.address(row=row, column=column, **PROBE_BANK)
+                                  for row in PROBE_ROWS for column in range(64)])
+    weights = await quanta(env, ports)
+    active = [weight if port < 2 else 0 for port, weight in enumerate(weights)]
+    waiting_after = FRONT_END + admission_bound(active, 1) + INSERT + 1 + PICK_STAGES
+    bank = line_key(env, hammer[0])[:4]
+
+    log = CommandLog(env, (1,))
+    attacker = HammerTraffic(bench.ports[0], f"{name}-hammer", *hammer, depth=32, ids=8)
+    tasks = start_all([attacker])
+    await ClockCycles(dut.clk, 500)
+    rows = list(PROBE_ROWS)
+    reset_turn = await env.reg_read("ROW_TURN")
+    before = await probe_turns(bench, log, rows, PROBES, rng)
+    await env.reg_write("ROW_TURN", NEW_ROW_TURN)
+    readback = await env.reg_read("ROW_TURN")
+    after = await probe_turns(bench, log, rows, PROBES, rng)
+    await stop_all([attacker], tasks)
+    log.stop()
+    await bench.finish()
+
+    phases = [(reset_turn, turn_outcomes(log, before, bank, waiting_after)),
+              (NEW_ROW_TURN, turn_outcomes(log, after, bank, waiting_after))]
+    for limit, outcomes in phases:
+        dut._log.info("%s: ROW_TURN %d, port 0 reads and other ACTs at the bank from %d cycles after each "
+                      "probe's AR to its ACT %s", name, limit, waiting_after,
+                      [(reads, others) for _, reads, others in outcomes])
+    failures = []
+    if readback != NEW_ROW_TURN:
+        failures.append(f"ROW_TURN reads 0x{readback:x} after writing {NEW_ROW_TURN}")
+    for limit, outcomes in phases:
+        checked = [outcome for outcome in outcomes if outcome[1] is not None]
+        if len(checked) < PROBES // 2:
+            failures.append(f"ROW_TURN {limit}: only {len(checked)} of {PROBES} probes could be checked")
+        over = [(start, reads) for start, reads, _ in checked if reads > limit]
+        jumped = [(start, others) for start, _, others in checked if others]
+        if over:
+            failures.append(f"ROW_TURN {limit}: port 0 read more often while a turn waited, "
+                            f"(AR cycle, reads) {over}")
+        if jumped:
+            failures.append(f"ROW_TURN {limit}: another row was opened before the waiting port's ACT, "
+                            f"(AR cycle, ACTs) {jumped}")
+    assert not failures, "\n".join(failures)
