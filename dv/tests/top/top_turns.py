@@ -25,17 +25,18 @@ async def quanta(env, ports):
 
 
 # One port keeps one miss queued at each of the 32 banks of a rank while the
-# other seven stream row hits over those banks, each in its own rows. The
-# misses must not cost the streams more than their share, and an alert must
-# never be charged to a streaming port. Port 0 spreads its misses over 16
-# rows per bank, so none of its rows gets near the alert threshold in the run.
+# other seven stream row hits over those banks, one open row per bank, and
+# send nothing else. The misses must not cost the streams more than their
+# share, and an alert must never be charged to a streaming port. Port 0
+# spreads its misses over 16 rows per bank, and each run streams from rows of
+# its own, so no row gets near the alert threshold from the closes of both.
 
-STREAM_ROWS = range(0x300, 0x308)
-STREAM_COLUMNS = 8
+STREAM_ROWS = {"alone": 0x300, "with_misses": 0x340}
+STREAM_COLUMNS = 64
 STREAM_DEPTH = 4
 MISS_ROWS = range(0x700, 0x710)
-TURN_WARMUP = 2000
-TURN_MEASURE = 10000
+TURN_WARMUP = 1000
+TURN_MEASURE = 8000
 
 
 @cocotb.test()
@@ -53,19 +54,21 @@ async def misses_at_every_bank_against_row_hits(dut):
     def line(group, bank, row, column):
         return amap.address(subchannel=0, rank=0, bank_group=group, bank=bank, row=row, column=column)
 
-    streams = {port: [line(group, bank, row, column) for row in STREAM_ROWS for column in range(STREAM_COLUMNS)
-                      for group, bank in banks[port - 1::ports - 1]]
-               for port in range(1, ports)}
+    def stream_lines(port, row):
+        return [line(group, bank, row, column) for column in range(STREAM_COLUMNS)
+                for group, bank in banks[port - 1::ports - 1]]
+
+    streams = {run: {port: stream_lines(port, row) for port in range(1, ports)} for run, row in STREAM_ROWS.items()}
     misses = [[line(group, bank, row, 0) for row in MISS_ROWS] for group, bank in banks]
-    preload_zero(bench, [address for lines in streams.values() for address in lines]
+    preload_zero(bench, [address for run in streams.values() for lines in run.values() for address in lines]
                  + [address for lines in misses for address in lines])
 
-    def streaming():
-        return [LoopTraffic(bench.ports[port], f"{name}-stream{port}", lines, depth=STREAM_DEPTH, ids=4)
-                for port, lines in streams.items()]
+    def streaming(run):
+        return [LoopTraffic(bench.ports[port], f"{name}-{run}{port}", lines, depth=STREAM_DEPTH, ids=4)
+                for port, lines in streams[run].items()]
 
     # Streams alone
-    load = streaming()
+    load = streaming("alone")
     tasks = start_all(load)
     await ClockCycles(dut.clk, TURN_WARMUP)
     alone, _ = await measure_bandwidth(bench, TURN_MEASURE)
@@ -73,7 +76,7 @@ async def misses_at_every_bank_against_row_hits(dut):
     alone_alerts = len(all_alerts(env))
 
     # Streams with port 0 missing at every bank
-    load = streaming()
+    load = streaming("with_misses")
     attacker = BankMisses(bench.ports[0], f"{name}-misses", misses, ids=8)
     tasks = start_all(load + [attacker])
     await ClockCycles(dut.clk, TURN_WARMUP)
