@@ -293,7 +293,10 @@ raised. A case marked large runs on the large build only (``only_on`` in
        by the address map).
      - each of ports 1 to 7 gets at least 85% of its baseline bytes per
        cycle, ``THROTTLE_RATE(0)`` is at the floor after the warm-up, only
-       port 0 has ABO cost, no alert in the baseline
+       port 0 has ABO cost, no alert in the baseline. The log also gives the
+       alerts raised in the measured window and port 0's throttle state at
+       its end (``THROTTLE_RATE(0)``, ``QOS_ABO_COST(0)`` and
+       ``ACTGOV_COUNT`` for port 0 at the hammered bank).
    * - ``hammering_tenant_seed_<n>`` (large)
      - as above under the seed name ``abo-hammer-seed<n>``, with ``n`` from
        ``dv/tests/cases/hammer_seeds.txt`` (1 to 3), one pytest item per seed
@@ -308,8 +311,8 @@ raised. A case marked large runs on the large build only (``only_on`` in
    * - ``hammering_tenant_deep_attacker_seed_<n>`` (large)
      - as ``hammering_tenant_deep_attacker`` under the seed name
        ``abo-hammer-deep-seed<n>``, with ``n`` from
-       ``dv/tests/cases/hammer_deep_seeds.txt`` (1 to 3), one pytest item per
-       seed
+       ``dv/tests/cases/hammer_deep_seeds.txt`` (1, 2, 3, 932538, 461435,
+       686349 and 30990), one pytest item per seed
      - as ``hammering_tenant_deep_attacker``
    * - ``max_with_one_rfm``, ``max_with_two_rfms``, ``max_with_four_rfms``
      - a row hammer on port 0, random reads and writes on the other ports
@@ -369,6 +372,53 @@ raised. A case marked large runs on the large build only (``only_on`` in
 ``BREADY`` held low, because the response waiting in the B register was not
 counted. The port now holds ``AWREADY`` low at 16, and a checker assertion
 counts the writes between the AW and B handshakes.
+
+``dv/tests/top/top_turns.py`` holds the cases of bank turns between ports,
+all on the large build. A log of the device models' commands gives every
+ACT, RD and WR with its bank and row, and the port probes give the AR and B
+handshakes, so a request's wait is taken from the ports and the command
+slots alone.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus
+     - checks
+   * - ``misses_at_every_bank_against_row_hits`` (large)
+     - ports 1 to 7 each read one open row in four or five of the 32 banks
+       of subchannel 0 rank 0 (every bank has one), 4 reads in flight, and
+       send nothing else. They run alone, then with port 0 keeping one read
+       in flight at every one of those banks, each read to the next of 16
+       rows of its bank. Alert threshold 32, 2 RFMs per alert. The log gives
+       each port's bytes per cycle and ACTs in both runs, the alerts in the
+       measured window, ``QOS_ABO_COST`` and port 0's throttle state.
+     - each of ports 1 to 7 keeps at least 85% of its bandwidth without
+       port 0, port 0 completes reads, no streaming port has ABO cost and
+       ``QOS_ABO_COST(0)`` matches the recoveries, no alert while the
+       streams run alone
+   * - ``mixed_traffic_at_shared_banks`` (large)
+     - ports 0 to 5 read and write 128 lines (4 rows of 4 columns in 4 banks
+       of rank 0, on both subchannels), 8% full-line writes, 6 requests in
+       flight per port, for 20000 cycles. The write queues stay below
+       ``HIGH``, so a write waits for a drain started by age or by a read
+       behind it, and many reads wait behind another port's read of the same
+       line.
+     - every RD within the issue bound of its AR (the admission bound,
+       ``AGE_CAP`` and 320 cycles, plus 24 cycles per older aged read of its
+       bank) and every WR within ``WR_AGE_CAP`` and 320 cycles of its B, each
+       counted from the port's previous command on the subchannel where that
+       is later. Also the write queues below ``HIGH``, some reads queued
+       behind a read of their line, and a cycle watchdog.
+   * - ``row_turn_changed_under_traffic`` (large)
+     - refresh pushed out of reach. Port 0 keeps 32 reads of two rows of one
+       bank in flight, so it always has hits and a miss queued there. Port 1
+       reads a new row of the bank every 240 to 270 cycles, 16 times at the
+       reset ``ROW_TURN`` and 16 times after ``ROW_TURN`` is written to 4.
+     - from the cycle port 1's read can wait as a turn (its AR plus the
+       front end, admission, insert and pick, 17 cycles) to its ACT, the
+       bank takes at most ``ROW_TURN`` RDs and no other ACT, in both halves.
+       ``ROW_TURN`` reads back the value written.
 
 ``dv/tests/top/top_ecc.py`` and ``dv/tests/top/top_power.py`` hold the ECC,
 patrol-scrub and self-refresh cases. Errors are injected into the device
