@@ -250,7 +250,7 @@ async def mixed_traffic_at_shared_banks(dut):
 # now and then reads a third row of the bank. Once port 1's read waits for its
 # turn, port 0 may issue at most ROW_TURN more reads at the bank and no ACT
 # there before port 1's ACT. Refresh is pushed out, because a refresh close
-# can lapse a turn.
+# can lapse a turn, and probes that meet an aged read of port 0 are left out.
 
 PROBE_BANK = {"subchannel": 0, "rank": 0, "bank_group": 5, "bank": 1}
 HAMMER_ROWS = (0x610, 0x9C4)
@@ -267,18 +267,22 @@ async def probe_turns(bench, log, rows, count, rng):
     for _ in range(count):
         address = amap.address(row=rows.pop(0), column=rng.randrange(64), **PROBE_BANK)
         await bench.ports[1].read(address, length=2)
-        port, start, key = log.reads[-1]
-        assert port == 1 and key == line_key(bench.env, address), f"AR {log.reads[-1]} is not the probe's"
+        _, start, key = [read for read in log.reads if read[0] == 1][-1]
+        assert key == line_key(bench.env, address), f"the last AR of port 1 is not the probe's: {key}"
         probes.append((start, key[4]))
         await ClockCycles(bench.dut.clk, PROBE_GAP + rng.randrange(32))
     return probes
 
 
-def turn_outcomes(log, probes, bank, waiting_after):
+def turn_outcomes(log, probes, bank, waiting_after, age_cap):
     """(AR cycle, reads of the open row, ACTs of other rows) after port 1's read waits, up to its ACT.
 
-    A probe with a refresh or an RFM of its rank in between gives None.
+    A probe gives None where the rule gives way: a refresh or an RFM of its
+    rank in between, or a read of port 0 at the bank that may be older than
+    AGE_CAP there, which owns the bank ahead of the turn.
     """
+    hammer = match_issues([read for read in log.reads if read[0] == 0 and read[2][:4] == bank],
+                          [command for command in log.of_kind(("RD",)) if command[2][:4] == bank])
     outcomes = []
     for start, row in probes:
         waiting = start + waiting_after
@@ -288,7 +292,10 @@ def turn_outcomes(log, probes, bank, waiting_after):
             outcomes.append((start, None, None))
             continue
         between = [(kind, key) for cycle, kind, key in log.commands if waiting < cycle < act]
-        if any(kind in REFRESHES and key[:2] == bank[:2] for kind, key in between):
+        refreshed = any(kind in REFRESHES and key[:2] == bank[:2] for kind, key in between)
+        owned = any(ar + age_cap < min(issued or act, act) and (issued is None or issued > waiting)
+                    for _, ar, _, issued in hammer)
+        if refreshed or owned:
             outcomes.append((start, None, None))
             continue
         reads = sum(1 for kind, key in between if kind == "RD" and key[:4] == bank)
@@ -316,7 +323,8 @@ async def row_turn_changed_under_traffic(dut):
     waiting_after = FRONT_END + admission_bound(active, 1) + INSERT + 1 + PICK_STAGES
     bank = line_key(env, hammer[0])[:4]
 
-    log = CommandLog(env, (1,))
+    age_cap = (await env.reg_read("AGE_CAP")) & 0xFFFF
+    log = CommandLog(env, (0, 1))
     attacker = HammerTraffic(bench.ports[0], f"{name}-hammer", *hammer, depth=32, ids=8)
     tasks = start_all([attacker])
     await ClockCycles(dut.clk, 500)
@@ -330,8 +338,8 @@ async def row_turn_changed_under_traffic(dut):
     log.stop()
     await bench.finish()
 
-    phases = [(reset_turn, turn_outcomes(log, before, bank, waiting_after)),
-              (NEW_ROW_TURN, turn_outcomes(log, after, bank, waiting_after))]
+    phases = [(reset_turn, turn_outcomes(log, before, bank, waiting_after, age_cap)),
+              (NEW_ROW_TURN, turn_outcomes(log, after, bank, waiting_after, age_cap))]
     for limit, outcomes in phases:
         dut._log.info("%s: ROW_TURN %d, port 0 reads and other ACTs at the bank from %d cycles after each "
                       "probe's AR to its ACT %s", name, limit, waiting_after,
