@@ -16,7 +16,8 @@ from top_safe import preload_zero
 
 SHARE_TARGET = 0.85
 BANK_CYCLE = 24
-PICK_STAGES = 3
+# A waiting turn counts the opener's hits from the third cycle after it is queued
+COUNT_DELAY = 3
 REFRESHES = ("PREab", "REFab", "REFsb", "RFMab")
 
 
@@ -320,7 +321,7 @@ async def row_turn_changed_under_traffic(dut):
                                   for row in PROBE_ROWS for column in range(64)])
     weights = await quanta(env, ports)
     active = [weight if port < 2 else 0 for port, weight in enumerate(weights)]
-    waiting_after = FRONT_END + admission_bound(active, 1) + INSERT + 1 + PICK_STAGES
+    waiting_after = FRONT_END + admission_bound(active, 1) + INSERT + COUNT_DELAY
     bank = line_key(env, hammer[0])[:4]
 
     age_cap = (await env.reg_read("AGE_CAP")) & 0xFFFF
