@@ -290,18 +290,18 @@ def turn_outcomes(log, probes, bank, waiting_after, age_cap):
         act = min((cycle for cycle, kind, key in log.commands
                    if kind == "ACT" and key[:4] == bank and key[4] == row and cycle > start), default=None)
         if act is None:
-            outcomes.append((start, None, None))
+            outcomes.append((start, None, None, None, None))
             continue
-        between = [(kind, key) for cycle, kind, key in log.commands if waiting < cycle < act]
-        refreshed = any(kind in REFRESHES and key[:2] == bank[:2] for kind, key in between)
+        between = [(cycle, kind, key) for cycle, kind, key in log.commands if waiting < cycle < act]
+        refreshed = any(kind in REFRESHES and key[:2] == bank[:2] for _, kind, key in between)
         owned = any(ar + age_cap < min(issued or act, act) and (issued is None or issued > waiting)
                     for _, ar, _, issued in hammer)
         if refreshed or owned:
-            outcomes.append((start, None, None))
+            outcomes.append((start, None, None, None, None))
             continue
-        reads = sum(1 for kind, key in between if kind == "RD" and key[:4] == bank)
-        others = sum(1 for kind, key in between if kind == "ACT" and key[:4] == bank)
-        outcomes.append((start, reads, others))
+        reads = [cycle for cycle, kind, key in between if kind == "RD" and key[:4] == bank]
+        others = sum(1 for _, kind, key in between if kind == "ACT" and key[:4] == bank)
+        outcomes.append((start, len(reads), others, act, reads))
     return outcomes
 
 
@@ -344,7 +344,7 @@ async def row_turn_changed_under_traffic(dut):
     for limit, outcomes in phases:
         dut._log.info("%s: ROW_TURN %d, port 0 reads and other ACTs at the bank from %d cycles after each "
                       "probe's AR to its ACT %s", name, limit, waiting_after,
-                      [(reads, others) for _, reads, others in outcomes])
+                      [outcome[1:3] for outcome in outcomes])
     failures = []
     if readback != NEW_ROW_TURN:
         failures.append(f"ROW_TURN reads 0x{readback:x} after writing {NEW_ROW_TURN}")
@@ -352,12 +352,12 @@ async def row_turn_changed_under_traffic(dut):
         checked = [outcome for outcome in outcomes if outcome[1] is not None]
         if len(checked) < PROBES // 2:
             failures.append(f"ROW_TURN {limit}: only {len(checked)} of {PROBES} probes could be checked")
-        over = [(start, reads) for start, reads, _ in checked if reads > limit]
-        jumped = [(start, others) for start, _, others in checked if others]
+        over = [(start, act, cycles) for start, reads, _, act, cycles in checked if reads > limit]
+        jumped = [(start, act, others) for start, _, others, act, _ in checked if others]
         if over:
             failures.append(f"ROW_TURN {limit}: port 0 read more often while a turn waited, "
-                            f"(AR cycle, reads) {over}")
+                            f"(AR cycle, ACT cycle, RD cycles) {over}")
         if jumped:
             failures.append(f"ROW_TURN {limit}: another row was opened before the waiting port's ACT, "
-                            f"(AR cycle, ACTs) {jumped}")
+                            f"(AR cycle, ACT cycle, ACTs) {jumped}")
     assert not failures, "\n".join(failures)
