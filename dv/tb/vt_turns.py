@@ -1,5 +1,7 @@
 """Traffic and command logs for bank turns between ports."""
 
+import logging
+
 import cocotb
 
 from .vt_probe import ColumnWatch, PortProbe, clock_cycle, line_key
@@ -74,3 +76,10 @@ class CommandLog:
 
     def of_kind(self, kinds):
         return [command for command in self.commands if command[1] in kinds]
+
+
+def keep_log(dut, file_name="figures.log"):
+    """Copy the case's log lines into a file of its run folder, which an expected failure does not show."""
+    handler = logging.FileHandler(file_name, mode="w")
+    handler.setFormatter(logging.Formatter("%(message)s"))
+    dut._log.addHandler(handler)

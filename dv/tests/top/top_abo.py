@@ -11,6 +11,7 @@ from tb.vt_cases import seeded
 from tb.vt_env import only_on, read
 from tb.vt_model import LINE_BYTES
 from tb.vt_traffic import Bench, HammerTraffic, PacedTraffic, RandomTraffic, fill_lines, named_seed
+from tb.vt_turns import keep_log
 
 ALERT_THRESHOLD = 32
 RFM_FIELD = {1: 0, 2: 1, 4: 2}
@@ -320,6 +321,7 @@ async def throttle_state(env, location, port=0):
 
 
 async def hammering(dut, name, depth=2):
+    keep_log(dut)
     bench = await Bench(dut, name).start(ctrl={"RFM_COUNT": RFM_FIELD[2]})
     env = bench.env
     env.watchdog(400000)

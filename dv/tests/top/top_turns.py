@@ -8,7 +8,7 @@ from cocotb.triggers import ClockCycles
 from tb.vt_env import only_on
 from tb.vt_probe import line_key
 from tb.vt_traffic import Bench, HammerTraffic, LoopTraffic, RandomTraffic, named_seed
-from tb.vt_turns import BankMisses, CommandLog
+from tb.vt_turns import BankMisses, CommandLog, keep_log
 from top_abo import (RFM_FIELD, all_alerts, cost_range, measure_bandwidth, set_threshold, start_all, stop_all,
                      throttle_state, wait_recovered)
 from top_queue import FRONT_END, INSERT, ISSUE_SLACK, PULL_IN_SETTLE, QUIET_TIMING, admission_bound
@@ -44,6 +44,7 @@ TURN_MEASURE = 8000
 @only_on("large")
 async def misses_at_every_bank_against_row_hits(dut):
     name = "turn-every-bank"
+    keep_log(dut)
     bench = await Bench(dut, name).start(ctrl={"RFM_COUNT": RFM_FIELD[2]})
     env = bench.env
     env.watchdog(200000)
@@ -182,6 +183,7 @@ def queued_writes(writes, wrs, subchannel):
 @only_on("large")
 async def mixed_traffic_at_shared_banks(dut):
     name = "turn-mixed"
+    keep_log(dut)
     bench = await Bench(dut, name).start()
     env = bench.env
     env.watchdog(MIXED_CYCLES + 40000)
@@ -275,29 +277,38 @@ async def probe_turns(bench, log, rows, count, rng):
     return probes
 
 
-def turn_outcomes(log, probes, bank, waiting_after, age_cap):
-    """(AR cycle, reads of the open row, ACTs of other rows) after port 1's read waits, up to its ACT.
+def turn_outcomes(log, probes, bank, timing, since=0):
+    """(AR cycle, reads of the open row, ACTs of other rows, ACT cycle, RD cycles) of each probe, from
+    the cycle port 1's read waits for its turn to its ACT.
 
-    A probe gives None where the rule gives way: a refresh or an RFM of its
-    rank in between, or a read of port 0 at the bank that may be older than
-    AGE_CAP there, which owns the bank ahead of the turn.
+    A probe gives a reason instead where the rule does not apply: no ACT
+    seen, a refresh or an RFM of its rank in between, a read of port 0 at the
+    bank that may be older than AGE_CAP there (it owns the bank ahead of the
+    turn), no read of port 0 to its other row surely queued, or a row opened
+    before `since`.
     """
+    waiting_after, queued_after, age_cap = timing
     hammer = match_issues([read for read in log.reads if read[0] == 0 and read[2][:4] == bank],
                           [command for command in log.of_kind(("RD",)) if command[2][:4] == bank])
+    acts = [(cycle, key[4]) for cycle, kind, key in log.commands if kind == "ACT" and key[:4] == bank]
     outcomes = []
     for start, row in probes:
         waiting = start + waiting_after
-        act = min((cycle for cycle, kind, key in log.commands
-                   if kind == "ACT" and key[:4] == bank and key[4] == row and cycle > start), default=None)
+        act = min((cycle for cycle, opened in acts if opened == row and cycle > start), default=None)
         if act is None:
-            outcomes.append((start, None, None, None, None))
+            outcomes.append((start, "no ACT", None, None, None))
             continue
+        opened, open_row = max(((cycle, opened) for cycle, opened in acts if cycle <= waiting), default=(0, None))
         between = [(cycle, kind, key) for cycle, kind, key in log.commands if waiting < cycle < act]
         refreshed = any(kind in REFRESHES and key[:2] == bank[:2] for _, kind, key in between)
         owned = any(ar + age_cap < min(issued or act, act) and (issued is None or issued > waiting)
                     for _, ar, _, issued in hammer)
-        if refreshed or owned:
-            outcomes.append((start, None, None, None, None))
+        missing = any(key[4] != open_row and ar + queued_after <= waiting and (issued is None or issued > waiting)
+                      for _, ar, key, issued in hammer)
+        reason = ("refresh" if refreshed else "aged" if owned else "no miss" if not missing
+                  else "opened before" if opened < since else None)
+        if reason:
+            outcomes.append((start, reason, None, None, None))
             continue
         reads = [cycle for cycle, kind, key in between if kind == "RD" and key[:4] == bank]
         others = sum(1 for _, kind, key in between if kind == "ACT" and key[:4] == bank)
@@ -309,6 +320,7 @@ def turn_outcomes(log, probes, bank, waiting_after, age_cap):
 @only_on("large")
 async def row_turn_changed_under_traffic(dut):
     name = "turn-row-turn"
+    keep_log(dut)
     bench = await Bench(dut, name).start(timing=QUIET_TIMING)
     await ClockCycles(dut.clk, PULL_IN_SETTLE)
     env = bench.env
@@ -321,10 +333,11 @@ async def row_turn_changed_under_traffic(dut):
                                   for row in PROBE_ROWS for column in range(64)])
     weights = await quanta(env, ports)
     active = [weight if port < 2 else 0 for port, weight in enumerate(weights)]
-    waiting_after = FRONT_END + admission_bound(active, 1) + INSERT + COUNT_DELAY
+    age_cap = (await env.reg_read("AGE_CAP")) & 0xFFFF
+    timing = (FRONT_END + admission_bound(active, 1) + INSERT + COUNT_DELAY,
+              FRONT_END + admission_bound(active, 0) + INSERT, age_cap)
     bank = line_key(env, hammer[0])[:4]
 
-    age_cap = (await env.reg_read("AGE_CAP")) & 0xFFFF
     log = CommandLog(env, (0, 1))
     attacker = HammerTraffic(bench.ports[0], f"{name}-hammer", *hammer, depth=32, ids=8)
     tasks = start_all([attacker])
@@ -333,23 +346,23 @@ async def row_turn_changed_under_traffic(dut):
     reset_turn = await env.reg_read("ROW_TURN")
     before = await probe_turns(bench, log, rows, PROBES, rng)
     await env.reg_write("ROW_TURN", NEW_ROW_TURN)
+    written = log.cycle
     readback = await env.reg_read("ROW_TURN")
     after = await probe_turns(bench, log, rows, PROBES, rng)
     await stop_all([attacker], tasks)
     log.stop()
     await bench.finish()
 
-    phases = [(reset_turn, turn_outcomes(log, before, bank, waiting_after, age_cap)),
-              (NEW_ROW_TURN, turn_outcomes(log, after, bank, waiting_after, age_cap))]
+    phases = [(reset_turn, turn_outcomes(log, before, bank, timing)),
+              (NEW_ROW_TURN, turn_outcomes(log, after, bank, timing, since=written))]
     for limit, outcomes in phases:
         dut._log.info("%s: ROW_TURN %d, port 0 reads and other ACTs at the bank from %d cycles after each "
-                      "probe's AR to its ACT %s", name, limit, waiting_after,
-                      [outcome[1:3] for outcome in outcomes])
+                      "probe's AR to its ACT %s", name, limit, timing[0], [outcome[1:3] for outcome in outcomes])
     failures = []
     if readback != NEW_ROW_TURN:
         failures.append(f"ROW_TURN reads 0x{readback:x} after writing {NEW_ROW_TURN}")
     for limit, outcomes in phases:
-        checked = [outcome for outcome in outcomes if outcome[1] is not None]
+        checked = [outcome for outcome in outcomes if not isinstance(outcome[1], str)]
         if len(checked) < PROBES // 2:
             failures.append(f"ROW_TURN {limit}: only {len(checked)} of {PROBES} probes could be checked")
         over = [(start, act, cycles) for start, reads, _, act, cycles in checked if reads > limit]
