@@ -277,15 +277,14 @@ async def probe_turns(bench, log, rows, count, rng):
     return probes
 
 
-def turn_outcomes(log, probes, bank, timing, since=0):
+def turn_outcomes(log, probes, bank, timing):
     """(AR cycle, reads of the open row, ACTs of other rows, ACT cycle, RD cycles) of each probe, from
     the cycle port 1's read waits for its turn to its ACT.
 
     A probe gives a reason instead where the rule does not apply: no ACT
     seen, a refresh or an RFM of its rank in between, a read of port 0 at the
     bank that may be older than AGE_CAP there (it owns the bank ahead of the
-    turn), no read of port 0 to its other row surely queued, or a row opened
-    before `since`.
+    turn), or no read of port 0 to its other row surely queued.
     """
     waiting_after, queued_after, age_cap = timing
     hammer = match_issues([read for read in log.reads if read[0] == 0 and read[2][:4] == bank],
@@ -298,15 +297,14 @@ def turn_outcomes(log, probes, bank, timing, since=0):
         if act is None:
             outcomes.append((start, "no ACT", None, None, None))
             continue
-        opened, open_row = max(((cycle, opened) for cycle, opened in acts if cycle <= waiting), default=(0, None))
+        _, open_row = max(((cycle, opened) for cycle, opened in acts if cycle <= waiting), default=(0, None))
         between = [(cycle, kind, key) for cycle, kind, key in log.commands if waiting < cycle < act]
         refreshed = any(kind in REFRESHES and key[:2] == bank[:2] for _, kind, key in between)
         owned = any(ar + age_cap < min(issued or act, act) and (issued is None or issued > waiting)
                     for _, ar, _, issued in hammer)
         missing = any(key[4] != open_row and ar + queued_after <= waiting and (issued is None or issued > waiting)
                       for _, ar, key, issued in hammer)
-        reason = ("refresh" if refreshed else "aged" if owned else "no miss" if not missing
-                  else "opened before" if opened < since else None)
+        reason = "refresh" if refreshed else "aged" if owned else "no miss" if not missing else None
         if reason:
             outcomes.append((start, reason, None, None, None))
             continue
@@ -346,7 +344,6 @@ async def row_turn_changed_under_traffic(dut):
     reset_turn = await env.reg_read("ROW_TURN")
     before = await probe_turns(bench, log, rows, PROBES, rng)
     await env.reg_write("ROW_TURN", NEW_ROW_TURN)
-    written = log.cycle
     readback = await env.reg_read("ROW_TURN")
     after = await probe_turns(bench, log, rows, PROBES, rng)
     await stop_all([attacker], tasks)
@@ -354,7 +351,7 @@ async def row_turn_changed_under_traffic(dut):
     await bench.finish()
 
     phases = [(reset_turn, turn_outcomes(log, before, bank, timing)),
-              (NEW_ROW_TURN, turn_outcomes(log, after, bank, timing, since=written))]
+              (NEW_ROW_TURN, turn_outcomes(log, after, bank, timing))]
     for limit, outcomes in phases:
         dut._log.info("%s: ROW_TURN %d, port 0 reads and other ACTs at the bank from %d cycles after each "
                       "probe's AR to its ACT %s", name, limit, timing[0], [outcome[1:3] for outcome in outcomes])
