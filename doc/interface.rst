@@ -1625,7 +1625,8 @@ Bank turns between ports
    port 0), and since the port that takes the ACT becomes the opener, the
    waiting ports follow in round-robin order. For example, with port 5 the
    opener and ports 0, 2 and 6 waiting, the ACTs go to ports 6, 0 and 2, and
-   port 5's own miss comes last.
+   port 5's own miss comes last. A port that does not wait at the bank is not
+   held back, and if it takes the ACT it becomes the opener.
 
    A turn lapses when the bank has been closed for ``ceil(T_RP / 8) + 4``
    cycles (19 at reset) without the turn's ACT, for example because the
@@ -1643,7 +1644,9 @@ Bank turns between ports
    The hits are counted on the column slot from the third cycle after the
    waiting miss is queued. The close is decided three picks ahead, so when
    the opener has enough hits queued at least ``ROW_TURN - 3`` of them issue.
-   Values of ``ROW_TURN`` below 3 act as 3.
+   Every value of ``ROW_TURN`` is legal, and values below 3 act as 3. A write
+   to ``ROW_TURN`` applies from the next cycle, also to a turn that already
+   waits. No status register shows the turns.
 
    .. list-table:: Outcome of the turn rule
       :header-rows: 1
@@ -1666,6 +1669,8 @@ Bank turns between ports
         - no turn
       * - B misses at several banks
         - B waits at one bank at a time
+      * - B misses at every bank, the other ports send only hits
+        - no row is cut, B's misses issue once older than ``AGE_CAP``
       * - B's ACT does not follow within the lapse
         - turn lapses, bank opens in age order
       * - A's miss is latency-class, promoted or aged, or A's write is aged
