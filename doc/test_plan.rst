@@ -403,7 +403,9 @@ slots alone.
        flight per port, for 20000 cycles. The write queues stay below
        ``HIGH``, so a write waits for a drain started by age or by a read
        behind it, and many reads wait behind another port's read of the same
-       line.
+       line. The log gives the reads, those queued behind a read of their
+       line, the writes, the longest AR to RD and B to WR, and the most writes
+       queued per subchannel.
      - every RD within the issue bound of its AR (the admission bound,
        ``AGE_CAP`` and 320 cycles, plus 24 cycles per older aged read of its
        bank) and every WR within ``WR_AGE_CAP`` and 320 cycles of its B, each
@@ -415,10 +417,16 @@ slots alone.
        bank in flight, so it always has hits and a miss queued there. Port 1
        reads a new row of the bank every 240 to 270 cycles, 16 times at the
        reset ``ROW_TURN`` and 16 times after ``ROW_TURN`` is written to 4.
-     - from the cycle port 1's read can wait as a turn (its AR plus the
-       front end, admission, insert and pick, 17 cycles) to its ACT, the
-       bank takes at most ``ROW_TURN`` RDs and no other ACT, in both halves.
-       ``ROW_TURN`` reads back the value written.
+       The log gives, per probe, port 0's RDs and other ACTs at the bank
+       while the turn waits, or why the probe is left out.
+     - from the cycle the opener's hits are counted (port 1's AR plus the
+       front end, admission and insert, then three cycles, 16 in all) to port
+       1's ACT, the bank takes at most ``ROW_TURN`` RDs and no other ACT, in
+       both halves, and ``ROW_TURN`` reads back the value written. A probe is
+       left out when a refresh falls in that time, when a read of port 0 at
+       the bank may be older than ``AGE_CAP``, or when no read of port 0 to
+       its other row is surely queued, because the rule does not apply then.
+       At least half of the probes of each half must be checked.
 
 ``dv/tests/top/top_ecc.py`` and ``dv/tests/top/top_power.py`` hold the ECC,
 patrol-scrub and self-refresh cases. Errors are injected into the device
