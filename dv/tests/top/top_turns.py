@@ -1,4 +1,4 @@
-"""Bank turns between ports: misses at every bank, mixed traffic at shared banks, ROW_TURN under traffic."""
+"""Bank turns between ports, seen from the ports and the command slots."""
 
 import random
 
@@ -30,7 +30,8 @@ async def quanta(env, ports):
 # send nothing else. The misses must not cost the streams more than their
 # share, and an alert must never be charged to a streaming port. Port 0
 # spreads its misses over 16 rows per bank, and each run streams from rows of
-# its own, so no row gets near the alert threshold from the closes of both.
+# its own, so a row reaches the alert threshold only when it is closed far
+# more often than the age cap allows.
 
 STREAM_ROWS = {"alone": 0x300, "with_misses": 0x340}
 STREAM_COLUMNS = 64
