@@ -249,9 +249,9 @@ async def mixed_traffic_at_shared_banks(dut):
     assert not failures, "\n".join(failures)
 
 
-# ROW_TURN changed under traffic. Port 0 alternates two rows of one bank with
-# 32 reads in flight, so it always has hits and a miss queued there, and port 1
-# now and then reads a third row of the bank. Once port 1's read waits for its
+# ROW_TURN set and then changed under traffic. Port 0 alternates two rows of
+# one bank with 32 reads in flight, so it always has hits and a miss queued
+# there, and port 1 now and then reads a third row of the bank. Once port 1's read waits for its
 # turn, port 0 may issue at most ROW_TURN more reads at the bank and no ACT
 # there before port 1's ACT. Refresh is pushed out, because a refresh close
 # can lapse a turn, and probes that meet an aged read of port 0 are left out.
@@ -261,7 +261,8 @@ HAMMER_ROWS = (0x610, 0x9C4)
 PROBE_ROWS = range(0x200, 0x240)
 PROBES = 16
 PROBE_GAP = 240
-NEW_ROW_TURN = 4
+# ROW_TURN resets to 0, which turns the rule off
+ROW_TURNS = (8, 4)
 
 
 async def probe_turns(bench, log, rows, count, rng):
@@ -342,23 +343,23 @@ async def row_turn_changed_under_traffic(dut):
     tasks = start_all([attacker])
     await ClockCycles(dut.clk, 500)
     rows = list(PROBE_ROWS)
-    reset_turn = await env.reg_read("ROW_TURN")
-    before = await probe_turns(bench, log, rows, PROBES, rng)
-    await env.reg_write("ROW_TURN", NEW_ROW_TURN)
-    readback = await env.reg_read("ROW_TURN")
-    after = await probe_turns(bench, log, rows, PROBES, rng)
+    probes = {}
+    readback = []
+    for limit in ROW_TURNS:
+        await env.reg_write("ROW_TURN", limit)
+        readback.append(await env.reg_read("ROW_TURN"))
+        probes[limit] = await probe_turns(bench, log, rows, PROBES, rng)
     await stop_all([attacker], tasks)
     log.stop()
     await bench.finish()
 
-    phases = [(reset_turn, turn_outcomes(log, before, bank, timing)),
-              (NEW_ROW_TURN, turn_outcomes(log, after, bank, timing))]
+    phases = [(limit, turn_outcomes(log, probes[limit], bank, timing)) for limit in ROW_TURNS]
     for limit, outcomes in phases:
         dut._log.info("%s: ROW_TURN %d, port 0 reads and other ACTs at the bank from %d cycles after each "
                       "probe's AR to its ACT %s", name, limit, timing[0], [outcome[1:3] for outcome in outcomes])
     failures = []
-    if readback != NEW_ROW_TURN:
-        failures.append(f"ROW_TURN reads 0x{readback:x} after writing {NEW_ROW_TURN}")
+    if readback != list(ROW_TURNS):
+        failures.append(f"ROW_TURN reads {readback} after writing {list(ROW_TURNS)}")
     for limit, outcomes in phases:
         checked = [outcome for outcome in outcomes if not isinstance(outcome[1], str)]
         if len(checked) < PROBES // 2:
