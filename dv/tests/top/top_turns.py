@@ -15,6 +15,8 @@ from top_queue import FRONT_END, INSERT, ISSUE_SLACK, PULL_IN_SETTLE, QUIET_TIMI
 from top_safe import preload_zero
 
 SHARE_TARGET = 0.85
+# ROW_TURN resets to 0, which turns the rule off
+TURNS_ON = 8
 BANK_CYCLE = 24
 # A waiting turn counts the opener's hits from the third cycle after it is queued
 COUNT_DELAY = 3
@@ -50,6 +52,7 @@ async def misses_at_every_bank_against_row_hits(dut):
     env = bench.env
     env.watchdog(200000)
     set_threshold(env)
+    await env.reg_write("ROW_TURN", TURNS_ON)
     ports = bench.build.ports
     amap = bench.model.map
     banks = [(group, bank) for group in range(8) for bank in range(4)]
@@ -188,6 +191,7 @@ async def mixed_traffic_at_shared_banks(dut):
     bench = await Bench(dut, name).start()
     env = bench.env
     env.watchdog(MIXED_CYCLES + 40000)
+    await env.reg_write("ROW_TURN", TURNS_ON)
     ports = bench.build.ports
     amap = bench.model.map
     lines = [amap.address(subchannel=subchannel, rank=0, bank_group=group, bank=bank, row=row, column=column)
@@ -261,8 +265,7 @@ HAMMER_ROWS = (0x610, 0x9C4)
 PROBE_ROWS = range(0x200, 0x240)
 PROBES = 16
 PROBE_GAP = 240
-# ROW_TURN resets to 0, which turns the rule off
-ROW_TURNS = (8, 4)
+ROW_TURNS = (TURNS_ON, 4)
 
 
 async def probe_turns(bench, log, rows, count, rng):
