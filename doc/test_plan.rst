@@ -374,7 +374,8 @@ counted. The port now holds ``AWREADY`` low at 16, and a checker assertion
 counts the writes between the AW and B handshakes.
 
 ``dv/tests/top/top_turns.py`` holds the cases of bank turns between ports,
-all on the large build. A log of the device models' commands gives every
+all on the large build. ``ROW_TURN`` resets to 0, which turns the rule off,
+so every case writes it (8, or 8 and then 4) before it checks turns. A log of the device models' commands gives every
 ACT, RD and WR with its bank and row, and the port probes give the AR and B
 handshakes, so a request's wait is taken from the ports and the command
 slots alone.
@@ -415,8 +416,8 @@ slots alone.
    * - ``row_turn_changed_under_traffic`` (large)
      - refresh pushed out of reach. Port 0 keeps 32 reads of two rows of one
        bank in flight, so it always has hits and a miss queued there. Port 1
-       reads a new row of the bank every 240 to 270 cycles, 16 times at the
-       reset ``ROW_TURN`` and 16 times after ``ROW_TURN`` is written to 4.
+       reads a new row of the bank every 240 to 270 cycles, 16 times after
+       ``ROW_TURN`` is written to 8 and 16 times after it is written to 4.
        The log gives, per probe, port 0's RDs and other ACTs at the bank
        while the turn waits, or why the probe is left out.
      - from the cycle the opener's hits are counted (port 1's AR plus the
