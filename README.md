@@ -38,7 +38,9 @@ header is `sw/vt_dmc_regs.h`.
 - Admission by weighted deficit round-robin with byte quanta, a
   strict-priority latency-class port within its byte rate, per-port byte and
   ACT token buckets, per-port queue caps and an admission reserve that keeps
-  one entry per other port free. Every QoS field may be rewritten under
+  one entry per other port free. A port held back only by a full queue keeps
+  its turn and its deficit, and the entries it cannot use go to the next
+  ports in turn order against their next quantum. Every QoS field may be rewritten under
   traffic, and the specification gives what each write does to deficits,
   buckets, caps and queued latency-class reads, and from which cycle.
 - Per-subchannel read and write queues with a tail-only line CAM and a
@@ -49,14 +51,17 @@ header is `sw/vt_dmc_regs.h`.
   cycle on DRAM-clock phases, with write-drain watermarks, the drain and
   promotion rules of the specification, bank ownership by the oldest aged
   read, drains that close rows held only by reads they cannot serve while an
-  aged read waits, and a timing checker for every constraint at tCK
-  resolution.
+  aged read waits, one latency-class reservation per bank that follows its
+  holder's same-line chain, bank turns between ports behind `ROW_TURN` (off
+  at reset), and a timing checker for every constraint at tCK resolution.
 - Refresh in REFab or REFsb mode with postpone and pull-in, ALERT_n handling
   with 1, 2 or 4 RFMs per alert, a refresh debt held within the postpone
   limit for any alert spacing and across a change of the refresh mode (the
   owed refreshes of the old kind go first), the first RFM of every rank
   within the ALERT_n window also when an alert meets a timing-safe RFM
-  window, power-down and self-refresh. Under traffic a refresh is forced at
+  window, power-down and self-refresh. A refresh below the urgent level
+  waits once for the latency-class reservations it found when it was first
+  wanted, and REFsb takes a free bank index of its set first. Under traffic a refresh is forced at
   a level that leaves one ABO recovery's worth of headroom below critical,
   and in REFsb mode a soft REFsb goes earlier, closes only its bank index
   and waits while a latency-class read of the rank is queued. In timing-safe
@@ -122,10 +127,11 @@ across the design. Cases that fail on the current design are listed in
 `dv/tests/known_failures.txt` and run as expected failures. Seeded cases take
 their seeds from `dv/tests/cases/`.
 
-The mutation table `dv/mutants/mutants.tsv` holds 30 deliberate one-line RTL
-faults (test bugs, never switches in the product), drawn by
+The mutation table `dv/mutants/mutants.tsv` holds 33 deliberate one-line RTL
+faults (test bugs, never switches in the product): 30 drawn by
 `dv/mutants/draw.sh` with `shuf` on a fixed random source, half in control
-logic. Each row names the smallest pytest item shown to kill its fault.
+logic, and three written for the bank-turn, admission-turn and reservation
+rules. Each row names the smallest pytest item shown to kill its fault.
 `dv/mutants/run.py` applies each fault to a copy of the repository and runs
 that test. Only a failing check or the testbench's cycle watchdog counts as a
 kill, never a build error or a wall-clock time-out, and a row whose old text
@@ -148,8 +154,8 @@ per-unit table and the small build's cells by unit are in
 
 The whole design is far past the 40,000 cells that the stock flow takes in
 one layout, so `make pnr` places and routes each unit on its own at reduced
-sizes (about 30,000 cells or less), from one `config.mk` and one SDC
-parameterized by unit, with every RAM over 4,096 bits kept as ASAP7
+sizes (about 30,000 cells or less, the scheduler with its timing checker
+about 43,000), from one `config.mk` and one SDC parameterized by unit, with every RAM over 4,096 bits kept as ASAP7
 `fakeregfile_64x64` tiles. The units and their parameters:
 
 | unit | parameters |
@@ -163,7 +169,7 @@ parameterized by unit, with every RAM over 4,096 bits kept as ASAP7
 | `vt_init` | the small build's (no parameter shrinks it, about 36,000 cells) |
 | `vt_refm` | `NUM_RANKS=2` |
 | `vt_pwr` | `NUM_RANKS=2` |
-| `vt_sched` with `vt_bank`, without `vt_tcheck` | `NUM_PORTS=2 NUM_RANKS=1 RQ_DEPTH=8 WQ_DEPTH=8` |
+| `vt_sched` with `vt_bank` and `vt_tcheck` | `NUM_PORTS=2 NUM_RANKS=1 RQ_DEPTH=8 WQ_DEPTH=8 TCHECK_KEPT_BANKS=4` (timing counters for 4 of the 32 banks, 43,003 cells after synthesis) |
 | `vt_tcheck` | `NUM_RANKS=1 KEPT_BANKS=8` (counters for 8 of the 32 banks of a rank, 25,910 cells after synthesis) |
 
 ## Measured results
