@@ -1793,14 +1793,13 @@ Issue bound
    to that subchannel already issued (its previous RD, or its previous WR,
    on the command slot), the starvation bounds add up as follows. The port
    front end (split, decode and FIFO) takes 6 cycles, admission takes the
-   cycles of the admission bound (Starvation bound above, 142 in the large
-   build and 22 in the small build for a port at quantum 64 with the others
-   at reset, one more with the patrol scrubber running), and the insert one
-   more. So an AR handshake is followed by its RD within
-   6 + 142 + 1 + 832 = 981 cycles in the large build and 861 in the small
-   build. A full write is answered with B at admission, within
-   6 + 142 + 1 = 149 and 29 cycles of its last W beat (the last cycle for
-   the B response), and its WR follows within 1344 cycles of B. A port whose
+   cycles of the admission bound (Starvation bound above, 58 in the large
+   build and 10 in the small build for a port at quantum 64 with the others
+   at reset, one more with the patrol scrubber running), and the insert one more. So an AR handshake is followed by its
+   RD within 6 + 58 + 1 + 832 = 897 cycles in the large build and 849 in the
+   small build. A full write is answered with B at admission, within
+   6 + 58 + 1 = 65 and 17 cycles of its last W beat (the last cycle for the
+   B response), and its WR follows within 1344 cycles of B. A port whose
    earlier requests are still queued is admitted as soon as the queue has
    room beyond the reserve, which the bound does not cover.
 

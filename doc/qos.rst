@@ -41,59 +41,21 @@ are for software that wants to partition the queues between tenants.
 Among the eligible requesters the latency-class port always wins, unless an
 overdue scrub takes the cycle (see below). The other ports share the
 remaining cycles by deficit round-robin. A port's turn adds
-``QOS_QUANTUM`` bytes to its deficit, and each grant costs 64 bytes. The
-turn goes on while the deficit covers another line and the port has a
-request it can use. When a turn ends, the next turn goes to the next eligible
-port in increasing port order, wrapping from the highest port to port 0.
+``QOS_QUANTUM`` bytes to its deficit and lasts while the deficit covers
+another line and the port stays eligible. Each grant costs 64 bytes. A port
+that is not eligible when its turn ends loses its deficit, and one that stops
+for lack of deficit keeps the remainder (less than 64 bytes) for its next
+turn. When a turn ends, the next turn goes to the next eligible port in
+increasing port order, wrapping from the highest port to port 0.
 
-While both queues of a subchannel are full, every grant waits for a release,
-and the freed entry is often in the queue that the port holding the turn
-does not need. We therefore tell apart why the port holding the turn has no
-eligible request:
-
-.. list-table::
-   :header-rows: 1
-
-   * - the port is held back by
-     - its turn
-     - its deficit
-   * - queue space alone (the queue it needs is full, reserve included)
-     - is kept
-     - is kept
-   * - its own cap (the entries it holds reach ``RQ_CAP`` or ``WQ_CAP``) or
-       its byte tokens
-     - ends
-     - is kept up to ``max(QOS_QUANTUM, 64) - 1`` bytes
-   * - nothing, because it has no request for this subchannel
-     - ends
-     - is dropped
-   * - its deficit, which no longer covers a line
-     - ends
-     - the remainder is kept
-
-While a port keeps its turn waiting for room, an entry that it cannot use goes
-to the first eligible port after it in turn order. That port pays 64 bytes
-for it from its deficit, which can go below zero and is then paid from its
-next quantum. A port pays for passed entries only as long as its next quantum
-still covers one line after them, so a deficit never goes below
-``64 - QOS_QUANTUM`` bytes, which is above minus one quantum. If the receiving
-port cannot pay, or if the entry brings what the turn passed on to one
-quantum (``ceil(QOS_QUANTUM / 64)`` entries), the turn ends and that entry is
-the first line of the receiving port's own turn. The port that waited for
-room then carries its deficit to its next turn, up to
-``2 QOS_QUANTUM - 65`` bytes (63 for a quantum of 64 bytes or less).
-
-For example, in the small build with quanta 384 and 128, port 0 holds the turn
-with 256 bytes left and sends only reads while the read queue is full. A
-write-queue entry is freed, port 1 takes it and its deficit goes from 0 to
--64. Port 0 keeps its turn and takes the next freed read-queue entry. When a
-second write-queue entry is freed before that, port 1 cannot pay for it,
-because 128 - 64 - 64 leaves no line, so it takes it as the first line of its
-turn and port 0 carries its 256 bytes to its next turn.
-
-With every port backlogged and both queues full, each port's share of the
-admitted bytes must lie within 2 points of its quantum's share of the sum of
-the quanta.
+A port held back only for lack of queue room counts as not eligible, like an
+idle one. While both queues stay full, so that each grant waits for a
+release, the port whose turn it is often has no request that the freed entry
+can take, and its turn ends after one line or none. The shares then follow
+which ports' requests the released entries can take, mostly closer to an
+even split than the quanta, and admission gives no figure for them. The
+quanta set the shares only while the queues have room for the requests of
+the port whose turn it is.
 
 The scrubber is granted in every cycle in which it has a request, no port is
 eligible and the write queue has room beyond ``P`` reserved entries.
@@ -230,29 +192,24 @@ admission. It assumes every quantum is at least 64 bytes. A wait that spans
 a write of the configuration is counted from the write (Writes under
 traffic).
 
-While port *n* is eligible, some port is granted in every cycle, because a
-port that keeps its turn waiting for room passes the freed entries on, and
-port *n* or a port ahead of it takes them. Every other port gets at most one
-turn before port *n*, the one under way included. A turn starts with at most
-the carried deficit plus the quantum, and an entry passed on to a port is
-paid from that port's next turn, so counting one release wait per turn adds
-no grant to it. The other ports therefore take at most
+While port *n* is eligible, some port is granted in every cycle. Every other
+port gets at most one turn before port *n*, the one under way included, and
+a turn starts with a deficit below 64 bytes plus the quantum, so the other
+ports take at most
 
 .. math::
 
-   D_n = \sum_{m \ne n,\ m \ne \mathrm{lat}} \left\lfloor \frac{C_m + Q_m}{64} \right\rfloor,
-   \qquad C_m = \max(2 Q_m - 65,\ 63)
+   D_n = \sum_{m \ne n,\ m \ne \mathrm{lat}} \left\lfloor \frac{Q_m + 63}{64} \right\rfloor
 
-grants, where ``C_m`` is the carry limit above. Port *n* may also be granted
-its other direction first, because its read and write alternate. That grant
-can be the only line of its turn, because a port that paid for passed
-entries can start its turn with one line, and then the other ports can take
-``D_n`` grants again. The cycles without a grant of the request, not
-counting latency-class grants, are therefore at most
+grants. Port *n* may also be granted its other direction first, because its
+read and write alternate. When its quantum is 128 bytes or more both fit in
+one turn. With a quantum below 128 the request waits for the next turn, and
+the other ports can take ``D_n`` grants again. The cycles without a grant of
+the request, not counting latency-class grants, are therefore at most
 
 .. math::
 
-   E_n = 2 D_n + 1
+   E_n = D_n + 1 \quad (Q_n \ge 128), \qquad E_n = 2 D_n + 1 \quad (Q_n < 128)
 
 The latency-class port is limited only by its byte bucket. With burst *B*
 bytes and rate *r* bytes per cycle, it can spend at most
@@ -281,27 +238,23 @@ scrubs, there is no bound.
      - large build (8 ports, S = 2)
      - small build (2 ports, S = 1)
    * - reset values (``LAT_EN`` clear, quanta 256)
-     - 143 (``D_n`` = 70, ``E_n`` = 141)
-     - 23 (``D_n`` = 10, ``E_n`` = 21)
+     - 31 (``D_n`` = 28, ``E_n`` = 29)
+     - 7 (``D_n`` = 4, ``E_n`` = 5)
    * - port *n* at quantum 64, the others at reset
-     - 143 (``E_n`` = 141)
-     - 23 (``E_n`` = 21)
+     - 59 (``E_n`` = 57)
+     - 11 (``E_n`` = 9)
    * - reset quanta and buckets, ``LAT_EN`` set
-     - 376 (``E_n`` = 121)
+     - 184 (``E_n`` = 25)
      - 134 (``E_n`` = 1)
 
 At the reset ``SCRUB_INTERVAL`` every such wait holds at most one overdue
 scrub. With the scrubber off (``CTRL.SCRUB_EN`` clear, its reset value) *K*
-is zero and the bounds are ``E_n + L + 1``: 142, 142 and 374 cycles in the
-large build, 22, 22 and 132 in the small build.
+is zero and the bounds are ``E_n + L + 1``: 30, 58 and 182 cycles in the
+large build, 6, 10 and 132 in the small build.
 
 The admission checker counts, per port and direction, the cycles that an
 eligible request waits and the latency-class and overdue scrub grants among
-them, and starts the counts again in the cycle a write is in force. It
-asserts the range of every deficit (at least minus the quantum and at most
-the carry limit for a port that does not hold the turn, at least zero and at
-most the carry limit plus the quantum less a line for the one that does), the cycles
-without either grant against ``E_n``, the bucket
+them, and starts the counts again in the cycle a write is in force. It asserts the cycles without either against ``E_n``, the bucket
 inequality for the latency port, the spacing of the overdue scrubs and the
 closed form ``W_n``, each as a one-expression property for the formal proof,
 and ``W_n`` again as a concurrent property. It also asserts, with ``LAT_EN``
@@ -338,9 +291,8 @@ from that cycle.
      - state in flight at cycle *w* + 2
    * - ``QOS_QUANTUM``
      - The port's deficit is cut to less than the new quantum, or to less
-       than one line (64 bytes) if the new quantum is smaller, and a debt
-       to minus the new quantum. A raised quantum adds to the deficit from
-       the port's next turn.
+       than one line (64 bytes) if the new quantum is smaller. A raised
+       quantum adds to the deficit from the port's next turn.
    * - ``QOS_BYTE_RATE``, ``QOS_BYTE_BURST``
      - A level above the new burst is cut to the burst. A raised burst adds
        no tokens, and a level below zero is paid back at the new rate.
@@ -399,8 +351,8 @@ The starvation bound holds with the new values for a wait counted from
 cycle *w* + 2, also for a request that was already waiting then. For
 example, in the large build with every quantum at 256 and ``LAT_EN`` clear,
 a request of port 5 that has waited 20 cycles when port 2's quantum drops
-to 64 is granted within ``W_5`` of the new values (124 cycles with the
-scrubber off, ``E_5`` = 123) counted from cycle *w* + 2. A quantum of zero,
+to 64 is granted within ``W_5`` of the new values (27 cycles with the
+scrubber off, ``E_5`` = 26) counted from cycle *w* + 2. A quantum of zero,
 a byte burst below 64 bytes or a cap of zero stops the port's admission for
 as long as it is in force, but no write stops another port. While any
 quantum below 64 bytes is in force the other ports have no bound either,

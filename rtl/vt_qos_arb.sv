@@ -1,9 +1,7 @@
 // Admission into one subchannel: one grant per cycle, registered into the queue's admit bus.
 // The latency-class port wins whenever it is eligible, the other ports share by deficit
 // round-robin in 64-byte lines with a port's read and write alternating, and the scrubber
-// takes the cycles in which no port is eligible. A port that is held back only by a full
-// queue keeps its turn, and the entries it cannot use go to the next ports in turn order,
-// charged against their next quantum. A scrub left waiting for SCRUB_INTERVAL
+// takes the cycles in which no port is eligible. A scrub left waiting for SCRUB_INTERVAL
 // cycles becomes overdue and then goes ahead of every port as soon as the write queue has
 // room for it. Every queue keeps one entry per other port free for ports that hold none of
 // it. The grant is the ports' ready in the same cycle, so apart from the valid bits and the
@@ -61,10 +59,8 @@ module vt_qos_arb
   localparam int unsigned RQ_CAP_W = $bits(cfg.port[0].rq_cap);
   localparam int unsigned WQ_CAP_W = $bits(cfg.port[0].wq_cap);
   localparam int unsigned RESERVE_W = $bits(cfg.lat_reserve);
-  localparam int unsigned DEFICIT_W = QUANTUM_W + 2;
-  localparam int unsigned PASSED_W = QUANTUM_W + 1;
-  localparam logic signed [DEFICIT_W-1:0] LINE_COST = DEFICIT_W'(LINE_BYTES);
-  localparam logic signed [DEFICIT_W-1:0] TWO_LINES = DEFICIT_W'(2 * LINE_BYTES);
+  localparam int unsigned DEFICIT_W = QUANTUM_W + 1;
+  localparam logic [DEFICIT_W-1:0] LINE_COST = DEFICIT_W'(LINE_BYTES);
 
   // Configuration copies
   logic                                lat_en;
@@ -78,23 +74,20 @@ module vt_qos_arb
   localparam logic [RESERVE_W-1:0] RESERVE_RESET = RESERVE_W'(4);
   localparam logic [QUANTUM_W-1:0] QUANTUM_RESET = QUANTUM_W'(256);
 
-  // The scrub interval and the deficit limits are taken from cfg itself, so that a write
+  // The scrub interval and the deficit caps are taken from cfg itself, so that a write
   // leaves neither the overdue timer nor a deficit past its new limit in the cycle the
   // copies load. Both are compared without a subtraction in front, which would sit in the
   // path from cfg to the timer and the deficits.
   logic [LONG_CYC_W-1:0] scrub_interval;
-  logic signed [DEFICIT_W-1:0] deficit_cap[NUM_PORTS];
-  logic signed [DEFICIT_W-1:0] deficit_carry[NUM_PORTS];
-  logic signed [DEFICIT_W-1:0] deficit_floor[NUM_PORTS];
+  logic [NUM_PORTS-1:0][DEFICIT_W-1:0] deficit_top;
+  logic [NUM_PORTS-1:0][DEFICIT_W-1:0] deficit_cap;
 
   assign scrub_interval = cfg.scrub_interval_cyc == '0 ? LONG_CYC_W'(1) : cfg.scrub_interval_cyc;
 
   for (genvar n = 0; n < NUM_PORTS; n++) begin : g_cap
+    assign deficit_top[n] = DEFICIT_W'(cfg.port[n].quantum);
     assign deficit_cap[n] = cfg.port[n].quantum > QUANTUM_W'(LINE_BYTES) ?
-        DEFICIT_W'(cfg.port[n].quantum) - 1'b1 : LINE_COST - 1'b1;
-    assign deficit_carry[n] = cfg.port[n].quantum > QUANTUM_W'(LINE_BYTES) ?
-        (DEFICIT_W'(cfg.port[n].quantum) << 1) - DEFICIT_W'(LINE_BYTES + 1) : LINE_COST - 1'b1;
-    assign deficit_floor[n] = -DEFICIT_W'(cfg.port[n].quantum);
+        deficit_top[n] - 1'b1 : LINE_COST - 1'b1;
   end
 
   always_ff @(posedge clk) begin
@@ -270,16 +263,11 @@ module vt_qos_arb
 
   // Eligibility outside timing-safe mode. Only the valid bits are late, so
   // each one meets terms that are ready early in the cycle.
-  logic [NUM_PORTS-1:0] rd_space;
-  logic [NUM_PORTS-1:0] wr_space;
-  logic [NUM_PORTS-1:0] rd_own;
-  logic [NUM_PORTS-1:0] wr_own;
   logic [NUM_PORTS-1:0] rd_open;
   logic [NUM_PORTS-1:0] wr_open;
   logic [NUM_PORTS-1:0] rd_ok;
   logic [NUM_PORTS-1:0] wr_ok;
   logic [NUM_PORTS-1:0] drr_eligible;
-  logic [NUM_PORTS-1:0] room_wait;
 
   logic [NUM_PORTS-1:0] rq_holds;
   logic [NUM_PORTS-1:0] wq_holds;
@@ -287,19 +275,13 @@ module vt_qos_arb
   for (genvar n = 0; n < NUM_PORTS; n++) begin : g_eligible
     assign rq_holds[n] = rq_count[n] != '0;
     assign wq_holds[n] = wq_count[n] != '0;
-    assign rd_space[n] = is_lat[n] ? rq_space_lat : (rq_holds[n] ? rq_space_more : rq_space_other);
-    assign wr_space[n] = !wq_holds[n] ? wq_space : scrub_halfway ? wq_space_scrub :
-        is_lat[n] ? wq_space : wq_space_more;
-    assign rd_own[n] = rq_room[n] && byte_ok[n];
-    assign wr_own[n] = wq_room[n] && byte_ok[n];
-    assign rd_open[n] = rd_own[n] && rd_space[n];
-    assign wr_open[n] = wr_own[n] && wr_space[n];
+    assign rd_open[n] = rq_room[n] && byte_ok[n] &&
+        (is_lat[n] ? rq_space_lat : (rq_holds[n] ? rq_space_more : rq_space_other));
+    assign wr_open[n] = wq_room[n] && byte_ok[n] &&
+        (!wq_holds[n] ? wq_space : scrub_halfway ? wq_space_scrub : is_lat[n] ? wq_space : wq_space_more);
     assign rd_ok[n] = rd_valid[n] && rd_open[n];
     assign wr_ok[n] = wr_valid[n] && wr_open[n];
     assign drr_eligible[n] = (rd_ok[n] || wr_ok[n]) && !is_lat[n];
-    // Held back by queue space alone in some direction, never by its cap or tokens
-    assign room_wait[n] = !drr_eligible[n] && !is_lat[n] &&
-        (rd_valid[n] && rd_own[n] && !rd_space[n] || wr_valid[n] && wr_own[n] && !wr_space[n]);
   end
 
   // An overdue scrub with room takes the cycle from every port. Only registered terms
@@ -318,23 +300,13 @@ module vt_qos_arb
 
   // Deficit round-robin over the other ports. The turn order starts at the
   // current port while its deficit covers another line, else at the port after
-  // it, and the first eligible port in that order goes if its turn can take a
-  // line. A current port that only waits for queue room keeps its turn, and the
-  // grant goes to the first eligible port after it as a passed entry. That port
-  // pays for it from its next quantum if the quantum still covers a line after
-  // it, and otherwise the entry starts its turn.
+  // it, and the first eligible port in that order goes if its deficit and
+  // quantum cover a line.
   logic [PORT_IDX_W-1:0] current;
-  logic [PASSED_W-1:0] passed;
-  logic signed [DEFICIT_W-1:0] deficit[NUM_PORTS];
-  logic signed [DEFICIT_W-1:0] refilled[NUM_PORTS];
+  logic [NUM_PORTS-1:0][DEFICIT_W-1:0] deficit;
+  logic [NUM_PORTS-1:0][DEFICIT_W-1:0] refilled;
   logic [NUM_PORTS-1:0] refilled_ok;
-  logic [NUM_PORTS-1:0] turn_ok;
-  logic [NUM_PORTS-1:0] credit;
-  logic [NUM_PORTS-1:0] quantum_written;
   logic current_ok;
-  logic current_idle;
-  logic keep_turn;
-  logic pass_last;
   logic [PORT_IDX_W-1:0] first;
   logic [NUM_PORTS-1:0][NUM_PORTS-1:0] ahead;
   logic [NUM_PORTS-1:0] blocked;
@@ -343,44 +315,32 @@ module vt_qos_arb
   logic [PORT_IDX_W-1:0] next_index;
   logic current_continues;
 
-  // Candidate deficits, each within the limits of the quantum being loaded, so that
-  // the late selects below only choose among them
-  logic signed [DEFICIT_W-1:0] kept[NUM_PORTS];
-  logic signed [DEFICIT_W-1:0] spent[NUM_PORTS];
-  logic signed [DEFICIT_W-1:0] started[NUM_PORTS];
-  logic signed [DEFICIT_W-1:0] ended[NUM_PORTS];
-  logic signed [DEFICIT_W-1:0] carried[NUM_PORTS];
+  // Candidate deficits, each cut to the cap of the quantum being loaded, so that the late
+  // selects below only choose among them
+  logic [NUM_PORTS-1:0][DEFICIT_W-1:0] kept;
+  logic [NUM_PORTS-1:0][DEFICIT_W-1:0] spent;
+  logic [NUM_PORTS-1:0][DEFICIT_W-1:0] started;
 
-  // Deficits move only with grants and turn ends, which keep them within their limits,
-  // so a deficit is cut only when its quantum is written
-  logic signed [DEFICIT_W-1:0] spent_raw[NUM_PORTS];
-  logic signed [DEFICIT_W-1:0] started_raw[NUM_PORTS];
+  // A deficit at or above both the new quantum and a line is cut to the larger less one.
+  // Where a line is taken off, the compare is made before the subtraction.
+  localparam logic [DEFICIT_W-1:0] TWO_LINES = DEFICIT_W'(2 * LINE_BYTES);
+
+  logic [NUM_PORTS-1:0][DEFICIT_W-1:0] top_plus_line;
+  logic [NUM_PORTS-1:0] kept_over;
+  logic [NUM_PORTS-1:0] spent_over;
+  logic [NUM_PORTS-1:0] started_over;
 
   for (genvar n = 0; n < NUM_PORTS; n++) begin : g_refill
-    assign quantum_written[n] = cfg.port[n].quantum != quantum[n];
     assign refilled[n] = deficit[n] + DEFICIT_W'(quantum[n]);
     assign refilled_ok[n] = refilled[n] >= LINE_COST;
-    assign turn_ok[n] = refilled_ok[n] || quantum[n] >= QUANTUM_W'(LINE_BYTES);
-    assign credit[n] = refilled[n] >= TWO_LINES;
-
-    assign kept[n] = !quantum_written[n] ? deficit[n] :
-        deficit[n] > deficit_cap[n] ? deficit_cap[n] :
-        deficit[n] < deficit_floor[n] ? deficit_floor[n] : deficit[n];
-
-    assign spent_raw[n] = deficit[n] - LINE_COST;
-    assign spent[n] = !quantum_written[n] ? spent_raw[n] :
-        spent_raw[n] > deficit_cap[n] ? deficit_cap[n] :
-        spent_raw[n] < deficit_floor[n] ? deficit_floor[n] : spent_raw[n];
-
-    // A turn that starts in debt after a quantum write still takes its first line, and
-    // the rest of the debt is dropped
-    assign started_raw[n] = refilled_ok[n] ? refilled[n] - LINE_COST :
-        quantum[n] >= QUANTUM_W'(LINE_BYTES) ? '0 : refilled[n];
-    assign started[n] = quantum_written[n] && started_raw[n] > deficit_cap[n] ? deficit_cap[n] :
-        started_raw[n];
-
-    assign ended[n] = deficit[n] > deficit_cap[n] ? deficit_cap[n] : deficit[n];
-    assign carried[n] = deficit[n] > deficit_carry[n] ? deficit_carry[n] : deficit[n];
+    assign top_plus_line[n] = deficit_top[n] + LINE_COST;
+    assign kept_over[n] = deficit[n] >= deficit_top[n] && deficit[n] >= LINE_COST;
+    assign spent_over[n] = deficit[n] >= top_plus_line[n] && deficit[n] >= TWO_LINES;
+    assign started_over[n] = refilled[n] >= top_plus_line[n] && refilled[n] >= TWO_LINES;
+    assign kept[n] = kept_over[n] ? deficit_cap[n] : deficit[n];
+    assign spent[n] = spent_over[n] ? deficit_cap[n] : deficit[n] - LINE_COST;
+    assign started[n] = !refilled_ok[n] ? refilled[n] :
+        started_over[n] ? deficit_cap[n] : refilled[n] - LINE_COST;
   end
 
   assign current_ok = deficit[current] >= LINE_COST;
@@ -414,28 +374,18 @@ module vt_qos_arb
     end
   end
 
-  // Turn kept for queue room, and the passed entry that ends it
-  assign keep_turn = current_ok && room_wait[current];
-  assign pass_last = PASSED_W'(passed) + PASSED_W'(LINE_BYTES) >= PASSED_W'(quantum[current]);
-  assign current_idle = !(rd_valid[current] || wr_valid[current]) || is_lat[current];
-
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       current <= '0;
-      passed  <= '0;
-      for (int n = 0; n < NUM_PORTS; n++) deficit[n] <= '0;
+      deficit <= '0;
     end else begin
       deficit <= kept;
       if (!lat_grant && !safe_mode && !scrub_first) begin
         if (current_continues) begin
           deficit[current] <= spent[current];
-        end else if (keep_turn && next_found && !pass_last && credit[next_index]) begin
-          deficit[next_index] <= spent[next_index];
-          passed <= passed + PASSED_W'(LINE_BYTES);
         end else if (next_found) begin
           current <= next_index;
-          passed <= '0;
-          deficit[current] <= current_idle ? '0 : keep_turn ? carried[current] : ended[current];
+          if (!drr_eligible[current]) deficit[current] <= '0;
           deficit[next_index] <= started[next_index];
         end
       end
@@ -456,7 +406,7 @@ module vt_qos_arb
 
   always_comb begin
     for (int n = 0; n < NUM_PORTS; n++) begin
-      port_ok[n] = (is_lat[n] || turn_ok[n]) && !scrub_first;
+      port_ok[n] = (is_lat[n] || refilled_ok[n]) && !scrub_first;
       for (int m = 0; m < NUM_PORTS; m++) begin
         rd_ahead[n][m] = !is_lat[n] && (is_lat[m] || ahead[n][m]) && rd_open[m];
         wr_ahead[n][m] = !is_lat[n] && (is_lat[m] || ahead[n][m]) && wr_open[m];

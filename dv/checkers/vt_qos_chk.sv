@@ -7,53 +7,51 @@ module vt_qos_chk
     parameter  int unsigned RQ_DEPTH   = 64,
     parameter  int unsigned WQ_DEPTH   = 32,
     localparam int unsigned PORT_IDX_W = NUM_PORTS > 1 ? $clog2(NUM_PORTS) : 1,
-    localparam int unsigned DEFICIT_W  = 18,
-    localparam int unsigned PASSED_W   = 17
+    localparam int unsigned DEFICIT_W  = 17
 ) (
-    input logic                                     clk,
-    input logic                                     rst_n,
+    input logic                                    clk,
+    input logic                                    rst_n,
     // verilator lint_off UNUSEDSIGNAL
     // Only the latency, scrub and per-port QoS fields are read.
-    input vt_cfg_t                                  cfg,
+    input vt_cfg_t                                 cfg,
     // verilator lint_on UNUSEDSIGNAL
-    input logic        [ NUM_PORTS-1:0]             eligible,
-    input logic        [ NUM_PORTS-1:0]             rd_valid,
-    input logic        [ NUM_PORTS-1:0]             wr_valid,
-    input logic        [ NUM_PORTS-1:0]             rd_eligible,
-    input logic        [ NUM_PORTS-1:0]             wr_eligible,
-    input logic        [ NUM_PORTS-1:0]             rq_room,
-    input logic        [ NUM_PORTS-1:0]             wq_room,
-    input logic        [ NUM_PORTS-1:0]             rq_holds,
-    input logic        [ NUM_PORTS-1:0]             wq_holds,
-    input logic        [ NUM_PORTS-1:0]             byte_ok,
-    input logic                                     lat_en,
-    input logic        [ NUM_PORTS-1:0]             is_lat,
-    input logic        [ NUM_PORTS-1:0]             grant,
-    input logic        [ NUM_PORTS-1:0]             rq_grant,
-    input logic        [ NUM_PORTS-1:0]             wq_grant,
-    input logic                                     lat_grant,
-    input logic                                     scrub_pick,
-    input logic                                     scrub_valid,
-    input logic                                     scrub_room,
-    input logic                                     scrub_overdue,
-    input logic                                     scrub_halfway,
-    input logic                                     scrub_first,
-    input logic        [LONG_CYC_W-1:0]             scrub_age,
-    input logic        [PORT_IDX_W-1:0]             current,
-    input logic signed [ DEFICIT_W-1:0]             deficit      [NUM_PORTS],
-    input logic        [  PASSED_W-1:0]             passed,
-    input logic        [ NUM_PORTS-1:0][      15:0] quantum,
-    input logic        [ NUM_PORTS-1:0]             last_was_read,
-    input logic        [ NUM_PORTS-1:0][RQ_IDX_W:0] rq_count,
-    input logic        [ NUM_PORTS-1:0][WQ_IDX_W:0] wq_count,
-    input logic                                     safe_on,
-    input logic        [    RQ_IDX_W:0]             rq_free,
-    input logic        [    WQ_IDX_W:0]             wq_free,
-    input logic        [  RQ_IDX_W+1:0]             rq_free_copy,
-    input logic        [  WQ_IDX_W+1:0]             wq_free_copy,
-    input logic                                     insert_valid,
-    input logic                                     insert_write,
-    input logic                                     safe_mode
+    input logic    [ NUM_PORTS-1:0]                eligible,
+    input logic    [ NUM_PORTS-1:0]                rd_valid,
+    input logic    [ NUM_PORTS-1:0]                wr_valid,
+    input logic    [ NUM_PORTS-1:0]                rd_eligible,
+    input logic    [ NUM_PORTS-1:0]                wr_eligible,
+    input logic    [ NUM_PORTS-1:0]                rq_room,
+    input logic    [ NUM_PORTS-1:0]                wq_room,
+    input logic    [ NUM_PORTS-1:0]                rq_holds,
+    input logic    [ NUM_PORTS-1:0]                wq_holds,
+    input logic    [ NUM_PORTS-1:0]                byte_ok,
+    input logic                                    lat_en,
+    input logic    [ NUM_PORTS-1:0]                is_lat,
+    input logic    [ NUM_PORTS-1:0]                grant,
+    input logic    [ NUM_PORTS-1:0]                rq_grant,
+    input logic    [ NUM_PORTS-1:0]                wq_grant,
+    input logic                                    lat_grant,
+    input logic                                    scrub_pick,
+    input logic                                    scrub_valid,
+    input logic                                    scrub_room,
+    input logic                                    scrub_overdue,
+    input logic                                    scrub_halfway,
+    input logic                                    scrub_first,
+    input logic    [LONG_CYC_W-1:0]                scrub_age,
+    input logic    [PORT_IDX_W-1:0]                current,
+    input logic    [ NUM_PORTS-1:0][DEFICIT_W-1:0] deficit,
+    input logic    [ NUM_PORTS-1:0][         15:0] quantum,
+    input logic    [ NUM_PORTS-1:0]                last_was_read,
+    input logic    [ NUM_PORTS-1:0][   RQ_IDX_W:0] rq_count,
+    input logic    [ NUM_PORTS-1:0][   WQ_IDX_W:0] wq_count,
+    input logic                                    safe_on,
+    input logic    [    RQ_IDX_W:0]                rq_free,
+    input logic    [    WQ_IDX_W:0]                wq_free,
+    input logic    [  RQ_IDX_W+1:0]                rq_free_copy,
+    input logic    [  WQ_IDX_W+1:0]                wq_free_copy,
+    input logic                                    insert_valid,
+    input logic                                    insert_write,
+    input logic                                    safe_mode
 );
 
   // Wait counters saturate, and a saturated counter fails f_*_count. Products are wide
@@ -269,20 +267,11 @@ module vt_qos_chk
     end
   end
 
-  // Own grants of a turn at most, from the largest deficit a port carries into it. A
-  // port that kept its turn for room carries up to twice its quantum less 65 bytes.
-  localparam logic signed [DEFICIT_W-1:0] LINE_SIGNED = DEFICIT_W'(LINE_BYTES);
-
+  // Turn length of each port in grants: floor((quantum + 63) / 64)
   logic [NUM_PORTS-1:0][TURN_W-1:0] turn;
-  logic signed [DEFICIT_W-1:0] deficit_quantum[NUM_PORTS];
-  logic signed [DEFICIT_W-1:0] deficit_carry[NUM_PORTS];
 
   for (genvar n = 0; n < NUM_PORTS; n++) begin : g_turn
-    assign deficit_quantum[n] = $signed(DEFICIT_W'(quantum[n]));
-    assign deficit_carry[n] = quantum[n] > 16'(LINE_BYTES) ? 2 * deficit_quantum[n] - $signed(
-        DEFICIT_W'(LINE_BYTES + 1)
-    ) : LINE_SIGNED - 18'sd1;
-    assign turn[n] = TURN_W'((deficit_carry[n] + deficit_quantum[n]) >>> 6);
+    assign turn[n] = TURN_W'(({1'b0, quantum[n]} + 17'(LINE_BYTES - 1)) >> 6);
   end
 
   // Place of a port in the turn order that starts at the current port
@@ -290,23 +279,13 @@ module vt_qos_chk
     return port >= int'(current) ? port - int'(current) : port + NUM_PORTS - int'(current);
   endfunction
 
-  // Round-robin state for the induction. A port that is not current carries at most
-  // the carry limit and owes at most one quantum. The current port owes nothing and has
-  // at most the carry limit plus a quantum less a line, or less than a line below a
-  // quantum of a line. The bytes its turn passed on are whole lines below 64 KiB.
+  // Round-robin state for the induction. A port that is not current keeps less
+  // than a line of deficit, and the current one less than its quantum.
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_deficit
     f_deficit :
-    assert property (@(posedge clk) !rst_n ||
-                     (PORT_IDX_W'(p) == current ?
-                      deficit[p] >= 0 && (deficit[p] < LINE_SIGNED ||
-                                          deficit[p] <= deficit_carry[p] + deficit_quantum[p] - LINE_SIGNED) :
-                      deficit[p] <= deficit_carry[p] && deficit[p] >= -deficit_quantum[p]));
+    assert property (@(posedge clk) !rst_n || deficit[p] < DEFICIT_W'(LINE_BYTES) ||
+                     PORT_IDX_W'(p) == current && deficit[p] < DEFICIT_W'(quantum[p]));
   end
-
-  f_passed :
-  assert property (@(posedge clk) !rst_n || passed[5:0] == '0 && !passed[PASSED_W-1]);
-  f_current :
-  assert property (@(posedge clk) !rst_n || int'(current) < NUM_PORTS);
 
   // Latency-class bucket: rate and burst with the overdraft of the other subchannels, 8.8
   logic [PRODUCT_W-1:0] lat_rate;
@@ -343,8 +322,7 @@ module vt_qos_chk
     logic waiting;
     logic [COUNT_W-1:0] other_count;
 
-    // Grants to the other ports' turns, D_n. An entry passed on is paid from the next
-    // turn of the port that takes it, so it counts in that turn.
+    // Grants to the other ports' turns, D_n
     always_comb begin
       drr_bound = '0;
       for (int m = 0; m < NUM_PORTS; m++) begin
@@ -352,32 +330,38 @@ module vt_qos_chk
       end
     end
 
-    // Grants the round-robin can still give to other ports before port n is granted:
-    // what is left of the current turn and the next turns of the ports between the
-    // current one and n, each at least one line
+    // Grants the round-robin can still give before port n's turn and within it:
+    // what is left of the current turn, the turns of the ports between the current
+    // one and n, and then maybe one grant of n's other direction, after which a
+    // port whose deficit is used up waits for the other ports' turns once more.
     logic [TURN_W-1:0] before_turn;
+    logic own_turn;
+    logic after_other;
 
     always_comb begin
       before_turn = '0;
-      if (current == PORT_IDX_W'(n)) begin
-        if (deficit[n] < LINE_SIGNED) before_turn = drr_bound;
-      end else begin
-        if (!is_lat[current] && deficit[current] >= LINE_SIGNED) begin
-          before_turn = TURN_W'(deficit[current] >>> 6);
+      own_turn = current == PORT_IDX_W'(n);
+      if (own_turn) begin
+        if (deficit[n] < DEFICIT_W'(LINE_BYTES)) begin
+          before_turn = drr_bound;
+          after_other = deficit[n] + DEFICIT_W'(quantum[n]) >= DEFICIT_W'(2 * LINE_BYTES);
+        end else begin
+          after_other = deficit[n] >= DEFICIT_W'(2 * LINE_BYTES);
         end
+      end else begin
+        after_other = deficit[n] + DEFICIT_W'(quantum[n]) >= DEFICIT_W'(2 * LINE_BYTES);
+        if (!is_lat[current]) before_turn = TURN_W'(deficit[current] >> 6);
         for (int m = 0; m < NUM_PORTS; m++) begin
-          if (!is_lat[m] && place(m) > 0 && place(m) < place(n)) begin
-            before_turn += deficit[m] + deficit_quantum[m] < 2 * LINE_SIGNED ? TURN_W'(1) :
-                TURN_W'((deficit[m] + deficit_quantum[m]) >>> 6);
-          end
+          if (!is_lat[m] && place(m) > 0 && place(m) < place(n)) before_turn += turn[m];
         end
       end
     end
 
-    // Cycles without a latency-class or overdue scrub grant, E_n. The other direction
-    // of the same port may go once first, as the last line of its turn, and then the
-    // other ports' turns can come once more.
-    assign cycle_bound = 2 * drr_bound + 1'b1;
+    // Cycles without a latency-class or overdue scrub grant, E_n. The other
+    // direction of the same port may go once in the port's turn. Both fit in
+    // one turn only from a quantum of 128 bytes, below that a whole round of
+    // the other ports can come twice.
+    assign cycle_bound = (quantum[n] >= 16'd128) ? drr_bound + 1'b1 : 2 * drr_bound + 1'b1;
 
     // Closed form W_n <= wait_num / wait_den, kept as a product so that no divider is needed
     assign wait_num = (interval + 1'b1) *
@@ -441,7 +425,7 @@ module vt_qos_chk
       logic [TURN_W-1:0] turns_left;
 
       assign other_first = d == 0 ? last_was_read[n] : !last_was_read[n];
-      assign turns_left  = before_turn + (other_first ? drr_bound + 1'b1 : '0);
+      assign turns_left = before_turn + (other_first ? (after_other ? TURN_W'(1) : drr_bound + 1'b1) : '0);
 
       // Helper for the induction: the round-robin grants still to come fit in E_n
       f_admit_turns :
@@ -529,7 +513,6 @@ bind vt_qos_arb vt_qos_chk #(
     .scrub_age    (scrub_age),
     .current      (current),
     .deficit      (deficit),
-    .passed       (passed),
     .quantum      (quantum),
     .last_was_read(last_was_read),
     .rq_count     (rq_count),

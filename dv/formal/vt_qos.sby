@@ -4,7 +4,6 @@ starvation_lat
 starvation_interval1
 starvation_lat_interval1
 starvation_interval_writes
-starvation_three_ports
 
 [options]
 mode prove
@@ -19,7 +18,6 @@ starvation_lat: read_slang -DFORMAL --unroll-limit=65536 -f rtl/vt_dmc_common.f 
 starvation_interval1: read_slang -DFORMAL --unroll-limit=65536 -f rtl/vt_dmc_common.f dv/checkers/vt_qos_chk.sv dv/formal/vt_qos_formal.sv --top vt_qos_formal -G SCRUB_INTERVAL=1 -G LAT_WRITES=0
 starvation_lat_interval1: read_slang -DFORMAL --unroll-limit=65536 -f rtl/vt_dmc_common.f dv/checkers/vt_qos_chk.sv dv/formal/vt_qos_formal.sv --top vt_qos_formal -G SCRUB_INTERVAL=1
 starvation_interval_writes: read_slang -DFORMAL --unroll-limit=65536 -f rtl/vt_dmc_common.f dv/checkers/vt_qos_chk.sv dv/formal/vt_qos_formal.sv --top vt_qos_formal -G SCRUB_INTERVAL=0
-starvation_three_ports: read_slang -DFORMAL --unroll-limit=65536 -f rtl/vt_dmc_common.f dv/checkers/vt_qos_chk.sv dv/formal/vt_qos_formal.sv --top vt_qos_formal -G SCRUB_INTERVAL=2 -G NUM_PORTS=3 -G LAT_WRITES=0
 prep -top vt_qos_formal
 
 [files]

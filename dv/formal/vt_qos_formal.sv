@@ -222,23 +222,11 @@ module vt_qos_formal
 
   // Helpers for the induction: the queue model agrees with the arbiter's own counts,
   // which also hold the insert on the admit bus
-  logic [31:0] rq_held;
-  logic [31:0] wq_held;
-
-  always_comb begin
-    rq_held = '0;
-    wq_held = '0;
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      rq_held += 32'(rq_count[p]);
-      wq_held += 32'(wq_count[p]);
-    end
-  end
-
   always_comb begin
     if (rst_n) begin
       assert (rq_used <= (RQ_IDX_W + 1)'(RQ_DEPTH) && wq_used <= (WQ_IDX_W + 1)'(WQ_DEPTH));
-      assert (32'(rq_used) == rq_held);
-      assert (32'(wq_used) == wq_held + 32'(scrub_count));
+      assert (32'(rq_used) == 32'(rq_count[0]) + 32'(rq_count[1]));
+      assert (32'(wq_used) == 32'(wq_count[0]) + 32'(wq_count[1]) + 32'(scrub_count));
       for (int p = 0; p < NUM_PORTS; p++) begin
         assert (u_arb.rq_count[p] == rq_count[p] + (RQ_IDX_W + 1)'(rq_insert && admit.req.port == PORT_W'(p)));
         assert (u_arb.wq_count[p] == wq_count[p]

@@ -52,8 +52,6 @@ class QosBench:
         self.grants = [0] * self.ports
         self.order = [[] for _ in range(self.subch)]
         self.bucket = [cfg["byte_burst"][n] for n in range(self.ports)]
-        # Exact byte bucket levels, empty at reset and filled once before the first cycle
-        self.level = [min(cfg["byte_rate"][n], cfg["byte_burst"][n] << 8) for n in range(self.ports)]
         # One clock edge passes between reset release and the first modelled cycle
         self.act_level = [min(cfg["act_rate"][n] / 65536.0, cfg["act_burst"][n])
                           for n in range(self.ports)]
@@ -83,8 +81,6 @@ class QosBench:
         # Per port, subchannel and direction: cycle the head request arrived at the arbiter
         self.head_since = [[[0, 0] for _ in range(self.subch)] for _ in range(self.ports)]
         self.waits = []
-        # Turn models, one per subchannel, checked grant by grant once set
-        self.turns = None
 
     def write(self, name, value, port=None):
         """A register write that reaches cfg at the start of the next cycle, which the
@@ -282,18 +278,6 @@ class QosBench:
         rd_ready = int(dut.rd_ready.value)
         wr_ready = int(dut.wr_ready.value)
         scrub_ready = int(dut.scrub_ready.value)
-        if self.turns is not None:
-            for k in range(self.subch):
-                want = self.turns[k].step()
-                got = None
-                for n in range(self.ports):
-                    i = n * self.subch + k
-                    if (rd_ready >> i) & 1:
-                        got = (n, 0)
-                    if (wr_ready >> i) & 1:
-                        got = (n, 1)
-                assert got == want, f"cycle {self.now}, subch {k}: granted {got}, turn model {want} " \
-                    f"({self.turns[k].describe()})"
         granted = [0] * self.ports
         for k in range(self.subch):
             count = 0
@@ -346,10 +330,6 @@ class QosBench:
                     raise AssertionError(f"subch {k}: latency port read waited with RQ room")
                 self.lat_checks += int(asked)
 
-        # Byte bucket levels as the turn models see them, 8.8 bytes
-        for n in range(self.ports):
-            level = min(self.level[n] + self.cfg["byte_rate"][n], self.cfg["byte_burst"][n] << 8)
-            self.level[n] = level - (LINE << 8) * granted[n]
         # Byte bucket envelope: start full, allow the specified overdraft
         for n in range(self.ports):
             rate = self.cfg["byte_rate"][n] / 256.0
@@ -363,113 +343,6 @@ class QosBench:
     def pending_port(self, k, port, write):
         return sum(1 for e in self.admit_expect[k] if not e[3] and unpack_req(e[0])["port"] == port
                    and unpack_req(e[0])["write"] == write)
-
-
-class TurnModel:
-    """Deficit round-robin of one subchannel with the latency class off, no scrubs and no
-    quantum writes, as the admission rules give it. A port held back only by queue space
-    keeps its turn and its deficit. Each entry it cannot use goes to the first eligible port
-    after it, which pays for it from its next quantum while that quantum still covers a
-    line after it. Otherwise, and with the entry that brings what the turn passed on to a
-    quantum, that entry starts the receiving port's turn, and the port that waited carries
-    its deficit, up to twice the quantum less 65 bytes. A turn also ends when its deficit
-    no longer covers a line, when its port has no request (the deficit is dropped) or when
-    its port is held back by its cap or tokens (the deficit is kept up to the quantum less
-    one byte)."""
-
-    def __init__(self, bench, k):
-        self.bench = bench
-        self.k = k
-        self.current = 0
-        self.passed = 0
-        self.deficit = [0] * bench.ports
-        self.last_read = [False] * bench.ports
-        self.events = {"kept": 0, "passed": 0, "credit_end": 0, "pass_end": 0, "cap_end": 0,
-                       "token_end": 0, "lowest": 0}
-        self.trace = deque(maxlen=6)
-
-    def cap(self, n):
-        q = self.bench.arb_cfg["quantum"][n]
-        return q - 1 if q > LINE else LINE - 1
-
-    def carry(self, n):
-        q = self.bench.arb_cfg["quantum"][n]
-        return 2 * q - LINE - 1 if q > LINE else LINE - 1
-
-    def status(self, n):
-        """(read ok, write ok, waits for room, has a request) of port n, from the queue
-        state the arbiter sees in this cycle"""
-        b = self.bench
-        k = self.k
-        cfg = b.arb_cfg
-        ok_tokens = b.level[n] >= LINE << 8
-        result = []
-        for write, queue, depth, cap in ((0, b.rq[k], b.rq_depth, cfg["rq_cap"][n]),
-                                         (1, b.wq[k], b.wq_depth, cfg["wq_cap"][n])):
-            held = queue.count(n) + b.pending_port(k, n, write) + int(b.released[k][write] == n)
-            free = depth - len(queue) - b.pending_inserts(k, write) - int(b.released[k][write] is not None)
-            space = free > (b.ports - 1 if held else 0)
-            own = held < cap and ok_tokens
-            valid = bool(b.heads[n][k][write])
-            result.append((valid and own and space, valid and own and not space, valid))
-        (rd_ok, rd_wait, rd_valid), (wr_ok, wr_wait, wr_valid) = result
-        ok = rd_ok or wr_ok
-        return rd_ok, wr_ok, not ok and (rd_wait or wr_wait), rd_valid or wr_valid
-
-    def describe(self):
-        return f"current {self.current}, passed {self.passed}, deficits {self.deficit}, last {list(self.trace)}"
-
-    def start_turn(self, m):
-        q = self.bench.arb_cfg["quantum"]
-        refill = self.deficit[m] + q[m]
-        self.deficit[m] = refill - LINE if refill >= LINE else refill
-        self.current = m
-        self.passed = 0
-
-    def step(self):
-        """Grant of this cycle as (port, write) or None, and the turn state after it"""
-        b = self.bench
-        ports = b.ports
-        q = b.arb_cfg["quantum"]
-        status = [self.status(n) for n in range(ports)]
-        c = self.current
-        current_ok = self.deficit[c] >= LINE
-        start = c if current_ok else (c + 1) % ports
-        order = [(start + i) % ports for i in range(ports)]
-        eligible = [n for n in order if status[n][0] or status[n][1]]
-        m = eligible[0] if eligible else None
-
-        grant = None
-        if m is not None and self.deficit[m] + q[m] >= LINE:
-            rd_ok, wr_ok = status[m][0], status[m][1]
-            write = wr_ok and (not rd_ok or self.last_read[m])
-            grant = (m, int(write))
-            self.last_read[m] = not write
-
-        waiting = current_ok and status[c][2]
-        if current_ok and m == c:
-            self.deficit[c] -= LINE
-        elif waiting and m is None:
-            self.events["kept"] += 1
-        elif waiting and self.passed + LINE < q[c] and self.deficit[m] + q[m] >= 2 * LINE:
-            self.events["passed"] += 1
-            self.deficit[m] -= LINE
-            self.passed += LINE
-            if self.deficit[m] + q[m] < 2 * LINE:
-                self.events["lowest"] += 1
-        elif m is not None:
-            if waiting:
-                self.events["pass_end" if self.passed + LINE >= q[c] else "credit_end"] += 1
-                self.deficit[c] = min(self.deficit[c], self.carry(c))
-            elif status[c][3]:
-                if current_ok and c != m:
-                    self.events["token_end" if b.level[c] < LINE << 8 else "cap_end"] += 1
-                self.deficit[c] = min(self.deficit[c], self.cap(c))
-            else:
-                self.deficit[c] = 0
-            self.start_turn(m)
-        self.trace.append(grant)
-        return grant
 
 
 def base_cfg(ports, subch):
@@ -1265,103 +1138,4 @@ async def scrub_interval_writes(dut):
     assert not any(bench.scrub_pending), "an overdue scrub waited for the raised interval"
     for k in range(subch):
         assert bench.scrub_waits[k][0] < 60, f"subch {k}: scrub waited {bench.scrub_waits[k]}"
-    await drain_all(bench)
-
-
-def turn_models(bench):
-    bench.turns = [TurnModel(bench, k) for k in range(bench.subch)]
-    return bench.turns
-
-
-def events(models):
-    total = {}
-    for model in models:
-        for name, count in model.events.items():
-            total[name] = total.get(name, 0) + count
-    return total
-
-
-@cocotb.test()
-async def turn_kept_for_queue_room(dut):
-    """Each port sends only reads or only writes, switching every 1000 cycles, into slowly
-    draining queues: a port held back by a full queue keeps its turn and deficit, entries it
-    cannot use go to the next eligible port against its next quantum down to the last line
-    of that quantum, the entry it cannot pay for starts its turn, and a turn ends once it
-    has passed on a quantum's worth. Grant by grant against the turn model."""
-    ports, subch = sizes(dut)
-    quantum = [(192, 320, 128, 64)[n % 4] for n in range(ports)]
-    cfg = ample_cfg(ports, subch, quantum)
-    cfg["rq_cap"] = [64] * ports
-    cfg["wq_cap"] = [32] * ports
-    rng = random.Random(30)
-    bench = await open_bench(dut, cfg, rng, 0.25)
-    models = turn_models(bench)
-    for cycle in range(4000):
-        for n in range(ports):
-            for k in range(subch):
-                write = (n + cycle // 1000) % 2
-                while len(bench.heads[n][k][write]) < 2:
-                    bench.offer(n, k, write)
-        await bench.cycle()
-    seen = events(models)
-    dut._log.info("turn events %s, grants per port %s", seen, bench.grants)
-    for name in ("kept", "passed", "lowest", "credit_end", "pass_end"):
-        assert seen[name] > 0, f"no {name} event in {seen}"
-    bench.turns = None
-    await drain_all(bench)
-
-
-@cocotb.test()
-async def turn_ends_on_cap_or_tokens(dut):
-    """Small caps and thin byte buckets under full queues: a port held back by its own cap,
-    held entries or tokens ends its turn and keeps its deficit up to a quantum, and a port
-    whose requests stop loses it. Grant by grant against the turn model."""
-    ports, subch = sizes(dut)
-    quantum = [(256, 128, 192)[n % 3] for n in range(ports)]
-    cfg = ample_cfg(ports, subch, quantum)
-    cfg["rq_cap"] = [(3, 64, 5, 64)[n % 4] for n in range(ports)]
-    cfg["wq_cap"] = [(2, 32, 32, 3)[n % 4] for n in range(ports)]
-    cfg["byte_rate"] = [(0xFFFF, 0x0C00, 0xFFFF)[n % 3] for n in range(ports)]
-    cfg["byte_burst"] = [(0xFFFF, 192, 0xFFFF)[n % 3] for n in range(ports)]
-    rng = random.Random(31)
-    bench = await open_bench(dut, cfg, rng, 0.3)
-    models = turn_models(bench)
-    for cycle in range(4000):
-        for n in range(ports):
-            if rng.random() < 0.9:
-                bench.keep_backlogged(n)
-        await bench.cycle()
-    seen = events(models)
-    dut._log.info("turn events %s, grants per port %s", seen, bench.grants)
-    assert seen["cap_end"] > 0 and seen["token_end"] > 0, f"turn events {seen}"
-    bench.turns = None
-    await drain_all(bench)
-
-
-@cocotb.test()
-async def shares_under_full_queues(dut):
-    """Every port backlogged with reads and writes into queues that free an entry in about
-    one cycle of three: each port's share of the admitted lines is within 2 points of its
-    quantum's share, and every grant matches the turn model."""
-    ports, subch = sizes(dut)
-    quantum = [(384, 128)[n % 2] for n in range(ports)] if ports == 2 else \
-        [(256, 128)[n % 2] for n in range(ports)]
-    cfg = ample_cfg(ports, subch, quantum)
-    cfg["rq_cap"] = [64] * ports
-    cfg["wq_cap"] = [32] * ports
-    rng = random.Random(32)
-    bench = await open_bench(dut, cfg, rng, 0.35)
-    models = turn_models(bench)
-    await backlogged(bench, 500)
-    before = list(bench.grants)
-    await backlogged(bench, 6000)
-    got = [after - start for after, start in zip(bench.grants, before)]
-    total = sum(got)
-    shares = [g / total for g in got]
-    want = [q / sum(quantum) for q in quantum]
-    dut._log.info("shares %s against %s, turn events %s", [f"{x:.3f}" for x in shares],
-                  [f"{x:.3f}" for x in want], events(models))
-    for n in range(ports):
-        assert abs(shares[n] - want[n]) <= 0.02, f"port {n}: share {shares[n]:.3f}, quantum's share {want[n]:.3f}"
-    bench.turns = None
     await drain_all(bench)
