@@ -79,14 +79,9 @@ ISSUE_SLACK = 320
 
 
 def admission_bound(quanta, port):
-    """Cycles from the head of the port's FIFO to its grant, as the specification states them.
-
-    Each other turn takes up to (2 Q - 1) / 64 lines of its own and passes on
-    up to one quantum's worth of entries while it waits for room.
-    """
-    others = sum(max(0, (2 * quantum - 1) // 64) + (quantum + 63) // 64
-                 for other, quantum in enumerate(quanta) if other != port)
-    return 2 * others + 2
+    """Cycles from the head of the port's FIFO to its grant, as the specification states them."""
+    others = sum((quantum + 63) // 64 for other, quantum in enumerate(quanta) if other != port)
+    return others + 2 if quanta[port] >= 128 else 2 * others + 2
 
 
 def read_issue_bound(admission, age_cap):
