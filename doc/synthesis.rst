@@ -478,34 +478,28 @@ The RAMs keep their macros at the reduced sizes. The write data buffer of
 
 ``vt_sched`` is 101,000 cells even with one rank and eight-entry queues, and
 84,000 of them are the timing counters of ``vt_tcheck``, which keeps a set
-for each of the 32 banks of a rank. The scheduler's run therefore has
-``vt_tcheck`` cut out with Yosys ``expose -evert``, its connections made into
-pins, and keeps ``vt_bank``. ``vt_tcheck`` is laid out on its own with
-counters for the lowest 8 banks of one rank (``KEPT_BANKS=8``, bank groups 0
-and 1), which makes it 25,910 cells after synthesis. ``KEPT_BANKS`` defaults
-to the 32 banks of a rank and no build sets it. A bank above it is reported
-as never ready, so its outputs are constants and ``syn/pnr_ports.py`` drops
-their pins. A run at 60,000 cells had taken 18 GB, more than the machine can
-spare.
+for each of the 32 banks of a rank. ``vt_tcheck`` can keep counters for only
+the lowest banks of a rank (``KEPT_BANKS``). A bank above it is reported as
+never ready, so its outputs are constants and ``syn/pnr_ports.py`` drops
+their pins. ``KEPT_BANKS`` defaults to the 32 banks of a rank and no build
+sets it lower. ``vt_tcheck`` alone is laid out with 8 banks kept (bank
+groups 0 and 1), 25,910 cells after synthesis.
 
-The cut ``vt_tcheck`` takes its clock, reset and configuration vector at the
-top, so the scheduler's run drops those feed-through pins (``pnr_drop_sched``
-in ``syn/pnr.mk``). The configuration alone was 5,140 of the scheduler's
-8,397 pins, and 4,769 are left, so its core goes at 25% utilization instead
-of 10%. The clock's feed-through also did harm. Placement gave it an output
-buffer, clock tree synthesis then skipped the clock net as already buffered,
-and every flop stayed on the unbuffered net, about 5.8 ns of negative slack
-after global routing. That is likely why the earlier runs of the unit never
-finished their timing repair.
+The scheduler is laid out with ``vt_tcheck`` inside, which ``vt_sched``
+passes ``TCHECK_KEPT_BANKS=4``, so the paths from the checker through the
+pick and back into the checker stay flop-to-flop in one layout. With 8 banks
+kept the run would have been about 56,000 cells, and a run at 60,000 cells
+had taken 18 GB, so 4 banks were kept. The run is 43,003 cells after
+synthesis, with 3,569 of its 13,871 port bits left as pins, at 25%
+utilization.
 
-What is left of negative slack in the scheduler's run is on the paths that
-run from the cut's outputs through the scheduler back into the cut, for
-example from ``vt_tcheck``'s bank-held flags through the row pick to the row
-command that ``vt_tcheck`` registers. In the unit they are flop-to-flop paths
-through both modules, but at the cut each side of them is given the SDC's 40%
-port budget, which leaves 500 ps for the scheduler's part. After global
-routing eight such endpoints (``u_tcheck.tc.row``) were at -296.5 ps, and
-no other endpoint failed.
+Earlier runs cut ``vt_tcheck`` out and made its connections into pins. Each
+side of a path through the cut then got the SDC's 40% port budget, which
+left 500 ps for the scheduler's part, and eight endpoints at the cut were at
+-296.5 ps after global routing. With the checker inside, global routing ends
+at +155.4 ps of setup slack at the slow corner and +13.0 ps of hold slack at
+the fast corner (``make pnr-sched`` on the scheduler before the rules added
+before release).
 
 Constraints in layout
 ~~~~~~~~~~~~~~~~~~~~~
@@ -582,9 +576,9 @@ are dropped.
      - ``NUM_RANKS=2``
      - 77
      - 30%
-   * - ``vt_sched`` without ``vt_tcheck``
-     - ``NUM_PORTS=2 NUM_RANKS=1 RQ_DEPTH=8 WQ_DEPTH=8``
-     - 4,769
+   * - ``vt_sched`` with ``vt_tcheck``
+     - ``NUM_PORTS=2 NUM_RANKS=1 RQ_DEPTH=8 WQ_DEPTH=8 TCHECK_KEPT_BANKS=4``
+     - 3,569
      - 25%
    * - ``vt_tcheck``
      - ``NUM_RANKS=1 KEPT_BANKS=8``
@@ -722,9 +716,16 @@ commit 9f01850, the refresh request and first-RFM order of the release. On
 commit 637a4a4, before the first-RFM order, it gave 5,098 cells and setup
 +24.8 / +278.3 ps.
 
-The layout of ``vt_sched`` did not finish. Its run on the current scheduler
-passed global routing and was stopped in detailed routing. The README lists
-it under known issues with the slack it had after global routing.
+The layout of ``vt_sched`` with ``vt_tcheck`` inside did not finish. It was
+run on the scheduler before bank turns and the chained reservation. Global
+routing took 13 minutes and ended at +155.4 ps of setup slack (slow corner)
+and +13.0 ps of hold slack (fast corner). Detailed routing was killed twice
+by the machine running out of memory while simulations ran beside it (at
+11.6 GB and 9.7 GB), and the third run ended its first iteration with
+14,259 violations, was at 11,529 halfway through the second with 16.0 GB in
+use, and was stopped to free the machine for the final CI run. The README
+lists it under known issues. The scheduler's RTL has changed since, so a
+new run is needed in any case.
 
 Gate-level simulation
 ---------------------

@@ -38,9 +38,7 @@ header is `sw/vt_dmc_regs.h`.
 - Admission by weighted deficit round-robin with byte quanta, a
   strict-priority latency-class port within its byte rate, per-port byte and
   ACT token buckets, per-port queue caps and an admission reserve that keeps
-  one entry per other port free. A port held back only by a full queue keeps
-  its turn and its deficit, and the entries it cannot use go to the next
-  ports in turn order against their next quantum. Every QoS field may be rewritten under
+  one entry per other port free. Every QoS field may be rewritten under
   traffic, and the specification gives what each write does to deficits,
   buckets, caps and queued latency-class reads, and from which cycle.
 - Per-subchannel read and write queues with a tail-only line CAM and a
@@ -127,11 +125,10 @@ across the design. Cases that fail on the current design are listed in
 `dv/tests/known_failures.txt` and run as expected failures. Seeded cases take
 their seeds from `dv/tests/cases/`.
 
-The mutation table `dv/mutants/mutants.tsv` holds 33 deliberate one-line RTL
+The mutation table `dv/mutants/mutants.tsv` holds 32 deliberate one-line RTL
 faults (test bugs, never switches in the product): 30 drawn by
 `dv/mutants/draw.sh` with `shuf` on a fixed random source, half in control
-logic, and three written for the bank-turn, admission-turn and reservation
-rules. Each row names the smallest pytest item shown to kill its fault.
+logic, and two written for the bank-turn and reservation rules. Each row names the smallest pytest item shown to kill its fault.
 `dv/mutants/run.py` applies each fault to a copy of the repository and runs
 that test. Only a failing check or the testbench's cycle watchdog counts as a
 kill, never a build error or a wall-clock time-out, and a row whose old text
