@@ -53,9 +53,12 @@ idle one. While both queues stay full, so that each grant waits for a
 release, the port whose turn it is often has no request that the freed entry
 can take, and its turn ends after one line or none. The shares then follow
 which ports' requests the released entries can take, mostly closer to an
-even split than the quanta, and admission gives no figure for them. The
-quanta set the shares only while the queues have room for the requests of
-the port whose turn it is.
+even split than the quanta. The quanta set the shares only while the queues
+have room for the requests of the port whose turn it is. With every port
+backlogged and both queues full, each port's share of admitted bytes should
+lie within 2 points of its quantum's share. The current turns miss that
+figure (66.6% and 33.4% against 75% and 25% on the small build), and the
+README lists it as a known issue.
 
 The scrubber is granted in every cycle in which it has a request, no port is
 eligible and the write queue has room beyond ``P`` reserved entries.

@@ -183,13 +183,14 @@ come from the `bash .ci/run` named in their rows.
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| hammering tenant (large): bandwidth of each of ports 1 to 7 while port 0 hammers, against port 0 sending row hits at the same request rate | at least 85% | lowest 86.8% (port 2), and 89.0%, 87.7% and 89.7% on the three seeds of `dv/tests/cases/hammer_seeds.txt`. With port 0 keeping 32 reads in flight 76.1% (port 4), and 69.3%, 75.0% and 65.1% on the three seeds of `dv/tests/cases/hammer_deep_seeds.txt`, a miss (known issues) | `make test` (`top_abo::hammering_tenant`, `hammering_tenant_seed_<n>`, `hammering_tenant_deep_attacker`, `hammering_tenant_deep_attacker_seed_<n>`) |
+| hammering tenant (large): bandwidth of each of ports 1 to 7 while port 0 hammers, against port 0 sending row hits at the same request rate | at least 85% | lowest 86.8% (port 2), and 89.0%, 87.7% and 89.7% on the three seeds of `dv/tests/cases/hammer_seeds.txt`. With port 0 keeping 32 reads in flight 76.1% (port 4), and 69.3%, 75.0%, 65.1%, 74.6%, 80.7%, 79.4% and 67.4% on the seven seeds of `dv/tests/cases/hammer_deep_seeds.txt`, with `ROW_TURN` at its reset value 0 (bank turns off), a miss (known issues) | `make test` (`top_abo::hammering_tenant`, `hammering_tenant_seed_<n>`, `hammering_tenant_deep_attacker`, `hammering_tenant_deep_attacker_seed_<n>`) |
 | ACTs per rank / per bank between ALERT_n at the device and the first RFM (`ABO_MAX_RANK` / `ABO_MAX_BANK`), reset settings | at most 7 / 1 (bound below) | worst 3 / 1 on both builds, equal to the device model's count in every case | `make test` (`top_abo::max_with_one_rfm`, `max_with_two_rfms`, `max_with_four_rfms`) |
 | timing-safe use case, largest difference of a latency bin's share (8-cycle bins) between attacker idle and hammering | at most 2 points | 0.00 points on both builds (400 reads per run); with the mode off 14.25 points (small) and 6.00 points (large) | `make test`, `make safe-histogram` (`top_safe::use_case_histogram`, `top_safe::mode_off_histogram`) |
 | row-hit read streams across bank groups, data-bus use per subchannel, one rank, refresh excluded | at least 90% | 97.6% on both builds | `make test` (`top_perf::row_hit_streams_one_rank`) |
 | the same with streams on both ranks (large) | at least 90% | 94.7% on both subchannels | `make test` (`top_perf::row_hit_streams_two_ranks`) |
-| latency-class worst read under full mixed load, REFab, base case, the four seeds of `dv/tests/cases/latency_seeds.txt` and, on the large build, the four of `latency_seeds_large.txt` | 120 cycles plus one recovery (474 small, 475 large) | base 407 (small), 418 (large); worst over the seeds 416 (small), 431 (large), on commit 9f01850 | `make test` (`top_latency::worst_read_under_mixed_load_refab`, `_seed_<n>`, `_large_seed_<n>`) |
-| the same, REFsb | 474 small, 475 large | base 351 (small), 358 (large); worst over the seeds 378 (small), 452 (large, seed 5) on commit 9f01850, except two known failures of the large build: seed 4 takes 493, and on seed 6 (worst 370) the hammer raised no alert in the window (known issues) | `make test` (`top_latency::worst_read_under_mixed_load_refsb`, `_seed_<n>`, `_large_seed_<n>`) |
+| latency-class worst read under full mixed load, REFab, worst over the base case and every seed of `dv/tests/cases/latency_seeds.txt`, `latency_seeds_drawn.txt` and, on the large build, `latency_seeds_large.txt`, with 5 to 9 hammer alerts in each measured window | 120 cycles plus one recovery (474 small, 475 large) | 437 (small, 9 runs), 441 (large, 13 runs), on the reservation and refresh-hold RTL before the merge with bank turns; the merged design was not measured on every seed before the final CI run | `make test` (`top_latency::worst_read_under_mixed_load_refab`, `_seed_<n>`, `_drawn_seed_<n>`, `_large_seed_<n>`) |
+| the same, REFsb | 474 small, 475 large | 401 (small, 9 runs), 463 (large, 13 runs), as above; the large build's seed 4 takes 424 (493 before the chained reservation) and its seed 6 raises 7 hammer alerts in the window | `make test` (`top_latency::worst_read_under_mixed_load_refsb`, `_seed_<n>`, `_drawn_seed_<n>`, `_large_seed_<n>`) |
+| latency-class worst read with the latency-class port reading one bank index, and across a change of `CTRL.REFSB_MODE` | 474 small, 475 large, debt never above `REF_CFG.POSTPONE` | one bank index: REFsb 418 (small), 381 (large); REFab 402 (small), 542 (large, a miss, known issues); mode change 353 (small), 381 (large); debt within the limit in each | `make test` (`top_latency_refresh::*`) |
 | starved port (quantum 64) against row-hit streams: AR to RD, last W to B, B to WR, in cycles | at most 897, 65, 1344 (large), 849, 17, 1344 (small) | 637, 29, 493 (large); 575, 7, 1055 (small) | `make test` (`top_qos::starvation_bound_at_minimum_weight`) |
 | write drain from `WATERMARK.HIGH` | exactly `HIGH - LOW` WRs | 16 WRs and 8 left (large), 8 and 4 (small) at reset watermarks | `make test` (`top_queue::drain_bursts_*`) |
 | patrol scrub under full port load: wait of a line, bound of "Patrol scrub" in the specification | 1,350 cycles at `SCRUB_INTERVAL` 2 | worst 1,061 cycles (small, row-hit streams, port shares 1.5 points further from the weights than with the scrubber off, limit 2), every line of a whole pass within the bound on both builds | `make test` (`top_scrub::*`) |
@@ -279,61 +280,65 @@ tFAW 32 and tRC 167 tCK) that is min(7, 8) = 7 ACTs per rank and 1 per bank.
 
 - With port 0 keeping 32 hammering reads in flight instead of two, the
   victims miss the 85% target: lowest 76.1% (port 4) in
-  `top_abo::hammering_tenant_deep_attacker`, and 69.3%, 75.0% and 65.1% on
-  its three seeds (`dv/tests/cases/hammer_deep_seeds.txt`). The measurement
-  under Hammering tenant puts the loss in the victims' reads to the hammered
-  bank, not in admission. Two scheduler rules were tried and not kept. Row
-  turns (a row yields to another port's waiting miss after 16 column
-  commands) raised the base case to 81.2% but cut the seeds to 53.9%, 50.6%
-  and 42.3%, because port 0 then needs an ACT for about one read in three
-  and raises four alerts in the window instead of one. Holding the opening
-  port's ACTs as well reached 90.2% on the base case but made
-  `top_latency::worst_read_under_mixed_load_refab_seed_2` take 497 cycles
-  against 475. Two admission rules of an earlier attempt did not help either
-  (68.0% and 76.1%). The result also depends on the testbench's victims,
-  which refill only when their oldest read returns.
-- The large build's REFsb case of the latency class on seed 6
-  (`top_latency::worst_read_under_mixed_load_refsb_large_seed_6`) meets the
-  bound (worst read 370 against 475) but fails its precondition, because
-  the hammer raised no alert in the measured window. The soft REFsb closes
-  only its bank index, so the hammered rows lose about 70 closes a run that
-  whole-rank closes for refresh used to give them. Their PRAC counts reach
-  27 at most and are reset by the RFMab of other rows' alerts (about every
-  5,000 cycles on the subchannel) before they reach the threshold of 32.
-- The large build's REFsb case on seed 4
-  (`top_latency::worst_read_under_mixed_load_refsb_seed_4`) takes 493 cycles
-  against 475. It took 469 until the first RFMs of an alert went in the
-  order in which each rank's running refresh ends, a fix of the 180 ns
-  window that moves this run's recoveries. The slow read waits a recovery
-  and then, chained behind another port's write of the same line and so
-  without a bank reservation, two catch-up REFsb of its bank index.
-- The latency-class bound holds on the other cases, but with little
-  margin, and the refresh policy under traffic was not redesigned further.
-  In REFab mode a REFab closes the rank at any level, so REFabs fall right
-  after recoveries, where held reads wait (worst 431 against 475). In REFsb
-  mode reads behind a same-line predecessor hold no bank reservation, so
-  catch-up REFsb do not wait for them. The figures move with single cycles
-  of refresh timing. A request rule that handed the refresh request to the
-  other rank in the cycle a refresh issued, a cycle earlier than now,
-  made `top_latency::worst_read_under_mixed_load_refab_seed_3` take 491
-  cycles and `_refsb_large_seed_8` 485, and left the large build's REFsb
-  base case and `_refsb_seed_4` without a hammer alert in the window, so
-  it was taken out again.
+  `top_abo::hammering_tenant_deep_attacker`, and 69.3%, 75.0%, 65.1%,
+  74.6%, 80.7%, 79.4% and 67.4% on its seven seeds
+  (`dv/tests/cases/hammer_deep_seeds.txt`), with 1 or 2 alerts in each
+  window and port 0's `THROTTLE_RATE` at 0x3fff or 0xffff at the end. The
+  loss is in the victims' reads to the hammered bank. Bank turns between
+  ports (the specification's rule, with the opener's ACT order and one turn
+  per ACT token) are built behind `ROW_TURN`, but they made the case worse:
+  65.1% at `ROW_TURN` 4 and 78.6% at 8 on the base case, 42.6% to 68.4% on
+  seeds 1 to 3, and 56.0% to 65.1% on the four new seeds at 8. So
+  `ROW_TURN` resets to 0, which leaves the scheduler as it was. Row turns
+  without the ACT order had given 81.2% on the base case and 42.3% to
+  53.9% on the seeds, and holding the opener's ACTs alone broke the
+  latency-class bound. Why turns lower the figure was not traced. These
+  were the two attempts at the figure.
+- With turns on (`ROW_TURN` 8), `top_turns::misses_at_every_bank_against_row_hits`
+  (one port with a miss queued at every bank, the others streaming row
+  hits) leaves the streaming ports 27.5% to 29.5% of their bandwidth, and
+  the missing port makes 1,823 ACTs in 8,000 cycles. The specification
+  gives no bandwidth figure for this case, and the test checks the 85% of
+  the first use case. Turns are off at reset.
+- In REFab mode every refresh under traffic is urgent, so the latency-class
+  hold of a refresh below the urgent level reaches REFab only while the rank
+  has no queued entry. `top_latency_refresh::one_bank_index_refab` on the
+  large build takes 542 cycles against 475: the slow read was chained
+  behind three or four partial writes of the same line, an alert came 68
+  cycles after its AR, and the urgent REFab after the recovery closed the
+  bank inside the chain.
+- `top_refresh_load::levels_under_traffic_refsb` on the large build passed
+  before the latency-class refresh hold and fails with it: two REFsb of
+  subchannel 1 go at debt 1 against the soft level 2. A trace showed that
+  each went while its rank had no queued entry, which the specification
+  allows (a rank with no queued entry takes a refresh as soon as one is
+  due), because the two ports loading that rank stopped sending for about
+  80 cycles. The test takes its traffic to keep every queue busy and cannot
+  see the queues, so it counts these as faults. Why the ports stop was not
+  traced. The case is listed in the known failures.
+- The latency-class figures have little margin (worst 463 against 475 on
+  the large build's REFsb seeds), and they move with single cycles of
+  refresh timing. The family's hammer now runs on every subchannel with one
+  read of each row in flight, because with port 0's hammer on one
+  subchannel the large build saw one to three alerts a run and some runs
+  none.
 - With both queues of a subchannel kept full, the quanta do not set the port
   shares: a release admits one line of whichever port can use the freed
   entry, and a port that is not eligible when its turn ends loses its
   deficit, so the shares sit between the quanta's and an even split (66.6%
-  and 33.4% against 75% and 25% on the small build). The specification says
-  so and gives no share figure in that state. The three cases of
-  `top_qos_writes` that check shares under full queues fail as listed in
-  `dv/tests/known_failures.txt`. Keeping the deficit of a port held back for
-  room would change the turn lengths that the starvation bound and its proof
-  rest on, and was not done.
-- `top_qos_writes` writes every QoS field under traffic except
-  `LAT_RESERVE` and `SCRUB_INTERVAL`, which only the `vt_qos` unit bench
-  writes under load. The read-queue cap it writes is not observed at the
-  ports, and for reads only the AR-to-RD bound is checked, because admission
-  of a read cannot be seen there.
+  and 33.4% against 75% and 25% on the small build), against the 2 points
+  that the rule for full queues asks. Turns kept for queue room (a port held
+  back only by a full queue keeps its turn and deficit, and the entries it
+  cannot use go to the next ports against their next quantum) were built in
+  two forms and proved against a restated starvation bound in `vt_qos`, and
+  the arbiter met the shares grant by grant in its unit bench. At the top
+  level the shares still missed on the small build (31.9% and 68.1% against
+  28.6% and 71.4% in `top_qos_full::shares_under_full_queues`, best large
+  figure 1.4 points), and the large build's quantum-write starvation case
+  (1,338 cycles against its bound of 995) and a latency-class case (REFsb
+  seed 8, 525 cycles against 475) missed their bounds, so the rule was taken
+  out again. The share cases of `top_qos_writes` and `top_qos_full` that
+  check the 2-point figure fail as listed in `dv/tests/known_failures.txt`.
 - Two ranks that both take a REFab first at a new alert are served side by
   side in the `vt_refm` unit bench (`refab_both_critical_at_new_alert`,
   `refsb_both_critical_at_new_alert`), but the top level never reaches that
