@@ -1088,8 +1088,8 @@ at their last R beat and a 3,000-cycle window leaves the reads queued at its
 ends too large a part of the bytes. ``quantum_writes_move_shares`` keeps its
 3,000-cycle windows and its limits of 3 and 5 points.
 
-The load of both cases was two-line bursts with 24 requests outstanding until
-turns were kept under full queues. On that load every port of the large build
+The load of both cases was two-line bursts with 24 requests outstanding at
+first. On that load every port of the large build
 had about the same mean read latency (665 to 716 cycles), so each port's rate
 was set by its own outstanding requests and not by admission, and the ports
 with the larger quanta had no request waiting. The load then gave 13.5% to
@@ -1101,10 +1101,9 @@ Admission with both queues full
 -------------------------------
 
 ``dv/tests/top/top_qos_full.py`` runs on both builds. When both queues of a
-subchannel are full, each grant waits for a release, and the port whose turn
-it is keeps its turn and its deficit while it waits for room it can use. A
-port held back by its own cap, its own held entries or its tokens ends its
-turn. We check the shares and the starvation bound under such loads from
+subchannel are full, each grant waits for a release, and each backlogged
+port's share of the admitted bytes must still lie within 2 points of its
+quantum's share. We check the shares and the starvation bound under such loads from
 the ports, and we observe the read-queue limits (``RQ_CAP`` and
 ``LAT_RESERVE``) from AR and R while they are written under traffic.
 
@@ -1174,9 +1173,17 @@ phase may return the one hit admitted before the write and no other.
        window (from the first step after each write) by at most one line per
        interval and at least one line per interval plus the scrub bound
 
-The cases were run on the admission unit that keeps turns under full
+The results below were taken on an admission unit that kept turns under full
 queues, with the starvation bound restated for the entries a turn passes on
-(``E_n = 2 D_n + 1``).
+(``E_n = 2 D_n + 1``). That rule was taken out again, and on the admission
+unit of the specification the cases give: ``shares_under_full_queues``
+fails on the small build (32.3% and 67.7% against 28.6% and 71.4%) and
+passes on the large one, ``throttled_port_at_cap_keeps_bound_and_shares``
+passes on the small build and fails on the large one (ports 2 and 6 at 22.8%
+against 25.0%), ``read_cap_written_under_traffic`` and
+``lat_reserve_written_under_traffic`` pass on the small build and fail on
+the large one as below, and ``scrub_interval_written_under_traffic`` passes
+on both.
 
 .. list-table:: Results
    :header-rows: 1
