@@ -172,14 +172,14 @@ about 43,000), from one `config.mk` and one SDC parameterized by unit, with ever
 ## Measured results
 
 Simulation figures come from runs of the cases named (`make test`). The
-REFsb latency-class figures were taken on the current RTL. The REFab ones
-and the hammering-tenant figures were taken before the last refresh,
-admission and scheduler changes, which leave REFab mode and a fixed
-configuration as they were, and those cases passed again on the current RTL.
-The starvation, row-hit and partial-write figures are from the scheduler
-with the drain rule for aged reads, and those cases passed on the current
-RTL without printing their figures. The CI, coverage and mutant figures
-come from the `bash .ci/run` named in their rows.
+latency-class figures were taken on the chained reservation and the
+refresh hold before they were merged with bank turns, which are off at
+reset, and the deep-attacker figures with turns off on the release
+scheduler. The 2-deep hammering-tenant, starvation, row-hit and
+partial-write figures are from earlier RTL, and those cases pass on the
+current RTL (final `bash .ci/run`) without their figures being taken again.
+The CI, coverage and mutant figures come from the `bash .ci/run` named in
+their rows.
 
 | figure | target | measured | make target |
 |---|---|---|---|
@@ -192,6 +192,7 @@ come from the `bash .ci/run` named in their rows.
 | the same, REFsb | 474 small, 475 large | 401 (small, 9 runs), 463 (large, 13 runs), as above; the large build's seed 4 takes 424 (493 before the chained reservation) and its seed 6 raises 7 hammer alerts in the window | `make test` (`top_latency::worst_read_under_mixed_load_refsb`, `_seed_<n>`, `_drawn_seed_<n>`, `_large_seed_<n>`) |
 | latency-class worst read with the latency-class port reading one bank index, and across a change of `CTRL.REFSB_MODE` | 474 small, 475 large, debt never above `REF_CFG.POSTPONE` | one bank index: REFsb 418 (small), 381 (large); REFab 402 (small), 542 (large, a miss, known issues); mode change 353 (small), 381 (large); debt within the limit in each | `make test` (`top_latency_refresh::*`) |
 | starved port (quantum 64) against row-hit streams: AR to RD, last W to B, B to WR, in cycles | at most 897, 65, 1344 (large), 849, 17, 1344 (small) | 637, 29, 493 (large); 575, 7, 1055 (small) | `make test` (`top_qos::starvation_bound_at_minimum_weight`) |
+| shares of admitted bytes with every port backlogged and both queues full | each port within 2 points of its quantum's share | worst 1.7 points (large, port 4); 32.3% and 67.7% against 28.6% and 71.4% (small, 3.7 points), a miss (known issues) | `make test` (`top_qos_full::shares_under_full_queues`) |
 | write drain from `WATERMARK.HIGH` | exactly `HIGH - LOW` WRs | 16 WRs and 8 left (large), 8 and 4 (small) at reset watermarks | `make test` (`top_queue::drain_bursts_*`) |
 | patrol scrub under full port load: wait of a line, bound of "Patrol scrub" in the specification | 1,350 cycles at `SCRUB_INTERVAL` 2 | worst 1,061 cycles (small, row-hit streams, port shares 1.5 points further from the weights than with the scrubber off, limit 2), every line of a whole pass within the bound on both builds | `make test` (`top_scrub::*`) |
 | partial-write stream against the same lines sent as a full-line read and a full-line write | at least 95% | 101.4% (small), 112.0% (large) | `make test` (`top_review::dr16_partial_write_stream`) |
@@ -204,7 +205,7 @@ come from the `bash .ci/run` named in their rows.
 | controller clock, small build, setup slack at the ASAP7 slow corner after synthesis | 400 MHz (2.5 ns) | +590.4 ps setup (+1,062.8 ps at the fast corner), 298,751 cells, on the release RTL (commit 637a4a4); hold -2.3 ps at the fast corner before clock tree synthesis, a miss (known issues) | `make synth-small` |
 | controller clock, large build by unit | 400 MHz (2.5 ns) | every unit meets setup and hold at both corners: `make synth-large` on commit 637a4a4, worst setup `vt_qos` +44.1 ps and `vt_sched` +96.7 ps (383,964 cells) at the slow corner, worst hold `vt_actgov` +1.4 ps at the fast corner; `vt_refm` from `make synth-large-refm` on commit 9f01850, +10.4 ps (on 637a4a4 it missed by 35.0 ps on input-to-output paths) | `make synth-large`, `make synth-large-<unit>` |
 | controller clock, whole large build from the unit netlists | 400 MHz (2.5 ns) | on the unit netlists of commit 637a4a4: setup +146.8 ps (slow corner), +847.4 ps (fast), 1,569,959 cells; hold -2.3 ps at the fast corner before clock tree synthesis on 2,036 flop-to-RAM endpoints between units, a miss (known issues) | `make synth-large-top` |
-| layout of each unit at reduced sizes | routed, no DRC, no negative slack at WC and BC | routed clean, 0 DRC and 0 unrouted nets each (WC / BC), on the current RTL: `vt_refm` (commit 9f01850) 5,172 cells, setup +5.8 / +272.3 ps, hold +66.4 / +17.0 ps; `vt_tcheck` (8 banks kept) 27,186 cells, setup +61.3 / +344.9 ps, hold +61.6 / +12.6 ps; `vt_pwr` 776 cells, setup +70.3 / +306.1 ps, hold +100.9 / +29.3 ps; `vt_actgov` 18,306 cells, setup +87.8 / +870.3 ps, hold +70.0 / +13.5 ps; `vt_port` 25,109 cells, setup +235.8 / +379.1 ps, hold +44.8 / +14.3 ps; `vt_txq` 29,302 cells and 17 RAM macros, setup +152.0 / +871.4 ps, hold +60.3 / +2.2 ps; `vt_init` 33,363 cells, setup +137.7 / +338.3 ps, hold +84.8 / +14.0 ps; `vt_rdret` 28,484 cells and 27 RAM macros, setup +429.4 / +994.5 ps, hold +63.0 / +14.0 ps. `vt_ecc` clean on its current RTL in an earlier run, `vt_qos` clean on its current RTL, 32,680 cells, setup +27.4 / +278.2 ps, hold +62.4 / +13.3 ps (`doc/synthesis.rst`). `vt_sched` did not finish, a miss: it was stopped in detailed routing, with -296.5 ps of setup slack after global routing on 8 paths across the cut to `vt_tcheck` (known issues) | `make pnr-<unit>`, `make pnr-report` |
+| layout of each unit at reduced sizes | routed, no DRC, no negative slack at WC and BC | routed clean, 0 DRC and 0 unrouted nets each (WC / BC), on the current RTL: `vt_refm` (commit 9f01850) 5,172 cells, setup +5.8 / +272.3 ps, hold +66.4 / +17.0 ps; `vt_tcheck` (8 banks kept) 27,186 cells, setup +61.3 / +344.9 ps, hold +61.6 / +12.6 ps; `vt_pwr` 776 cells, setup +70.3 / +306.1 ps, hold +100.9 / +29.3 ps; `vt_actgov` 18,306 cells, setup +87.8 / +870.3 ps, hold +70.0 / +13.5 ps; `vt_port` 25,109 cells, setup +235.8 / +379.1 ps, hold +44.8 / +14.3 ps; `vt_txq` 29,302 cells and 17 RAM macros, setup +152.0 / +871.4 ps, hold +60.3 / +2.2 ps; `vt_init` 33,363 cells, setup +137.7 / +338.3 ps, hold +84.8 / +14.0 ps; `vt_rdret` 28,484 cells and 27 RAM macros, setup +429.4 / +994.5 ps, hold +63.0 / +14.0 ps. `vt_ecc` clean on its current RTL in an earlier run, `vt_qos` clean on its current RTL, 32,680 cells, setup +27.4 / +278.2 ps, hold +62.4 / +13.3 ps (`doc/synthesis.rst`). `vt_sched` with `vt_tcheck` inside (4 banks kept, 43,003 cells, on the scheduler before bank turns and the chained reservation) did not finish, a miss: after global routing +155.4 ps setup (WC) and +13.0 ps hold (BC), and detailed routing was stopped in its second iteration with 11,529 violations (known issues) | `make pnr-<unit>`, `make pnr-report` |
 | gate-level small build | reset from X leaves every control output known; one top-level test passes | both pass on Icarus with the ASAP7 cell models on the small build's netlist of the release RTL (commit 637a4a4): the reset case from X (236 cycles, 112 s) and the smoke case (4,722 cycles, 297 s and 368 s) on two seeds of random start values for the flops without reset, whose X the cell models would otherwise keep (`doc/synthesis.rst`) | `make gls` |
 | `bash .ci/run` on 8 cores | at most 30 minutes and 150 CPU minutes, lint, elab and test near ten minutes | 18.5 minutes wall and 131.5 CPU minutes on 8 cores shared with a 2-core layout (524 passed, 10 expected failures, 29 of 30 planted faults killed and 1 waived, every proof passed) | `bash .ci/run` |
 | `bash .ci/run` on 2 cores (`taskset` on two cores that ran nothing else, with layouts and syntheses on the other six) | within CI's 120 minutes | 57.7 minutes wall and 113.8 CPU minutes, on the tree before this release; not measured on this release | `bash .ci/run` |
@@ -339,6 +340,14 @@ tFAW 32 and tRC 167 tCK) that is min(7, 8) = 7 ACTs per rank and 1 per bank.
   seed 8, 525 cycles against 475) missed their bounds, so the rule was taken
   out again. The share cases of `top_qos_writes` and `top_qos_full` that
   check the 2-point figure fail as listed in `dv/tests/known_failures.txt`.
+- `top_qos_full` writes `RQ_CAP`, `LAT_RESERVE` and `SCRUB_INTERVAL` under
+  traffic and sees the read-queue limits at the ports. On the large build
+  the `RQ_CAP` and `LAT_RESERVE` cases see no hit of port 0 come back in any
+  phase and run until the case's own limit, while the small build passes
+  with the same code. The cause was not traced and may lie in the case. The
+  top-level cases measure shares from completed bytes, so a port's share
+  can be off by the reads it holds queued at either end of a window (0.14
+  to 0.75 points in these runs).
 - Two ranks that both take a REFab first at a new alert are served side by
   side in the `vt_refm` unit bench (`refab_both_critical_at_new_alert`,
   `refsb_both_critical_at_new_alert`), but the top level never reaches that
@@ -357,26 +366,21 @@ tFAW 32 and tRC 167 tCK) that is min(7, 8) = 7 ACTs per rank and 1 per bank.
   rank, which the row-hit stream figure (97.6%) pays for. After a refresh
   issues, the other rank's refresh request follows one cycle later.
 - Layout (`make pnr`) has not finished for `vt_sched`, a miss of the
-  requirement that every unit goes through layout. Its run now drops the cut
-  `vt_tcheck`'s clock, reset and configuration feed-through pins (4,769 pins
-  left of 8,397, 25% utilization). With the clock's feed-through, clock tree
-  synthesis had skipped the clock net and left about 5.8 ns of negative
-  slack, which is likely why the earlier runs never finished. The run on
-  the current scheduler (without the per-entry hold of the latency-class
-  reservation, which came later) passed global routing and was stopped in
-  the first iteration of detailed routing (6,468 violations at 70%, 11.9 GB)
-  to free memory for the final CI run. After global routing its only
-  negative setup slack was -296.5 ps on 8 endpoints, paths that run from the
-  cut's outputs through the row pick back into the cut. At the cut each side
-  of them gets the SDC's 40% port budget, so the scheduler's part has 500 ps,
-  whereas in the unit they are flop-to-flop paths through both modules. The
-  port budgets were not changed, so this stays a miss until the layout keeps
-  `vt_tcheck` inside or the path is registered. After these two attempts
-  no third run was made on the scheduler's last RTL (the registered
-  latency-read flag `lat_any`). Detailed routing takes up to 12 GB per unit,
-  so on the 24 GB machine only one unit routes at a time. In layout runs the
-  port budgets count from the clock at one of the unit's own flops, which
-  assumes a balanced clock tree at the top.
+  requirement that every unit goes through layout. The run now keeps
+  `vt_tcheck` inside with 4 banks kept (43,003 cells), so the paths from the
+  checker through the pick stay flop-to-flop, and global routing ends at
+  +155.4 ps of setup slack and +13.0 ps of hold slack, where the earlier
+  runs with the checker cut out had -296.5 ps. Detailed routing needs more
+  than 16 GB. Two runs were killed when the machine ran out of memory with
+  simulations beside them, and the third was stopped in its second
+  iteration (14,259 violations after the first, 11,529 halfway through the
+  second) to free the machine for the final CI run. It ran on the scheduler
+  before bank turns and the chained reservation. The unit syntheses, the
+  whole-build timing, the small build's synthesis and gate-level runs, and
+  the layouts of `vt_sched`, `vt_refm` and `vt_qos` were not run on the RTL
+  of this release, so the synthesis and layout figures below are of the
+  earlier RTL, and `vt_sched_turn`, `vt_sched_resv` and the refresh hold have
+  not been synthesized.
 - The small build's synthesis (+590.4 ps setup, release RTL) and the whole
   large build's (+292.0 ps) fail hold by 2.3 ps at the fast corner before
   clock tree synthesis, on flop-to-RAM paths between units: in both,
