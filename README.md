@@ -97,7 +97,7 @@ header is `sw/vt_dmc_regs.h`.
 | `make synth` | ORFS synthesis at ASAP7 of the whole small build (`make synth-small`) and of the large build unit by unit (`make synth-large`), then OpenSTA at the slow and fast corners (not part of CI) |
 | `make synth-large-top` | OpenSTA of the whole large build from the unit netlists of `make synth-large` and a synthesized glue netlist (not part of CI) |
 | `make pnr` | place and route of every unit at reduced sizes through the OpenROAD flow, two at a time, and `make pnr-report` for the table of figures (not part of CI) |
-| `make gls` | the small build's synthesized netlist on Icarus with the ASAP7 cell models: reset from X, and the smoke case on two seeds of random start values (not part of CI) |
+| `make gls` | the small build's synthesized netlist on Icarus with the ASAP7 cell models: reset from X, and the smoke case on two seeds of random start values; `GLS_SIM=verilator` runs the smoke case on Verilator instead (not part of CI) |
 | `make model` | the Murphi models of same-line memory order (needs Debian's `rumur`; not part of CI) |
 
 The test command is `make lint elab test coverage formal mutants`. CI runs it
@@ -206,7 +206,7 @@ their rows.
 | controller clock, large build by unit | 400 MHz (2.5 ns) | every unit meets setup and hold at both corners: `make synth-large` on commit 637a4a4, worst setup `vt_qos` +44.1 ps and `vt_sched` +96.7 ps (383,964 cells) at the slow corner, worst hold `vt_actgov` +1.4 ps at the fast corner; `vt_refm` from `make synth-large-refm` on commit 9f01850, +10.4 ps (on 637a4a4 it missed by 35.0 ps on input-to-output paths) | `make synth-large`, `make synth-large-<unit>` |
 | controller clock, whole large build from the unit netlists | 400 MHz (2.5 ns) | on the unit netlists of commit 637a4a4: setup +146.8 ps (slow corner), +847.4 ps (fast), 1,569,959 cells; hold -2.3 ps at the fast corner before clock tree synthesis on 2,036 flop-to-RAM endpoints between units, a miss (known issues) | `make synth-large-top` |
 | layout of each unit at reduced sizes | routed, no DRC, no negative slack at WC and BC | routed clean, 0 DRC and 0 unrouted nets each (WC / BC), on the current RTL: `vt_refm` (commit 9f01850) 5,172 cells, setup +5.8 / +272.3 ps, hold +66.4 / +17.0 ps; `vt_tcheck` (8 banks kept) 27,186 cells, setup +61.3 / +344.9 ps, hold +61.6 / +12.6 ps; `vt_pwr` 776 cells, setup +70.3 / +306.1 ps, hold +100.9 / +29.3 ps; `vt_actgov` 18,306 cells, setup +87.8 / +870.3 ps, hold +70.0 / +13.5 ps; `vt_port` 25,109 cells, setup +235.8 / +379.1 ps, hold +44.8 / +14.3 ps; `vt_txq` 29,302 cells and 17 RAM macros, setup +152.0 / +871.4 ps, hold +60.3 / +2.2 ps; `vt_init` 33,363 cells, setup +137.7 / +338.3 ps, hold +84.8 / +14.0 ps; `vt_rdret` 28,484 cells and 27 RAM macros, setup +429.4 / +994.5 ps, hold +63.0 / +14.0 ps. `vt_ecc` clean on its current RTL in an earlier run, `vt_qos` clean on its current RTL, 32,680 cells, setup +27.4 / +278.2 ps, hold +62.4 / +13.3 ps (`doc/synthesis.rst`). `vt_sched` with `vt_tcheck` inside (4 banks kept, 43,003 cells, on the scheduler before bank turns and the chained reservation) did not finish, a miss: after global routing +155.4 ps setup (WC) and +13.0 ps hold (BC), and detailed routing was stopped in its second iteration with 11,529 violations (known issues) | `make pnr-<unit>`, `make pnr-report` |
-| gate-level small build | reset from X leaves every control output known; one top-level test passes | both pass on Icarus with the ASAP7 cell models on the small build's netlist of the release RTL (commit 637a4a4): the reset case from X (236 cycles, 112 s) and the smoke case (4,722 cycles, 297 s and 368 s) on two seeds of random start values for the flops without reset, whose X the cell models would otherwise keep (`doc/synthesis.rst`) | `make gls` |
+| gate-level small build | reset from X leaves every control output known; one top-level test passes | both pass on Icarus with the ASAP7 cell models on the small build's netlist of the release RTL (commit 637a4a4): the reset case from X (236 cycles, 112 s) and the smoke case (4,722 cycles, 297 s and 368 s) on two seeds of random start values for the flops without reset, whose X the cell models would otherwise keep (`doc/synthesis.rst`). The Verilator route of the smoke case (`GLS_SIM=verilator`) was not run on that netlist, and no gate-level run was made on this release's RTL, whose small build was not synthesized again | `make gls` |
 | `bash .ci/run` on 8 cores | at most 30 minutes and 150 CPU minutes, lint, elab and test near ten minutes | 18.5 minutes wall and 131.5 CPU minutes on 8 cores shared with a 2-core layout (524 passed, 10 expected failures, 29 of 30 planted faults killed and 1 waived, every proof passed) | `bash .ci/run` |
 | `bash .ci/run` on 2 cores (`taskset` on two cores that ran nothing else, with layouts and syntheses on the other six) | within CI's 120 minutes | 57.7 minutes wall and 113.8 CPU minutes, on the tree before this release; not measured on this release | `bash .ci/run` |
 | planted faults killed | 30, at most two waived | 29 killed, 1 waived as equivalent (m30), in the final `bash .ci/run` | `make mutants` |
