@@ -308,15 +308,19 @@ tFAW 32 and tRC 167 tCK) that is min(7, 8) = 7 ACTs per rank and 1 per bank.
   behind three or four partial writes of the same line, an alert came 68
   cycles after its AR, and the urgent REFab after the recovery closed the
   bank inside the chain.
-- `top_refresh_load::levels_under_traffic_refsb` on the large build passed
-  before the latency-class refresh hold and fails with it: two REFsb of
-  subchannel 1 go at debt 1 against the soft level 2. A trace showed that
+- `top_refresh_load::levels_under_traffic_refsb` and
+  `levels_under_traffic_refab` on the large build passed before the
+  latency-class refresh hold and fail with it. In the REFsb case two REFsb
+  of subchannel 1 go at debt 1 against the soft level 2, and in the REFab
+  case one REFab goes at debt 5 against the level 6. A trace showed that
   each went while its rank had no queued entry, which the specification
   allows (a rank with no queued entry takes a refresh as soon as one is
   due), because the two ports loading that rank stopped sending for about
   80 cycles. The test takes its traffic to keep every queue busy and cannot
   see the queues, so it counts these as faults. Why the ports stop was not
-  traced. The case is listed in the known failures.
+  traced, and the REFab case was not traced at all. Both cases are listed
+  in the known failures. These are tests that passed before this release
+  and fail now.
 - The latency-class figures have little margin (worst 463 against 475 on
   the large build's REFsb seeds), and they move with single cycles of
   refresh timing. The family's hammer now runs on every subchannel with one
