@@ -199,17 +199,17 @@ their rows.
 | refresh debt across self-refresh and across changes of `CTRL.REFSB_MODE`, counted by the device model | never above `REF_CFG.POSTPONE` | within the limit on every rank of both builds | `make test` (`top_power::no_refresh_debt_lost_across_self_refresh`, `top_refmode::*`) |
 | timing commit with every rank in self-refresh | the commit bound (161 cycles) | 82 (large), 81 (small) | `make test` (`top_power::timing_commit_in_self_refresh`) |
 | timing violations seen by the device model | zero | zero in every passing test | `make test` |
-| code coverage of `rtl/` over every simulation of `make test` | at least 90% of lines and of branches | 98.7% of lines (954 of 967), 99.3% of branches (1,218 of 1,227), 24 exclusions, in the final `bash .ci/run` on commit 9f01850's RTL | `make coverage` |
-| functional cover points of the test plan | every point hit | 50 of 50 points, 372 of 452 bins | `make coverage` |
-| formal proofs | every property proved or held to its stated depth | every property of the 17 tasks passed in the final `bash .ci/run` (761 results), `vt_refm.window` and `vt_refm.gates` by k-induction, the slowest `vt_refm.safe` (bounded, 120 cycles) at 181 s of CPU and 297 s of wall time (`dv/formal/README.rst`) | `make formal` |
+| code coverage of `rtl/` over every simulation of `make test` | at least 90% of lines and of branches | 98.6% of lines (994 of 1,008), 99.2% of branches (1,279 of 1,289), 24 exclusions, from the simulations of the final `bash .ci/run` (its coverage step was run by hand after the run, with the REFab levels case listed as a known failure and two exclusions moved to their new lines) | `make coverage` |
+| functional cover points of the test plan | every point hit | 50 of 50 points, 369 of 452 bins | `make coverage` |
+| formal proofs | every property proved or held to its stated depth | every property of the 17 tasks passed in the final `bash .ci/run` (762 results), the `vt_refm` tasks with the latency-class holders free, the slowest `vt_refm.safe` (bounded, 120 cycles) at 239 s of CPU (`dv/formal/README.rst`) | `make formal` |
 | controller clock, small build, setup slack at the ASAP7 slow corner after synthesis | 400 MHz (2.5 ns) | +590.4 ps setup (+1,062.8 ps at the fast corner), 298,751 cells, on the release RTL (commit 637a4a4); hold -2.3 ps at the fast corner before clock tree synthesis, a miss (known issues) | `make synth-small` |
 | controller clock, large build by unit | 400 MHz (2.5 ns) | every unit meets setup and hold at both corners: `make synth-large` on commit 637a4a4, worst setup `vt_qos` +44.1 ps and `vt_sched` +96.7 ps (383,964 cells) at the slow corner, worst hold `vt_actgov` +1.4 ps at the fast corner; `vt_refm` from `make synth-large-refm` on commit 9f01850, +10.4 ps (on 637a4a4 it missed by 35.0 ps on input-to-output paths) | `make synth-large`, `make synth-large-<unit>` |
 | controller clock, whole large build from the unit netlists | 400 MHz (2.5 ns) | on the unit netlists of commit 637a4a4: setup +146.8 ps (slow corner), +847.4 ps (fast), 1,569,959 cells; hold -2.3 ps at the fast corner before clock tree synthesis on 2,036 flop-to-RAM endpoints between units, a miss (known issues) | `make synth-large-top` |
 | layout of each unit at reduced sizes | routed, no DRC, no negative slack at WC and BC | routed clean, 0 DRC and 0 unrouted nets each (WC / BC), on the current RTL: `vt_refm` (commit 9f01850) 5,172 cells, setup +5.8 / +272.3 ps, hold +66.4 / +17.0 ps; `vt_tcheck` (8 banks kept) 27,186 cells, setup +61.3 / +344.9 ps, hold +61.6 / +12.6 ps; `vt_pwr` 776 cells, setup +70.3 / +306.1 ps, hold +100.9 / +29.3 ps; `vt_actgov` 18,306 cells, setup +87.8 / +870.3 ps, hold +70.0 / +13.5 ps; `vt_port` 25,109 cells, setup +235.8 / +379.1 ps, hold +44.8 / +14.3 ps; `vt_txq` 29,302 cells and 17 RAM macros, setup +152.0 / +871.4 ps, hold +60.3 / +2.2 ps; `vt_init` 33,363 cells, setup +137.7 / +338.3 ps, hold +84.8 / +14.0 ps; `vt_rdret` 28,484 cells and 27 RAM macros, setup +429.4 / +994.5 ps, hold +63.0 / +14.0 ps. `vt_ecc` clean on its current RTL in an earlier run, `vt_qos` clean on its current RTL, 32,680 cells, setup +27.4 / +278.2 ps, hold +62.4 / +13.3 ps (`doc/synthesis.rst`). `vt_sched` with `vt_tcheck` inside (4 banks kept, 43,003 cells, on the scheduler before bank turns and the chained reservation) did not finish, a miss: after global routing +155.4 ps setup (WC) and +13.0 ps hold (BC), and detailed routing was stopped in its second iteration with 11,529 violations (known issues) | `make pnr-<unit>`, `make pnr-report` |
 | gate-level small build | reset from X leaves every control output known; one top-level test passes | both pass on Icarus with the ASAP7 cell models on the small build's netlist of the release RTL (commit 637a4a4): the reset case from X (236 cycles, 112 s) and the smoke case (4,722 cycles, 297 s and 368 s) on two seeds of random start values for the flops without reset, whose X the cell models would otherwise keep (`doc/synthesis.rst`). The Verilator route of the smoke case (`GLS_SIM=verilator`) was not run on that netlist, and no gate-level run was made on this release's RTL, whose small build was not synthesized again | `make gls` |
-| `bash .ci/run` on 8 cores | at most 30 minutes and 150 CPU minutes, lint, elab and test near ten minutes | 18.5 minutes wall and 131.5 CPU minutes on 8 cores shared with a 2-core layout (524 passed, 10 expected failures, 29 of 30 planted faults killed and 1 waived, every proof passed) | `bash .ci/run` |
-| `bash .ci/run` on 2 cores (`taskset` on two cores that ran nothing else, with layouts and syntheses on the other six) | within CI's 120 minutes | 57.7 minutes wall and 113.8 CPU minutes, on the tree before this release; not measured on this release | `bash .ci/run` |
-| planted faults killed | 30, at most two waived | 29 killed, 1 waived as equivalent (m30), in the final `bash .ci/run` | `make mutants` |
+| `bash .ci/run` on 8 cores | at most 30 minutes and 150 CPU minutes, lint, elab and test near ten minutes | 27.4 minutes wall and 206.5 CPU minutes on an otherwise idle 8-core machine (554 passed, 20 expected failures and 1 failure then unlisted, the REFab levels case, now a known failure; 31 of 32 planted faults killed and 1 waived; every proof passed), over the CPU aim (known issues) | `bash .ci/run` |
+| `bash .ci/run` on 2 cores | within CI's 120 minutes | not measured on this release; 206.5 CPU minutes on 8 cores put it at over 103 minutes on 2, too close to the limit (known issues) | `bash .ci/run` |
+| planted faults killed | 30, at most two waived | 31 of 32 killed (the 30 drawn and two written for the new rules), 1 waived as equivalent (m30), in the final `bash .ci/run` | `make mutants` |
 | Murphi line-protocol model | no error, under 5 minutes | 3,639,815 states, no error, 381 s on the loaded machine (49 s on an idle one before) | `make model` |
 | Murphi queue-pipeline model, with the scheduler's write count a cycle late | no error, under 5 minutes | 418,262 states, no error, 536 s on the loaded machine (154 s of CPU) | `make model` |
 
@@ -397,23 +397,21 @@ tFAW 32 and tRC 167 tCK) that is min(7, 8) = 7 ACTs per rank and 1 per bank.
   admit inputs by 9.4 ps at the fast corner, every path of `vt_rdret` by
   14.0 ps). `vt_actgov` meets hold by 1.4 ps at the fast corner in its unit
   synthesis.
-- `bash .ci/run` meets its budgets, but its lint, elab and test take about
-  18 minutes on 8 cores (the tests 17.5 minutes), not the ten minutes
-  aimed at. The longest case,
-  `top_safe::open_row_of_bank_5`, simulates 461,554 cycles of the large
-  build, and its time is the simulation's. A profile puts 80% of its CPU time
-  in the Verilator model (69% clocked logic, 11% the input settle of every
-  evaluation), 3% in the random values of `--x-assign unique`, 3% in VPI
-  callbacks and 9% in Python. The design alone with idle inputs takes 0.87 ms
-  of CPU per cycle against 1.25 ms for the case. Trimming the slot monitor,
-  the device model's idle cycles, the garbage collector and the transaction
-  model's read check saved 2.4% of CPU on this case and 3.8% on
-  `top_cover::zq_table_under_traffic`, with identical results. The two
-  `top_cover` cases that took 466 s and 427 s in CI simulate in about 90 to
-  140 s and 50 to 85 s. They had no measured duration, so they started first
-  and waited for the large build, while `open_row_of_bank_5` started behind
-  the unit benches. `dv/tests/durations.txt` now lists them. The gain of that
-  order in CI was not measured, and no test was shortened for time.
+- `bash .ci/run` misses its CPU aim: 206.5 CPU minutes and 27.4 minutes
+  wall on 8 cores, against 150 CPU minutes, and on a 2-core machine it
+  would take over 103 minutes, too close to CI's 120. The new cases of this
+  release (seven deep-attacker seeds, 16 drawn latency seeds, the
+  `top_latency_refresh`, `top_qos_full` and `top_turns` cases) added about
+  a third. The large build's `top_qos_full::read_cap_written_under_traffic`
+  and `lat_reserve_written_under_traffic` run to their own limit (about
+  600 s each) as known failures. Of the ways to make runs cheaper, a
+  transaction-model change (byte masks computed once per beat) saves an
+  estimated 1.5 to 3 CPU minutes, and -O2, -O3, `--x-assign fast` and
+  `--unroll-count` for the model gave nothing beyond the noise of the small
+  build's measurements; the large build's -O2 was not measured. The longest
+  case, `top_safe::open_row_of_bank_5`, simulates 461,554 cycles of the
+  large build in about 650 s, 80% of it in the Verilator model. No test was
+  shortened or dropped for time.
 - The proofs are at small sizes (`dv/formal/README.rst`). `vt_refm` is proved
   with shortened refresh timing (tRFC and tRFM of 8 tCK, a refresh interval
   of 64 cycles), power states and timing commit off, and `REF_CFG.POSTPONE`
