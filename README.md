@@ -188,7 +188,7 @@ their rows.
 | timing-safe use case, largest difference of a latency bin's share (8-cycle bins) between attacker idle and hammering | at most 2 points | 0.00 points on both builds (400 reads per run); with the mode off 14.25 points (small) and 6.00 points (large) | `make test`, `make safe-histogram` (`top_safe::use_case_histogram`, `top_safe::mode_off_histogram`) |
 | row-hit read streams across bank groups, data-bus use per subchannel, one rank, refresh excluded | at least 90% | 97.6% on both builds | `make test` (`top_perf::row_hit_streams_one_rank`) |
 | the same with streams on both ranks (large) | at least 90% | 94.7% on both subchannels | `make test` (`top_perf::row_hit_streams_two_ranks`) |
-| latency-class worst read under full mixed load, REFab, worst over the base case and every seed of `dv/tests/cases/latency_seeds.txt`, `latency_seeds_drawn.txt` and, on the large build, `latency_seeds_large.txt`, with 5 to 9 hammer alerts in each measured window | 120 cycles plus one recovery (474 small, 475 large) | 437 (small, 9 runs), 441 (large, 13 runs), on the reservation and refresh-hold RTL before the merge with bank turns; the merged design was not measured on every seed before the final CI run | `make test` (`top_latency::worst_read_under_mixed_load_refab`, `_seed_<n>`, `_drawn_seed_<n>`, `_large_seed_<n>`) |
+| latency-class worst read under full mixed load, REFab, worst over the base case and every seed of `dv/tests/cases/latency_seeds.txt`, `latency_seeds_drawn.txt` and, on the large build, `latency_seeds_large.txt`, with 5 to 9 hammer alerts in each measured window | 120 cycles plus one recovery (474 small, 475 large) | 437 (small, 9 runs), 441 (large, 13 runs), on the reservation and refresh-hold RTL before the merge with bank turns; on the released RTL every one of these cases passes (final `bash .ci/run`), which does not print the figures | `make test` (`top_latency::worst_read_under_mixed_load_refab`, `_seed_<n>`, `_drawn_seed_<n>`, `_large_seed_<n>`) |
 | the same, REFsb | 474 small, 475 large | 401 (small, 9 runs), 463 (large, 13 runs), as above; the large build's seed 4 takes 424 (493 before the chained reservation) and its seed 6 raises 7 hammer alerts in the window | `make test` (`top_latency::worst_read_under_mixed_load_refsb`, `_seed_<n>`, `_drawn_seed_<n>`, `_large_seed_<n>`) |
 | latency-class worst read with the latency-class port reading one bank index, and across a change of `CTRL.REFSB_MODE` | 474 small, 475 large, debt never above `REF_CFG.POSTPONE` | one bank index: REFsb 418 (small), 381 (large); REFab 402 (small), 542 (large, a miss, known issues); mode change 353 (small), 381 (large); debt within the limit in each | `make test` (`top_latency_refresh::*`) |
 | starved port (quantum 64) against row-hit streams: AR to RD, last W to B, B to WR, in cycles | at most 897, 65, 1344 (large), 849, 17, 1344 (small) | 637, 29, 493 (large); 575, 7, 1055 (small) | `make test` (`top_qos::starvation_bound_at_minimum_weight`) |
