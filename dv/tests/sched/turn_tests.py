@@ -43,6 +43,18 @@ async def queue_hits(bench, bank, count, port=0):
     return hits
 
 
+async def keep_hits_until(bench, entry, cycles):
+    """Keep four of port 0's hits to the open row queued until the entry is served."""
+    m = bench.model
+    for cycle in range(cycles):
+        pending = [e for e in m.rq if e is not None and e.line[:4] == (*BANK, OPEN_ROW)]
+        if len(pending) < 4:
+            m.insert(False, *BANK, OPEN_ROW, 10 + cycle % 50, port=0)
+        await bench.step()
+        if entry.done:
+            break
+
+
 async def hammer(bench, bank=BANK, hits=20, victim_port=None):
     """The opener (port 0) has hits to its open row and a miss to another row, and another port misses."""
     m = bench.model
@@ -286,13 +298,7 @@ async def aged_owner_before_turn(dut):
     own = m.insert(False, *BANK, OWN_ROW, 1, port=0)
     await bench.step(4)
     victim = m.insert(False, *BANK, TURN_ROW, 2, port=other(2))
-    for cycle in range(200):
-        pending = [e for e in m.rq if e is not None and e.line[:4] == (*BANK, OPEN_ROW)]
-        if len(pending) < 4:
-            m.insert(False, *BANK, OPEN_ROW, 10 + cycle % 50, port=0)
-        await bench.step()
-        if own.done:
-            break
+    await keep_hits_until(bench, own, 200)
     await bench.run_until_empty()
     acts = act_ports(bench, BANK, start)
     assert acts[0] == own.port, f"ACT ports {acts}"
@@ -311,13 +317,7 @@ async def drain_write_before_turn(dut):
     own = m.insert(True, *BANK, OWN_ROW, 1, port=0)
     await bench.step(4)
     victim = m.insert(True, *BANK, TURN_ROW, 2, port=other(2))
-    for cycle in range(300):
-        pending = [e for e in m.rq if e is not None and e.line[:4] == (*BANK, OPEN_ROW)]
-        if len(pending) < 4:
-            m.insert(False, *BANK, OPEN_ROW, 10 + cycle % 50, port=0)
-        await bench.step()
-        if own.done:
-            break
+    await keep_hits_until(bench, own, 300)
     await bench.run_until_empty()
     acts = act_ports(bench, BANK, start)
     assert acts[0] == own.port, f"ACT ports {acts}"
