@@ -9,10 +9,28 @@ create_clock -name clk -period $clk_period [get_ports clk]
 # clk, which covers any slower APB clock.
 create_clock -name pclk -period $pclk_period [get_ports pclk]
 
-# pclk has no phase relation to clk. Every crossing goes through the APB
-# bridge handshake and vt_sync, with the payload held stable while req is
-# high, so no path between the two clocks is timed.
-set_clock_groups -name clk_pclk -asynchronous -group [get_clocks clk] -group [get_clocks pclk]
+# Uncertainty
+# Setup keeps 50 ps for the jitter of the 400 MHz clock source and for the
+# skew and on-chip variation that the ideal clocks of synthesis and the two
+# library corners do not model. Hold keeps 20 ps for the skew between the
+# clock trees of units laid out on their own.
+set setup_uncertainty 50
+set hold_uncertainty 20
+set_clock_uncertainty -setup $setup_uncertainty [get_clocks {clk pclk}]
+set_clock_uncertainty -hold $hold_uncertainty [get_clocks {clk pclk}]
+
+# Crossings
+# pclk has no phase relation to clk. The APB bridge holds its payload stable
+# while its request crosses through vt_sync, and captures the payload one
+# destination cycle after the synchronizer output rises. The payload must
+# therefore settle within one period of the capturing clock, so every path
+# between the two clocks is bounded to that period with clock latency
+# ignored. Hold is not checked on them, because the handshake keeps the
+# payload stable for two destination cycles around the capture.
+set_max_delay -ignore_clock_latency -from [get_clocks clk] -to [get_clocks pclk] $pclk_period
+set_max_delay -ignore_clock_latency -from [get_clocks pclk] -to [get_clocks clk] $clk_period
+set_false_path -hold -from [get_clocks clk] -to [get_clocks pclk]
+set_false_path -hold -from [get_clocks pclk] -to [get_clocks clk]
 
 # Port groups
 set apb_input_names {paddr psel penable pwrite pwdata pstrb pprot}
