@@ -54,6 +54,8 @@ scheduler and the command-slot interface run on it. One ``clk`` cycle is
 eight DRAM clocks (tCK = 0.3125 ns at DDR5-6400), called phases 0 to 7, and a
 command's time is ``8 * cycle + phase`` in tCK. ``pclk`` is the APB clock and
 is asynchronous to ``clk``. Only the APB bridge runs on ``pclk``.
+``pclk`` runs at most at the ``clk`` frequency (400 MHz) and may stop between
+APB accesses.
 
 Resets
 ------
@@ -75,7 +77,10 @@ released. An input must be held low for at least four cycles of its clock.
    the init sequence releases it, so the DRAM and PHY restart with the
    controller and memory contents are lost. An APB access that starts during
    this reset is held with ``PREADY`` low and completes, on the reset
-   register values, once the domain is out of reset.
+   register values, once the domain is out of reset. An APB write that
+   starts during this reset is applied once the domain is out of reset. The
+   PHY discards the read data of every RD and MRR driven before the reset, so
+   no line arrives on ``phy<k>_rd_valid`` without a command outstanding.
 
 ``pclk`` domain reset alone
    The bridge drops the access in flight. The ``clk`` side either completes
@@ -603,8 +608,9 @@ A line's status is the worst status of its eight codewords, and its
 syndrome (64 bits) holds codeword ``k``'s syndrome in bits ``8k+7:8k``.
 Corrected lines return OKAY and count in ``ECC_CE_COUNT``. Uncorrectable lines
 return SLVERR and count in ``ECC_UE_COUNT``. The first line of each class
-since the last clear has its address and syndrome logged and raises the
-interrupt bit.
+since the last ``ECC_CLEAR`` has its address and syndrome logged and raises
+the interrupt bit. Clearing ``INT_STATUS`` alone does not log or raise the
+interrupt for later lines.
 
 Every line read from the DRAM is graded, whether it was read for a port, for
 a partial write or for the patrol scrubber, and counts once in the log of its
@@ -710,7 +716,8 @@ entering lines in the next cycle. Scrubs already admitted complete as above.
 ``SCRUB_ADDR<k>`` and ``SCRUB_PASS<k>`` keep their values, and when the
 scrubber runs again it goes on from ``SCRUB_ADDR<k>`` with a fresh interval.
 The scrubber has no slots in the timing-safe schedule, so it stays off in
-that mode. A ``clk`` reset returns both registers to 0.
+that mode. A ``clk`` reset returns ``SCRUB_ADDR0`` to 0, ``SCRUB_ADDR1`` to
+its line 0 (1, the line at byte 64) and both ``SCRUB_PASS<k>`` to 0.
 
 Timing values
 -------------
@@ -1152,6 +1159,10 @@ Timing commit
    RFM's ``T_RFM``, so such a commit can take one ABO recovery longer than
    the bound.
 
+   A commit that changes ``T_REFI`` or ``T_REFISB`` keeps the refresh timer's
+   count. The next tick comes when the count reaches the new interval, at
+   once if it is already past it.
+
 Registers
 ---------
 
@@ -1191,7 +1202,9 @@ also in ``sw/vt_dmc_regs.h``.
      - [0] ``TRAFFIC_EN``, [1] ``HASH_EN``, [3:2] ``PAGE_POLICY`` (0 open,
        1 closed, 2 adaptive), [4] ``REFSB_MODE``, [5] ``TIMING_SAFE``,
        [6] ``PD_EN``, [7] ``SR_EN``, [8] ``SCRUB_EN``, [9] ``LAT_EN``,
-       [14:12] ``LAT_PORT``, [17:16] ``RFM_COUNT`` (0: 1, 1: 2, 2 and 3: 4)
+       [14:12] ``LAT_PORT`` (a port the build does not have gives no port the
+       latency class, and the ``LAT_RESERVE`` RQ entries are still kept free
+       while ``LAT_EN`` is set), [17:16] ``RFM_COUNT`` (0: 1, 1: 2, 2 and 3: 4)
      - ``0x00010002``
    * - 0x000C
      - ``INIT_CTRL``
@@ -1347,7 +1360,7 @@ table.
      - ``SCRUB_ADDR1``
      - RO
      - the same for subchannel 1 (its lines have address bit 6 set)
-     - 0
+     - 1 (large build), 0 (small build)
    * - 0x0268
      - ``SCRUB_PASS0``
      - RO
@@ -1565,7 +1578,8 @@ still go. Each port may hold at most
 The scheduler issues FR-FCFS within the following rules: row hits before
 misses, oldest first within a class, an entry older than ``AGE_CAP``
 outranks row hits, and latency-class reads outrank every other entry. The
-bus is in read mode or write-drain mode. A drain starts at the ``HIGH``
+bus is in read mode or write-drain mode. A read is eligible while it is
+queued and not waiting on a same-line predecessor. A drain starts at the ``HIGH``
 watermark, when no read is eligible, when a WQ entry is older than
 ``WR_AGE_CAP``, or when a WQ entry is the chain predecessor of a waiting
 read. A WQ entry that waits on a read, directly or through its chain, neither
@@ -1910,8 +1924,10 @@ ACT governor
    ``ALERT_n``) up to the rank's first RFMab of the recovery, over every
    alert since the last ``ABO_MAX_CLEAR``. A rank that gets no RFMab (it is
    in self-refresh) is not updated. The figures saturate at 255 and are
-   updated within 18 cycles after the rank's first RFMab. A window that
-   closes in the cycle of a clear counts after the clear. Because no ACT is
+   updated within 18 cycles after the rank's first RFMab. A clear removes the
+   windows whose figures were updated before it, so a window whose first
+   RFMab came up to 18 cycles before the clear can still count after it.
+   Because no ACT is
    driven from ``a + 5`` until the RFMs complete, every ACT counted lies in
    the window ``W`` of the ALERT_n rule, and the figures are bounded by
 
@@ -2069,8 +2085,8 @@ Slots
 The frame is the slot table's first ``FRAME_SLOTS`` entries, repeated. Slot
 ``j`` of the mode uses entry ``j mod FRAME_SLOTS`` and starts ``L`` cycles
 after slot ``j - 1``. The first slot starts at ``tau = 8``. A slot that falls
-due while a window is open starts when the window closes, and the frame
-carries on with the next entry. In a slot that starts in cycle ``t`` the
+due while a window is open starts when the window closes and keeps its own
+table entry, and the frame carries on with the next entry. In a slot that starts in cycle ``t`` the
 owner's chosen request gets:
 
 .. list-table::
@@ -2287,7 +2303,8 @@ Targets
    * - latency-class worst read
      - at most ``120 + R`` cycles from the AR handshake to the last R beat,
        under full mixed load, with ``R`` the recovery of the ALERT_n rules
-       and up to two one-line latency-class reads outstanding
+       and up to two one-line latency-class reads outstanding, while the ACT
+       governor has not throttled the latency-class port
      - ``make test`` (``top_latency::worst_read_under_mixed_load_refab`` and
        ``top_latency::worst_read_under_mixed_load_refsb``)
    * - partial-write stream
