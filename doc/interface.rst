@@ -835,6 +835,16 @@ read to bank group 0 for ``T_CCD_*_RD``, ``T_RTW``, ``T_WTR_*`` and
 ``T_RANK``. PREab waits for ``T_RAS``, ``T_RTP`` and ``T_WRP`` of every bank
 of the rank.
 
+The timing registers are independent, and no value is required to be larger
+than another. ``T_RAS`` may be below ``T_RCD``, as with a slower DDR5-6400
+bin (tRCD 17.5 ns, 56 tCK) and the reference tRAS of 16 ns (52 tCK). A PRE
+can then be legal before the column command of the entry that opened the
+row, so the scheduler keeps such a row open. No queue entry precharges a
+bank in the cycle after its ACT, and a miss older than its age cap that is
+neither latency-class nor promoted does not precharge a bank while an entry
+older than its age cap hits the open row and can issue its column command
+in the current bus mode.
+
 Further rules the device model checks:
 
 - ACT goes only to a closed bank, RD and WR only to an open bank, PRE to any
@@ -1568,14 +1578,35 @@ outranks row hits, and latency-class reads outrank every other entry. The
 bus is in read mode or write-drain mode. A drain starts at the ``HIGH``
 watermark, when no read is eligible, when a WQ entry is older than
 ``WR_AGE_CAP``, or when a WQ entry is the chain predecessor of a waiting
-read. A WQ entry that waits on a read, directly or through its chain, neither
-starts nor sustains a drain and is not counted toward the watermarks, and the
-read it waits on is promoted.
+read. A read is eligible when it waits on no same-line entry and either hits
+the open row or can take its ACT, which needs an ACT token for its port and
+no maintenance owner blocking ACTs on its rank.
+
+The watermarks count only the WQ entries whose WR a drain can issue. An
+entry is left out, and neither starts nor sustains a drain, while it waits
+on a read (directly or through its chain), while its read-modify-write read
+is still to return and merge, or while it misses and cannot take an ACT
+because its port (for a promoted entry, the waiting read's port) has no
+ACT token, a maintenance owner blocks ACTs on its rank, or a same-line write
+ahead of it is still queued. The read a WQ entry waits on is promoted. A
+partial write or scrub whose read-modify-write read has not issued is not
+counted either, but it starts and sustains a drain when it is older than
+``WR_AGE_CAP`` or promoted, so that its read goes ahead of read hits.
 
 A drain started at ``HIGH`` issues exactly ``HIGH - LOW`` writes and then
 returns to read mode, unless another of the drain rules above keeps it
-going. With no new write arriving, ``LOW`` writes stay queued. For example,
-the large build at reset drains from 24 queued writes to 8 with 16 WRs.
+going. Writes admitted during the drain do not lengthen it. It ends earlier
+when no more than ``LOW`` counted writes are left, for example because the
+port of the remaining writes has run out of ACT tokens. With no new write
+arriving, ``LOW`` writes stay queued. For example, the large build at reset
+drains from 24 queued writes to 8 with 16 WRs, and it also returns to read
+mode after 16 WRs while ports keep the write queue full.
+
+Writes admitted as fast as a drain issues them would start each drain right
+after the last, before the first RD after a drain has passed ``T_WTR_L``.
+So after a drain, while an eligible read is older than ``AGE_CAP``, the
+``HIGH`` watermark starts no drain until a read has issued its RD in read
+mode or no read is eligible. The other drain rules still apply.
 
 A row miss that is not urgent (not older than its age cap, not latency-class
 and not promoted) does not precharge a bank while a queued entry hits the
@@ -1779,9 +1810,13 @@ Issue bound
    (9), one write drain in front of each of the three commands (each at most
    ``HIGH - LOW`` writes plus the ``T_WTR_L`` and ``T_RTW`` turnarounds, 30
    cycles, so 90), and up to two REFab with their close (91 each, 182). That
-   is 315 cycles, rounded up to 320. The drain term holds because, once the
-   entry is aged, a drain's writes do not wait on read hits that cannot
-   issue in the drain. A WQ entry is written at most ``WR_AGE_CAP + 320``
+   is 315 cycles, rounded up to 320. The drain term holds because a drain
+   from ``HIGH`` ends after ``HIGH - LOW`` writes however fast writes are
+   admitted, because after it the aged entry outranks every ordinary read
+   until a read's RD starts the next one, and because, once the entry is
+   aged, a drain's writes do not wait on read hits that cannot issue in the
+   drain. Writes that cannot be issued are not counted toward the
+   watermarks, so they cannot hold a drain. A WQ entry is written at most ``WR_AGE_CAP + 320``
    cycles (1344) after its insert, because a drain starts at the latest when
    it passes ``WR_AGE_CAP`` and the same terms follow. Bank turns leave both
    bounds as they are. A turn never holds back an entry older than its age

@@ -263,6 +263,8 @@ module vt_sched
   // Bus mode
   vt_bus_mode_e mode_q;
   logic pick_write;
+  logic [RQ_DEPTH-1:0] rq_ready;
+  logic [WQ_DEPTH-1:0] wq_writable, wq_drainable;
 
   vt_sched_drain #(
       .RQ_DEPTH(RQ_DEPTH),
@@ -273,11 +275,10 @@ module vt_sched
       .cfg(cfg),
       .w2_col(w2_col),
       .slot_col(slot_col),
-      .rq_valid(q.rq_valid),
-      .rq_blocked(q.rq_blocked),
-      .rq_pred_wq(q.rq_pred_wq),
-      .wq_valid(q.wq_valid),
-      .wq_waits_on_read(q.wq_waits_on_read),
+      .rq_ready(rq_ready),
+      .rq_aged(q.rq_aged),
+      .wq_writable(wq_writable),
+      .wq_drainable(wq_drainable),
       .wq_aged(q.wq_aged),
       .wq_promote(q.wq_promote),
       .pick_write(pick_write),
@@ -301,6 +302,8 @@ module vt_sched
   logic [BANKS-1:0] lat_wait_hit_d;
   logic [BANKS-1:0] moved_wait_hit_d;
   logic lat_held;
+  logic [BANKS-1:0] aged_hit_d, aged_hit_q;
+  logic [BANKS-1:0] act_last_q;
 
   // ACT-token holds of this and the previous cycle
   logic [NUM_PORTS-1:0] act_hold_q;
@@ -454,6 +457,18 @@ module vt_sched
     end
   end
 
+  // Banks opened on the slot in the previous cycle. Their hit flags reach
+  // stage 1 only now, so no queue PRE is set up for them in this cycle.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      act_last_q <= '0;
+    end else begin
+      for (int unsigned b = 0; b < BANKS; b++) begin
+        act_last_q[b] <= row_touches(slot_row, vt_bank_idx_t'(b)) && slot_row.cmd == ROW_ACT;
+      end
+    end
+  end
+
   // While an aged read waits in a drain, a queued read hit that cannot issue
   // there does not keep its row open against a WQ miss. Otherwise the drain's
   // writes to that bank wait for WR_AGE_CAP with the bus held in the drain,
@@ -467,6 +482,7 @@ module vt_sched
   // commands and a cycle's lag cannot let an ACT through without a token.
   always_comb begin
     hit_pending_d = '0;
+    aged_hit_d = '0;
     drain_hit_d = '0;
     first_hit_d = '0;
     want_close_d = '0;
@@ -523,7 +539,12 @@ module vt_sched
           && !(turn_act_block[b][q.rq_port[i]] && !urgent);
       rq_pre_d[i] = miss && bank_open[b] && pre_soon[b] && !col_flight_bank[b]
           && (!hit_pending_q[b] || urgent || turn_close[b]) && !first_hit_q[b] && !held
-          && !(behind_hit_q[i] && !first);
+          && !(behind_hit_q[i] && !first) && !(aged_hit_q[b] && !first) && !act_last_q[b];
+
+      // Aged hits that can issue now keep their row against urgent misses
+      if (ready && q.rq_row_hit[i] && q.rq_aged[i] && mode_ok && !(behind_miss_q[i] && !first)) aged_hit_d[b] = 1'b1;
+      rq_ready[i] = q.rq_valid[i] && !q.rq_blocked[i] && !q.rq_pred_wq[i]
+          && (q.rq_row_hit[i] || !(held_q || block_any[a.rank]));
     end
 
     for (int unsigned j = 0; j < WQ_DEPTH; j++) begin
@@ -570,7 +591,18 @@ module vt_sched
           faw_ok0[a.rank] && !held && !(owned_q[b] && !wq_closed_q[b] && !urgent)
           && !(turn_act_block[b][q.wq_port[j]] && !urgent);
       wq_pre_d[j] = miss && bank_open[b] && pre_soon[b] && !col_flight_bank[b]
-          && (!wq_hit_pending[b] || urgent || turn_close[b]) && !first_hit_q[b] && !held;
+          && (!wq_hit_pending[b] || urgent || turn_close[b]) && !first_hit_q[b] && !held
+          && !(aged_hit_q[b] && !q.wq_promote[j]) && !act_last_q[b];
+
+      if (ready && q.wq_row_hit[j] && q.wq_aged[j] && mode_ok) aged_hit_d[b] = 1'b1;
+
+      // A miss that cannot take its ACT (no token, a claimed rank or a
+      // pending same-line write ahead of it) is no work for a drain. An entry
+      // past stage 2 is a hit, so it stays counted until it leaves the queue.
+      wq_writable[j] = q.wq_valid[j] && !q.wq_waits_on_read[j] && write
+          && (q.wq_row_hit[j] || !(held_q || block_any[a.rank] || q.wq_blocked[j]));
+      wq_drainable[j] = q.wq_valid[j] && !q.wq_waits_on_read[j] && (write || rmw)
+          && (q.wq_row_hit[j] || !(held_q || block_any[a.rank] || q.wq_blocked[j]));
     end
 
     lat_hit_d = '0;
@@ -605,6 +637,7 @@ module vt_sched
       faw_ok1_q <= '0;
       hit_pending_q <= '0;
       drain_hit_q <= '0;
+      aged_hit_q <= '0;
       aged_wait_q <= 1'b0;
       first_hit_q <= '0;
       want_close_q <= '0;
@@ -629,6 +662,7 @@ module vt_sched
       faw_ok1_q <= faw_ok1;
       hit_pending_q <= hit_pending_d;
       drain_hit_q <= drain_hit_d;
+      aged_hit_q <= aged_hit_d;
       aged_wait_q <= |(q.rq_valid & q.rq_aged);
       first_hit_q <= first_hit_d;
       want_close_q <= want_close_d;
