@@ -1812,12 +1812,13 @@ Issue bound
    cycles, so 90), and up to two REFab with their close (91 each, 182). That
    is 315 cycles, rounded up to 320. The drain term holds because a drain
    from ``HIGH`` ends after ``HIGH - LOW`` writes however fast writes are
-   admitted, because after it the aged entry outranks every ordinary read
-   until a read's RD starts the next one, and because, once the entry is
-   aged, a drain's writes do not wait on read hits that cannot issue in the
-   drain. Writes that cannot be issued are not counted toward the
-   watermarks, so they cannot hold a drain. A WQ entry is written at most ``WR_AGE_CAP + 320``
-   cycles (1344) after its insert, because a drain starts at the latest when
+   admitted, because while the entry is aged the next drain from ``HIGH``
+   waits for a read's RD in read mode, where the entry outranks the other
+   reads, and because, once the entry is aged, a drain's writes do not wait
+   on read hits that cannot issue in the drain. Writes that cannot be issued
+   are not counted toward the watermarks, so they cannot hold a drain. A WQ
+   entry is written at most ``WR_AGE_CAP + 320`` cycles (1344) after its
+   insert, because a drain starts at the latest when
    it passes ``WR_AGE_CAP`` and the same terms follow. Bank turns leave both
    bounds as they are. A turn never holds back an entry older than its age
    cap, a bank is not closed for a turn while such an entry hits its row, and

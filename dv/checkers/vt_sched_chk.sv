@@ -1,4 +1,4 @@
-// Scheduler slot rules: ACT gate, device bank state, credits, single issue and bank owners
+// Scheduler slot rules: ACT gate, device bank state, credits, single issue, bank owners and drain length
 module vt_sched_chk
   import vt_pkg::*;
   import vt_tcheck_pkg::*;
@@ -22,6 +22,11 @@ module vt_sched_chk
     input logic                                        pair_ok,
     input logic         [        $clog2(MAX_WQ+1)-1:0] wq_total,
     input logic         [                         1:0] wq_flight,
+    // Drain from HIGH
+    input logic                                                       drain_high,
+    input logic                                                       pick_write,
+    input logic          [                         5:0]               wm_high,
+    input logic          [                         5:0]               wm_low,
     // Read queue and ACT tokens, for the bank owners
     input logic          [RQ_DEPTH-1:0]                rq_valid,
     input logic          [RQ_DEPTH-1:0]                rq_row_hit,
@@ -201,6 +206,68 @@ module vt_sched_chk
   a_wq_flight_counted :
   assert property (@(posedge clk) disable iff (!rst_n) wq_total >= $bits(wq_total)'(wq_flight));
 
+  // Drain from HIGH. A write picked in cycle p of the HIGH phase is on the
+  // slot in p + 2 unless stage 3 drops it. The phase issues at most
+  // HIGH - LOW writes. When it ends with more than LOW counted writes left
+  // (so on its count), it issues exactly HIGH - LOW less the picks of its
+  // last two cycles that were dropped, which come too late to be picked again.
+  localparam int unsigned COUNT_W = $clog2(MAX_WQ + 1);
+
+  logic [COUNT_W-1:0] high_budget;
+  logic [COUNT_W-1:0] budget_prev;
+  logic [COUNT_W-1:0] high_budget_q;
+  logic [COUNT_W-1:0] high_left;
+  logic high_p1, high_p2;
+  logic high_pick_p1, high_pick_p2;
+  logic high_issue;
+  logic high_drop;
+  logic [COUNT_W-1:0] high_issued;
+  logic on_count, on_count_p1, on_count_p2;
+  logic drop_p1;
+
+  assign high_budget = (wm_high > wm_low) ? COUNT_W'(wm_high - wm_low) : '0;
+  assign high_left = (wq_total > COUNT_W'(wq_flight)) ? wq_total - COUNT_W'(wq_flight) : '0;
+  assign high_issue = high_pick_p2 && slot_col.valid && slot_col.cmd == COL_WR;
+  assign high_drop = high_pick_p2 && !high_issue;
+  assign on_count = (COUNT_W + 1)'(high_left) > (COUNT_W + 1)'(wm_low) + (COUNT_W + 1)'(pick_write);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      budget_prev <= '0;
+      high_budget_q <= '0;
+      high_p1 <= 1'b0;
+      high_p2 <= 1'b0;
+      high_pick_p1 <= 1'b0;
+      high_pick_p2 <= 1'b0;
+      high_issued <= '0;
+      on_count_p1 <= 1'b0;
+      on_count_p2 <= 1'b0;
+      drop_p1 <= 1'b0;
+    end else begin
+      // The phase keeps the budget of the cycle that started it
+      budget_prev <= high_budget;
+      if (drain_high && !high_p1) high_budget_q <= budget_prev;
+      high_p1 <= drain_high;
+      high_p2 <= high_p1;
+      high_pick_p1 <= drain_high && pick_write;
+      high_pick_p2 <= high_pick_p1;
+      on_count_p1 <= drain_high && on_count;
+      on_count_p2 <= on_count_p1;
+      drop_p1 <= high_drop;
+      if (high_p1 && !high_p2) high_issued <= COUNT_W'(high_issue);
+      else if (high_issue) high_issued <= high_issued + 1'b1;
+    end
+  end
+
+  a_drain_high_most :
+  assert property (@(posedge clk) disable iff (!rst_n) high_p2 |-> high_issued <= high_budget_q);
+
+  a_drain_high_exact :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   high_p2 && !high_p1 && on_count_p2
+                   |-> (COUNT_W + 2)'(high_issued) + (COUNT_W + 2)'(high_issue) + (COUNT_W + 2)'(high_drop)
+                       + (COUNT_W + 2)'(drop_p1) == (COUNT_W + 2)'(high_budget_q));
+
   // Latency-class reservations. A bank has at most one holder, and while it
   // keeps that holder a command of the holder's chain issues within
   // RESV_BOUND counted cycles: the holder's own PRE or ACT, or a column
@@ -286,6 +353,10 @@ bind vt_sched vt_sched_chk #(
     .pair_ok(tc.pair_ok),
     .wq_total(u_drain.wq_total),
     .wq_flight(u_drain.wq_flight),
+    .drain_high(u_drain.drain_high_q),
+    .pick_write(pick_write),
+    .wm_high(cfg.wm_high),
+    .wm_low(cfg.wm_low),
     .rq_valid(q.rq_valid),
     .rq_row_hit(q.rq_row_hit),
     .rq_aged(q.rq_aged),
