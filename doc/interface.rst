@@ -1883,7 +1883,8 @@ ACT governor
    one cycle (one per subchannel) shift it twice. Each epoch that ends with no
    ABO charged to the port since the previous epoch end shifts the throttled
    rate left by ``STEP``, up to 0xFFFF, so the rate in force climbs back to
-   ``QOS_ACT_RATE``. The rate in force changes at most eight cycles after the
+   ``QOS_ACT_RATE``. A throttled rate of 0, which ``FLOOR`` 0 allows, is
+   shifted as if it were 1 (with ``STEP`` 15 it climbs 0, 0x8000, 0xFFFF). The rate in force changes at most eight cycles after the
    alert is seen, and an ABO whose change lands in the last cycle of an epoch
    counts in that epoch. With ``THROTTLE.EN`` clear or ``CTRL.TIMING_SAFE``
    set every throttled rate returns to 0xFFFF, so the rate in force is

@@ -1,7 +1,7 @@
 // ACT rate throttle of every port.
 // Each attributed ABO sets the port's throttled rate to the rate in force shifted right
 // by STEP, not below FLOOR, and each epoch that ends with no ABO attributed to the port
-// shifts it left by STEP. The rate in force is the smaller of the throttled rate and
+// shifts it left by STEP, a rate of 0 shifting as 1. The rate in force is the smaller of the throttled rate and
 // QOS_ACT_RATE, and with the throttle off (THROTTLE.EN clear or timing-safe mode) it is
 // QOS_ACT_RATE.
 module vt_actgov_throttle
@@ -38,6 +38,7 @@ module vt_actgov_throttle
     logic [  RATE_W-1:0] base;
     logic [  RATE_W-1:0] lowered;
     logic [  RATE_W-1:0] raised;
+    logic [  RATE_W-1:0] climb;
     logic [2*RATE_W-1:0] raised_wide;
     logic [  DOWN_W-1:0] down;
     logic [ SHIFT_W-1:0] shift;
@@ -53,13 +54,15 @@ module vt_actgov_throttle
       end
       shift       = SHIFT_W'(cfg.throttle_step) * SHIFT_W'(down);
       lowered     = (32'(shift) >= RATE_W) ? '0 : base >> shift;
-      raised_wide = (2 * RATE_W)'(rate_q) << cfg.throttle_step;
+      climb       = (rate_q == '0) ? RATE_W'(1) : rate_q;
+      raised_wide = (2 * RATE_W)'(climb) << cfg.throttle_step;
       raised      = (raised_wide > (2 * RATE_W)'(FULL_RATE)) ? FULL_RATE : raised_wide[RATE_W-1:0];
     end
 
     // The throttled rate stays between FLOOR and 0xFFFF, and QOS_ACT_RATE limits only the
     // rate in force, so a rate that software raises again is never left under the floor.
-    // The ABO flag of the epoch ending now includes an attribution of this cycle.
+    // The ABO flag of the epoch ending now includes an attribution of this cycle. A rate
+    // at 0 (FLOOR 0) is raised from 1, because 0 shifted left would never climb back.
     always_ff @(posedge clk) begin
       if (!rst_n || !throttle_on) begin
         rate_q <= FULL_RATE;

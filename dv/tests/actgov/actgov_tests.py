@@ -340,7 +340,7 @@ class AboBench(Bench):
     def epoch_end(self):
         for p in range(PORTS):
             if self.throttle_on and not self.hit[p]:
-                self.rate[p] = min(self.rate[p] << STEP, 0xFFFF)
+                self.rate[p] = min(max(self.rate[p], 1) << STEP, 0xFFFF)
             self.hit[p] = False
 
     def rate_in_force(self, p):
@@ -589,6 +589,39 @@ async def throttle_saturation(dut):
                 bench.check_rates()
     finally:
         STEP = saved
+
+
+@cocotb.test()
+async def throttle_climbs_from_zero(dut):
+    """With FLOOR 0, ABOs take the rate to 0 and quiet epochs bring it back to QOS_ACT_RATE."""
+    epoch = 300
+    bench = AboBench(dut, epoch=epoch, seed=11)
+    await bench.start()
+    global STEP, FLOOR
+    saved = STEP, FLOOR
+    try:
+        FLOOR = 0
+        dut.throttle_floor.value = 0
+        for step in (15, 4, 1):
+            STEP = step
+            dut.throttle_step.value = step
+            # One alert about every 80 cycles, so every epoch holds one
+            for _ in range(16 // step + 1):
+                for _ in range(12):
+                    await bench.abo_step({0: (0, 5)})
+                await bench.quiet(10)
+                await bench.abo_step(alerts=[(0, 40)])
+                await bench.quiet(60)
+                bench.check_rates()
+            assert bench.rate[0] == 0, hex(bench.rate[0])
+            for _ in range(16 // step + 2):
+                await bench.quiet(epoch)
+                bench.check_rates()
+            assert bench.rate_in_force(0) == 0xFFFF
+    finally:
+        STEP, FLOOR = saved
+        dut.throttle_floor.value = FLOOR
+        dut.throttle_step.value = STEP
 
 
 @cocotb.test()
