@@ -171,10 +171,16 @@ stage 1:
   pick under way may be one of its ACTs).
 
 With *R* the tokens left after those, subchannel *k* is allowed the port when
-``R >= S``, or when ``R = 1`` and it is subchannel *k*'s turn. The turn moves
-to the next subchannel every cycle. For example, a throttled port with one
-token and a waiting row miss in the small build is allowed every other cycle
-until the ACT is picked, and is then held until the next token arrives. An
+``R >= S``, or when ``R = 1`` and it is subchannel *k*'s turn. Every port has
+its own turn, which moves to the next subchannel after each cycle in which
+the subchannel holding it is allowed the port, whether or not that
+subchannel has an ACT of the port to pick. For example, a throttled port with
+one token and a waiting row miss in the small build is allowed every other
+cycle until the ACT is picked, and is then held until the next token
+arrives. In the large build with ``QOS_ACT_BURST`` 1 and row misses waiting
+only on subchannel 0, a token that finds the turn at subchannel 1 is allowed
+there first and reserved for one cycle, and in the cycle after that it is
+allowed to subchannel 0. An
 ACT that is dropped after the pick gives its reservation back when its report
 would have come. The bucket level can still go below zero only if software
 lowers ``QOS_ACT_BURST`` under the level, and it saturates at minus 256 ACTs.

@@ -126,7 +126,6 @@ module vt_qos
   logic [NUM_SUBCH-1:0][NUM_PORTS-1:0] allowed;
   logic [NUM_SUBCH-1:0][NUM_PORTS-1:0] allowed_q;
   logic [NUM_SUBCH-1:0][NUM_PORTS-1:0] allowed_qq;
-  logic [SUBCH_IDX_W-1:0] turn;
 
   for (genvar k = 0; k < NUM_SUBCH; k++) begin : g_act
     assign act_valid[k] = act[k].act_valid;
@@ -138,17 +137,14 @@ module vt_qos
 
   // A subchannel that was allowed a port in the previous cycle may be picking one of its ACTs
   // now, and one allowed two cycles ago may hold it in its pick register. Both count as
-  // taken until the report shows whether the ACT went. When one token is left over, the
-  // subchannels take turns at it.
+  // taken until the report shows whether the ACT went.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       allowed_q  <= '0;
       allowed_qq <= '0;
-      turn       <= '0;
     end else begin
       allowed_q  <= allowed;
       allowed_qq <= allowed_q;
-      turn       <= (32'(turn) + 1 >= NUM_SUBCH) ? '0 : turn + 1'b1;
     end
   end
 
@@ -161,6 +157,8 @@ module vt_qos
     logic [UNITS_W-1:0] act_units;
     logic signed [SPARE_W-1:0] head;
     logic [NUM_SUBCH-1:0][LATE_MAX:0] fits;
+    logic [SUBCH_IDX_W-1:0] turn;
+    logic turn_used;
     // verilator lint_off UNUSEDSIGNAL
     // Admission needs only the byte bucket's ok, the scheduler only the ACT bucket's units
     logic byte_units;
@@ -210,6 +208,24 @@ module vt_qos
 
     for (genvar k = 0; k < NUM_SUBCH; k++) begin : g_allowed
       assign allowed[k][n] = &(fits[k] | ~late);
+    end
+
+    // A single spare token goes to the subchannel whose turn it is. The turn moves on only
+    // once its holder has been allowed the port. A turn that moved every cycle would lock
+    // to the one-cycle reservation of an idle subchannel and starve the others at burst 1.
+    always_comb begin
+      turn_used = 1'b0;
+      for (int k = 0; k < NUM_SUBCH; k++) begin
+        turn_used |= allowed[k][n] && turn == SUBCH_IDX_W'(k);
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        turn <= '0;
+      end else if (turn_used) begin
+        turn <= (32'(turn) + 1 >= NUM_SUBCH) ? '0 : turn + 1'b1;
+      end
     end
 
     vt_qos_bucket #(

@@ -56,11 +56,11 @@ class QosBench:
         self.act_level = [min(cfg["act_rate"][n] / 65536.0, cfg["act_burst"][n])
                           for n in range(self.ports)]
         self.act_total = [0] * self.ports
-        # Reservation state: ports allowed one and two cycles ago, and the subchannel whose
-        # turn it is at a single spare token (one edge has passed since reset)
+        # Reservation state: ports allowed one and two cycles ago, and per port the
+        # subchannel whose turn it is at a single spare token
         self.allowed_1 = [[False] * self.ports for _ in range(self.subch)]
         self.allowed_2 = [[False] * self.ports for _ in range(self.subch)]
-        self.turn = 1 % self.subch
+        self.turn = [0] * self.ports
         self.units_max = (1 << (4 * self.subch).bit_length()) - 1
         self.pick_prob = 0.0
         self.scrub_pending = [0] * self.subch
@@ -252,7 +252,7 @@ class QosBench:
                 reserved += int(self.allowed_1[k][n]) + int((pick_act >> k) & 1 and self.allowed_2[k][n])
             spare = units - reserved
             for k in range(self.subch):
-                allowed[k][n] = spare >= self.subch or (spare >= 1 and self.turn == k)
+                allowed[k][n] = spare >= self.subch or (spare >= 1 and self.turn[n] == k)
         self.act_hold_expect = 0
         for k in range(self.subch):
             for n in range(self.ports):
@@ -260,7 +260,9 @@ class QosBench:
                     self.act_hold_expect |= 1 << (k * self.ports + n)
         self.allowed_2 = self.allowed_1
         self.allowed_1 = allowed
-        self.turn = (self.turn + 1) % self.subch
+        for n in range(self.ports):
+            if allowed[self.turn[n]][n]:
+                self.turn[n] = (self.turn[n] + 1) % self.subch
         for n in range(self.ports):
             rate = self.cfg["act_rate"][n] / 65536.0
             self.act_level[n] = min(self.act_level[n] + rate, self.cfg["act_burst"][n]) - acts[n]
@@ -1139,3 +1141,54 @@ async def scrub_interval_writes(dut):
     for k in range(subch):
         assert bench.scrub_waits[k][0] < 60, f"subch {k}: scrub waited {bench.scrub_waits[k]}"
     await drain_all(bench)
+
+
+async def single_token_acts(dut, rate, busy, cycles):
+    """ACTs port 0 gets per subchannel in `cycles` cycles with QOS_ACT_BURST 1, where the
+    subchannels in `busy` always have a row miss of the port waiting and pick its ACT in
+    the cycle after they are allowed it. The others never pick one."""
+    ports, subch = sizes(dut)
+    dut.act_rate.value = (int(dut.act_rate.value) & ~0xFFFF) | rate
+    picks = [set() for _ in range(subch)]
+    reports = [set() for _ in range(subch)]
+    got = [0] * subch
+    for t in range(cycles + 3):
+        await FallingEdge(dut.clk)
+        dut.pick_act.value = sum(1 << k for k in range(subch) if t in picks[k])
+        dut.act_valid.value = sum(1 << k for k in range(subch) if t in reports[k])
+        dut.act_port.value = 0
+        if any(t in reports[k] for k in range(subch)):
+            got = [g + int(t in reports[k]) for k, g in enumerate(got)]
+        await ReadOnly()
+        hold = int(dut.act_hold.value)
+        for k in busy:
+            if t < cycles and not (hold >> (k * ports)) & 1:
+                picks[k].add(t + 2)
+                reports[k].add(t + 3)
+    await FallingEdge(dut.clk)
+    dut.pick_act.value = 0
+    dut.act_valid.value = 0
+    return got
+
+
+@cocotb.test()
+async def act_single_token_every_subchannel(dut):
+    """With QOS_ACT_BURST 1, every subchannel that has row misses of the port waiting gets
+    ACTs, whichever other subchannels are idle, and never more than the tokens earned."""
+    ports, subch = sizes(dut)
+    cfg = base_cfg(ports, subch)
+    cfg["act_burst"] = [1] * ports
+    await start(dut, cfg)
+    cycles = 2000
+    patterns = [{k} for k in range(subch)] + ([set(range(subch))] if subch > 1 else [])
+    for rate in (0xFFFF, 0x0625):
+        for busy in patterns:
+            got = await single_token_acts(dut, rate, busy, cycles)
+            earned = 1 + rate * (cycles + 3) / 65536
+            dut._log.info("rate %#06x, busy %s: ACTs per subchannel %s", rate, sorted(busy), got)
+            assert sum(got) <= earned, f"rate {rate:#x}: {sum(got)} ACTs, {earned:.1f} tokens earned"
+            # A waiting subchannel gets a fair part of the tokens, or of the picks the
+            # reservations leave room for at a full rate
+            share = min(earned, cycles / 8) / (2 * len(busy))
+            for k in busy:
+                assert got[k] >= share, f"rate {rate:#x}, busy {sorted(busy)}: subch {k} got {got[k]} ACTs"
