@@ -342,7 +342,11 @@ Bursts
    WRAP burst that wraps inside one line (two 32-byte beats from offset 32,
    say) is served as two reads of that line, so the beats of one line read
    never wrap. The beats of a write burst that visit one line twice are
-   merged into one staged line.
+   merged into one staged line. This happens in a WRAP write over more than
+   one line that starts inside a line, and that line is sent after the
+   burst's other lines. For example, a WRAP write of four 32-byte beats from
+   offset 0x60 of a 128-byte region sends line 0 and then line 1 (its upper
+   half from the first beat, its lower half from the last).
 
 Write lines
    Strobes outside a beat's own bytes are ignored, and so is ``WLAST`` (the

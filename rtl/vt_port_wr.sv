@@ -1,7 +1,9 @@
 // Write side of one AXI port: AW queue, beat staging into lines, address decode and line FIFOs.
 // Every W beat is placed by its own address into a 64-byte line buffer with a 64-bit strobe
 // mask, and the line is closed when the next beat leaves it, at the end of the burst, or after
-// every beat of a FIXED burst. The line is decoded as it closes. From the closed-line register it
+// every beat of a FIXED burst. A WRAP burst that starts inside a line parks that line's first
+// part and picks it up again when it comes back, so the line closes once, with the last beat.
+// The line is decoded as it closes. From the closed-line register it
 // goes to its subchannel's FIFO as a full or partial write, or straight to the tracker when it is
 // out of range or has no strobe set.
 module vt_port_wr
@@ -119,15 +121,23 @@ module vt_port_wr
   logic wrap_small;
   logic [WRAP_W-1:0] wrap_mask;
   logic [WTAG_W-1:0] tag;
+  logic split;
+  logic on_first;
+  logic [WRAP_LINES_W-1:0] first_line;
 
   logic [LINE_OFFSET_W-1:0] head_size_mask;
   logic [WRAP_W-1:0] head_wrap_mask;
+  logic head_wrap_small;
+  logic head_split;
   logic w_fire;
   logic last_beat;
   logic load;
 
   assign head_size_mask = ~(LINE_MASK << aw_head.size);
   assign head_wrap_mask = (WRAP_W'(aw_head.len[WRAP_LEN_W-1:0]) << aw_head.size) | WRAP_W'(head_size_mask);
+  assign head_wrap_small = (aw_head.burst == BURST_WRAP) && (head_wrap_mask[WRAP_W-1:LINE_OFFSET_W] == '0);
+  assign head_split = (aw_head.burst == BURST_WRAP) && !head_wrap_small &&
+      ((aw_head.addr[LINE_OFFSET_W-1:0] & ~head_size_mask) != '0);
   assign last_beat = left == BEATS_W'(1);
   assign load = aw_not_empty && (!active || (w_fire && last_beat));
   assign aw_pop = load;
@@ -141,12 +151,17 @@ module vt_port_wr
   logic [AXI_STRB_W-1:0] lanes;
   logic [AXI_STRB_W-1:0] beat_strb;
   logic [LINE_BYTES-1:0] beat_mask;
+  logic line_end;
+  logic park;
+  logic rejoin;
   logic close_line;
 
   assign size_mask = ~(LINE_MASK << size);
   assign offset_aligned = offset & ~size_mask;
   assign beat_end = offset_aligned | size_mask;
-  assign close_line = last_beat || fixed || ((beat_end == LINE_MASK) && !wrap_small);
+  assign line_end = beat_end == LINE_MASK;
+  assign park = on_first && line_end && !last_beat;
+  assign close_line = last_beat || fixed || (line_end && !wrap_small && !park);
   assign lane_offset = offset[LANE_W-1:0];
   assign lane_size_mask = size_mask[LANE_W-1:0];
 
@@ -166,6 +181,8 @@ module vt_port_wr
   logic [LINE_BYTES-1:0] stage_mask;
   logic [LINE_W-1:0] merged_data;
   logic [LINE_BYTES-1:0] merged_mask;
+  logic [LINE_W-1:0] first_data;
+  logic [LINE_BYTES-1:0] first_mask;
 
   assign merged_mask = stage_mask | beat_mask;
   always_comb begin
@@ -188,6 +205,10 @@ module vt_port_wr
   assign wrap_addr = {line[WRAP_LINES_W-1:0], offset_aligned};
   assign wrap_sum = wrap_addr + (WRAP_W'(1) << size);
   assign wrap_next = (wrap_addr & ~wrap_mask) | (wrap_sum & wrap_mask);
+
+  // Return of a split WRAP to its first line
+  assign rejoin = split && !on_first && line_end && !last_beat &&
+      (wrap_next[WRAP_W-1:LINE_OFFSET_W] == first_line);
 
   // Decode of the current line
   logic [SUBCH_W-1:0] line_subch;
@@ -228,6 +249,7 @@ module vt_port_wr
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       active     <= 1'b0;
+      on_first   <= 1'b0;
       stage_mask <= '0;
     end else begin
       if (load) begin
@@ -235,15 +257,36 @@ module vt_port_wr
       end else if (w_fire && last_beat) begin
         active <= 1'b0;
       end
+      if (load) begin
+        on_first <= head_split;
+      end else if (w_fire && park) begin
+        on_first <= 1'b0;
+      end
       if (w_fire) begin
-        stage_mask <= close_line ? '0 : merged_mask;
+        if (rejoin) begin
+          stage_mask <= first_mask;
+        end else if (close_line || park) begin
+          stage_mask <= '0;
+        end else begin
+          stage_mask <= merged_mask;
+        end
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (w_fire && !close_line) begin
+    if (w_fire && rejoin) begin
+      stage_data <= first_data;
+    end else if (w_fire && !close_line) begin
       stage_data <= merged_data;
+    end
+  end
+
+  // Parked first line
+  always_ff @(posedge clk) begin
+    if (w_fire && park) begin
+      first_data <= merged_data;
+      first_mask <= merged_mask;
     end
   end
 
@@ -256,9 +299,11 @@ module vt_port_wr
       size <= aw_head.size;
       fixed <= aw_head.burst == BURST_FIXED;
       wrap <= aw_head.burst == BURST_WRAP;
-      wrap_small <= (aw_head.burst == BURST_WRAP) && (head_wrap_mask[WRAP_W-1:LINE_OFFSET_W] == '0);
+      wrap_small <= head_wrap_small;
       wrap_mask <= head_wrap_mask;
       tag <= aw_head.tag;
+      split <= head_split;
+      first_line <= aw_head.addr[WRAP_W-1:LINE_OFFSET_W];
     end else if (w_fire) begin
       left <= left - 1'b1;
       if (wrap) begin

@@ -86,12 +86,21 @@ def read_segments(addr, beats, size, burst):
 
 
 def write_lines(addr, size, burst, w_beats):
-    """Staged lines of a write burst: a new line on every FIXED beat and on every line change."""
+    """Staged lines of a write burst: a new line on every FIXED beat and on every line change.
+
+    A WRAP burst that comes back to its first line merges those beats into that line, which
+    then follows the burst's other lines.
+    """
     lines = []
     previous = None
+    rejoined = False
     addresses = beat_addresses(addr, len(w_beats), size, burst)
     for beat, (data, strb) in zip(addresses, w_beats):
-        if previous is None or burst == FIXED or beat // LINE != previous // LINE:
+        if burst == WRAP and len(lines) > 1 and beat // LINE == lines[0]["line"]:
+            if not rejoined:
+                lines.append(lines.pop(0))
+                rejoined = True
+        elif previous is None or burst == FIXED or beat // LINE != previous // LINE:
             lines.append({"line": beat // LINE, "mask": 0, "data": {}})
         line = lines[-1]
         for byte in beat_bytes(beat, size):

@@ -455,6 +455,28 @@ async def directed_bursts(dut):
 
 
 @cocotb.test()
+async def wrap_write_back_to_first_line(dut):
+    """WRAP writes that start inside a line and come back to it stage that line once, so full
+    strobes give full lines only, with no read-modify-write and B OKAY."""
+    bench = PortBench(dut, seed=20)
+    bench.commit_error = lambda line: True
+    await bench.start()
+    cases = [
+        (0x10060, 4, 5, WRAP),           # line 1 upper half, line 0, line 1 lower half
+        (0x111A0, 16, 5, WRAP),          # 512-byte region, from inside its seventh line
+        (0x12030, 8, 4, WRAP),
+        (0x13048, 16, 3, WRAP),
+        (0x14070, 8, 4, WRAP),           # from the last 16 bytes of the region
+    ]
+    for index, (addr, beats, size, burst) in enumerate(cases):
+        bench.send_write(addr, beats, size, burst, index, bench.random_beats(beats, 1.0))
+    await bench.finish([], len(cases))
+    partial = [r for lines in bench.wr_lines for r in lines if r["partial"]]
+    assert not partial, f"{len(partial)} partial write lines from full-strobe bursts"
+    assert all(resp == OKAY for _, resp in bench.b_log), bench.b_log
+
+
+@cocotb.test()
 async def capacity_limits(dut):
     """Lines at or above the capacity and with must-be-zero bits get DECERR, checked per line."""
     bench = PortBench(dut, capacity_mb=3, seed=14)
