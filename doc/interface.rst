@@ -1124,15 +1124,17 @@ ALERT_n and ABO
 Power-down and self-refresh
    A rank with no queued entry for ``PD_IDLE`` cycles enters power-down
    (PDE) when ``CTRL.PD_EN`` is set, and leaves (PDX) when an entry for it
-   arrives or a refresh falls due. A rank idle for ``SR_IDLE`` cycles with
+   arrives, a refresh falls due or a table run claims it. A rank idle for ``SR_IDLE`` cycles with
    ``CTRL.SR_EN`` enters self-refresh after it is precharged, its debt is
    paid and ``alert_n`` has been seen high for longer than ``ALERT_LAT``
-   since its last precharge. PDE and SRE wait until no refresh is pending,
-   pull-ins included. At SRX the debt is set to one and the timer restarts,
+   since its last precharge. It leaves self-refresh (SRX) when an entry for
+   it arrives or a table run claims it. PDE and SRE wait until no refresh is
+   pending, pull-ins included, and neither is entered while a table run
+   claims the rank. At SRX the debt is set to one and the timer restarts,
    so exactly one refresh follows SRX and ``T_XS``.
 
    An alert seen during the self-refresh entry aborts it, and so does a new
-   queued entry for the rank. An SRE that the scheduler picked before the alert was seen is
+   queued entry for the rank or a table claim on it. An SRE that the scheduler picked before the alert was seen is
    still driven, at most two cycles after the cycle in which ``alert_n`` is
    first seen low. That rank is then in self-refresh and the recovery skips
    it, as it skips every rank in self-refresh.
@@ -1538,9 +1540,19 @@ Init and ZQ tables
    ``WAIT`` counts from the last command of the entry. An MRR entry waits for
    its data before the next command. ``STATUS.INIT_DONE`` and ``INT_STATUS.INIT_DONE`` are
    then set. With ``INIT_CTRL.ZQ_EN`` set and ``INIT_DONE`` set, the ZQ table
-   runs every ``ZQ_INTERVAL`` cycles, with its ranks claimed from their first
-   command to the end of the run. A table command is
+   runs every ``ZQ_INTERVAL`` cycles. A table command is
    issued to every rank in its mask, in both subchannels.
+
+   Claims are made per subchannel and rank, and every claim of a run is held
+   to the end of the run. An MRW or MRR entry first claims the ranks of its
+   mask that are in power-down or self-refresh. The claim wakes them (PDX or
+   SRX), and a claimed rank enters neither state again until the run ends.
+   Once none of the entry's ranks rests, the other ranks are claimed as well,
+   so a busy rank is never held while another rank wakes. For example, with
+   rank 0 of subchannel 0 busy and the other three ranks in self-refresh, an
+   MRW to both ranks claims the three resting ranks, and rank 0 of
+   subchannel 0 is claimed only after the last of them has left
+   self-refresh.
 
 ``STATUS.TRAFFIC_ON`` follows ``CTRL.TRAFFIC_EN``. ``CAPACITY`` reads back the
 value written. MRR lines are not ECC-checked and never reach the ECC log.

@@ -127,7 +127,8 @@ module vt_init
   vt_col_slot_t  [NUM_SUBCH-1:0]                col_issued;
   logic          [NUM_SUBCH-1:0][NUM_RANKS-1:0] rank_closed;
   vt_maint_req_t [NUM_SUBCH-1:0]                tbl_req;
-  logic          [NUM_RANKS-1:0]                table_claim;
+  logic          [NUM_SUBCH-1:0][NUM_RANKS-1:0] table_claim;
+  logic          [NUM_SUBCH-1:0][NUM_RANKS-1:0] resting;
   logic          [NUM_RANKS-1:0]                commit_claim;
   logic                                         commit_hold;
 
@@ -142,8 +143,10 @@ module vt_init
       if (commit_hold) maint[k].tbl_req.valid = 1'b0;
     end
 
-    assign maint[k].tbl_block_act = table_claim | commit_claim;
-    assign maint[k].tbl_close     = table_claim | commit_claim;
+    assign maint[k].tbl_block_act = table_claim[k] | commit_claim;
+    assign maint[k].tbl_close = table_claim[k] | commit_claim;
+    assign resting[k]             = subch_status[k].pd_state[NUM_RANKS-1:0] |
+        subch_status[k].sr_state[NUM_RANKS-1:0];
 
     // Rank demand and busy are for the refresh and power owners
     // verilator lint_off UNUSEDSIGNAL
@@ -258,6 +261,7 @@ module vt_init
       .mrr_data,
       .tbl_req,
       .claim      (table_claim),
+      .resting,
       .row_issued,
       .col_issued,
       .rank_closed,

@@ -2,7 +2,8 @@
 // Each rank counts the cycles it has had no queued entry. Past PD_IDLE it enters
 // power-down, which it leaves for traffic or for any refresh the rank wants.
 // Past SR_IDLE it is closed and put in self-refresh once it owes no refresh and
-// alert_n has been high long enough since its last precharge. States
+// alert_n has been high long enough since its last precharge. A table claim wakes
+// the rank from either state and keeps it awake until the claim ends. States
 // follow the commands seen on the row slot, never the requests.
 module vt_pwr
   import vt_pkg::*;
@@ -89,9 +90,9 @@ module vt_pwr
     assign sr_idle[r] = sr_on && idle_count[r] >= cfg.sr_idle_cyc;
     assign alert_quiet[r] = alert_high_count[r] > ALERT_COUNT_W'(cfg.alert_lat);
 
-    // An alert, new traffic or a disabled mode abandons a self-refresh entry
+    // An alert, new traffic, a table claim or a disabled mode abandons a self-refresh entry
     assign sr_abort[r] = state[r] == PWR_SR_ENTRY &&
-        (alert_seen || maint.rank_demand[r] || !sr_on || !enable);
+        (alert_seen || maint.rank_demand[r] || maint.tbl_close[r] || !sr_on || !enable);
 
     // State follows the issued commands. An entry picked before its request was
     // withdrawn (by an alert, traffic or a move to SR_ENTRY) still issues up to two
@@ -106,7 +107,9 @@ module vt_pwr
       end else begin
         unique case (state[r])
           PWR_ON: begin
-            if (enable && sr_idle[r] && !alert_seen && !ref_due[r]) state[r] <= PWR_SR_ENTRY;
+            if (enable && sr_idle[r] && !alert_seen && !ref_due[r] && !maint.tbl_close[r]) begin
+              state[r] <= PWR_SR_ENTRY;
+            end
           end
           PWR_PD: begin
             if (issued[r] && maint.row_issued.cmd == ROW_PDX) state[r] <= PWR_ON;
@@ -122,8 +125,8 @@ module vt_pwr
       end
     end
 
-    // Exits: new traffic, a refresh wanted, an alert, a claim on open banks, or
-    // the mode turned off. A pulled-in refresh wakes the rank as well. Otherwise
+    // Exits: new traffic, a refresh wanted, an alert, a table claim, or the mode
+    // turned off. A pulled-in refresh wakes the rank as well. Otherwise
     // a sleeping rank would drift from -PULLIN up to one owed and then take the
     // whole pull-in as a burst, so refreshes would stop for PULLIN intervals at
     // a time. During a timing commit a rank leaves power-down only to close its
@@ -136,11 +139,11 @@ module vt_pwr
         want_exit[r] = !maint.rank_closed[r] || alert_seen;
       end else if (state[r] == PWR_PD) begin
         want_exit[r] = maint.rank_demand[r] || ref_pending[r] || alert_seen || sr_idle[r] ||
-            (maint.tbl_close[r] && !maint.rank_closed[r]) || !pd_on || !enable;
+            maint.tbl_close[r] || !pd_on || !enable;
       end else if (state[r] == PWR_SR) begin
         exit_cmd[r] = ROW_SRX;
         want_exit[r] = !abo_active && !maint.commit_hold &&
-            (maint.rank_demand[r] || !sr_on || !enable);
+            (maint.rank_demand[r] || maint.tbl_close[r] || !sr_on || !enable);
       end
       if (issued[r] && maint.row_issued.cmd == exit_cmd[r]) want_exit[r] = 1'b0;
     end
@@ -153,7 +156,7 @@ module vt_pwr
         want_entry[r] = 1'b0;
       end else if (state[r] == PWR_ON) begin
         want_entry[r] = enable && pd_idle[r] && !sr_idle[r] && !alert_seen && !ref_pending[r] &&
-            !maint.rank_busy[r];
+            !maint.rank_busy[r] && !maint.tbl_close[r];
       end else if (state[r] == PWR_SR_ENTRY) begin
         entry_cmd[r] = ROW_SRE;
         want_entry[r] = !sr_abort[r] && maint.rank_closed[r] && !ref_pending[r] && alert_quiet[r] &&

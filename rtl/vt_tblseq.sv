@@ -1,8 +1,9 @@
 // Init and ZQ table sequencer.
 // A run walks its table from entry 0 to an end entry or the last entry. An MRW
-// or MRR entry first claims its ranks in every subchannel, then goes to each
-// rank in its mask in turn and holds the request until the command shows on
-// the scheduler's slot. An MRR waits for its data, so the data needs no tag.
+// or MRR entry first claims the ranks of its mask that rest in power-down or
+// self-refresh, which wakes them, and claims the others once none rests. It then
+// goes to each rank in its mask in turn and holds the request until the command
+// shows on the scheduler's slot. An MRR waits for its data, so the data needs no tag.
 module vt_tblseq
   import vt_pkg::*;
   import vt_init_pkg::*;
@@ -29,7 +30,9 @@ module vt_tblseq
 
     // Scheduler side, per subchannel
     output vt_maint_req_t [NUM_SUBCH-1:0]                tbl_req,
-    output logic          [NUM_RANKS-1:0]                claim,
+    output logic          [NUM_SUBCH-1:0][NUM_RANKS-1:0] claim,
+    // Ranks in power-down or self-refresh
+    input  logic          [NUM_SUBCH-1:0][NUM_RANKS-1:0] resting,
     input  vt_row_slot_t  [NUM_SUBCH-1:0]                row_issued,
     input  vt_col_slot_t  [NUM_SUBCH-1:0]                col_issued,
     input  logic          [NUM_SUBCH-1:0][NUM_RANKS-1:0] rank_closed,
@@ -69,6 +72,8 @@ module vt_tblseq
   logic                             target_rank;
   logic          [   NUM_RANKS-1:0] entry_ranks;
   logic          [     TARGETS-1:0] entry_targets;
+  logic          [     TARGETS-1:0] entry_resting;
+  logic          [     TARGETS-1:0] claim_q;
   logic          [   NUM_SUBCH-1:0] issued;
   logic                             target_issued;
   logic                             target_closed;
@@ -81,6 +86,8 @@ module vt_tblseq
   assign last_entry   = zq_run_q ? index_q == INIT_ENTRY_W'(ZQ_ENTRIES - 1)
                                  : index_q == INIT_ENTRY_W'(INIT_ENTRIES - 1);
   assign is_mrr = entry_q.cmd == TBL_MRR;
+  assign claim = claim_q;
+  assign entry_resting = entry_targets & resting;
 
   // Ranks and targets of the entry
   always_comb begin
@@ -150,7 +157,7 @@ module vt_tblseq
       remaining_q     <= '0;
       wait_q          <= '0;
       guard_q         <= '0;
-      claim           <= '0;
+      claim_q         <= '0;
       init_pending_q  <= 1'b0;
       init_done       <= 1'b0;
       init_done_event <= 1'b0;
@@ -189,15 +196,22 @@ module vt_tblseq
               if (entry_ranks == '0) begin
                 state_q <= S_WAIT;
               end else begin
-                claim   <= claim | entry_ranks;
+                claim_q <= claim_q | entry_resting;
                 guard_q <= GUARD_W'(CLAIM_GUARD);
                 state_q <= S_CLAIM;
               end
             end
           endcase
         end
+        // Busy ranks are claimed only once the resting ones are awake, so their
+        // traffic does not wait out a wake-up
         S_CLAIM: begin
-          if (guard_q == '0 && target_closed) begin
+          if (entry_resting != '0) begin
+            claim_q <= claim_q | entry_resting;
+          end else if ((entry_targets & ~claim_q) != '0) begin
+            claim_q <= claim_q | entry_targets;
+            guard_q <= GUARD_W'(CLAIM_GUARD);
+          end else if (guard_q == '0 && target_closed) begin
             state_q <= S_ISSUE;
           end
         end
@@ -228,7 +242,7 @@ module vt_tblseq
           end
         end
         S_DONE: begin
-          claim   <= '0;
+          claim_q <= '0;
           state_q <= S_IDLE;
           if (!zq_run_q) begin
             init_done       <= 1'b1;

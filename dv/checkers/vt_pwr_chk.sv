@@ -12,6 +12,7 @@ module vt_pwr_chk
     input vt_row_slot_t                  row_issued,
     input logic                          commit_hold,
     input logic          [NUM_RANKS-1:0] rank_closed,
+    input logic          [NUM_RANKS-1:0] tbl_close,
     input logic          [NUM_RANKS-1:0] pd_state,
     input logic          [NUM_RANKS-1:0] sr_state
 );
@@ -19,13 +20,18 @@ module vt_pwr_chk
   logic entry;
   logic sre;
   logic sre_closed;
+  logic entry_claimed;
 
   assign entry = pwr_req.valid && (pwr_req.row_cmd == ROW_PDE || pwr_req.row_cmd == ROW_SRE);
   assign sre   = pwr_req.valid && pwr_req.row_cmd == ROW_SRE;
   always_comb begin
     sre_closed = 1'b0;
+    entry_claimed = 1'b0;
     for (int r = 0; r < NUM_RANKS; r++) begin
-      if (pwr_req.rank == RANK_W'(r)) sre_closed = rank_closed[r];
+      if (pwr_req.rank == RANK_W'(r)) begin
+        sre_closed = rank_closed[r];
+        entry_claimed = tbl_close[r];
+      end
     end
   end
 
@@ -36,6 +42,10 @@ module vt_pwr_chk
   a_sre_closed :
   assert property (@(posedge clk) disable iff (!rst_n) sre |-> sre_closed)
   else $error("SRE requested for a rank with open banks");
+
+  a_no_entry_when_claimed :
+  assert property (@(posedge clk) disable iff (!rst_n) entry |-> !entry_claimed)
+  else $error("PDE or SRE requested for a rank that a table run or commit claims");
 
   a_no_sre_srx_in_commit :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -86,6 +96,7 @@ bind vt_pwr vt_pwr_chk #(
     .row_issued (maint.row_issued),
     .commit_hold(maint.commit_hold),
     .rank_closed(maint.rank_closed),
+    .tbl_close  (maint.tbl_close),
     .pd_state   (pd_state),
     .sr_state   (sr_state)
 );

@@ -965,3 +965,70 @@ async def init_table_without_end(dut):
     assert status & HDR.VT_STATUS_INIT_DONE and not status & HDR.VT_STATUS_INIT_BUSY
     assert not bench.claim_errors
     check_sequence(bench, expected_commands(table), bench.issued, slack=30)
+
+
+@cocotb.test()
+async def zq_wakes_resting_ranks_first(dut):
+    """A ZQ run claims the ranks of its mask that rest in power-down or self-refresh, which wakes
+    them, claims a busy rank only once none of them rests, and sends no command to a resting rank."""
+    bench = Bench(dut, seed=9)
+    await bench.start()
+    subch, ranks = CFG["subch"], CFG["ranks"]
+    interval = 400
+    wake_cycles = 40
+    targets = [(k, r) for k in range(subch) for r in range(ranks)]
+    busy = {(0, 0)} if len(targets) > 1 else set()
+    resting = {t: ("sr" if n % 2 else "pd") for n, t in enumerate(targets) if t not in busy}
+    asleep = set(resting)
+    changed = {}
+    errors = []
+
+    def drive_resting():
+        pd = sr = 0
+        for k, r in asleep:
+            if resting[(k, r)] == "pd":
+                pd |= 1 << (k * ranks + r)
+            else:
+                sr |= 1 << (k * ranks + r)
+        dut.pd_state.value = pd
+        dut.sr_state.value = sr
+
+    async def resting_ranks():
+        """A claimed rank wakes after wake_cycles, and rests again 10 cycles after its claim ends."""
+        while True:
+            await FallingEdge(dut.clk)
+            block = int(dut.tbl_block_act.value)
+            for t in targets:
+                claimed = (block >> (t[0] * ranks + t[1])) & 1
+                if t in busy and claimed and asleep:
+                    errors.append((bench.cycle, "busy rank claimed", sorted(asleep)))
+                if t not in resting:
+                    continue
+                if changed.get(t, (None, None))[0] != claimed:
+                    changed[t] = (claimed, bench.cycle)
+                since = bench.cycle - changed[t][1]
+                if claimed and t in asleep and since >= wake_cycles:
+                    asleep.discard(t)
+                elif not claimed and t not in asleep and since >= 10:
+                    asleep.add(t)
+            for k in range(subch):
+                if bench.bit(dut.tbl_valid, k) and (k, bench.bit(dut.tbl_rank, k)) in asleep:
+                    errors.append((bench.cycle, "request to a resting rank", k))
+            drive_resting()
+
+    drive_resting()
+    cocotb.start_soon(resting_ranks())
+    zq = [(table_word0(TBL_MRW, 0b11, 0x0B, 0x01), 0), (table_word0(TBL_END), 0)]
+    await load_table(bench, HDR.value("VT_INIT_TABLE(0)"), [(table_word0(TBL_END), 0)])
+    await load_table(bench, HDR.value("VT_ZQ_TABLE(0)"), zq)
+    await bench.write(HDR.VT_ZQ_INTERVAL, interval)
+    dut.phy_ready.value = 1
+    await bench.write(HDR.VT_INIT_CTRL, HDR.VT_INIT_CTRL_START | HDR.VT_INIT_CTRL_ZQ_EN)
+    await bench.clk_cycles(interval * 2 + 150)
+    assert not errors, errors[:4]
+    assert not bench.claim_errors, bench.claim_errors[:4]
+    runs = len(bench.issued) // len(targets)
+    assert runs >= 2, f"{len(bench.issued)} MRWs in two ZQ intervals: {bench.issued}"
+    for run in range(runs):
+        got = bench.issued[run * len(targets):(run + 1) * len(targets)]
+        assert {(k, r) for _, k, _, r, _, _ in got} == set(targets), got
