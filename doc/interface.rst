@@ -1122,22 +1122,23 @@ ALERT_n and ABO
    636 and 637.
 
 Power-down and self-refresh
-   A rank with no queued entry for ``PD_IDLE`` cycles enters power-down
-   (PDE) when ``CTRL.PD_EN`` is set, and leaves (PDX) when an entry for it
-   arrives, a refresh falls due or a table run claims it. A rank idle for ``SR_IDLE`` cycles with
-   ``CTRL.SR_EN`` enters self-refresh after it is precharged, its debt is
-   paid and ``alert_n`` has been seen high for longer than ``ALERT_LAT``
-   since its last precharge. It leaves self-refresh (SRX) when an entry for
-   it arrives or a table run claims it. PDE and SRE wait until no refresh is
-   pending, pull-ins included, and neither is entered while a table run
-   claims the rank. At SRX the debt is set to one and the timer restarts,
+   A rank with no queued entry for ``PD_IDLE`` cycles enters power-down (PDE)
+   when ``CTRL.PD_EN`` is set, and leaves (PDX) when an entry for it arrives,
+   a refresh falls due or a table run claims it. A rank idle for ``SR_IDLE``
+   cycles with ``CTRL.SR_EN`` enters self-refresh after it is precharged, its
+   debt is paid and ``alert_n`` has been seen high for longer than
+   ``ALERT_LAT`` since its last precharge. It leaves self-refresh (SRX) when
+   an entry for it arrives or a table run claims it. PDE and SRE wait until no
+   refresh is pending, pull-ins included, and neither is entered while a table
+   run claims the rank. At SRX the debt is set to one and the timer restarts,
    so exactly one refresh follows SRX and ``T_XS``.
 
    An alert seen during the self-refresh entry aborts it, and so does a new
-   queued entry for the rank or a table claim on it. An SRE that the scheduler picked before the alert was seen is
-   still driven, at most two cycles after the cycle in which ``alert_n`` is
-   first seen low. That rank is then in self-refresh and the recovery skips
-   it, as it skips every rank in self-refresh.
+   queued entry for the rank or a table claim on it. An SRE that the scheduler
+   picked before the alert was seen is still driven, at most two cycles after
+   the cycle in which ``alert_n`` is first seen low. That rank is then in
+   self-refresh and the recovery skips it, as it skips every rank in
+   self-refresh.
 
 Timing commit
    Timing registers are written to a shadow copy. Setting
@@ -1548,11 +1549,11 @@ Init and ZQ tables
    mask that are in power-down or self-refresh. The claim wakes them (PDX or
    SRX), and a claimed rank enters neither state again until the run ends.
    Once none of the entry's ranks rests, the other ranks are claimed as well,
-   so a busy rank is never held while another rank wakes. For example, with
+   so the entry's busy ranks are not held while its resting ranks wake (a rank
+   that an earlier entry of the run claimed is still held). For example, with
    rank 0 of subchannel 0 busy and the other three ranks in self-refresh, an
-   MRW to both ranks claims the three resting ranks, and rank 0 of
-   subchannel 0 is claimed only after the last of them has left
-   self-refresh.
+   MRW to both ranks claims the three resting ranks, and rank 0 of subchannel
+   0 is claimed only after the last of them has left self-refresh.
 
 ``STATUS.TRAFFIC_ON`` follows ``CTRL.TRAFFIC_EN``. ``CAPACITY`` reads back the
 value written. MRR lines are not ECC-checked and never reach the ECC log.
