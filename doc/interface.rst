@@ -347,7 +347,11 @@ Bursts
    WRAP burst that wraps inside one line (two 32-byte beats from offset 32,
    say) is served as two reads of that line, so the beats of one line read
    never wrap. The beats of a write burst that visit one line twice are
-   merged into one staged line.
+   merged into one staged line. This happens in a WRAP write over more than
+   one line that starts inside a line, and that line is sent after the
+   burst's other lines. For example, a WRAP write of four 32-byte beats from
+   offset 0x60 of a 128-byte region sends line 0 and then line 1 (its upper
+   half from the first beat, its lower half from the last).
 
 Write lines
    Strobes outside a beat's own bytes are ignored, and so is ``WLAST`` (the
@@ -1135,20 +1139,23 @@ ALERT_n and ABO
    636 and 637.
 
 Power-down and self-refresh
-   A rank with no queued entry for ``PD_IDLE`` cycles enters power-down
-   (PDE) when ``CTRL.PD_EN`` is set, and leaves (PDX) when an entry for it
-   arrives or a refresh falls due. A rank idle for ``SR_IDLE`` cycles with
-   ``CTRL.SR_EN`` enters self-refresh after it is precharged, its debt is
-   paid and ``alert_n`` has been seen high for longer than ``ALERT_LAT``
-   since its last precharge. PDE and SRE wait until no refresh is pending,
-   pull-ins included. At SRX the debt is set to one and the timer restarts,
+   A rank with no queued entry for ``PD_IDLE`` cycles enters power-down (PDE)
+   when ``CTRL.PD_EN`` is set, and leaves (PDX) when an entry for it arrives,
+   a refresh falls due or a table run claims it. A rank idle for ``SR_IDLE``
+   cycles with ``CTRL.SR_EN`` enters self-refresh after it is precharged, its
+   debt is paid and ``alert_n`` has been seen high for longer than
+   ``ALERT_LAT`` since its last precharge. It leaves self-refresh (SRX) when
+   an entry for it arrives or a table run claims it. PDE and SRE wait until no
+   refresh is pending, pull-ins included, and neither is entered while a table
+   run claims the rank. At SRX the debt is set to one and the timer restarts,
    so exactly one refresh follows SRX and ``T_XS``.
 
    An alert seen during the self-refresh entry aborts it, and so does a new
-   queued entry for the rank. An SRE that the scheduler picked before the alert was seen is
-   still driven, at most two cycles after the cycle in which ``alert_n`` is
-   first seen low. That rank is then in self-refresh and the recovery skips
-   it, as it skips every rank in self-refresh.
+   queued entry for the rank or a table claim on it. An SRE that the scheduler
+   picked before the alert was seen is still driven, at most two cycles after
+   the cycle in which ``alert_n`` is first seen low. That rank is then in
+   self-refresh and the recovery skips it, as it skips every rank in
+   self-refresh.
 
 Timing commit
    Timing registers are written to a shadow copy. Setting
@@ -1557,9 +1564,19 @@ Init and ZQ tables
    ``WAIT`` counts from the last command of the entry. An MRR entry waits for
    its data before the next command. ``STATUS.INIT_DONE`` and ``INT_STATUS.INIT_DONE`` are
    then set. With ``INIT_CTRL.ZQ_EN`` set and ``INIT_DONE`` set, the ZQ table
-   runs every ``ZQ_INTERVAL`` cycles, with its ranks claimed from their first
-   command to the end of the run. A table command is
+   runs every ``ZQ_INTERVAL`` cycles. A table command is
    issued to every rank in its mask, in both subchannels.
+
+   Claims are made per subchannel and rank, and every claim of a run is held
+   to the end of the run. An MRW or MRR entry first claims the ranks of its
+   mask that are in power-down or self-refresh. The claim wakes them (PDX or
+   SRX), and a claimed rank enters neither state again until the run ends.
+   Once none of the entry's ranks rests, the other ranks are claimed as well,
+   so the entry's busy ranks are not held while its resting ranks wake (a rank
+   that an earlier entry of the run claimed is still held). For example, with
+   rank 0 of subchannel 0 busy and the other three ranks in self-refresh, an
+   MRW to both ranks claims the three resting ranks, and rank 0 of subchannel
+   0 is claimed only after the last of them has left self-refresh.
 
 ``STATUS.TRAFFIC_ON`` follows ``CTRL.TRAFFIC_EN``. ``CAPACITY`` reads back the
 value written. MRR lines are not ECC-checked and never reach the ECC log.
@@ -1933,7 +1950,8 @@ ACT governor
    one cycle (one per subchannel) shift it twice. Each epoch that ends with no
    ABO charged to the port since the previous epoch end shifts the throttled
    rate left by ``STEP``, up to 0xFFFF, so the rate in force climbs back to
-   ``QOS_ACT_RATE``. The rate in force changes at most eight cycles after the
+   ``QOS_ACT_RATE``. A throttled rate of 0, which ``FLOOR`` 0 allows, is
+   shifted as if it were 1 (with ``STEP`` 15 it climbs 0, 0x8000, 0xFFFF). The rate in force changes at most eight cycles after the
    alert is seen, and an ABO whose change lands in the last cycle of an epoch
    counts in that epoch. With ``THROTTLE.EN`` clear or ``CTRL.TIMING_SAFE``
    set every throttled rate returns to 0xFFFF, so the rate in force is
