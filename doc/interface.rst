@@ -2027,19 +2027,31 @@ moves through four states.
    * - entering
      - ``TIMING_SAFE`` is set while off
      - admission stopped, the queues drain under normal scheduling with
-       refresh running and ACT-token holds kept, pull-ins off
+       refresh running and ACT-token holds kept, pull-ins off, and once a
+       subchannel's queues are empty its slot engine closes every open row
    * - on
-     - the queues are empty, every rank's refresh debt is zero or below, no
-       alert recovery runs, no rank is in power-down or self-refresh, and
-       ``ceil(T_RFC / 8) + 16`` cycles have passed since the last refresh
+     - the queues are empty, every bank is closed, every rank's refresh debt
+       is zero or below, no alert recovery runs, no rank is in power-down or
+       self-refresh, and ``ceil(T_RFC / 8) + 16`` cycles have passed since
+       the last refresh
      - the fixed-service schedule
    * - leaving
      - ``TIMING_SAFE`` is cleared while on
      - admission stopped, the frame and the windows go on until the queues
-       are empty, no window is open and the last read has returned
+       are empty or ``FRAME_SLOTS`` slots in a row have started without
+       choosing a request, no slot has a command left to drive, no window
+       is open, pending or due, and the last slot read has returned
    * - off
      - leaving completes
-     - normal scheduling, refresh with postpone and pull-in again
+     - normal scheduling, which also serves any request still queued, and
+       refresh with postpone and pull-in again
+
+The drain leaves rows open under the open and adaptive page policies. Entry
+closes them with one PRE per open bank, at most one per cycle, and a PRE
+that is not legal yet is tried again in a later cycle. The first slots
+therefore find every bank closed. A slot that has not chosen its request
+when leaving completes is dropped, so no slot command is driven once
+``STATE`` reads off.
 
 Clearing ``TIMING_SAFE`` while entering returns to off at once. Setting it
 again while leaving has no effect until off is reached. Because no refresh
@@ -2114,12 +2126,28 @@ qualifies, the slot is idle. Queue order between ports never
 matters, because the candidates of a slot are the owner's alone. Row hits
 play no part: every slot opens and closes its own row.
 
+Nothing limits the addresses a port may send in the mode, and with
+``HASH_EN`` any address can land in any bank group. A request whose rank and
+bank group no slot of its port names is never chosen while the mode is on.
+It keeps its entry in the port's share of the queue. When the mode is left,
+the frame goes on until ``FRAME_SLOTS`` slots in a row have started without
+choosing a request, and the request is served by normal scheduling after
+off. A write of this kind has
+its B response at admission as usual, but its data reaches the DRAM only
+after exit. For example, with the example table below, a write of port 0 to bank
+group 1 waits in the WQ until ``STATE`` reads off.
+
 A slot command that is not legal at its fixed cycle and phase is not driven,
-and ``CONFIG_ERR`` of the subchannel is set. When the ACT is not driven the
-slot's RD or WR and PRE are not driven either and the request stays queued.
-While an alert blocks ACTs on the rank, slot commands are dropped in the same
-way without ``CONFIG_ERR``. After a configuration error the mode's claims no
-longer hold, and software should leave the mode and correct the table.
+and ``CONFIG_ERR`` of the subchannel is set. An ACT to a bank whose row is
+still open is one such command. When the ACT is not driven the slot's RD or
+WR and PRE are not driven either and the request stays queued. While an
+alert blocks ACTs on the rank, slot commands are dropped in the same way
+without ``CONFIG_ERR``. The block counts in the cycle before the command's
+fixed cycle, because an ACT block raised in cycle ``c`` stops slot ACTs from
+``c + 1``. A slot whose ACT falls in the first cycle after the block has
+lifted is therefore dropped, also without ``CONFIG_ERR``. After a
+configuration error the mode's claims no longer hold, and software should
+leave the mode and correct the table.
 
 Rules for the table
    With ``C`` and ``P`` as above, and with each rule applied across the end

@@ -169,7 +169,9 @@ module vt_refm_window
   assign claim = claimed ? '1 : '0;
 
   assign safe.hold_ahead = open_next || open;
-  assign safe.window_open = open || claimed;
+  // A window that opens in this cycle, pending or due, counts as open, so
+  // leaving never reaches off with a window about to run
+  assign safe.window_open = open || claimed || open_next;
   // The cap period turns over when the RFM window opens at the command slots,
   // AHEAD cycles after it opens here
   logic [AHEAD-1:0] period_q;

@@ -1,9 +1,12 @@
 // Timing-safe mode sequencer, shared by the subchannels.
-// Entering stops admission, lets the queues drain under normal scheduling and
-// waits for every rank's refresh debt to be paid and the last refresh to end;
-// then the frame and the windows of subchannel k start k cycles after the mode
-// turns on. Leaving stops admission and lets the frame run until the queues are
-// empty, no window is open and the last slot read has returned.
+// Entering stops admission, lets the queues drain under normal scheduling, has
+// the slot engines close every row and waits for every rank's refresh debt to be
+// paid and the last refresh to end. The frame and the windows of subchannel k
+// then start k cycles after the mode turns on. Leaving stops admission and lets
+// the frame run until the slot engines are idle, no window is open, pending or
+// due, and the last slot read has returned. An engine is idle once its queues
+// are empty or a whole frame found nothing to pick, and normal scheduling then
+// serves what is left.
 module vt_safe_ctrl
   import vt_pkg::*;
 #(
@@ -54,7 +57,7 @@ module vt_safe_ctrl
     assign zq_busy[k] = safe[k].zq_busy;
     assign refresh_issued[k] = row_issued[k].valid &&
         (row_issued[k].cmd == ROW_REFAB || row_issued[k].cmd == ROW_REFSB);
-    assign settled[k] = queues_empty[k] && !subch_status[k].abo_active && !zq_busy[k] &&
+    assign settled[k] = queues_empty[k] && !engine_busy[k] && !subch_status[k].abo_active && !zq_busy[k] &&
         subch_status[k].ref_debt_r0 == '0 && subch_status[k].ref_debt_r1 == '0 &&
         subch_status[k].pd_state == '0 && subch_status[k].sr_state == '0;
     assign safe[k].state = state;
@@ -71,7 +74,9 @@ module vt_safe_ctrl
   logic leave_done;
 
   assign settle_len = SETTLE_W'((cfg.timing.t_rfc + TCK_W'(PHASES - 1)) >> PHASE_W) + SETTLE_MARGIN;
-  assign leave_done = &queues_empty && !(|engine_busy) && !(|window_open);
+  // The engines report their own queues, so a request that no slot can take
+  // does not hold leaving
+  assign leave_done = !(|engine_busy) && !(|window_open);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

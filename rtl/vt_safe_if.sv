@@ -12,7 +12,8 @@ interface vt_safe_if
   logic                                      start;
 
   // Window schedule. hold_ahead says a window is open at the slot engine's
-  // launch look-ahead; period_start opens each ACT-cap period.
+  // launch look-ahead, window_open that one is open or opens in this cycle,
+  // and period_start opens each ACT-cap period.
   logic                                      hold_ahead;
   logic                                      window_open;
   logic                                      period_start;
@@ -21,7 +22,8 @@ interface vt_safe_if
   // ACT cap reached, per port and bank
   logic           [NUM_PORTS-1:0][BANKS-1:0] capped;
 
-  // Slot engine
+  // Slot engine. busy holds entry until every row is closed and leaving until
+  // the slots have nothing left to take.
   logic                                      busy;
   logic                                      slot_err;
 

@@ -5,7 +5,8 @@
 // driven four cycles after launch. Each ACT gets an in-flight record, aged from
 // the cycle its ACT is driven, that has its RD or WR driven C cycles later and
 // its PRE P cycles later (one more when a slot starts in that cycle), so nothing
-// in a slot depends on another port.
+// in a slot depends on another port. While the mode is entering, we close the
+// rows that the drain left open, so the first slots find every bank closed.
 module vt_sched_slot
   import vt_pkg::*;
   import vt_init_pkg::SAFE_RW_RESET;
@@ -49,7 +50,7 @@ module vt_sched_slot
     // Ports without an ACT token
     input logic [NUM_PORTS-1:0] act_hold,
 
-    // Commands driven this cycle; only their kind is checked
+    // Commands driven this cycle
     // verilator lint_off UNUSEDSIGNAL
     input vt_row_slot_t row_cmd,
     input vt_col_slot_t col_cmd,
@@ -149,7 +150,9 @@ module vt_sched_slot
   logic [SAFE_SLOT_W-1:0] slot_index;
   logic launch;
 
-  assign launch = active && slot_wait == '0 && !safe.hold_ahead;
+  // No slot is launched once the mode has reached off, so normal scheduling
+  // never meets a slot that is still in flight
+  assign launch = active && safe.state != SAFE_OFF && slot_wait == '0 && !safe.hold_ahead;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -202,6 +205,11 @@ module vt_sched_slot
   logic [PORT_IDX_W-1:0] owner_q;
   logic [BANKS-1:0] owner_capped;
   logic owner_held;
+  logic [BANKS-1:0] row_open_q;
+  logic [RQ_DEPTH-1:0] rq_open;
+  logic [WQ_DEPTH-1:0] wq_open;
+  logic [RQ_DEPTH-1:0] rq_open_q;
+  logic [WQ_DEPTH-1:0] wq_open_q;
 
   // The owner's hold is sampled in the same cycle, relative to the ACT, as
   // stage 1 samples it for the pick, so the reservation in admission covers
@@ -217,6 +225,7 @@ module vt_sched_slot
       rq_cand[i] = reading && rq_valid[i] && !rq_blocked[i] && !rq_taken[i] && !just_won &&
           rq_port[i] == entry_q.owner && rq_addr[i].rank == entry_q.rank &&
           rq_addr[i].bg == entry_q.bg && !owner_held && !owner_capped[BI_W'(bank_of(rq_addr[i]))];
+      rq_open[i] = row_open_q[BI_W'(bank_of(rq_addr[i]))];
     end
     for (int unsigned j = 0; j < WQ_DEPTH; j++) begin
       automatic logic just_won = winner_q.valid && winner_q.from_wq && winner_q.idx == IDX_W'(j);
@@ -226,6 +235,7 @@ module vt_sched_slot
       wq_cand[j] = kind_ok && wq_valid[j] && !wq_blocked[j] && !wq_scrub[j] && !wq_taken[j] &&
           !just_won && wq_port[j] == entry_q.owner && wq_addr[j].rank == entry_q.rank &&
           wq_addr[j].bg == entry_q.bg && !owner_held && !owner_capped[BI_W'(bank_of(wq_addr[j]))];
+      wq_open[j] = row_open_q[BI_W'(bank_of(wq_addr[j]))];
     end
   end
 
@@ -233,11 +243,15 @@ module vt_sched_slot
     if (!rst_n) begin
       rq_cand_q   <= '0;
       wq_cand_q   <= '0;
+      rq_open_q   <= '0;
+      wq_open_q   <= '0;
       read_slot_q <= 1'b0;
       owner_q     <= '0;
     end else begin
       rq_cand_q   <= launch_q1 ? rq_cand : '0;
       wq_cand_q   <= launch_q1 ? wq_cand : '0;
+      rq_open_q   <= rq_open;
+      wq_open_q   <= wq_open;
       read_slot_q <= entry_q.dir == SLOT_READ;
       owner_q     <= PORT_IDX_W'(entry_q.owner);
     end
@@ -255,6 +269,8 @@ module vt_sched_slot
   logic pick_wq;
   logic both_kinds;
   logic records_full;
+  logic winner_open;
+  logic picking;
   vt_slot_win_t winner_d;
 
   always_comb begin
@@ -269,13 +285,15 @@ module vt_sched_slot
   assign both_kinds = |rq_cand_q && |wq_cand_q;
   assign pick_wq = |wq_cand_q && (!(|rq_cand_q) || rmw_turn_q[owner_q]);
   assign records_full = rec_q[alloc_q].valid;
+  assign winner_open = pick_wq ? |(wq_oldest & MAX_RQ'(wq_open_q)) : |(rq_oldest & MAX_RQ'(rq_open_q));
+  assign picking = launch_q2 && safe.state != SAFE_OFF && (|rq_cand_q || |wq_cand_q);
 
   always_comb begin
     automatic vt_line_addr_t a;
     a = '0;
     for (int unsigned i = 0; i < RQ_DEPTH; i++) if (!pick_wq && rq_oldest[i]) a = a | rq_addr[i];
     for (int unsigned j = 0; j < WQ_DEPTH; j++) if (pick_wq && wq_oldest[j]) a = a | wq_addr[j];
-    winner_d.valid   = launch_q2 && (|rq_cand_q || |wq_cand_q) && !records_full;
+    winner_d.valid   = picking && !records_full && !winner_open;
     winner_d.from_wq = pick_wq;
     winner_d.idx     = encode(pick_wq ? wq_oldest : rq_oldest);
     winner_d.rmw     = pick_wq && read_slot_q;
@@ -306,6 +324,7 @@ module vt_sched_slot
   logic [RECORDS-1:0] act_check;
   logic [RQ_DEPTH-1:0] rq_release;
   logic [WQ_DEPTH-1:0] wq_release;
+  logic [NUM_RANKS-1:0] abo_block_q;
   logic slot_err;
 
   assign act_seen = row_cmd.valid && row_cmd.cmd == ROW_ACT;
@@ -332,12 +351,22 @@ module vt_sched_slot
         if (rec.win.from_wq) wq_release[WQ_W'(rec.win.idx)] = 1'b1;
         else rq_release[RQ_W'(rec.win.idx)] = 1'b1;
       end
-      if (!abo_block[rec.win.rank] &&
+      // Each command was kept or dropped by the issue stage a cycle before we
+      // check it, so the alert block of that cycle decides whether a drop is an error
+      if (!abo_block_q[rec.win.rank] &&
           ((act_check[r] && !act_seen) || (col_check[r] && !col_seen) || (pre_check[r] && !pre_seen))) begin
         slot_err = 1'b1;
       end
     end
-    if (launch_q2 && records_full && (|rq_cand_q || |wq_cand_q)) slot_err = 1'b1;
+    if (picking && (records_full || winner_open)) slot_err = 1'b1;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      abo_block_q <= '0;
+    end else begin
+      abo_block_q <= abo_block;
+    end
   end
 
   always_ff @(posedge clk) begin
@@ -375,17 +404,82 @@ module vt_sched_slot
     end
   end
 
+  logic [RECORDS-1:0] rec_valid;
+
+  always_comb begin
+    for (int unsigned r = 0; r < RECORDS; r++) rec_valid[r] = rec_q[r].valid;
+  end
+
+  // Rows open on the device, from the row commands driven
+  logic [BI_W-1:0] row_bank;
+
+  assign row_bank = BI_W'({row_cmd.rank, row_cmd.bg, row_cmd.bank});
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      row_open_q <= '0;
+    end else if (row_cmd.valid) begin
+      unique case (row_cmd.cmd)
+        ROW_ACT: row_open_q[row_bank] <= 1'b1;
+        ROW_PRE: row_open_q[row_bank] <= 1'b0;
+        ROW_PREAB: begin
+          for (int unsigned b = 0; b < BANKS; b++) begin
+            if (32'(b / BANKS_PER_RANK) == 32'(row_cmd.rank)) row_open_q[b] <= 1'b0;
+          end
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  // Entry closes the rows left open, one PRE a cycle, once the queues are dry.
+  // The bank of the last PRE is skipped for a cycle because its row is still
+  // shown open until that PRE has been driven. A PRE the issue stage drops is
+  // simply tried again.
+  logic closing;
+  logic [BANKS-1:0] close_left;
+  logic [BANKS-1:0] close_pick;
+  logic [BANKS-1:0] close_last_q;
+  vt_bank_idx_t close_bank;
+
+  assign closing = safe.state == SAFE_ENTERING && !(|rq_valid) && !(|wq_valid) && !(|rec_valid);
+  assign close_left = row_open_q & ~close_last_q;
+  assign close_pick = close_left & (~close_left + 1'b1);
+
+  always_comb begin
+    close_bank = '0;
+    for (int unsigned b = 0; b < BANKS; b++) begin
+      if (close_pick[b]) close_bank = close_bank | BANK_IDX_W'(b);
+    end
+  end
+
   // Commands presented to the issue stage
   vt_col_pick_t col_q;
   vt_row_pick_t pre_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      col_q <= '0;
-      pre_q <= '0;
+      col_q        <= '0;
+      pre_q        <= '0;
+      close_last_q <= '0;
     end else begin
-      col_q <= '0;
-      pre_q <= '0;
+      col_q        <= '0;
+      pre_q        <= '0;
+      close_last_q <= '0;
+      if (closing && close_left != '0) begin
+        pre_q <= '{
+            valid: 1'b1,
+            src: SRC_CLOSE,
+            from_wq: 1'b0,
+            idx: '0,
+            cmd: ROW_PRE,
+            rank: close_bank[BANK_W+:RANK_W],
+            bg: close_bank[BA_W+:BG_W],
+            bank: close_bank[BA_W-1:0],
+            addr: '0
+        };
+        close_last_q <= close_pick;
+      end
       for (int unsigned r = 0; r < RECORDS; r++) begin
         if (col_due[r]) begin
           col_q <= '{
@@ -449,12 +543,31 @@ module vt_sched_slot
   end
 
   assign safe.slot_err = slot_err_q;
-  logic [RECORDS-1:0] rec_valid;
 
-  always_comb begin
-    for (int unsigned r = 0; r < RECORDS; r++) rec_valid[r] = rec_q[r].valid;
+  // Leaving waits for the queues only while the slots still take requests. A
+  // whole frame without a pick hands what is left to normal scheduling, because
+  // no slot of its port may name that rank and bank group.
+  logic [7:0] idle_slots_q;
+  logic stalled;
+
+  assign stalled = idle_slots_q >= frame_slots;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      idle_slots_q <= '0;
+    end else if (safe.state != SAFE_LEAVING) begin
+      idle_slots_q <= '0;
+    end else if (launch_q2) begin
+      if (winner_d.valid) idle_slots_q <= '0;
+      else if (!stalled) idle_slots_q <= idle_slots_q + 1'b1;
+    end
   end
 
-  assign busy = launch_q1 || launch_q2 || winner_q.valid || |rec_valid;
+  // Busy while a slot can still drive a command, while entering until every row
+  // is closed, and while leaving until the queues are empty or stalled. A launch
+  // whose pick has not started is dropped at off.
+  assign busy = launch_q2 || winner_q.valid || |rec_valid ||
+      (safe.state == SAFE_ENTERING && |row_open_q) ||
+      (safe.state == SAFE_LEAVING && (|rq_valid || |wq_valid) && !stalled);
 
 endmodule

@@ -13,7 +13,7 @@ from tests.tcheck.timing_model import RESET_TIMING
 
 BANKS = RANKS * 32
 CREDIT_DELAY = 12
-SAFE_ON = 2
+SAFE_OFF, SAFE_ENTERING, SAFE_ON, SAFE_LEAVING = 0, 1, 2, 3
 START_AT = 10
 
 
@@ -27,10 +27,15 @@ def example_table():
 
 
 class SafeBench(SchedBench):
-    def __init__(self, dut, table, slot_len=5, timing=None, holds=(), seed=1):
+    def __init__(self, dut, table, slot_len=5, timing=None, holds=(), seed=1, page_policy=1):
         super().__init__(dut, timing)
         self.table = list(table)
         self.slot_len = slot_len
+        self.page_policy = page_policy
+        self.start_at = START_AT
+        self.blocks = []
+        self.dropped = 0
+        self.open_bank_slots = 0
         self.model = QueueModel(RANKS, RQ_DEPTH, WQ_DEPTH, self.timing)
         self.model.rng = random.Random(seed)
         self.slots = SlotModel(self.table, slot_len, len(self.table), self.timing, PORTS, holds)
@@ -48,10 +53,10 @@ class SafeBench(SchedBench):
         self.token_holds = {}
         self.held_slots = 0
 
-    async def start(self):
-        inputs = dict(page_policy=1, wm_high=24, wm_low=8, rank_switch=16, lat_en=0, lat_port=0, adapt_idle=32,
+    async def start(self, state=SAFE_ON):
+        inputs = dict(page_policy=self.page_policy, wm_high=24, wm_low=8, rank_switch=16, lat_en=0, lat_port=0, adapt_idle=32,
                       slot_len=self.slot_len, frame_slots=len(self.table), slot_table=pack_table(self.table),
-                      abo_col_allow=1, safe_state=SAFE_ON)
+                      abo_col_allow=1, safe_state=state)
         for name in ("abo_req", "ref_req", "tbl_req", "pwr_req", "ref_urgent", "abo_block_act", "abo_close",
                      "ref_block_act", "ref_close", "tbl_block_act", "tbl_close", "pwr_block_act", "pwr_close",
                      "act_hold", "credit_return"):
@@ -62,7 +67,10 @@ class SafeBench(SchedBench):
 
     @property
     def tau(self):
-        return self.model.cycle - START_AT
+        return self.model.cycle - self.start_at
+
+    def blocked_at(self, tau):
+        return any(w <= tau < w + length for w, length in self.blocks)
 
     def act_hold(self):
         return sum(1 << port for port, windows in self.token_holds.items()
@@ -85,14 +93,22 @@ class SafeBench(SchedBench):
         e = self.slots.choose(self.model, entry, live)
         if e is None:
             return
-        base = START_AT + start
+        # An ACT block seen in the cycle before the ACT stops it, and the slot drives nothing
+        if self.blocked_at(start - 1):
+            self.dropped += 1
+            return
+        # An ACT to an open bank is not legal, so the slot drives nothing and flags it
+        if (e.rank, e.bg, e.bank) in self.model.open:
+            self.open_bank_slots += 1
+            return
+        base = self.start_at + start
         pre = start + self.slots.pre_delay
         if pre in self.starts:
             pre += 1
         self.row_exp[base] = ("ACT", e.rank, e.bg, e.bank, e.row)
         write = e.write and not (e.rmw and not e.rmw_read_done)
         self.col_exp[base + self.slots.col_delay] = ("WR" if write else "RD", e.uid)
-        self.row_exp[START_AT + pre] = ("PRE", e.rank, e.bg, e.bank, None)
+        self.row_exp[self.start_at + pre] = ("PRE", e.rank, e.bg, e.bank, None)
         self.inflight[e.uid] = base + self.slots.col_delay
 
     def drive(self):
@@ -107,6 +123,7 @@ class SafeBench(SchedBench):
             capped |= 1 << (port * BANKS + (rank << 5 | bg << 2 | bank))
         dut.capped.value = capped
         dut.act_hold.value = self.act_hold()
+        dut.abo_block_act.value = (1 << RANKS) - 1 if self.blocked_at(self.tau) else 0
         returning = 1 if self.returns and self.returns[0] <= self.model.cycle else 0
         if returning:
             self.returns.popleft()
@@ -324,3 +341,180 @@ async def held_owner_leaves_slot_idle(dut):
         logs.append([(k, cmd) for k, cmd, port, _ in bench.served if port == 1])
     assert logs[0] == logs[1], "port 1 columns moved when port 0 was held"
     assert len(logs[0]) >= 40
+
+
+async def run_free(bench, cycles, until=None):
+    """Cycles without slot expectations, as under normal scheduling; the queue model still checks every
+    command. Returns the cycles run once until() holds, or None."""
+    for n in range(cycles):
+        bench.drive()
+        bench.sample()
+        bench.row_exp.clear()
+        bench.col_exp.clear()
+        bench.errors = [e for e in bench.errors if "expected" not in e]
+        assert not bench.errors, "\n".join(bench.errors[:10])
+        await FallingEdge(bench.dut.clk)
+        if until is not None and until():
+            return n + 1
+    return None
+
+
+async def leave_rows_open(bench, requests):
+    """Serve requests (port, write, bg, bank, row) with the mode off and the open page policy."""
+    for port, write, bg, bank, row in requests:
+        assert bench.model.insert(write, 0, bg, bank, row, bank, port=port) is not None
+    assert await run_free(bench, 3000, lambda: not bench.model.entries()) is not None, "requests not served"
+    assert bench.model.open, "no row left open"
+
+
+def owners_requests(rng, count):
+    return [(rng.choice([0, 1]), rng.random() < 0.5, rng.randrange(8), rng.randrange(4), rng.randrange(1 << 12))
+            for _ in range(count)]
+
+
+@cocotb.test()
+async def entry_closes_open_rows(dut):
+    """Entry closes every row that the drain left open and stays busy until it has, and the first slots
+    then find their banks closed."""
+    bench = SafeBench(dut, example_table(), page_policy=0)
+    bench.start_at = 1 << 30
+    await bench.start(state=SAFE_OFF)
+    rng = random.Random(17)
+    await leave_rows_open(bench, owners_requests(rng, 16))
+    dut.safe_state.value = SAFE_ENTERING
+
+    def closed():
+        if bench.model.open:
+            assert bench.read("safe_busy"), f"not busy with rows open: {sorted(bench.model.open)}"
+        return not bench.model.open and not bench.read("safe_busy")
+
+    assert await run_free(bench, 200, closed) is not None, f"rows still open: {sorted(bench.model.open)}"
+    await run_free(bench, 20)
+
+    # The mode turns on and the owners go back to the same banks
+    bench.start_at = bench.model.cycle + 1
+    dut.safe_state.value = SAFE_ON
+    requests = [(0, port, write, False, bg, bank, row + 1, bank) for port, write, bg, bank, row in
+                owners_requests(random.Random(17), 16)]
+    await bench.step(START_AT)
+    await play(bench, requests, extra=40)
+    assert bench.slot_errors == 0, f"{bench.slot_errors} configuration errors"
+    assert len(bench.served) >= 16
+
+
+@cocotb.test()
+async def act_to_open_bank_not_driven(dut):
+    """A slot whose request is to a bank left open drives no ACT and sets the configuration error, and the
+    request stays queued."""
+    bench = SafeBench(dut, example_table(), page_policy=0)
+    bench.start_at = 1 << 30
+    await bench.start(state=SAFE_OFF)
+    await leave_rows_open(bench, [(0, False, 0, 1, 5)])
+    bench.start_at = bench.model.cycle + 1
+    dut.safe_state.value = SAFE_ON
+    await bench.step(START_AT)
+    stuck = bench.model.insert(False, 0, 0, 1, 9, 3, port=0)
+    bench.model.insert(False, 0, 1, 2, 9, 3, port=0)
+    await bench.step(300)
+    assert bench.open_bank_slots > 0
+    assert bench.slot_errors == bench.open_bank_slots, \
+        f"{bench.slot_errors} configuration errors, {bench.open_bank_slots} slots to an open bank"
+    assert [e.uid for e in bench.model.entries()] == [stuck.uid], "the request to the open bank was served"
+
+
+@cocotb.test()
+async def alert_block_lifting_before_act(dut):
+    """Alerts of 2 to 40 cycles end one cycle before a slot's ACT, which they stop without a configuration
+    error, and at every other offset to the slots."""
+    bench = SafeBench(dut, example_table())
+    rng = random.Random(19)
+    starts = sorted(bench.slots.starts(2400))
+    for n in range(20):
+        t, _ = starts[40 + 22 * n]
+        end = t - 1 + (n % 6 if n >= 8 else 0)
+        length = rng.randrange(2, 41)
+        bench.blocks.append((end - length + 1, length))
+    await bench.start()
+    await bench.step(START_AT)
+    await play(bench, stimulus(rng, [0, 1], 160, 2400), extra=40)
+    assert bench.dropped >= 10, f"only {bench.dropped} slot ACTs stopped by an alert"
+    assert bench.slot_errors == 0, f"{bench.slot_errors} configuration errors from slots an alert stopped"
+
+
+def no_writes_for_port_1():
+    """The example table with port 1's write slots left idle, so a write of port 1 has no slot."""
+    slots = [Slot(owner=j // 8, dir=READ, bg=j % 8) for j in range(16)]
+    slots += [Slot(owner=0, dir=WRITE, bg=j) for j in range(8)] + [Slot(dir=IDLE) for _ in range(9)]
+    return slots
+
+
+async def leave(bench, until=lambda: True):
+    """Clear the mode as the sequencer does: off from the cycle after one in which the engine is idle
+    and until() holds."""
+    bench.dut.safe_state.value = SAFE_LEAVING
+    await bench.step()
+    for _ in range(5000):
+        ready = not bench.read("safe_busy") and until()
+        await bench.step()
+        if ready:
+            break
+    else:
+        raise AssertionError("slot engine still busy 5000 cycles into leaving")
+    bench.dut.safe_state.value = SAFE_OFF
+    bench.start_at = 1 << 30
+
+
+@cocotb.test()
+async def leaving_hands_over_unserved_requests(dut):
+    """Leaving keeps the slots going while they take requests, and then reports idle with only the
+    writes that no slot of their port takes still queued. Normal scheduling serves those after off."""
+    bench = SafeBench(dut, no_writes_for_port_1())
+    await bench.start()
+    await bench.step(START_AT)
+    rng = random.Random(29)
+    unserved = [bench.model.insert(True, 0, bg, 1, 0x40 + bg, 2, port=1) for bg in (1, 6)]
+    for port, write, bg, bank, row in owners_requests(rng, 24):
+        if port == 0 or not write:
+            bench.model.insert(write, 0, bg, bank, row, bank, port=port)
+    await bench.step(60)
+    await leave(bench)
+    left = sorted(e.uid for e in bench.model.entries())
+    assert left == sorted(e.uid for e in unserved), \
+        f"idle with {[e.name() for e in bench.model.entries()]} queued"
+    assert await run_free(bench, 3000, lambda: not bench.model.entries()) is not None, \
+        f"left after off: {[e.name() for e in bench.model.entries()]}"
+    assert bench.slot_errors == 0
+
+
+@cocotb.test()
+async def off_drops_a_launched_slot(dut):
+    """Both owners lose their ACT tokens while leaving, so a frame goes by without a pick and the engine
+    reports idle with their requests queued. Off then falls on a slot's launch, four cycles ahead of its
+    ACT, as the tokens return. No slot command follows, and normal scheduling serves the requests."""
+    for offset in range(4):
+        bench = SafeBench(dut, example_table())
+        await bench.start()
+        await bench.step(START_AT)
+        rng = random.Random(23 + offset)
+        for port, write, bg, bank, row in owners_requests(rng, 24):
+            bench.model.insert(write, 0, bg, bank, row, bank, port=port)
+        await bench.step(100 + offset)
+        held = bench.tau
+        bench.token_holds = {0: [(held, 1 << 20)], 1: [(held, 1 << 20)]}
+
+        def launching():
+            index = bench.starts.get(bench.tau + 4)
+            entry = bench.table[index] if index is not None else None
+            if entry is None or entry.dir == IDLE:
+                return False
+            if not any(e.port == entry.owner and e.bg == entry.bg for e in bench.model.entries()):
+                return False
+            # The tokens come back with the slot's candidates
+            bench.token_holds = {0: [(held, bench.tau + 1 - held)], 1: [(held, bench.tau + 1 - held)]}
+            return True
+
+        await leave(bench, launching)
+        assert bench.model.entries(), "nothing left for normal scheduling"
+        assert await run_free(bench, 3000, lambda: not bench.model.entries()) is not None, \
+            f"left after off: {[e.name() for e in bench.model.entries()]}"
+        assert bench.slot_errors == 0
