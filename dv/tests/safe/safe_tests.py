@@ -93,12 +93,11 @@ class SafeBench(SchedBench):
         e = self.slots.choose(self.model, entry, live)
         if e is None:
             return
-        # An ACT block seen in the cycle before the ACT stops it, and the slot drives nothing
-        if self.blocked_at(start - 1):
+        why = self.slots.dropped(e, self.blocked_at(start - 1), self.model.open)
+        if why == "alert":
             self.dropped += 1
             return
-        # An ACT to an open bank is not legal, so the slot drives nothing and flags it
-        if (e.rank, e.bg, e.bank) in self.model.open:
+        if why == "open bank":
             self.open_bank_slots += 1
             return
         base = self.start_at + start

@@ -5,6 +5,8 @@ inside a window starts when the window closes, and a slot that starts in cycle
 t drives ACT at t (phase 0), its RD or WR at t + C (phase 2) and its PRE at
 t + P (phase 0), or t + P + 1 when another slot starts in t + P. The owner's
 requests take part if they are queued three cycles before the slot starts.
+A slot drives nothing when an ACT block is up in the cycle before its ACT,
+and nothing but a configuration error when its request is to an open bank.
 """
 
 from dataclasses import dataclass
@@ -91,3 +93,12 @@ class SlotModel:
         pick_wq = self.rmw_turn[entry.owner]
         self.rmw_turn[entry.owner] = not pick_wq
         return oldest_wq if pick_wq else oldest_read
+
+    @staticmethod
+    def dropped(e, blocked_before, open_banks):
+        """Why a slot with request e drives nothing: "alert", "open bank" or None."""
+        if blocked_before:
+            return "alert"
+        if (e.rank, e.bg, e.bank) in open_banks:
+            return "open bank"
+        return None
