@@ -2132,10 +2132,10 @@ bank group no slot of its port names is never chosen while the mode is on.
 It keeps its entry in the port's share of the queue. When the mode is left,
 the frame goes on until ``FRAME_SLOTS`` slots in a row have started without
 choosing a request, and the request is served by normal scheduling after
-off. A write of this kind has
-its B response at admission as usual, but its data reaches the DRAM only
-after exit. For example, with the example table below, a write of port 0 to bank
-group 1 waits in the WQ until ``STATE`` reads off.
+off. A write of this kind has its B response at admission as usual, but its
+data reaches the DRAM only after exit. For example, with the example table
+below, a write of port 0 to bank group 1 waits in the WQ until ``STATE``
+reads off.
 
 A slot command that is not legal at its fixed cycle and phase is not driven,
 and ``CONFIG_ERR`` of the subchannel is set. An ACT to a bank whose row is
