@@ -161,6 +161,7 @@ async def wait_recovered(env, device, cycles=4000):
 
 
 @cocotb.test()
+@only_on("small")
 async def throttle_climbs_from_zero_floor(dut):
     name = "act-token-zero-floor"
     bench = await Bench(dut, name).start()

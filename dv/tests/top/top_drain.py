@@ -412,3 +412,77 @@ async def drain_ends_with_scrubs_waiting_for_reads(dut):
     await answered_within(bench, 4000, name)
     await bench.finish()
     dut._log.info("%s: %d requests answered by cycle %d", name, traffic.issued, env.cycle)
+
+
+# A slower DDR5-6400 bin: tRCD 66 tCK against tRAS 33 tCK. Two ports read and
+# write lines of three rows in each of three banks, with low age caps so that
+# drain writes age and miss in one bank. A row opened for an entry must not
+# be closed before that entry's column command could go.
+
+SLOW_RCD_TIMING = {"T_RCD": 66, "T_RAS": 33, "T_RC": 167}
+SLOW_RCD_BANKS = ((2, 3), (5, 1), (7, 0))
+SLOW_RCD_ROWS = (0x8ACE, 0x6139, 0x2F04)
+SLOW_RCD_REQUESTS = 250
+
+
+def empty_opens(commands):
+    """(bank, ACT cycle, PRE cycle) of every row closed by a PRE with no column command since its ACT."""
+    opened = {}
+    found = []
+    for cycle, kind, key in commands:
+        bank = key[:4]
+        if kind == "ACT":
+            opened[bank] = cycle
+        elif kind in ("RD", "WR"):
+            opened.pop(bank, None)
+        elif kind == "PRE" and bank in opened:
+            found.append((bank, opened.pop(bank), cycle))
+        elif kind in ("PREab", "REFab", "RFMab"):
+            for other in [other for other in opened if other[:2] == bank[:2]]:
+                del opened[other]
+    return found
+
+
+async def slow_rcd_traffic(dut, name, write_fraction):
+    bench = await Bench(dut, name).start(timing=SLOW_RCD_TIMING)
+    env = bench.env
+    env.watchdog(60000)
+    amap = bench.model.map
+    await env.reg_write("AGE_CAP", 100)
+    await env.reg_write("WR_AGE_CAP", 200)
+
+    lines = [amap.address(bank_group=group, bank=bank, row=row, column=column)
+             for group, bank in SLOW_RCD_BANKS for row in SLOW_RCD_ROWS for column in range(0, 64, 12)]
+    preload_zero(bench, lines)
+    log = CommandLog(bench, [])
+    generators = [RandomTraffic(bench.ports[port], f"{name}-port{port}", lines, write_fraction=write_fraction,
+                                partial_fraction=0.0, narrow_fraction=0.0, depth=8)
+                  for port in range(bench.build.ports)]
+    tasks = [cocotb.start_soon(run_within(bench, generator, SLOW_RCD_REQUESTS, 12000,
+                                          f"{name}: port {port}'s random traffic at T_RCD 66, T_RAS 33"))
+             for port, generator in enumerate(generators)]
+    try:
+        for task in tasks:
+            await task
+        await answered_within(bench, 4000, name)
+    finally:
+        empty = empty_opens(log.commands)
+        dut._log.info("%s: %d rows closed with no column command, first (bank, ACT, PRE) %s, last %s",
+                      name, len(empty), empty[:6], empty[-2:])
+    log.stop()
+    await bench.finish()
+
+    assert not empty, (f"{len(empty)} rows closed before a column command with T_RCD 66 and T_RAS 33, "
+                       f"first (subchannel, rank, bg, bank), ACT and PRE cycles {empty[:4]}")
+
+
+@cocotb.test()
+@only_on("small")
+async def slow_rcd_rows_stay_open_for_their_writes(dut):
+    await slow_rcd_traffic(dut, "drain-slow-rcd", 0.5)
+
+
+@cocotb.test()
+@only_on("small")
+async def slow_rcd_rows_stay_open_for_aged_reads(dut):
+    await slow_rcd_traffic(dut, "drain-slow-rcd-reads", 0.0)
