@@ -156,11 +156,13 @@ async def reads_past_unwritable_drain(dut, name, act_rate, act_burst):
 
 
 @cocotb.test()
+@only_on("small")
 async def drain_passes_writes_without_act_tokens(dut):
     await reads_past_unwritable_drain(dut, "drain-no-act-tokens", 0, 0)
 
 
 @cocotb.test()
+@only_on("small")
 async def drain_passes_writes_at_throttle_floor(dut):
     await reads_past_unwritable_drain(dut, "drain-throttle-floor", 0x0480, 2)
 

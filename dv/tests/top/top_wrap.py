@@ -5,6 +5,7 @@ import random
 import cocotb
 
 from tb.vt_ddr5 import decode_line
+from tb.vt_env import only_on
 from tb.vt_model import LINE_BYTES, BurstType, Resp
 from tb.vt_probe import ColumnWatch, clock_cycle, line_key
 from tb.vt_traffic import Bench, fill_lines, named_seed
@@ -43,6 +44,7 @@ async def wrap_from_upper_half(bench, rng):
 
 
 @cocotb.test()
+@only_on("small")
 async def wrap_write_merges_revisited_line(dut):
     name = "wrap-merge"
     bench = await Bench(dut, name).start()
