@@ -104,6 +104,12 @@ async def alerts_under_hits(bench, device, drains, columns):
     for drain in drains:
         await env.reg_write("ABO_DRAIN", drain)
         await ClockCycles(env.dut.clk, 40)
+
+        # Alert while the column slot is busy
+        for _ in range(200):
+            if columns.cycles and columns.cycles[-1][0] >= env.cycle - 1:
+                break
+            await ClockCycles(env.dut.clk, 1)
         device.force_alert()
         await ClockCycles(env.dut.clk, 2)
         alert = device.alerts[-1]

@@ -87,6 +87,11 @@ class CommandLog:
             probe.stop()
 
 
+def insert_bound(bound, age_cap):
+    """Cycles from AR to insert within a read bound: front end, admission and the insert."""
+    return bound - (age_cap & 0xFFFF) - ISSUE_SLACK
+
+
 def late_reads(waits, bound):
     return [(rd - ar if rd is not None else None, ar, address) for ar, address, rd in waits
             if rd is None or rd - ar > bound]
@@ -276,9 +281,11 @@ async def reads_keep_bound_under_write_streams(dut):
 
     # WRs on the read's subchannel between its AR and its RD. The issue bound
     # allows one drain of at most HIGH - LOW writes in front of each of its
-    # PRE, ACT and RD, whether the read hits or not.
+    # PRE, ACT and RD, whether the read hits or not. Before its insert the
+    # read cannot end a drain, so we allow one WR a cycle for that time too.
     watermark = await env.reg_read("WATERMARK")
     drain = (watermark & 0x3F) - ((watermark >> 8) & 0x3F)
+    allowed = insert_bound(bound, await env.reg_read("AGE_CAP")) + 3 * drain
     waits = log.read_waits(victim)
     passed = []
     for ar, address, rd in waits:
@@ -292,9 +299,9 @@ async def reads_keep_bound_under_write_streams(dut):
     assert len(waits) == VICTIM_READS and not late, (
         f"port {victim} row hits behind write streams of every other port: {len(waits)} of {VICTIM_READS} "
         f"sent, late {describe_late(late, bound)}")
-    assert max(passed) <= 3 * drain, (
+    assert max(passed) <= allowed, (
         f"port {victim} row hits behind write streams: up to {max(passed)} WRs on the subchannel between a "
-        f"read's AR and its RD (WRs per read {passed}), three drains of HIGH - LOW take {3 * drain}")
+        f"read's AR and its RD (WRs per read {passed}), the insert and three drains of HIGH - LOW allow {allowed}")
 
 
 # A ZQ run claims rank 0 of every subchannel for its WAIT. Port 0 streams
@@ -302,8 +309,8 @@ async def reads_keep_bound_under_write_streams(dut):
 # the rank is claimed, and port 1 reads rank 1 of that subchannel one line at
 # a time. Those reads must keep the issue bound during the run.
 
-ZQ_WAIT = 2000
-ZQ_INTERVAL = 4000
+ZQ_WAIT = 1500
+ZQ_INTERVAL = 2500
 ZQ_READS = 4
 
 
