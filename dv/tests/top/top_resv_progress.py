@@ -3,7 +3,7 @@
 import random
 
 import cocotb
-from cocotb.triggers import ClockCycles, SimTimeoutError, with_timeout
+from cocotb.triggers import SimTimeoutError, with_timeout
 
 from tb.vt_env import CLK_PERIOD_NS, only_on, pause_pattern
 from tb.vt_model import LINE_BYTES
