@@ -1,0 +1,202 @@
+"""Timing-safe mode at entry and exit: banks at the first slots, requests no slot serves, windows at off."""
+
+import random
+import time
+
+import cocotb
+from cocotb.triggers import ClockCycles, RisingEdge
+
+from tb.vt_ddr5 import ROW_COMMANDS, Command
+from tb.vt_model import LINE_BYTES
+from tb.vt_traffic import named_seed
+from top_safe import (READ, REF_WINDOW, STATE_LEAVING, STATE_OFF, STATE_ON, WRITE, SafeBench, preload_zero,
+                      slot_word)
+
+# Example table of the slot rules: reads of bank groups 0 to 7, writes of
+# bank groups 0 to 7 and one idle slot, owners alternating, so port 0 owns
+# the even bank groups and port 1 the odd ones
+EXAMPLE_TABLE = ([(slot % 2, READ, slot, 0) for slot in range(8)]
+                 + [(slot % 2, WRITE, slot, 0) for slot in range(8)] + [None])
+
+ENTRY_DELAYS = range(2, 21, 3)
+
+
+class RowLog:
+    """Row commands of one subchannel as the device model takes them."""
+
+    def __init__(self, device):
+        self.device = device
+        self.commands = []
+        device.step = self._step
+
+    def _step(self, cycle, row=None, column=None):
+        if row is not None:
+            code, rank, bg, bank, address, phase = row
+            name = ROW_COMMANDS.get(code, f"row{code}")
+            self.commands.append(Command(cycle, phase, name, rank, bg, bank, address))
+        return type(self.device).step(self.device, cycle, row, column)
+
+    def find(self, name, first=0):
+        return [command for command in self.commands if command.name == name and command.cycle >= first]
+
+    def stop(self):
+        del self.device.step
+
+
+class EntryBench(SafeBench):
+    """The example table of the slot rules on rank 0 of the small build."""
+
+    def __init__(self, dut, name):
+        super().__init__(dut, name)
+        self.table = list(EXAMPLE_TABLE)
+        self.begin = (time.monotonic(), time.process_time())
+
+    def own_bank_groups(self, port):
+        return sorted({entry[2] for entry in self.table if entry is not None and entry[0] == port})
+
+    async def wait_state(self, wanted, cycles, what):
+        start = self.env.cycle
+        while (state := await self.state()) != wanted:
+            assert self.env.cycle - start <= cycles, (
+                f"{what}: SAFE_STATUS.STATE {state} after {self.env.cycle - start} cycles")
+        return self.env.cycle
+
+
+def open_banks(device):
+    return [(index, bank_id, rank.open_row[bank_id]) for index, rank in enumerate(device.ranks)
+            for bank_id in range(len(rank.open_row)) if rank.open_row[bank_id] is not None]
+
+
+def acts_to_open_banks(env):
+    return [violation for violation in env.violations() if violation.rule == "act_to_open_bank"]
+
+
+# Entry with rows left open by the drain
+
+def owner_burst(bench, rng, reads, writes):
+    """One-line reads and partial writes of both owners to their own bank groups, bank 0."""
+    amap = bench.model.map
+    requests = []
+    for port in (0, 1):
+        groups = bench.own_bank_groups(port)
+        lines = [amap.address(bank_group=rng.choice(groups), bank=0, row=rng.randrange(0x100, 0x104),
+                              column=rng.randrange(64)) for _ in range(reads + writes)]
+        preload_zero(bench, lines)
+        driver = bench.ports[port]
+        for index, line in enumerate(lines[:reads]):
+            requests.append(driver.issue_read(line, ident=index % 4))
+        for index, line in enumerate(lines[reads:]):
+            data = rng.randbytes(LINE_BYTES)
+            strobes = [int(rng.random() < 0.5) for _ in range(LINE_BYTES)]
+            requests.append(driver.issue_write(line, data, length=2, ident=index % 4, strobes=strobes))
+    return requests
+
+
+@cocotb.test()
+async def entry_closes_rows_before_first_slot(dut):
+    """Open page policy, sixteen owner requests and TIMING_SAFE set a few cycles after them."""
+    name = "safe-entry-open-rows"
+    bench = EntryBench(dut, name)
+    env = bench.env
+    env.watchdog(60_000)
+    await bench.start(mode=False)
+    await bench.configure()
+    rng = random.Random(named_seed(name))
+    device = env.dev[0]
+
+    for delay in ENTRY_DELAYS:
+        requests = owner_burst(bench, rng, reads=4, writes=4)
+        await ClockCycles(dut.clk, delay)
+        await env.reg_write("CTRL", env.ctrl | env.regs["CTRL_TIMING_SAFE"])
+        on = await bench.wait_state(STATE_ON, bench.entry_bound() + 64, "entry")
+        for request in requests:
+            await request.wait()
+        dut._log.info("set %d cycles after the requests: on at cycle %d, banks open now %s", delay, on,
+                      open_banks(device))
+        assert not acts_to_open_banks(env), (
+            f"slot ACT to an open bank with TIMING_SAFE set {delay} cycles after the requests: "
+            f"{acts_to_open_banks(env)[:4]}")
+        await bench.leave(cycles=2 * bench.cadence)
+
+    await bench.finish()
+    status = await env.reg_read("SAFE_STATUS")
+    assert not (status >> 4) & 3, f"CONFIG_ERR set: SAFE_STATUS 0x{status:x}"
+
+
+# A request that no slot of its port serves
+
+@cocotb.test()
+async def leaving_serves_write_to_unowned_bank_group(dut):
+    """Port 0 owns the even bank groups and writes one full line to bank group 1 in the mode."""
+    name = "safe-unowned-write"
+    bench = EntryBench(dut, name)
+    env = bench.env
+    env.watchdog(30_000)
+    await bench.start()
+    assert 1 not in bench.own_bank_groups(0)
+
+    line = bench.model.map.address(bank_group=1, bank=2, row=0x123, column=5)
+    data = random.Random(named_seed(name)).randbytes(LINE_BYTES)
+    write = bench.ports[0].issue_write(line, data, length=2, ident=1)
+    await write.wait()
+    written = env.cycle
+
+    # Leaving must end and the write must reach the device
+    await env.reg_write("CTRL", env.ctrl & ~env.regs["CTRL_TIMING_SAFE"])
+    start = env.cycle
+    while (state := await bench.state()) != STATE_OFF:
+        assert state == STATE_LEAVING, f"SAFE_STATUS.STATE {state} while leaving"
+        if env.cycle - start > 2 * bench.cadence:
+            raise AssertionError(
+                f"leaving not done {env.cycle - start} cycles after TIMING_SAFE was cleared: "
+                f"SAFE_STATUS.STATE {state}, write to bank group 1 acknowledged at cycle {written}, "
+                f"in the device: {env.dev[0].line(0, 1, 2, 0x123, 5) is not None}")
+    await env.wait_line(line, cycles=2000)
+    await bench.ports[0].read(line, ident=2)
+    await bench.finish()
+
+
+# Windows after the mode reaches off
+
+@cocotb.test()
+async def no_window_after_off(dut):
+    """Each RFM window falls due inside a REF window, and TIMING_SAFE is cleared in that REF window."""
+    name = "safe-window-at-off"
+    bench = EntryBench(dut, name)
+    env = bench.env
+    env.watchdog(30_000)
+    await bench.start(mode=False)
+    await bench.configure()
+
+    # RFM window offset inside the first REF window, so every RFM window is
+    # deferred to the end of a REF window (CONFIG_ERR, by the window rules)
+    rfm_offset = REF_WINDOW[0] + 40
+    await env.reg_write("SAFE_RFM_WIN", rfm_offset | 400 << 16)
+    device = env.dev[0]
+    log = RowLog(device)
+    await bench.enter()
+    tau_zero = bench.on_cycle
+
+    # Clear once the REF window's REFab is seen, with the RFM window pending
+    first = tau_zero - 16
+    for _ in range(bench.cadence):
+        if log.find("REFab", first) and not log.find("RFMab", first):
+            break
+        await RisingEdge(dut.clk)
+    refab = log.find("REFab", first)
+    assert refab and not log.find("RFMab", first), "no REFab of the first REF window before its RFMab"
+    await env.reg_write("CTRL", env.ctrl & ~env.regs["CTRL_TIMING_SAFE"])
+    cleared = env.cycle
+    off = await bench.wait_state(STATE_OFF, 2 * bench.cadence, "leaving")
+
+    await ClockCycles(dut.clk, 600)
+    log.stop()
+    await bench.finish()
+    late = [command for command in log.commands if command.cycle > off and command.name == "RFMab"]
+    dut._log.info("REFab at %d, TIMING_SAFE cleared at %d, off read at %d, RFMab after off %s",
+                  refab[0].cycle, cleared, off, late[:4])
+    assert not device.alerts, f"alerts at cycles {[alert.cycle for alert in device.alerts]}"
+    assert not late, f"RFMab with no alert after SAFE_STATUS read off at cycle {off}: {late[:4]}"
+    pullin = device.pullin
+    debts = [rank.debt_min for rank in device.ranks]
+    assert all(debt >= -pullin for debt in debts), f"refresh debt down to {debts}, PULLIN {pullin}"
