@@ -3,6 +3,7 @@
 import cocotb
 from cocotb.triggers import ClockCycles, RisingEdge
 
+from tb.vt_env import only_on
 from tb.vt_traffic import RandomTraffic
 from top_safe import READ, RFM_WINDOW, SafeBench, lines_of, preload_zero
 from top_safe_entry import EXAMPLE_TABLE, RowLog
@@ -61,6 +62,7 @@ class AlertBench(SafeBench):
 
 
 @cocotb.test()
+@only_on("small")
 async def alert_block_drops_slots_without_config_error(dut):
     """Alerts held 2 to 40 cycles past their RFMs, at tau 1,000 to 1,200 of successive cadence periods."""
     name = "safe-alert-block"
@@ -100,6 +102,7 @@ async def alert_block_drops_slots_without_config_error(dut):
 
 
 @cocotb.test()
+@only_on("small")
 async def alert_at_cadence_rfm_end_counted(dut):
     """An alert seen around the end of a window's first RFMab's T_RFM, and a second one soon after."""
     name = "safe-alert-rfm-end"

@@ -1,16 +1,15 @@
 """Timing-safe mode at entry and exit: banks at the first slots, requests no slot serves, windows at off."""
 
 import random
-import time
 
 import cocotb
 from cocotb.triggers import ClockCycles, RisingEdge
 
 from tb.vt_ddr5 import ROW_COMMANDS, Command
+from tb.vt_env import only_on
 from tb.vt_model import LINE_BYTES
 from tb.vt_traffic import named_seed
-from top_safe import (READ, REF_WINDOW, STATE_LEAVING, STATE_OFF, STATE_ON, WRITE, SafeBench, preload_zero,
-                      slot_word)
+from top_safe import READ, REF_WINDOW, STATE_LEAVING, STATE_OFF, STATE_ON, WRITE, SafeBench, preload_zero
 
 # Example table of the slot rules: reads of bank groups 0 to 7, writes of
 # bank groups 0 to 7 and one idle slot, owners alternating, so port 0 owns
@@ -49,7 +48,6 @@ class EntryBench(SafeBench):
     def __init__(self, dut, name):
         super().__init__(dut, name)
         self.table = list(EXAMPLE_TABLE)
-        self.begin = (time.monotonic(), time.process_time())
 
     def own_bank_groups(self, port):
         return sorted({entry[2] for entry in self.table if entry is not None and entry[0] == port})
@@ -93,6 +91,7 @@ def owner_burst(bench, rng, reads, writes):
 
 
 @cocotb.test()
+@only_on("small")
 async def entry_closes_rows_before_first_slot(dut):
     """Open page policy, sixteen owner requests and TIMING_SAFE set a few cycles after them."""
     name = "safe-entry-open-rows"
@@ -126,6 +125,7 @@ async def entry_closes_rows_before_first_slot(dut):
 # A request that no slot of its port serves
 
 @cocotb.test()
+@only_on("small")
 async def leaving_serves_write_to_unowned_bank_group(dut):
     """Port 0 owns the even bank groups and writes one full line to bank group 1 in the mode."""
     name = "safe-unowned-write"
@@ -159,6 +159,7 @@ async def leaving_serves_write_to_unowned_bank_group(dut):
 # Windows after the mode reaches off
 
 @cocotb.test()
+@only_on("small")
 async def no_window_after_off(dut):
     """Each RFM window falls due inside a REF window, and TIMING_SAFE is cleared in that REF window."""
     name = "safe-window-at-off"
