@@ -65,10 +65,6 @@ def open_banks(device):
             for bank_id in range(len(rank.open_row)) if rank.open_row[bank_id] is not None]
 
 
-def acts_to_open_banks(env):
-    return [violation for violation in env.violations() if violation.rule == "act_to_open_bank"]
-
-
 # Entry with rows left open by the drain
 
 def owner_burst(bench, rng, reads, writes):
@@ -112,9 +108,7 @@ async def entry_closes_rows_before_first_slot(dut):
             await request.wait()
         dut._log.info("set %d cycles after the requests: on at cycle %d, banks open now %s", delay, on,
                       open_banks(device))
-        assert not acts_to_open_banks(env), (
-            f"slot ACT to an open bank with TIMING_SAFE set {delay} cycles after the requests: "
-            f"{acts_to_open_banks(env)[:4]}")
+        env.check()
         await bench.leave(cycles=2 * bench.cadence)
 
     await bench.finish()
@@ -141,19 +135,26 @@ async def leaving_serves_write_to_unowned_bank_group(dut):
     await write.wait()
     written = env.cycle
 
-    # Leaving must end and the write must reach the device
+    # Leaving, bounded by two cadence periods
     await env.reg_write("CTRL", env.ctrl & ~env.regs["CTRL_TIMING_SAFE"])
     start = env.cycle
-    while (state := await bench.state()) != STATE_OFF:
+    off = None
+    while env.cycle - start <= 2 * bench.cadence:
+        state = await bench.state()
+        if state == STATE_OFF:
+            off = env.cycle
+            break
         assert state == STATE_LEAVING, f"SAFE_STATUS.STATE {state} while leaving"
-        if env.cycle - start > 2 * bench.cadence:
-            raise AssertionError(
-                f"leaving not done {env.cycle - start} cycles after TIMING_SAFE was cleared: "
-                f"SAFE_STATUS.STATE {state}, write to bank group 1 acknowledged at cycle {written}, "
-                f"in the device: {env.dev[0].line(0, 1, 2, 0x123, 5) is not None}")
-    await env.wait_line(line, cycles=2000)
-    await bench.ports[0].read(line, ident=2)
+
+    # Admission is stopped while leaving, so the read-back only goes once off
+    if off is not None:
+        await env.wait_line(line, cycles=2000)
+        await bench.ports[0].read(line, ident=2)
     await bench.finish()
+    stored = env.dev[0].line(*env.locate(line)[1:])
+    assert off is not None, (
+        f"leaving not done {env.cycle - start} cycles after TIMING_SAFE was cleared: SAFE_STATUS.STATE {state}, "
+        f"write to bank group 1 acknowledged at cycle {written}, in the device: {stored is not None}")
 
 
 # Windows after the mode reaches off
