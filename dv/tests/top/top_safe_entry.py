@@ -5,10 +5,10 @@ import random
 import cocotb
 from cocotb.triggers import ClockCycles, RisingEdge
 
-from tb.vt_ddr5 import ROW_COMMANDS, Command
+from tb.vt_ddr5 import ROW_COMMANDS, TIMER_SKEW, Command
 from tb.vt_env import only_on
 from tb.vt_model import LINE_BYTES
-from tb.vt_traffic import named_seed
+from tb.vt_traffic import PortSet, named_seed
 from top_safe import READ, REF_WINDOW, RFM_WINDOW, STATE_LEAVING, STATE_OFF, STATE_ON, WRITE, SafeBench, preload_zero
 
 # Example table of the slot rules: reads of bank groups 0 to 7, writes of
@@ -21,11 +21,12 @@ ENTRY_DELAYS = range(2, 21, 3)
 
 
 class RowLog:
-    """Row commands of one subchannel as the device model takes them."""
+    """Row commands of one subchannel as the device model takes them, each REFab with the debt it met."""
 
     def __init__(self, device):
         self.device = device
         self.commands = []
+        self.refreshes = []
         device.step = self._step
 
     def _step(self, cycle, row=None, column=None):
@@ -33,6 +34,9 @@ class RowLog:
             code, rank, bg, bank, address, phase = row
             name = ROW_COMMANDS.get(code, f"row{code}")
             self.commands.append(Command(cycle, phase, name, rank, bg, bank, address))
+            if name == "REFab" and rank < self.device.rank_count:
+                state = self.device.ranks[rank]
+                self.refreshes.append((cycle, rank, self.device.debt(rank), state.next_due))
         return type(self.device).step(self.device, cycle, row, column)
 
     def find(self, name, first=0):
@@ -199,3 +203,66 @@ async def no_window_after_off(dut):
                   refab[0].cycle, cleared, off, late[:4])
     assert not device.alerts, f"alerts at cycles {[alert.cycle for alert in device.alerts]}"
     assert not late, f"RFMab with no alert after SAFE_STATUS read off at cycle {off}: {late[:4]}"
+
+
+# A REF window falls due inside an RFM window, with PULLIN 0, so a REFab
+# after off at zero debt away from a timer tick can only be the window's
+
+REF_INSIDE_RFM = 100
+SHORT_RFM_WINDOW = (20, 340)
+NO_PULLIN = 0x08
+
+
+@cocotb.test()
+@only_on("small")
+async def no_ref_window_after_off(dut):
+    """Each REF window falls due inside an RFM window of two RFMs, and TIMING_SAFE is cleared in that RFM window."""
+    name = "safe-ref-window-at-off"
+    bench = EntryBench(dut, name)
+    env = bench.env
+    env.watchdog(30_000)
+    await env.start(seed=named_seed(name))
+    await env.reg_write("REF_CFG", NO_PULLIN)
+    await bench.bring_up(mode=False)
+    bench.ports = PortSet(env, bench.model)
+    await env.reg_write("CTRL", env.ctrl_value({"RFM_COUNT": 1}))
+    await bench.configure()
+    await env.reg_write("SAFE_RFM_WIN", SHORT_RFM_WINDOW[0] | SHORT_RFM_WINDOW[1] << 16)
+    await env.reg_write("SAFE_REF_WIN", REF_INSIDE_RFM | REF_WINDOW[1] << 16)
+    device = env.dev[0]
+    log = RowLog(device)
+
+    # Enter just after a refresh, so the rank's next tick comes late in the
+    # first T_REFI, after the deferred REF window
+    refreshed = len(device.ranks[0].refresh_log)
+    for _ in range(2 * bench.timing["T_REFI"]):
+        if len(device.ranks[0].refresh_log) > refreshed:
+            break
+        await RisingEdge(dut.clk)
+    await ClockCycles(dut.clk, 100)
+    await bench.enter()
+    tau_zero = bench.on_cycle
+
+    # Clear once the RFM window's first RFMab is seen, with the REF window pending
+    for _ in range(bench.cadence):
+        if log.find("RFMab", tau_zero - 16):
+            break
+        await RisingEdge(dut.clk)
+    rfmab = log.find("RFMab", tau_zero - 16)
+    assert rfmab and not log.find("REFab", tau_zero - 16), "no RFMab of the first RFM window before its REFab"
+    await env.reg_write("CTRL", env.ctrl & ~env.regs["CTRL_TIMING_SAFE"])
+    cleared = env.cycle
+    off = await bench.wait_state(STATE_OFF, 2 * bench.cadence, "leaving")
+
+    await ClockCycles(dut.clk, 600)
+    log.stop()
+    await bench.finish()
+    after = [entry for entry in log.refreshes if entry[0] > off]
+    pulled = [(cycle, rank, debt) for cycle, rank, debt, due in after
+              if debt <= -device.pullin and due - cycle > TIMER_SKEW]
+    dut._log.info("RFMab at %d, TIMING_SAFE cleared at %d, off read at %d, REFab after off "
+                  "(cycle, rank, debt, next tick) %s", rfmab[0].cycle, cleared, off, after[:4])
+    assert not device.alerts, f"alerts at cycles {[alert.cycle for alert in device.alerts]}"
+    assert not pulled, (
+        f"REFab after SAFE_STATUS read off at cycle {off} at a debt of {pulled[0][2]} with PULLIN 0, "
+        f"away from a timer tick (cycle, rank, debt) {pulled[:4]}")
