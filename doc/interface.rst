@@ -1615,12 +1615,16 @@ Each bank has at most one latency-class reservation. It is held by the
 oldest latency-class read queued for the bank (in admission order) while
 that read's own port has an ACT token, and the read keeps it while it waits
 on a same-line predecessor. The reservation passes to the next latency-class
-read of the bank once the holder's RD is picked. Only the holder may PRE or
-ACT a reserved bank. A holder that misses closes the open row and opens its
-own, which is the row of its whole chain, so its predecessors then issue as
-row hits and its RD follows them. Every other entry, younger latency-class
-reads and their chains included, gets no PRE or ACT on the bank until the
-reservation has passed on, while row hits to the open row still go. For
+read of the bank once the holder's RD is on the command slots. A pick that
+the issue stage drops leaves the reservation where it was. Only the holder
+may PRE or ACT a reserved bank. A holder that misses closes the open row and
+opens its own, which is the row of its whole chain, so its predecessors then
+issue as row hits and its RD follows them. Every other entry, younger
+latency-class reads and their chains included, gets no PRE or ACT on the
+bank until the reservation has passed on. Row hits of other entries to the
+open row still go while the holder hits it too, but once the holder misses
+no other entry gets a column command on the bank, so the holder's PRE
+follows the last column command by ``T_RTP`` or ``T_WRP``. For
 example, take latency-class reads A and B to rows 10 and 11 of one bank,
 each queued behind another port's write of its own line, with B's write the
 older one. A holds the bank, opens row 10, and its write and then A issue.
@@ -1628,20 +1632,25 @@ Only then does B close row 10 and open row 11 for its write and its RD.
 
 A latency-class read that hits the open row keeps the row while it waits on
 a same-line predecessor, so its RD follows the predecessor's column command
-with the row still open. At a reserved bank only the holder keeps the row
-this way. An ordinary (not urgent) refresh does not start on a bank that
-holds an open row a latency-class read hits. A read that a WQ entry
-waits on is promoted to the latency class's rank in the pick and may go
+with the row still open. An ordinary (not urgent) refresh does not start on
+a bank that holds an open row a latency-class read hits. A read that a WQ
+entry waits on is promoted to the latency class's rank in the pick and may go
 during a drain. Promotion is inherited along a line's chain: the
 predecessor of a latency-class read or of a promoted entry is promoted too,
 one link per cycle, and a promoted write debits its ACT to the port of the
 read at the end of the chain. So a latency-class read never waits behind
 an ordinary entry of its own line.
 
-No queued entry precharges a bank while a latency-class or promoted entry
-that hits its open row can issue. Without this rule an urgent miss to
-another row of the bank can close the row between the promoted entry's ACT
-and its column command, again and again.
+A write waits while a latency-class read of its rank hits and can issue,
+because each write would push the read's ``T_WTR_*`` out again. A promoted
+write to a reserved bank whose holder waits on its chain at the open row is
+exempt. Such a write also takes the holder's age in the pick, so reads
+younger than the holder get no column command while it is ready.
+
+No queued entry precharges a bank without a reservation while a
+latency-class or promoted entry that hits its open row can issue. Without
+this rule an urgent miss to another row of the bank can close the row
+between the promoted entry's ACT and its column command, again and again.
 
 Within the row-hit class the pick prefers the rank of the last column
 command and switches rank only when that rank has no eligible hit or after
@@ -1804,6 +1813,13 @@ Issue bound
    room beyond the reserve, which the bound does not cover.
 
 Reservation progress
+   Only the holder's chain keeps a reserved bank's row: the holder's own hit
+   while it waits on its predecessors, and the hits of those predecessors.
+   Hits of other latency-class reads and of promoted entries never hold back
+   the holder's PRE. For example, with row 5 of a bank open and latency-class
+   reads to row 5 arriving every other cycle, a holder for row 9 closes the
+   row after the hits already picked and opens row 9.
+
    While a bank keeps the same holder, a command of the holder's chain
    reaches the command slots within 64 counted cycles of the previous one,
    or of the cycle in which the holder took the bank. The chain's commands

@@ -376,6 +376,18 @@ module vt_sched
 
   // Latency-class reservations
   logic [RQ_DEPTH-1:0] holder_q;
+  logic [BANKS-1:0] chain_open_q;
+  logic [BANKS-1:0] holder_miss_q;
+  logic [RQ_DEPTH-1:0] behind_chain;
+  logic [BANKS-1:0] chain_write_d, chain_write_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      chain_write_q <= '0;
+    end else begin
+      chain_write_q <= chain_write_d;
+    end
+  end
 
   vt_sched_resv #(
       .NUM_PORTS(NUM_PORTS),
@@ -386,18 +398,23 @@ module vt_sched
       .rst_n(rst_n),
       .cfg(cfg),
       .rq_addr(q.rq_addr),
-      .w2_col(w2_col),
       .slot_col(slot_col),
       .rq_valid(q.rq_valid),
+      .rq_blocked(q.rq_blocked),
+      .rq_row_hit(q.rq_row_hit),
       .rq_lat(q.rq_lat),
       .rq_port(q.rq_port),
       .rq_older(q.rq_older),
       .act_hold(act.act_hold),
       .act_hold_prev(act_hold_q),
+      .chain_write(chain_write_q),
       .holder(holder_q),
       .reserved(reserved_q),
       .reserved_next(reserved_d),
-      .left(reserved_left)
+      .left(reserved_left),
+      .chain_open(chain_open_q),
+      .holder_miss(holder_miss_q),
+      .behind_chain(behind_chain)
   );
 
   // Bank turns
@@ -474,6 +491,7 @@ module vt_sched
     moved_wait_hit_d = '0;
     rank_demand_d = '0;
     lat_hit_rank = '0;
+    chain_write_d = '0;
     lat_held = port_held(act_hold, cfg.lat_port);
 
     for (int unsigned i = 0; i < RQ_DEPTH; i++) begin
@@ -502,10 +520,8 @@ module vt_sched
       if (ready && q.rq_row_hit[i] && first && mode_ok) first_hit_d[b] = 1'b1;
       // A latency-class hit keeps its row while it waits on a same-line
       // predecessor. Otherwise the row is free for an urgent miss between the
-      // predecessor's pick and the read's unblock. At a reserved bank only
-      // the holder does, so a younger read's chain cannot keep the holder out.
-      if (q.rq_valid[i] && q.rq_row_hit[i] && q.rq_lat[i] && (holder || !reserved_q[b]))
-        first_hit_d[b] = 1'b1;
+      // predecessor's pick and the read's unblock.
+      if (q.rq_valid[i] && q.rq_row_hit[i] && q.rq_lat[i]) first_hit_d[b] = 1'b1;
       if (q.rq_valid[i] && q.rq_lat[i] && !q.rq_blocked[i] && q.rq_row_hit[i]) begin
         if (q.rq_port[i] == cfg.lat_port) lat_wait_hit_d[b] = 1'b1;
         else if (!held_q) moved_wait_hit_d[b] = 1'b1;
@@ -517,7 +533,8 @@ module vt_sched
       rq_col_d[i] = ready && q.rq_row_hit[i] && mode_ok && !bank_busy[b] && !col_mask[a.rank]
           && rd_soon[b] && col_follow_ok(w2_col, 1'b0, a, col_ok16_q) &&
           !(want_close_q[b] && !urgent) && !(behind_miss_q[i] && !first)
-          && !(turn_close[b] && !urgent);
+          && !(turn_close[b] && !urgent)
+          && !holder_miss_q[b] && !behind_chain[i];
       rq_act_d[i] = miss && !bank_open[b] && act_soon[b] && act_follow_ok(w2_row, a, act_ok16_q) &&
           faw_ok0[a.rank] && !held && !(behind_miss_q[i] && !first)
           && !(turn_act_block[b][q.rq_port[i]] && !urgent);
@@ -555,14 +572,18 @@ module vt_sched
       end
       if (ready && q.wq_row_hit[j] && q.wq_promote[j] && mode_ok) first_hit_d[b] = 1'b1;
       if (miss && !held_q && urgent) want_close_d[b] = 1'b1;
+      if (ready && write && q.wq_row_hit[j] && q.wq_promote[j]) chain_write_d[b] = 1'b1;
 
       wq_write_d[j] = write;
       // A latency-class read waiting on this rank holds the writes off, because
-      // each write would push its tWTR out again
+      // each write would push its tWTR out again. The promoted writes at a bank
+      // whose holder waits on its chain at the open row are exempt, since the
+      // holder cannot go before its chain.
       wq_col_d[j] = ready && q.wq_row_hit[j] && mode_ok && !bank_busy[b] && !col_mask[a.rank]
-          && !(write && lat_hit_rank[a.rank])
+          && !(write && lat_hit_rank[a.rank] && !(q.wq_promote[j] && chain_open_q[b]))
           && (write ? wr_soon[b] : rd_soon[b]) && col_follow_ok(w2_col, write, a, col_ok16_q) &&
-          !(want_close_q[b] && !urgent) && !(turn_close[b] && !urgent);
+          !(want_close_q[b] && !urgent) && !(turn_close[b] && !urgent)
+          && !holder_miss_q[b];
       // A drain write does not open a closed bank that an aged read owns, so
       // the owner's ACT follows its PRE. A bank that a WQ entry closed is
       // exempt, because the owner cannot open it during the drain.
@@ -630,7 +651,9 @@ module vt_sched
       hit_pending_q <= hit_pending_d;
       drain_hit_q <= drain_hit_d;
       aged_wait_q <= |(q.rq_valid & q.rq_aged);
-      first_hit_q <= first_hit_d;
+      // At a reserved bank only the holder may PRE, and no other hit holds it
+      // back. The holder's own chain hits exactly when the holder does.
+      first_hit_q <= first_hit_d & ~reserved_d;
       want_close_q <= want_close_d;
       lat_hit_q <= lat_hit_d;
       rank_demand_q <= rank_demand_d;

@@ -4,7 +4,10 @@
 // lets only the holder precharge or activate a reserved bank, and the holder
 // opens its own row, which is the row of its whole chain. Like the bank owners,
 // the pairwise bank compare gets a cycle of its own, and stage 1 sees the
-// holders and reservations a cycle after the queue state they come from.
+// holders and reservations a cycle after the queue state they come from. We also
+// mark the banks whose holder misses or waits on its chain at the open row, and
+// the reads younger than a holder whose chain has a write ready, so that stage 1
+// can let that chain go first.
 module vt_sched_resv
   import vt_pkg::*;
   import vt_sched_pkg::*;
@@ -21,21 +24,27 @@ module vt_sched_resv
     input  vt_pkg::vt_cfg_t                               cfg,
     // Only the bank fields of each address are used here
     input  vt_line_addr_t   [ RQ_DEPTH-1:0]               rq_addr,
-    // Only the source fields of the picks are used here
-    input  vt_col_pick_t                                  w2_col,
+    // Only the source fields of the slot column are used here
     input  vt_col_pick_t                                  slot_col,
     // verilator lint_on UNUSEDSIGNAL
     input  logic            [ RQ_DEPTH-1:0]               rq_valid,
+    input  logic            [ RQ_DEPTH-1:0]               rq_blocked,
+    input  logic            [ RQ_DEPTH-1:0]               rq_row_hit,
     input  logic            [ RQ_DEPTH-1:0]               rq_lat,
     input  logic            [ RQ_DEPTH-1:0][  PORT_W-1:0] rq_port,
     input  logic            [ RQ_DEPTH-1:0][RQ_DEPTH-1:0] rq_older,
     // ACT-token holds of this cycle (late) and of the previous one
     input  logic            [NUM_PORTS-1:0]               act_hold,
     input  logic            [NUM_PORTS-1:0]               act_hold_prev,
+    // Banks with a promoted write ready at the open row, a cycle late
+    input  logic            [    BANKS-1:0]               chain_write,
     output logic            [ RQ_DEPTH-1:0]               holder,
     output logic            [    BANKS-1:0]               reserved,
     output logic            [    BANKS-1:0]               reserved_next,
-    output logic            [    BANKS-1:0]               left
+    output logic            [    BANKS-1:0]               left,
+    output logic            [    BANKS-1:0]               chain_open,
+    output logic            [    BANKS-1:0]               holder_miss,
+    output logic            [ RQ_DEPTH-1:0]               behind_chain
 );
 
   localparam int unsigned BI_W = $clog2(BANKS);
@@ -58,15 +67,19 @@ module vt_sched_resv
   logic [BANKS-1:0] moved_first;
   logic [BANKS-1:0] reserved_d, reserved_q;
   logic [BANKS-1:0] left_d, left_q;
+  logic [BANKS-1:0] chain_open_d, chain_open_q;
+  logic [BANKS-1:0] holder_miss_d, holder_miss_q;
+  logic [RQ_DEPTH-1:0] write_wait_d, write_wait_q;
 
-  // A read whose column command is past stage 2 holds nothing, so its slot
-  // can be reused without a stale holder flag
+  // A read whose RD is on the command slot holds nothing, so its slot can be
+  // reused without a stale holder flag. A read that stage 2 has picked still
+  // holds, because stage 3 may drop its RD and the next holder must not close
+  // the row meanwhile.
   always_comb begin
     for (int unsigned i = 0; i < RQ_DEPTH; i++) begin
       automatic
       logic
-      pend = (w2_col.valid && w2_col.src == SRC_QUEUE && !w2_col.from_wq && w2_col.idx == IDX_W'(i))
-          || (slot_col.valid && slot_col.src == SRC_QUEUE && !slot_col.from_wq && slot_col.idx == IDX_W'(i));
+      pend = slot_col.valid && slot_col.src == SRC_QUEUE && !slot_col.from_wq && slot_col.idx == IDX_W'(i);
       candidate[i]   = cfg.lat_en && rq_valid[i] && rq_lat[i] && !pend;
       on_lat_port[i] = rq_port[i] == cfg.lat_port;
     end
@@ -107,17 +120,46 @@ module vt_sched_resv
     for (int unsigned i = 0; i < RQ_DEPTH; i++) begin
       if (holder_q[i] && !holder_d[i]) left_d[bank_idx_t'(bank_of(rq_addr[i]))] = 1'b1;
     end
+
+    // Holders that miss, and holders waiting on their chain at the open row
+    chain_open_d  = '0;
+    holder_miss_d = '0;
+    for (int unsigned i = 0; i < RQ_DEPTH; i++) begin
+      automatic bank_idx_t b = bank_idx_t'(bank_of(rq_addr[i]));
+      if (holder_d[i] && rq_blocked[i] && rq_row_hit[i]) chain_open_d[b] = 1'b1;
+      if (holder_d[i] && !rq_row_hit[i]) holder_miss_d[b] = 1'b1;
+      write_wait_d[i] = holder_d[i] && rq_blocked[i] && rq_row_hit[i] && chain_write[b];
+    end
+  end
+
+  // A write of a holder's chain takes the holder's age in the pick, so the
+  // reads younger than the holder wait for it. The age compare uses this
+  // cycle's matrix, because a read queued in this cycle is younger than every
+  // holder and would otherwise get one pick ahead of the write.
+  always_comb begin
+    for (int unsigned i = 0; i < RQ_DEPTH; i++) begin
+      behind_chain[i] = 1'b0;
+      for (int unsigned k = 0; k < RQ_DEPTH; k++) begin
+        if (k != i && write_wait_q[k] && rq_older[k][i]) behind_chain[i] = 1'b1;
+      end
+    end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      holder_q   <= '0;
-      reserved_q <= '0;
-      left_q     <= '0;
+      holder_q      <= '0;
+      reserved_q    <= '0;
+      left_q        <= '0;
+      chain_open_q  <= '0;
+      holder_miss_q <= '0;
+      write_wait_q  <= '0;
     end else begin
-      holder_q   <= holder_d;
-      reserved_q <= reserved_d;
-      left_q     <= left_d;
+      holder_q      <= holder_d;
+      reserved_q    <= reserved_d;
+      left_q        <= left_d;
+      chain_open_q  <= chain_open_d;
+      holder_miss_q <= holder_miss_d;
+      write_wait_q  <= write_wait_d;
     end
   end
 
@@ -125,5 +167,7 @@ module vt_sched_resv
   assign reserved = reserved_q;
   assign reserved_next = reserved_d;
   assign left = left_q;
+  assign chain_open = chain_open_q;
+  assign holder_miss = holder_miss_q;
 
 endmodule

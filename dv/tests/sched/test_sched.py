@@ -19,3 +19,9 @@ def test_sched(build):
 def test_turn(build):
     bench_run("sched", build, "turn_tests", Path(__file__).resolve().parent,
               testcase=os.environ.get("VT_SCHED_TEST"))
+
+
+@pytest.mark.parametrize("build", ["large", "small"])
+def test_resv(build):
+    bench_run("sched", build, "resv_tests", Path(__file__).resolve().parent,
+              testcase=os.environ.get("VT_SCHED_TEST"))
