@@ -381,6 +381,7 @@ module vt_sched
   logic [RQ_DEPTH-1:0] behind_chain;
   logic [BANKS-1:0] chain_write_d, chain_write_q;
 
+  // Banks with a promoted write ready at the open row
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       chain_write_q <= '0;
