@@ -25,3 +25,9 @@ def test_turn(build):
 def test_drain(build):
     bench_run("sched", build, "drain_tests", Path(__file__).resolve().parent,
               testcase=os.environ.get("VT_SCHED_TEST"))
+
+
+@pytest.mark.parametrize("build", ["large", "small"])
+def test_resv(build):
+    bench_run("sched", build, "resv_tests", Path(__file__).resolve().parent,
+              testcase=os.environ.get("VT_SCHED_TEST"))
