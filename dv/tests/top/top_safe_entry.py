@@ -71,14 +71,23 @@ def open_banks(device):
 
 # Entry with rows left open by the drain
 
-def owner_burst(bench, rng, reads, writes):
-    """One-line reads and partial writes of both owners to their own bank groups, bank 0."""
+def owner_burst(bench, rng, reads, writes, used):
+    """One-line reads and partial writes of both owners to their own bank groups, bank 0.
+
+    Every line is new to the run, because preloading a line again would reset the
+    model's copy of it but not the device's.
+    """
     amap = bench.model.map
     requests = []
     for port in (0, 1):
         groups = bench.own_bank_groups(port)
-        lines = [amap.address(bank_group=rng.choice(groups), bank=0, row=rng.randrange(0x100, 0x104),
-                              column=rng.randrange(64)) for _ in range(reads + writes)]
+        lines = []
+        while len(lines) < reads + writes:
+            line = amap.address(bank_group=rng.choice(groups), bank=0, row=rng.randrange(0x100, 0x104),
+                                column=rng.randrange(64))
+            if line not in used:
+                used.add(line)
+                lines.append(line)
         preload_zero(bench, lines)
         driver = bench.ports[port]
         for index, line in enumerate(lines[:reads]):
@@ -103,8 +112,9 @@ async def entry_closes_rows_before_first_slot(dut):
     rng = random.Random(named_seed(name))
     device = env.dev[0]
 
+    used = set()
     for delay in ENTRY_DELAYS:
-        requests = owner_burst(bench, rng, reads=4, writes=4)
+        requests = owner_burst(bench, rng, reads=4, writes=4, used=used)
         await ClockCycles(dut.clk, delay)
         await env.reg_write("CTRL", env.ctrl | env.regs["CTRL_TIMING_SAFE"])
         on = await bench.wait_state(STATE_ON, bench.entry_bound() + 64, "entry")

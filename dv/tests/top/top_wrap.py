@@ -3,6 +3,7 @@
 import random
 
 import cocotb
+from cocotb.triggers import RisingEdge
 
 from tb.vt_ddr5 import decode_line
 from tb.vt_env import only_on
@@ -34,11 +35,20 @@ class LineCommands:
         self.watch.stop()
 
 
-async def wrap_from_upper_half(bench, rng):
+# B of a full write comes at admission, and its WR may follow as late as the
+# specification's bound from B to WR (1,344 cycles)
+WR_AFTER_B = 1500
+
+
+async def wrap_from_upper_half(bench, rng, commands):
     """A WRAP write of 4 x 32 bytes from 0x60: line 1 upper half, line 0, line 1 lower half."""
     start = clock_cycle()
     transaction = await bench.ports[0].write(REGION + 0x60, rng.randbytes(4 * 32), length=4, size=5,
                                              burst=BurstType.WRAP, ident=1)
+    for _ in range(WR_AFTER_B):
+        if commands.of(REGION + LINE_BYTES, "WR", start):
+            break
+        await RisingEdge(bench.env.dut.clk)
     await bench.env.quiet(32)
     return transaction, start
 
@@ -57,7 +67,7 @@ async def wrap_write_merges_revisited_line(dut):
     commands = LineCommands(env, [line_zero, line_one])
 
     # Clean line 1
-    clean, clean_start = await wrap_from_upper_half(bench, rng)
+    clean, clean_start = await wrap_from_upper_half(bench, rng, commands)
     clean_writes = commands.of(line_one, "WR", clean_start)
     clean_reads = commands.of(line_one, "RD", clean_start)
     dut._log.info("%s: WRAP write at cycle %d over a clean line 1, B %s, line 1 WRs at %s and RDs at %s",
@@ -67,7 +77,7 @@ async def wrap_write_merges_revisited_line(dut):
     env.inject_error(line_one, data_bits=[64 * 3 + 2, 64 * 3 + 40])
     bench.model.poison(line_one)
     damaged_start = clock_cycle()
-    damaged, _ = await wrap_from_upper_half(bench, rng)
+    damaged, _ = await wrap_from_upper_half(bench, rng, commands)
     damaged_writes = commands.of(line_one, "WR", damaged_start)
     damaged_reads = commands.of(line_one, "RD", damaged_start)
     stored = await env.wait_line(line_one)
