@@ -1,15 +1,18 @@
 """Top-level tests: each build is compiled once and every case of every top_*.py module runs on it,
 except a case marked for the other build.
 
-Cases listed in known_failures.txt run as expected failures.
+A case listed in known_failures.txt is an expected failure only while its failure matches the
+pattern given with it. Any other failure of the case fails the item.
 """
 
 import re
+import sys
+import xml.etree.ElementTree as ElementTree
 from pathlib import Path
 
 import pytest
 
-from common.vt_sim import REPO, read_filelist, run
+from common.vt_sim import BUILD, REPO, read_filelist, run
 from tb.vt_cases import listed_seeds
 
 HERE = Path(__file__).resolve().parent
@@ -18,14 +21,30 @@ BUILDS = ("large", "small")
 KNOWN_FAILURES = REPO / "dv" / "tests" / "known_failures.txt"
 
 
+# One case per line: test id, a pattern between slashes, the reason. The
+# pattern must match the whole of "<exception type>: <message>" of the
+# failure. A slash inside the pattern is written as \/.
+KNOWN_LINE = re.compile(r"(\S+)\s+/((?:[^/\\]|\\.)+)/\s+(\S.*)")
+
+
+class KnownFailure(Exception):
+    """The listed miss of a known failure, the one exception its xfail mark accepts."""
+
+
 def known_failures():
-    """Test ids (top/<build>/<module>::<case>) listed in known_failures.txt, with reasons."""
+    """{test id: (pattern, reason)} of known_failures.txt. A line that does not parse fails collection."""
     known = {}
-    for line in KNOWN_FAILURES.read_text().splitlines():
+    for number, line in enumerate(KNOWN_FAILURES.read_text().splitlines(), 1):
         line = line.strip()
-        if line and not line.startswith("#"):
-            test_id, _, reason = line.partition(" ")
-            known[test_id] = reason.strip()
+        if not line or line.startswith("#"):
+            continue
+        match = KNOWN_LINE.fullmatch(line)
+        if match is None:
+            raise ValueError(f"known_failures.txt line {number}: no /pattern/ and reason after the test id")
+        test_id, pattern, reason = match.groups()
+        if test_id in known:
+            raise ValueError(f"known_failures.txt line {number}: {test_id} listed twice")
+        known[test_id] = (re.compile(pattern), reason)
     return known
 
 
@@ -71,7 +90,7 @@ def case_param(build, module, case):
     test_id = f"top/{build}/{module}::{case}"
     marks = []
     if test_id in KNOWN:
-        marks.append(pytest.mark.xfail(reason=KNOWN[test_id], strict=False))
+        marks.append(pytest.mark.xfail(reason=KNOWN[test_id][1], raises=KnownFailure, strict=False))
     return pytest.param(build, module, case, marks=marks, id=test_id)
 
 
@@ -81,6 +100,37 @@ def test_known_failures_exist():
     assert listed <= present, f"known failures that are no test: {sorted(listed - present)}"
 
 
+def failure_message(build, case, output):
+    """"<type>: <message>" of the failed cocotb test, from its results.xml and the simulator's output."""
+    results = BUILD / f"top_{build}" / f"run_{case}" / "results.xml"
+    found = []
+    if results.is_file():
+        for testcase in ElementTree.parse(results).getroot().iter("testcase"):
+            for element in list(testcase.iter("failure")) + list(testcase.iter("error")):
+                found.append(f"{element.get('type', element.tag)}: {element.get('message', '')}")
+    else:
+        found.append("RuntimeError: no results.xml, the simulation ended abnormally")
+
+    # A checker assertion or $fatal stops the simulator, and cocotb only says
+    # that it ended early, so the simulator's own error lines are added
+    found += [line.strip() for line in output.splitlines() if "%Error" in line or "%Fatal" in line]
+    return "\n".join(found)
+
+
 @pytest.mark.parametrize("build,module,case", [case_param(*item) for item in CASES])
-def test_top(build, module, case):
-    run(f"top_{build}", f"vt_dmc_{build}", sources(build), module, testcase=case, build_args=BUILD_ARGS)
+def test_top(build, module, case, capfd):
+    try:
+        run(f"top_{build}", f"vt_dmc_{build}", sources(build), module, testcase=case, build_args=BUILD_ARGS)
+    except (AssertionError, RuntimeError) as failure:
+        output = capfd.readouterr()
+        print(output.out, end="")
+        print(output.err, end="", file=sys.stderr)
+        message = failure_message(build, case, output.out + output.err) or str(failure)
+        test_id = f"top/{build}/{module}::{case}"
+        if test_id not in KNOWN:
+            raise AssertionError(message) from failure
+        pattern, _ = KNOWN[test_id]
+        if pattern.fullmatch(message):
+            raise KnownFailure(message) from failure
+        raise AssertionError(f"{test_id} failed on something other than its listed miss "
+                             f"/{pattern.pattern}/:\n{message}") from failure

@@ -411,12 +411,13 @@ async def hammering(dut, name, depth=2):
     cost = [await env.reg_read(f"QOS_ABO_COST({port})") for port in range(ports)]
     low, high = cost_range(env.dev[0], env.dev[0].alerts)
     dut._log.info("%s: QOS_ABO_COST %s, port 0 expected %d to %d", name, cost, low, high)
+    await finish_abo(bench, name, rfms=2)
+
     assert alerts > 0, "the hammer raised no alert in the measured window"
     assert baseline_alerts == 0, f"the baseline raised {baseline_alerts} alerts"
     short = [port for port in range(1, ports) if hammered[port] < SHARE_TARGET * baseline[port]]
     assert not short, (f"ports {short} got less than {SHARE_TARGET:.0%} of their baseline bandwidth, "
                        f"lowest {lowest:.1%} (port {low_port})")
-    await finish_abo(bench, name, rfms=2)
     assert floor is not None, "the register header has no THROTTLE"
     assert low <= cost[0] <= high, f"QOS_ABO_COST(0) {cost[0]}, the recoveries add up to {low} to {high}"
 
@@ -484,8 +485,8 @@ async def measured_max(dut, rfms):
     await forcing
     await stop_all(generators, tasks)
 
-    assert len(all_alerts(env)) >= 4, f"only {len(all_alerts(env))} alerts raised"
     await finish_abo(bench, name, rfms=rfms)
+    assert len(all_alerts(env)) >= 4, f"only {len(all_alerts(env))} alerts raised"
     worst = max(count for device in env.dev for count in device.abo_max_rank)
     assert worst > 0, "no alert had an ACT between its assertion and the first RFM, so Max was not exercised"
 
@@ -544,6 +545,7 @@ async def alert_during_refab(dut):
     # A REFab may be postponed up to REF_CFG.POSTPONE intervals under traffic
     wait = (env.dev[0].postpone + 2) * env.timing_shadow["T_REFI"]
     refresh_cycles = math.ceil(env.dev[0].t("T_RFC") / 8)
+    outside = []
     for index, offset in enumerate(REFAB_OFFSETS):
         device = env.dev[index % len(env.dev)]
         rank = (index // len(env.dev)) % bench.build.ranks
@@ -553,14 +555,15 @@ async def alert_during_refab(dut):
         device.force_alert()
         await ClockCycles(dut.clk, 2)
         alert = device.alert
-        assert 8 * alert.cycle - refab.time < device.t("T_RFC"), (
-            f"alert at cycle {alert.cycle} fell outside the REFab at {refab.time} tCK")
+        if 8 * alert.cycle - refab.time >= device.t("T_RFC"):
+            outside.append(f"alert at cycle {alert.cycle} fell outside the REFab at {refab.time} tCK")
         dut._log.info("%s: alert %d cycles into a REFab of subchannel %d rank %d (tRFC %d cycles)",
                       name, alert.cycle - refab.cycle, device.index, rank, refresh_cycles)
         await wait_recovered(env)
 
     await stop_all(generators, tasks)
     await finish_abo(bench, name, rfms=2)
+    assert not outside, "; ".join(outside)
 
 
 # A second alert right after the first recovery: a forced one a few cycles
@@ -620,8 +623,8 @@ async def second_alert_after_recovery(dut):
     back_to_back = [gap for gap in gaps if gap < limit]
     dut._log.info("%s: hammer alerts %s cycles after the previous gate release, limit %d",
                   name, gaps, limit)
-    assert back_to_back, "the hammer raised no alert right after a recovery"
     await finish_abo(bench, name, rfms=1)
+    assert back_to_back, "the hammer raised no alert right after a recovery"
 
 
 # Write drain with a full write queue while ACTs are gated: every port writes
@@ -662,9 +665,6 @@ async def write_drain_while_gated(dut):
     # Every port holds entries, so each queue keeps its reserve of one entry per
     # other port free (admission rules of the specification)
     held = build.wq_depth - (build.ports - 1)
-    assert accepted == held * build.subchannels, (
-        f"{accepted} writes acknowledged during the gate, the write queues take "
-        f"{held} per subchannel")
 
     await bench.ports.drain()
     for port, port_lines in enumerate(per_port):
@@ -672,6 +672,9 @@ async def write_drain_while_gated(dut):
         for line in port_lines:
             reader.issue_read(line, length=2, ident=1)
     await finish_abo(bench, name, rfms=4)
+    assert accepted == held * build.subchannels, (
+        f"{accepted} writes acknowledged during the gate, the write queues take "
+        f"{held} per subchannel")
 
 
 # A same-line RAW between two ports across an RFM. The write either reaches
@@ -770,13 +773,14 @@ async def stuck_alert(dut):
     dut._log.info("%s: %d RFM rounds while ALERT_n was held low %d cycles (ABO_STUCK %d), STATUS 0x%08x "
                   "while stuck and 0x%08x after, requests completed after the release %s",
                   name, rounds, STUCK_HOLD, ABO_STUCK, status, after, progress)
+    await finish_abo(bench, name)
+
     assert status & stuck_bit, f"STATUS 0x{status:08x} has no ALERT_STUCK for subchannel {device.index}"
     assert interrupt & env.regs["INT_ALERT_STUCK"], f"INT_STATUS 0x{interrupt:08x} has no ALERT_STUCK"
     assert not after & stuck_bit, f"STATUS 0x{after:08x} still shows ALERT_STUCK after the release"
     assert 2 <= rounds <= 1 + math.ceil(STUCK_HOLD / ABO_STUCK), (
         f"{rounds} RFM rounds in a hold of {STUCK_HOLD} cycles with ABO_STUCK {ABO_STUCK}")
     assert all(progress), f"requests completed per port after the release: {progress}"
-    await finish_abo(bench, name)
 
 
 # The second review's case 6: port 0 builds an alert in one epoch and trips it
@@ -882,13 +886,11 @@ async def act_rate_below_floor(dut):
     ports = bench.build.ports
     throttle = await env.reg_read("THROTTLE")
     floor = throttle & 0xFFFF
-    assert throttle >> 24 & 1, f"THROTTLE 0x{throttle:08x} has EN clear at reset"
     limits = [rng.randrange(0x0100, floor) for _ in range(ports)]
     for port, limit in enumerate(limits):
         await env.reg_write(f"QOS_ACT_RATE({port})", limit)
     await ClockCycles(dut.clk, 16)
-    rates = [await env.reg_read(f"THROTTLE_RATE({port})") for port in range(ports)]
-    assert rates == limits, f"THROTTLE_RATE {rates} against QOS_ACT_RATE {limits}, floor 0x{floor:04x}"
+    written = [await env.reg_read(f"THROTTLE_RATE({port})") for port in range(ports)]
 
     # Row misses from every port at the low rates
     lines = random_lines(bench, rng, 8 * ports)
@@ -897,8 +899,11 @@ async def act_rate_below_floor(dut):
     for task in tasks:
         await task
     rates = [await env.reg_read(f"THROTTLE_RATE({port})") for port in range(ports)]
-    assert rates == limits, f"THROTTLE_RATE {rates} after traffic, QOS_ACT_RATE {limits}"
     await bench.finish()
+
+    assert throttle >> 24 & 1, f"THROTTLE 0x{throttle:08x} has EN clear at reset"
+    assert written == limits, f"THROTTLE_RATE {written} against QOS_ACT_RATE {limits}, floor 0x{floor:04x}"
+    assert rates == limits, f"THROTTLE_RATE {rates} after traffic, QOS_ACT_RATE {limits}"
 
 
 # ALERT_n around self-refresh entry and with ranks in power-down or
@@ -949,5 +954,5 @@ async def alert_around_self_refresh_entry(dut):
 
     dut._log.info("%s: rank states at the alerts %s", name, modes)
     needed = ("pd", "sr") if bench.build.ranks > 1 else ("pd",)
-    assert all(modes[mode] for mode in needed), f"rank states at the alerts {modes}, need {needed}"
     await finish_abo(bench, name, rfms=2)
+    assert all(modes[mode] for mode in needed), f"rank states at the alerts {modes}, need {needed}"
