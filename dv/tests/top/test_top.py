@@ -7,6 +7,7 @@ pattern given with it. Any other failure of the case fails the item.
 
 import re
 import sys
+import time
 import xml.etree.ElementTree as ElementTree
 from pathlib import Path
 
@@ -100,16 +101,19 @@ def test_known_failures_exist():
     assert listed <= present, f"known failures that are no test: {sorted(listed - present)}"
 
 
-def failure_message(build, case, output):
-    """"<type>: <message>" of the failed cocotb test, from its results.xml and the simulator's output."""
-    results = BUILD / f"top_{build}" / f"run_{case}" / "results.xml"
+def failure_message(build, case, since, output):
+    """"<type>: <message>" of the failed cocotb test, from its results file and the simulator's output."""
+    folder = BUILD / f"top_{build}" / f"run_{case}"
+    results = [path for path in folder.glob("*.xml") if path.stat().st_mtime >= since]
     found = []
-    if results.is_file():
-        for testcase in ElementTree.parse(results).getroot().iter("testcase"):
+    for path in results:
+        for testcase in ElementTree.parse(path).getroot().iter("testcase"):
             for element in list(testcase.iter("failure")) + list(testcase.iter("error")):
-                found.append(f"{element.get('type', element.tag)}: {element.get('message', '')}")
-    else:
-        found.append("RuntimeError: no results.xml, the simulation ended abnormally")
+                # Drop the explanation that assertion rewriting appends
+                message = element.get("message", "").split("\nassert ", 1)[0]
+                found.append(f"{element.get('type', element.tag)}: {message}")
+    if not results:
+        found.append("RuntimeError: no results file, the simulation ended abnormally")
 
     # A checker assertion or $fatal stops the simulator, and cocotb only says
     # that it ended early, so the simulator's own error lines are added
@@ -119,13 +123,14 @@ def failure_message(build, case, output):
 
 @pytest.mark.parametrize("build,module,case", [case_param(*item) for item in CASES])
 def test_top(build, module, case, capfd):
+    since = time.time() - 1
     try:
         run(f"top_{build}", f"vt_dmc_{build}", sources(build), module, testcase=case, build_args=BUILD_ARGS)
-    except (AssertionError, RuntimeError) as failure:
+    except (AssertionError, RuntimeError, SystemExit) as failure:
         output = capfd.readouterr()
         print(output.out, end="")
         print(output.err, end="", file=sys.stderr)
-        message = failure_message(build, case, output.out + output.err) or str(failure)
+        message = failure_message(build, case, since, output.out + output.err)
         test_id = f"top/{build}/{module}::{case}"
         if test_id not in KNOWN:
             raise AssertionError(message) from failure
