@@ -412,12 +412,6 @@ async def hammering(dut, name, depth=2):
     low, high = cost_range(env.dev[0], env.dev[0].alerts)
     dut._log.info("%s: QOS_ABO_COST %s, port 0 expected %d to %d", name, cost, low, high)
     await finish_abo(bench, name, rfms=2)
-
-    assert alerts > 0, "the hammer raised no alert in the measured window"
-    assert baseline_alerts == 0, f"the baseline raised {baseline_alerts} alerts"
-    short = [port for port in range(1, ports) if hammered[port] < SHARE_TARGET * baseline[port]]
-    assert not short, (f"ports {short} got less than {SHARE_TARGET:.0%} of their baseline bandwidth, "
-                       f"lowest {lowest:.1%} (port {low_port})")
     assert floor is not None, "the register header has no THROTTLE"
     assert low <= cost[0] <= high, f"QOS_ABO_COST(0) {cost[0]}, the recoveries add up to {low} to {high}"
 
@@ -427,6 +421,13 @@ async def hammering(dut, name, depth=2):
     if depth == 2:
         assert settled == floor, f"THROTTLE_RATE(0) 0x{settled:04x} after the warm-up, floor 0x{floor:04x}"
         assert not any(cost[1:]), f"ABO cost charged {cost}, expected port 0 only"
+
+    # The shares last, because the deep attacker misses them
+    assert alerts > 0, "the hammer raised no alert in the measured window"
+    assert baseline_alerts == 0, f"the baseline raised {baseline_alerts} alerts"
+    short = [port for port in range(1, ports) if hammered[port] < SHARE_TARGET * baseline[port]]
+    assert not short, (f"ports {short} got less than {SHARE_TARGET:.0%} of their baseline bandwidth, "
+                       f"lowest {lowest:.1%} (port {low_port})")
 
 
 @cocotb.test()

@@ -214,11 +214,12 @@ async def self_refresh_entry_and_exit(dut):
         env.check()
 
     await wait_all_in_self_refresh(env, within)
-    for device, index, rank in ranks(env):
-        assert len(rank.sr_log) > rounds, (
-            f"subchannel {device.index} rank {index}: {len(rank.sr_log)} self-refresh entries in {rounds + 1} idle periods"
-        )
+    entries = [(device, index, len(rank.sr_log)) for device, index, rank in ranks(env)]
     await env.finish()
+    for device, index, count in entries:
+        assert count > rounds, (
+            f"subchannel {device.index} rank {index}: {count} self-refresh entries in {rounds + 1} idle periods"
+        )
 
 
 # Partial write over a line with a single-bit error: the RMW read corrects it

@@ -218,6 +218,7 @@ async def no_refresh_debt_lost_across_self_refresh(dut):
     elapsed = clock_cycle() - start
     watch.stop()
     postpone = env.dev[0].postpone
+    faults = []
     for k, index, rank in rank_list(env):
         inside = 0
         entered = start if rank_modes[k, index] == "sr" else None
@@ -234,11 +235,15 @@ async def no_refresh_debt_lost_across_self_refresh(dut):
         dut._log.info("%s: subchannel %d rank %d, %d self-refresh entries, %d of %d cycles outside "
                       "self-refresh, %d refreshes for %d intervals", name, k, index,
                       len(rank.sr_log) - entries[k][index], elapsed - inside, elapsed, refreshes, owed)
-        assert len(rank.sr_log) - entries[k][index] >= 4, f"subchannel {k} rank {index} rarely entered self-refresh"
-        assert refreshes >= owed - postpone - 1, (
-            f"subchannel {k} rank {index}: {refreshes} refreshes for {owed} intervals outside self-refresh")
-        assert rank.debt_max <= postpone, f"subchannel {k} rank {index}: debt reached {rank.debt_max}"
+        if len(rank.sr_log) - entries[k][index] < 4:
+            faults.append(f"subchannel {k} rank {index} rarely entered self-refresh")
+        if refreshes < owed - postpone - 1:
+            faults.append(f"subchannel {k} rank {index}: {refreshes} refreshes for {owed} intervals "
+                          "outside self-refresh")
+        if rank.debt_max > postpone:
+            faults.append(f"subchannel {k} rank {index}: debt reached {rank.debt_max}")
     await bench.finish()
+    assert not faults, "; ".join(faults)
 
 
 # ALERT_n during self-refresh entry. The device raises ALERT_n at chosen
@@ -369,14 +374,15 @@ async def timing_commit_in_self_refresh(dut):
     exits = [rank.last.get("SRX") for _, _, rank in rank_list(env)]
     elapsed, bound = await commit_and_time(bench, {"T_RCD": 60, "T_RP": 120, "T_XS": 560})
     dut._log.info("%s: commit over ranks in self-refresh took %d cycles, bound %d", name, elapsed, bound)
-    assert elapsed <= bound, f"timing commit took {elapsed} cycles, bound {bound}"
-    for (k, index, rank), before in zip(rank_list(env), exits):
-        assert rank.last.get("SRX") is before, f"subchannel {k} rank {index} left self-refresh for the commit"
+    woken = [(k, index) for (k, index, rank), before in zip(rank_list(env), exits)
+             if rank.last.get("SRX") is not before]
     sample_commit_in_self_refresh(True)
 
     for line in flat:
         bench.ports[rng.randrange(bench.build.ports)].issue_read(line, length=2)
     await bench.finish()
+    assert elapsed <= bound, f"timing commit took {elapsed} cycles, bound {bound}"
+    assert not woken, f"ranks (subchannel, rank) {woken} left self-refresh for the commit"
 
 
 # A queued scrub is traffic for its rank: it wakes the rank from self-refresh,
@@ -412,12 +418,15 @@ async def scrub_wakes_rank_from_self_refresh(dut):
         assert (k, index) in activity.last_column, f"subchannel {k} rank {index}: no scrub access seen"
 
     await all_in_self_refresh(env, within)
+    early = []
     for k, index, rank in rank_list(env):
         last = activity.last_column.get((k, index))
         if last is None:
             continue
         idle = rank.sr_log[-1].cycle - last
-        assert idle >= SR_IDLE, f"subchannel {k} rank {index} re-entered self-refresh {idle} cycles after its last scrub"
+        if idle < SR_IDLE:
+            early.append(f"subchannel {k} rank {index} re-entered self-refresh {idle} cycles after its last scrub")
     activity.stop()
     env.check()
     await bench.finish()
+    assert not early, "; ".join(early)

@@ -167,11 +167,13 @@ async def mode_change(dut, name, from_refsb, postpone, alert=False):
 
     rows = ["subchannel rank  owed  old-kind paid  switch after  bound  max owed before  after"]
     late = []
+    unchanged = []
     owing = 0
     for device, index, rank in every_rank(env):
         change = rank.mode_changes[-1] if rank.mode_changes else None
-        assert change is not None and change.cycle == changed, (
-            f"subchannel {device.index} rank {index} saw no change of mode at cycle {changed}")
+        if change is None or change.cycle != changed:
+            unchanged.append(f"subchannel {device.index} rank {index} saw no change of mode at cycle {changed}")
+            continue
         owing += change.debt > 0 and not change.increment_dropped
         if change.switched is None:
             rows.append(f"{device.index:>10} {index:>4} {change.debt:>5} {change.old_kind_paid:>14} {'never':>13}")
@@ -194,6 +196,7 @@ async def mode_change(dut, name, from_refsb, postpone, alert=False):
     Path(FIGURES).write_text("".join(f"{line}\n" for line in report))
     dut._log.info("%s", "\n".join(report))
     await bench.finish()
+    assert not unchanged, "; ".join(unchanged)
     assert owing, "no rank owed a refresh at the change, so the traffic postponed none"
     if alert:
         assert alerts, "no alert was raised"

@@ -48,31 +48,37 @@ async def run_mode(dut, refsb, interval, postpone, pullin):
     await ClockCycles(dut.clk, (pullin + 2) * interval)
     intervals = 12
     counts, _ = await measure(env, cycles=intervals * interval)
+    faults = []
     for device, per_rank in zip(env.dev, counts):
         for index, count in enumerate(per_rank):
             rank = device.ranks[index]
-            assert intervals - 1 <= count <= intervals + 1, (
-                f"idle: subchannel {device.index} rank {index} got {count} {name} in {intervals} intervals"
-            )
-            assert -pullin - 1 <= rank.debt_min <= -pullin + 1, (
-                f"idle: subchannel {device.index} rank {index} debt low point {rank.debt_min}, pull-in limit {pullin}"
-            )
+            if not intervals - 1 <= count <= intervals + 1:
+                faults.append(f"idle: subchannel {device.index} rank {index} got {count} {name} in {intervals} "
+                              "intervals")
+            if not -pullin - 1 <= rank.debt_min <= -pullin + 1:
+                faults.append(f"idle: subchannel {device.index} rank {index} debt low point {rank.debt_min}, "
+                              f"pull-in limit {pullin}")
             # Refreshes before CTRL selected the mode belong to the reset mode
             window = rank.refresh_log[len(rank.refresh_log) - count:]
-            assert all(command.name == name for command in window), f"refresh other than {name} issued"
+            if not all(command.name == name for command in window):
+                faults.append(f"idle: subchannel {device.index} rank {index}: refresh other than {name} issued")
 
     # Under traffic the debt may swing from the pull-in limit to the postpone limit
     counts, elapsed = await measure(env, operations=40)
     intervals = elapsed // interval
-    assert intervals >= 4, f"traffic lasted only {elapsed} cycles"
+    if intervals < 4:
+        faults.append(f"traffic lasted only {elapsed} cycles")
     for device, per_rank in zip(env.dev, counts):
         for index, count in enumerate(per_rank):
             rank = device.ranks[index]
-            assert count >= intervals - postpone - pullin - 1, (
-                f"traffic: subchannel {device.index} rank {index} got {count} {name} in {intervals} intervals"
-            )
-            assert rank.debt_max <= postpone
+            if count < intervals - postpone - pullin - 1:
+                faults.append(f"traffic: subchannel {device.index} rank {index} got {count} {name} in {intervals} "
+                              "intervals")
+            if rank.debt_max > postpone:
+                faults.append(f"traffic: subchannel {device.index} rank {index} debt reached {rank.debt_max}, "
+                              f"postpone {postpone}")
     await env.finish()
+    assert not faults, "; ".join(faults)
 
 
 @cocotb.test()

@@ -69,12 +69,13 @@ async def write_then_read_under_load(dut, name, partial):
         start = env.cycle
         await driver.write(line, rng.randbytes(LINE_BYTES), length=2, ident=3, strobes=strobes)
         await driver.read(line, length=2, ident=3)
-        worst = max(worst, env.cycle - start)
-        assert env.cycle - start < 20000, f"hang: write then read of 0x{line:x} took {env.cycle - start} cycles"
+        if env.cycle - start > worst:
+            worst, slowest = env.cycle - start, line
 
     dut._log.info("%s: worst write+read %d cycles\n%s", name, worst, latency_report(bench.model))
     await stop_all(generators, tasks)
     await bench.finish()
+    assert worst < 20000, f"hang: write then read of 0x{slowest:x} took {worst} cycles"
 
 
 @cocotb.test()
@@ -163,12 +164,13 @@ async def refresh_under_row_hits(dut, name, ctrl, postpone):
 
     interval = env.timing_shadow["T_REFISB" if ctrl.get("REFSB_MODE") else "T_REFI"]
     expected = elapsed // interval - postpone - 1
-    for subchannel, device in enumerate(env.dev):
-        for rank_number, rank in enumerate(device.ranks):
-            issued = len(rank.refresh_log) - refreshes[subchannel][rank_number]
-            assert issued >= expected, (f"subchannel {subchannel} rank {rank_number}: {issued} "
-                                        f"refreshes in {elapsed} cycles, at least {expected} due")
+    issued = [[len(rank.refresh_log) - refreshes[subchannel][rank_number]
+               for rank_number, rank in enumerate(device.ranks)] for subchannel, device in enumerate(env.dev)]
     await bench.finish()
+    for subchannel, counts in enumerate(issued):
+        for rank_number, count in enumerate(counts):
+            assert count >= expected, (f"subchannel {subchannel} rank {rank_number}: {count} "
+                                       f"refreshes in {elapsed} cycles, at least {expected} due")
 
 
 @cocotb.test()
@@ -196,6 +198,7 @@ async def read_write_read_same_line(dut):
     first, writer, second = 0, 1, (2 if ports > 2 else 0)
     generators, tasks = await read_load(bench, range(3, ports), lines, name)
 
+    rounds = []
     for _ in range(4):
         start = env.cycle
         for line in lines:
@@ -204,10 +207,11 @@ async def read_write_read_same_line(dut):
             bench.ports[second].issue_read(line, length=2, ident=3)
         for port in {first, writer, second}:
             await bench.ports[port].drain()
-        assert env.cycle - start < 100000, f"hang: R1/W2/R2 round took {env.cycle - start} cycles"
+        rounds.append(env.cycle - start)
 
     await stop_all(generators, tasks)
     await bench.finish()
+    assert max(rounds) < 100000, f"hang: R1/W2/R2 round took {max(rounds)} cycles"
 
 
 # Page policies with row hits, misses and conflicts
@@ -291,10 +295,10 @@ async def latency_read_without_act_token(dut):
     for index in range(32):
         await bench.ports[other].read(conflict[index] if index % 2 else target[5], length=2)
     elapsed = env.cycle - start
-    assert elapsed < 30000, f"bank locked by a latency-class read without ACT token: {elapsed} cycles"
 
     await env.reg_write("QOS_ACT_RATE(0)", 0xFFFF)
     await bench.finish()
+    assert elapsed < 30000, f"bank locked by a latency-class read without ACT token: {elapsed} cycles"
 
 
 # REFsb mode: one ABO recovery with its catch-up keeps the debt bound and the latency bound

@@ -671,8 +671,9 @@ async def spread_hammer_no_alert(dut):
                   acts, rows, elapsed, acts / elapsed, reach[RFMS_PER_WINDOW], RFMS_PER_WINDOW,
                   reach[UNDERSIZED_RFMS], UNDERSIZED_RFMS, UNDERSIZED_RFMS,
                   undersized.alert_cycle - bench.on_cycle, RFMS_PER_WINDOW, documented.peak, ALERT_THRESHOLD)
-    assert not await bench.config_error(), "CONFIG_ERR set during the spread-out hammering"
+    config_error = await bench.config_error()
     await bench.finish()
+    assert not config_error, "CONFIG_ERR set during the spread-out hammering"
 
 
 # Test 4 (TS3, TS4): write streams against the victim

@@ -301,10 +301,10 @@ async def critical_rank_second_alert(dut, postpone, timing):
     dut._log.info("%s: POSTPONE %d, tick at %d, debts %s before the second alert, which came %d cycles after "
                   "the first release\n  first: %s\n  second: %s", name, postpone, tick, debts,
                   second.cycle - released, describe(log, first, first.cycle), describe(log, second, second.cycle))
-    assert len(windows) == len(first.ranks), f"other refreshes or RFMs around the first recovery: {windows}"
-    assert resumed, "no ACT after the second recovery"
     log.stop()
     await bench.finish()
+    assert len(windows) == len(first.ranks), f"other refreshes or RFMs around the first recovery: {windows}"
+    assert resumed, "no ACT after the second recovery"
     assert not faults, "\n".join(faults)
 
 
