@@ -191,9 +191,11 @@ port) is eligible to the cycle in which it is granted, while it stays
 eligible. By the reserve rule above, a request whose port holds no entry of
 that queue stays eligible as long as it has byte tokens and is within its
 cap, so for the oldest request of a port the bound covers its whole wait for
-admission. It assumes every quantum is at least 64 bytes. A wait that spans
-a write of the configuration is counted from the write (Writes under
-traffic).
+admission. The bound is given for a port whose own quantum is at least 64
+bytes, and the other ports' quanta may take any value, 0 included. A port
+below 64 bytes needs several of its turns for one line, and one at 0 is not
+admitted at all. A wait that spans a write of the configuration is counted
+from the write (Writes under traffic).
 
 While port *n* is eligible, some port is granted in every cycle. Every other
 port gets at most one turn before port *n*, the one under way included, and
@@ -204,15 +206,31 @@ ports take at most
 
    D_n = \sum_{m \ne n,\ m \ne \mathrm{lat}} \left\lfloor \frac{Q_m + 63}{64} \right\rfloor
 
-grants. Port *n* may also be granted its other direction first, because its
-read and write alternate. When its quantum is 128 bytes or more both fit in
-one turn. With a quantum below 128 the request waits for the next turn, and
-the other ports can take ``D_n`` grants again. The cycles without a grant of
-the request, not counting latency-class grants, are therefore at most
+grants. A turn whose deficit and quantum together do not cover a line ends
+without a grant and still takes its cycle. Only a port with a quantum below
+64 bytes has such turns, and at most one per round. A port at 1 to 63 bytes
+therefore takes one cycle per turn whether it is granted or not, which
+``D_n`` already counts, and a port at quantum 0 takes one cycle and never a
+grant. The other ports' turns take at most
 
 .. math::
 
-   E_n = D_n + 1 \quad (Q_n \ge 128), \qquad E_n = 2 D_n + 1 \quad (Q_n < 128)
+   C_n = \sum_{m \ne n,\ m \ne \mathrm{lat}} \max\left(1, \left\lfloor \frac{Q_m + 63}{64} \right\rfloor\right)
+
+cycles, which is ``D_n`` plus one for each other port at quantum 0. Port *n*
+may also be granted its other direction first, because its read and write
+alternate. When its quantum is 128 bytes or more both fit in one turn. With
+a quantum below 128 the request waits for the next turn, and the other
+ports can take ``C_n`` cycles again. The cycles without a grant of the
+request, not counting latency-class grants, are therefore at most
+
+.. math::
+
+   E_n = C_n + 1 \quad (Q_n \ge 128), \qquad E_n = 2 C_n + 1 \quad (64 \le Q_n < 128)
+
+For example, in the large build with ``LAT_EN`` clear, port 3 at quantum 0
+and the other quanta at 256, port 5 has ``D_5`` = 24 and ``C_5`` = 25, so
+``E_5`` = 26.
 
 The latency-class port is limited only by its byte bucket. With burst *B*
 bytes and rate *r* bytes per cycle, it can spend at most
@@ -229,10 +247,10 @@ the number of subchannels, so it takes at most ``L = (B + 64 (S - 1) + r (W +
                              {64 I - r (I + 1)} \right\rfloor
 
 and it is granted in the next cycle. With ``LAT_EN`` clear, *B* and *r* are
-zero and the sum in ``D_n`` runs over every other port. The bound holds only
-while the denominator is positive. With a latency rate of 64 bytes per cycle
-or more, or one that leaves the other ports no cycle beside the overdue
-scrubs, there is no bound.
+zero and the sums in ``D_n`` and ``C_n`` run over every other port. The
+bound holds only while the denominator is positive. With a latency rate of
+64 bytes per cycle or more, or one that leaves the other ports no cycle
+beside the overdue scrubs, there is no bound.
 
 .. list-table:: Admission bound in cycles, grant cycle included, scrubber running at ``SCRUB_INTERVAL`` 4096
    :header-rows: 1
@@ -256,8 +274,10 @@ is zero and the bounds are ``E_n + L + 1``: 30, 58 and 182 cycles in the
 large build, 6, 10 and 132 in the small build.
 
 The admission checker counts, per port and direction, the cycles that an
-eligible request waits and the latency-class and overdue scrub grants among
-them, and starts the counts again in the cycle a write is in force. It asserts the cycles without either against ``E_n``, the bucket
+eligible request of a port at 64 bytes or more waits and the latency-class
+and overdue scrub grants among them, whatever the other quanta are, and
+starts the counts again in the cycle a write is in force. It asserts the
+cycles without either against ``E_n``, the bucket
 inequality for the latency port, the spacing of the overdue scrubs and the
 closed form ``W_n``, each as a one-expression property for the formal proof,
 and ``W_n`` again as a concurrent property. It also asserts, with ``LAT_EN``
@@ -357,7 +377,6 @@ a request of port 5 that has waited 20 cycles when port 2's quantum drops
 to 64 is granted within ``W_5`` of the new values (27 cycles with the
 scrubber off, ``E_5`` = 26) counted from cycle *w* + 2. A quantum of zero,
 a byte burst below 64 bytes or a cap of zero stops the port's admission for
-as long as it is in force, but no write stops another port. While any
-quantum below 64 bytes is in force the other ports have no bound either,
-because a turn that ends without a line costs a cycle, and the bound holds
-again counted from the write that ends it.
+as long as it is in force, but no write stops another port. A port held at
+quantum 0 still takes one cycle per round, which ``C_n`` counts in the other
+ports' bounds.

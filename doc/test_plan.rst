@@ -879,8 +879,16 @@ arbiter or from the cycle the last write is in force, whichever is later.
      - every port backlogged at quanta of 384 and 128 bytes, one port's
        quantum written to 0, 5 to 30 cycles later to 64 and then back, 40
        times
-     - from the write of 64 on, every request admitted within ``E_n + 1``
-       cycles of the quanta in force
+     - every request of a port at 64 bytes or more admitted within
+       ``E_n + 1`` cycles of the quanta in force, the cycles in which
+       another port is at 0 included
+   * - ``quanta_below_a_line_under_load``
+     - every port backlogged, port 0 at 64 to 256 bytes and the others at 0,
+       16, 40, 64, 128 or 256, written to random ports in about 2 % of 3,000
+       cycles
+     - every request of a port at 64 bytes or more admitted within
+       ``E_n + 1`` cycles, with one cycle for each turn of another port that
+       ends without a grant
    * - ``byte_bucket_writes_under_load``
      - every port backlogged, ``QOS_BYTE_RATE`` (1 to 64 bytes per cycle)
        and ``QOS_BYTE_BURST`` (64 to 4,096) written at random, then 8 bytes
@@ -918,7 +926,7 @@ arbiter or from the cycle the last write is in force, whichever is later.
        10 cycles, otherwise after 10; the overdue scrub goes within a few
        cycles of the first room
 
-The nine cases pass on both builds, together with the bench's other cases,
+The ten cases pass on both builds, together with the bench's other cases,
 and the checker asserted its properties in every cycle of them.
 
 QoS writes under traffic

@@ -256,22 +256,16 @@ module vt_qos_chk
       !safe_mode && scrub_valid && scrub_overdue && scrub_room |-> scrub_pick && grant == '0);
 `endif
 
-  // The bound holds while every quantum of the round-robin is at least a line. A turn
-  // below that can end without a grant, and the cycle is lost to every port.
-  logic line_quanta;
-
-  always_comb begin
-    line_quanta = 1'b1;
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      if (!is_lat[p] && quantum[p] < 16'(LINE_BYTES)) line_quanta = 1'b0;
-    end
-  end
-
-  // Turn length of each port in grants: floor((quantum + 63) / 64)
+  // Turn length of each port in grants, floor((quantum + 63) / 64), and in cycles. A
+  // turn without a line's deficit ends without a grant and still takes its cycle, so a
+  // port at quantum 0 costs one cycle per round and a port below a line one cycle,
+  // granted or not.
   logic [NUM_PORTS-1:0][TURN_W-1:0] turn;
+  logic [NUM_PORTS-1:0][TURN_W-1:0] turn_cycles;
 
   for (genvar n = 0; n < NUM_PORTS; n++) begin : g_turn
     assign turn[n] = TURN_W'(({1'b0, quantum[n]} + 17'(LINE_BYTES - 1)) >> 6);
+    assign turn_cycles[n] = turn[n] == '0 ? TURN_W'(1) : turn[n];
   end
 
   // Place of a port in the turn order that starts at the current port
@@ -316,17 +310,22 @@ module vt_qos_chk
 
   for (genvar n = 0; n < NUM_PORTS; n++) begin : g_wait
     logic [TURN_W-1:0] drr_bound;
+    logic [TURN_W-1:0] round_cycles;
     logic [TURN_W-1:0] cycle_bound;
     logic [PRODUCT_W-1:0] wait_num;
     logic [PRODUCT_W-1:0] wait_den;
     logic waiting;
     logic [COUNT_W-1:0] other_count;
 
-    // Grants to the other ports' turns, D_n
+    // Grants to the other ports' turns, D_n, and the cycles of those turns, C_n
     always_comb begin
       drr_bound = '0;
+      round_cycles = '0;
       for (int m = 0; m < NUM_PORTS; m++) begin
-        if (m != n && !is_lat[m]) drr_bound += turn[m];
+        if (m != n && !is_lat[m]) begin
+          drr_bound += turn[m];
+          round_cycles += turn_cycles[m];
+        end
       end
     end
 
@@ -335,24 +334,33 @@ module vt_qos_chk
     // one and n, and then maybe one grant of n's other direction, after which a
     // port whose deficit is used up waits for the other ports' turns once more.
     logic [TURN_W-1:0] before_turn;
+    logic [TURN_W-1:0] before_cycles;
     logic own_turn;
     logic after_other;
 
     always_comb begin
       before_turn = '0;
+      before_cycles = '0;
       own_turn = current == PORT_IDX_W'(n);
       if (own_turn) begin
         if (deficit[n] < DEFICIT_W'(LINE_BYTES)) begin
-          before_turn = drr_bound;
-          after_other = deficit[n] + DEFICIT_W'(quantum[n]) >= DEFICIT_W'(2 * LINE_BYTES);
+          before_turn   = drr_bound;
+          before_cycles = round_cycles;
+          after_other   = deficit[n] + DEFICIT_W'(quantum[n]) >= DEFICIT_W'(2 * LINE_BYTES);
         end else begin
           after_other = deficit[n] >= DEFICIT_W'(2 * LINE_BYTES);
         end
       end else begin
         after_other = deficit[n] + DEFICIT_W'(quantum[n]) >= DEFICIT_W'(2 * LINE_BYTES);
-        if (!is_lat[current]) before_turn = TURN_W'(deficit[current] >> 6);
+        if (!is_lat[current]) begin
+          before_turn   = TURN_W'(deficit[current] >> 6);
+          before_cycles = TURN_W'(deficit[current] >> 6);
+        end
         for (int m = 0; m < NUM_PORTS; m++) begin
-          if (!is_lat[m] && place(m) > 0 && place(m) < place(n)) before_turn += turn[m];
+          if (!is_lat[m] && place(m) > 0 && place(m) < place(n)) begin
+            before_turn += turn[m];
+            before_cycles += turn_cycles[m];
+          end
         end
       end
     end
@@ -361,7 +369,7 @@ module vt_qos_chk
     // direction of the same port may go once in the port's turn. Both fit in
     // one turn only from a quantum of 128 bytes, below that a whole round of
     // the other ports can come twice.
-    assign cycle_bound = (quantum[n] >= 16'd128) ? drr_bound + 1'b1 : 2 * drr_bound + 1'b1;
+    assign cycle_bound = (quantum[n] >= 16'd128) ? round_cycles + 1'b1 : 2 * round_cycles + 1'b1;
 
     // Closed form W_n <= wait_num / wait_den, kept as a product so that no divider is needed
     assign wait_num = (interval + 1'b1) *
@@ -370,8 +378,11 @@ module vt_qos_chk
 
     // Grants to other ports since this port's request became eligible. The
     // bounds hold for the round-robin only, not for the fixed admission cycles
-    // of timing-safe mode.
-    assign waiting = eligible[n] && !is_lat[n] && line_quanta && !safe_mode;
+    // of timing-safe mode, and for a port whose own quantum covers a line.
+    logic line_quantum;
+
+    assign line_quantum = quantum[n] >= 16'(LINE_BYTES);
+    assign waiting = eligible[n] && !is_lat[n] && line_quantum && !safe_mode;
 
     always_ff @(posedge clk) begin
       if (!rst_n || !waiting || grant[n] || restart) begin
@@ -398,7 +409,7 @@ module vt_qos_chk
       logic [COUNT_W-1:0] wait_scrub;
 
       assign dir_waiting = (d == 0 ? rd_eligible[n] : wr_eligible[n]) && !is_lat[n] &&
-          line_quanta && !safe_mode;
+          line_quantum && !safe_mode;
       assign dir_granted = d == 0 ? rq_grant[n] : wq_grant[n];
 
       always_ff @(posedge clk) begin
@@ -425,9 +436,9 @@ module vt_qos_chk
       logic [TURN_W-1:0] turns_left;
 
       assign other_first = d == 0 ? last_was_read[n] : !last_was_read[n];
-      assign turns_left = before_turn + (other_first ? (after_other ? TURN_W'(1) : drr_bound + 1'b1) : '0);
+      assign turns_left = before_cycles + (other_first ? (after_other ? TURN_W'(1) : round_cycles + 1'b1) : '0);
 
-      // Helper for the induction: the round-robin grants still to come fit in E_n
+      // Helper for the induction: the round-robin cycles still to come fit in E_n
       f_admit_turns :
       assert property (@(posedge clk) !rst_n || !dir_waiting ||
                        wait_cycles - wait_lat - wait_scrub + COUNT_W'(turns_left) <= COUNT_W'(cycle_bound));

@@ -16,6 +16,7 @@ module vt_qos_formal
     input logic                              clk,
     input logic                              rst_n,
     input logic [ NUM_PORTS-1:0]             short_quantum,
+    input logic [ NUM_PORTS-1:0]             part_quantum,
     input logic [ NUM_PORTS-1:0]             zero_quantum,
     input logic [ NUM_PORTS-1:0][RQ_IDX_W:0] rq_cap,
     input logic [ NUM_PORTS-1:0][WQ_IDX_W:0] wq_cap,
@@ -174,9 +175,20 @@ module vt_qos_formal
   end
 
   // Configuration, free in every cycle: quanta of 64 or 128 bytes, one on each side of
-  // the 128-byte rule of E_n, or 0, which the bound leaves out; byte rates of 8 or 16
-  // bytes per cycle and bursts of one or two lines, any caps and LAT_RESERVE, and the
-  // latency class on any port or off
+  // the 128-byte rule of E_n, 32 bytes, whose turns end without a grant every other
+  // round, or 0, whose turns never grant; byte rates of 8 or 16 bytes per cycle and
+  // bursts of one or two lines, any caps and LAT_RESERVE, and the latency class on any
+  // port or off
+  logic [NUM_PORTS-1:0][15:0] quantum;
+
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      quantum[p] = short_quantum[p] ? 16'd64 : 16'd128;
+      if (part_quantum[p]) quantum[p] = 16'd32;
+      if (zero_quantum[p]) quantum[p] = 16'd0;
+    end
+  end
+
   always_comb begin
     cfg = '0;
     cfg.lat_en = LAT_WRITES && lat_en;
@@ -185,7 +197,7 @@ module vt_qos_formal
     cfg.scrub_interval_cyc = SCRUB_INTERVAL != 0 ? LONG_CYC_W'(SCRUB_INTERVAL) :
         short_interval ? LONG_CYC_W'(1) : LONG_CYC_W'(2);
     for (int p = 0; p < NUM_PORTS; p++) begin
-      cfg.port[p].quantum    = zero_quantum[p] ? 16'd0 : short_quantum[p] ? 16'd64 : 16'd128;
+      cfg.port[p].quantum    = quantum[p];
       cfg.port[p].byte_rate  = slow_rate[p] ? 16'h0800 : 16'h1000;
       cfg.port[p].byte_burst = short_burst[p] ? 16'd64 : 16'd128;
       cfg.port[p].rq_cap     = rq_cap[p];

@@ -106,13 +106,14 @@ class QosBench:
         self.in_force = self.now + 1
 
     def e_bound(self, n):
-        """E_n of the specification with the quanta in force, LAT_EN clear, or None while a
-        quantum below a line is in force, which the bound leaves out."""
+        """E_n of the specification with the quanta in force, LAT_EN clear, or None for a
+        port whose own quantum is below a line. Another port's turn takes its lines, and one
+        cycle if it has none."""
         q = self.arb_cfg["quantum"]
-        if min(q) < LINE:
+        if q[n] < LINE:
             return None
-        d = sum((q[m] + 63) // 64 for m in range(self.ports) if m != n)
-        return d + 1 if q[n] >= 128 else 2 * d + 1
+        c = sum(max(1, (q[m] + 63) // 64) for m in range(self.ports) if m != n)
+        return c + 1 if q[n] >= 128 else 2 * c + 1
 
     def offer(self, port, subch, write):
         self.seq += 1
@@ -885,6 +886,35 @@ async def quantum_zero_and_back_under_load(dut):
     worst = check_waits(bench)
     dut._log.info("worst waits %s", worst)
     assert sum(1 for w in bench.waits if w[4] is not None) > 1000
+    await drain_all(bench)
+
+
+@cocotb.test()
+async def quanta_below_a_line_under_load(dut):
+    """Quanta of 0 and below a line written at random under full load among larger ones:
+    every port at a line or more is admitted within E_n + 1 cycles, with one cycle for
+    each turn that ends without a grant."""
+    ports, subch = sizes(dut)
+    rng = random.Random(22)
+    choices = (0, 16, 40, 64, 128, 256)
+    cfg = ample_cfg(ports, subch, [64 if n == 0 else rng.choice(choices) for n in range(ports)])
+    cfg["rq_cap"] = [64] * ports
+    cfg["wq_cap"] = [32] * ports
+    bench = await open_bench(dut, cfg, rng, 1.0)
+    below = 0
+    for cycle in range(3000):
+        for n in range(ports):
+            bench.keep_backlogged(n)
+        if rng.random() < 0.02:
+            # Port 0 stays at a line or more, so some port is always bounded
+            port = rng.randrange(ports)
+            bench.write("quantum", rng.choice(choices[3:] if port == 0 else choices), port)
+        await bench.cycle()
+        below += any(q < LINE for q in bench.arb_cfg["quantum"])
+    worst = check_waits(bench)
+    counted = sum(1 for w in bench.waits if w[4] is not None)
+    dut._log.info("%d cycles with a quantum below a line, %d waits counted, worst %s", below, counted, worst)
+    assert below > 1000 and counted > 1000
     await drain_all(bench)
 
 
