@@ -2105,6 +2105,29 @@ measured before the overdue scrub was added.
 The large-build case took 325 s and the small-build case 380 s on the
 shared machine.
 
+End checks and known failures
+-----------------------------
+
+Every top-level case runs its end checks before it asserts the figures of
+its run. ``Bench.finish`` waits for the response to every request, checks
+that the transaction model is idle and checks the device and PHY models'
+timing records, and the ABO cases add the RFM count of every alert and
+``ABO_MAX_RANK`` and ``ABO_MAX_BANK`` against the device models. A figure
+gathered over the run (a share, a count, a wait or a register read under
+traffic) is taken where the run produces it and asserted after these
+checks, so a missed figure never hides a failed end check. A check of a
+response or a register at a step of the stimulus stays at its step.
+
+A case listed in ``dv/tests/known_failures.txt`` is an expected failure
+only while its failure matches the pattern listed with it. Each line holds
+the test id, the pattern between slashes and the reason. The pattern must
+match the whole of the failure's exception type and message, for example
+``AssertionError: ports \[[0-9, ]+\] got less than 85% of their baseline
+bandwidth, lowest [0-9.]+% \(port [0-9]\)`` for the deep-attacker cases. A
+listed case that fails on anything else fails its item with the failure
+shown, and one that passes is reported as an unexpected pass and does not
+fail the run.
+
 Results
 -------
 
