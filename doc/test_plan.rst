@@ -879,8 +879,16 @@ arbiter or from the cycle the last write is in force, whichever is later.
      - every port backlogged at quanta of 384 and 128 bytes, one port's
        quantum written to 0, 5 to 30 cycles later to 64 and then back, 40
        times
-     - from the write of 64 on, every request admitted within ``E_n + 1``
-       cycles of the quanta in force
+     - every request of a port at 64 bytes or more admitted within
+       ``E_n + 1`` cycles of the quanta in force, the cycles in which
+       another port is at 0 included
+   * - ``quanta_below_a_line_under_load``
+     - every port backlogged, port 0 at 64 to 256 bytes and the others at 0,
+       16, 40, 64, 128 or 256, written to random ports in about 2 % of 3,000
+       cycles
+     - every request of a port at 64 bytes or more admitted within
+       ``E_n + 1`` cycles, with one cycle for each turn of another port that
+       ends without a grant
    * - ``byte_bucket_writes_under_load``
      - every port backlogged, ``QOS_BYTE_RATE`` (1 to 64 bytes per cycle)
        and ``QOS_BYTE_BURST`` (64 to 4,096) written at random, then 8 bytes
@@ -918,7 +926,7 @@ arbiter or from the cycle the last write is in force, whichever is later.
        10 cycles, otherwise after 10; the overdue scrub goes within a few
        cycles of the first room
 
-The nine cases pass on both builds, together with the bench's other cases,
+The ten cases pass on both builds, together with the bench's other cases,
 and the checker asserted its properties in every cycle of them.
 
 QoS writes under traffic
@@ -2096,6 +2104,29 @@ measured before the overdue scrub was added.
 
 The large-build case took 325 s and the small-build case 380 s on the
 shared machine.
+
+End checks and known failures
+-----------------------------
+
+Every top-level case runs its end checks before it asserts the figures of
+its run. ``Bench.finish`` waits for the response to every request, checks
+that the transaction model is idle and checks the device and PHY models'
+timing records, and the ABO cases add the RFM count of every alert and
+``ABO_MAX_RANK`` and ``ABO_MAX_BANK`` against the device models. A figure
+gathered over the run (a share, a count, a wait or a register read under
+traffic) is taken where the run produces it and asserted after these
+checks, so a missed figure never hides a failed end check. A check of a
+response or a register at a step of the stimulus stays at its step.
+
+A case listed in ``dv/tests/known_failures.txt`` is an expected failure
+only while its failure matches the pattern listed with it. Each line holds
+the test id, the pattern between slashes and the reason. The pattern must
+match the whole of the failure's exception type and message, for example
+``AssertionError: ports \[[0-9, ]+\] got less than 85% of their baseline
+bandwidth, lowest [0-9.]+% \(port [0-9]\)`` for the deep-attacker cases. A
+listed case that fails on anything else fails its item with the failure
+shown, and one that passes is reported as an unexpected pass and does not
+fail the run.
 
 Results
 -------
