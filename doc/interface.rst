@@ -1062,7 +1062,10 @@ ALERT_n and ABO
    between an RFM window's RFMab to rank 0 and its RFMab to rank 1 sends
    the recovery's first RFM to rank 1. When such RFMs make up the whole
    recovery, nothing is drained, ACTs wait for ``alert_n`` to be seen high
-   after the alert, and ``ABO_STUCK`` is counted from the alert.
+   after the alert, and ``ABO_STUCK`` is counted from the alert. An RFMab
+   that a timing-safe RFM window issues to a rank after the alert, in the
+   drain or later, is one of the recovery's RFMs as well. A low seen after
+   the last of them is therefore a new alert, even when the window issued it.
 
    No refresh starts on a rank between an alert and that rank's first RFM.
    During a recovery only critical refreshes go. After its first RFM, a

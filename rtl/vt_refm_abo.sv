@@ -129,7 +129,7 @@ module vt_refm_abo
   assign rfm_reload  = rfm_owed(served, rfm_num, '0);
 
   // RFM issue bookkeeping
-  assign rfm_counted = rfm_issued && state == ABO_RFM;
+  assign rfm_counted = rfm_issued && (state == ABO_DRAIN || state == ABO_RFM);
   always_comb begin
     for (int r = 0; r < NUM_RANKS; r++) begin
       rfm_issued_rank[r] = rfm_counted && issued_rank == RANK_W'(r);
@@ -291,18 +291,21 @@ module vt_refm_abo
           end
         end
 
+        // A window RFMab issued during the drain is one of the recovery's RFMs,
+        // and it can be the last of them
         ABO_DRAIN: begin
           drain_left <= drain_left - 1'b1;
-          if (drain_left <= CYC_W'(1)) state <= ABO_RFM;
+          rfm_left   <= rfm_left_next;
+          if (rfm_last) begin
+            state       <= ABO_WAIT;
+            stuck_count <= '0;
+          end else if (drain_left <= CYC_W'(1)) begin
+            state <= ABO_RFM;
+          end
         end
 
         ABO_RFM: begin
           rfm_left <= rfm_left_next;
-          if (rfm_counted) begin
-            high_since_rfm <= 1'b0;
-            rfm_wait       <= rfm_wait_load;
-            prefer         <= RANK_W'((NUM_RANKS > 1) ? (issued_rank ^ 1'b1) : 1'b0);
-          end
           if (rfm_last) begin
             state       <= ABO_WAIT;
             stuck_count <= '0;
@@ -337,6 +340,13 @@ module vt_refm_abo
 
         default: state <= ABO_IDLE;
       endcase
+
+      // Every RFM of the recovery restarts the wait for alert_n high and for its tRFM
+      if (rfm_counted) begin
+        high_since_rfm <= 1'b0;
+        rfm_wait       <= rfm_wait_load;
+        prefer         <= RANK_W'((NUM_RANKS > 1) ? (issued_rank ^ 1'b1) : 1'b0);
+      end
     end
   end
 

@@ -1426,6 +1426,56 @@ async def safe_alert_during_window_rfm(dut):
     await safe_leave(bench)
 
 
+@cocotb.test()
+async def safe_alert_at_window_rfm_end(dut):
+    """An alert seen from 8 cycles before to 4 after the end of an RFM window's first RFMab,
+    where the window's next RFMab goes, starts one recovery. A window RFMab issued during the
+    drain is one of its RFMs, so a low seen 10 cycles after the recovery's last RFM is a new
+    alert and counts again."""
+    bench = await started(dut, seed=73, rfm_count=1, t_refi_cyc=600, cadence_cyc=1200, safe_lead=40,
+                          ref_offset=40, ref_len=128, rfm_offset=180, rfm_len=360)
+    await bench.run(50)
+    rfm_num = bench.cfg.rfm_num
+    for offset in (-8, -3, 0, 4):
+        start, _ = await safe_run(bench, 0)
+        await wait_for(bench, lambda: bench.count(ROW["RFMAB"], 0, since=start) > 0, 400,
+                       "the window's RFMab")
+        await bench.run(offset + bench.busy_until[0] - bench.cycle)
+        alert = bench.cycle
+        running = [bench.cycle < bench.busy_until[r] and
+                   max((c, x) for c, x, rr in bench.issued if rr == r)[1] == ROW["RFMAB"]
+                   for r in range(bench.n)]
+        bench.alert_n = 0
+        events = 0
+        for _ in range(4):
+            events += (await bench.step())["abo_event"]
+        bench.alert_n = 1
+
+        def rfms_done():
+            return all(running[r] + bench.count(ROW["RFMAB"], r, since=alert) >= rfm_num
+                       for r in range(bench.n))
+
+        for _ in range(600):
+            if rfms_done():
+                break
+            events += (await bench.step())["abo_event"]
+        assert rfms_done(), f"offset {offset}: RFMs of the alert at {alert} not complete"
+        for _ in range(10):
+            events += (await bench.step())["abo_event"]
+        bench.alert_n = 0
+        for _ in range(4):
+            events += (await bench.step())["abo_event"]
+        bench.alert_n = 1
+        for _ in range(1500):
+            out = await bench.step()
+            events += out["abo_event"]
+            if not out["abo_active"] and not out["abo_block_act"][0]:
+                break
+        assert events == 2, f"offset {offset}: {events} alerts counted for two"
+        await safe_leave(bench)
+        await bench.run(1200 - (bench.cycle - start) % 1200)
+
+
 # A new alert right after a recovery, with a critical rank free
 
 
