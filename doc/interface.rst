@@ -1035,7 +1035,7 @@ ALERT_n and ABO
    ``a = d + ALERT_LAT``, so the window ``W`` in which ACTs can reach the
    device after the alert is ``8 * (ALERT_LAT + 5)`` tCK. Column commands to open
    rows may continue for ``ABO_DRAIN`` cycles, cut short so that closing and
-   tRP fit the window. Every rank that is not in self-refresh is then
+   tRP fit the window (below). Every rank that is not in self-refresh is then
    precharged and receives ``CTRL.RFM_COUNT`` RFMab (1, 2 or 4), ranks
    interleaved. A rank in power-down is woken with PDX first. The first RFM
    of every rank starts within 180 ns of the alert at the device. Ranks
@@ -1050,9 +1050,20 @@ ALERT_n and ABO
    is a new alert, and a low between the RFMs of one recovery is not. If
    ``alert_n`` stays low ``ABO_STUCK`` cycles after the last RFM, every RFM
    is repeated and ``STATUS.ALERT_STUCK`` is set until the ACT block lifts.
-   Column commands may go in the alert cycle and ``ABO_DRAIN - 1`` more
-   cycles, at most ``72 - ALERT_LAT - ceil(T_WRP / 8) - ceil(T_RP / 8) - 5``
-   cycles.
+
+   Column commands may be driven in the alert cycle and ``ABO_DRAIN - 1``
+   more cycles, in all at most
+   ``n = 72 - ALERT_LAT - ceil(T_WRP / 8) - ceil(T_RP / 8) - 5`` cycles, so
+   none is driven after cycle ``a + min(ABO_DRAIN, n) - 1``. The window is
+   counted at the slot outputs. A column command is driven three cycles
+   after the scheduler picks it, so the last column is picked in cycle
+   ``a + min(ABO_DRAIN, n) - 4`` and the close starts in the cycle after.
+   Columns picked before the alert is seen are still driven, up to cycle
+   ``a + 2``, so a window shorter than three cycles (``ABO_DRAIN`` 0, for
+   example) still ends at ``a + 2``. The first RFM meets the 180 ns window
+   whenever ``n`` is at least 3. For example, with ``ALERT_LAT`` 2,
+   ``T_WRP`` 96 and ``T_RP`` 120, ``n`` is 38, and with ``ABO_DRAIN`` 0xFFFF
+   the last column command is driven by ``a + 37``.
 
    An RFMab that is still running when the alert is seen counts as the
    rank's first RFM, by the rule given under Alerts in the timing-safe

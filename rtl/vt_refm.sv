@@ -50,6 +50,9 @@ module vt_refm
   // ACTs already past the pick still reach the device up to four cycles after
   // the alert at our input, so the drain loses five cycles of the window
   localparam int unsigned ABO_PIPE_CYC = 5;
+  // A column command reaches the slot outputs three cycles after its stage 1
+  // pick, so the drain stops picking columns three cycles before its end
+  localparam int unsigned COL_PIPE_CYC = 3;
   localparam int unsigned CLOSE_W = TCK_W - PHASE_W + 2;
 
   // POSTPONE less a margin, never below one owed refresh
@@ -83,6 +86,7 @@ module vt_refm
   logic signed   [   DEBT_W-1:0]             floor_level;
   logic          [  CLOSE_W-1:0]             window_spent;
   logic          [    CYC_W-1:0]             drain_budget;
+  logic          [    CYC_W-1:0]             drain_cyc;
   logic          [    CYC_W-1:0]             drain_len;
 
   logic          [NUM_RANKS-1:0][DEBT_W-1:0] debt;
@@ -202,7 +206,8 @@ module vt_refm
     end else begin
       refsb_mode <= cfg.refsb_mode;
 
-      // Drain window cut so that alert latency, the last WR recovery and tRP fit the window
+      // Drain window cut so that alert latency, the last WR recovery and tRP fit the
+      // window. drain_len counts the cycles in which columns are still picked.
       window_spent <= CLOSE_W'((cfg.timing.t_wrp + TCK_W'(PHASES - 1)) >> PHASE_W) +
                       CLOSE_W'((cfg.timing.t_rp + TCK_W'(PHASES - 1)) >> PHASE_W) +
                       CLOSE_W'(cfg.alert_lat) + CLOSE_W'(ABO_PIPE_CYC);
@@ -211,9 +216,15 @@ module vt_refm
       end else begin
         drain_budget <= CYC_W'(CLOSE_W'(ABO_WINDOW_CYC) - window_spent);
       end
-      drain_len <= (cfg.abo_drain_cyc < drain_budget) ? cfg.abo_drain_cyc : drain_budget;
+      if (drain_cyc > CYC_W'(COL_PIPE_CYC)) begin
+        drain_len <= drain_cyc - CYC_W'(COL_PIPE_CYC);
+      end else begin
+        drain_len <= '0;
+      end
     end
   end
+
+  assign drain_cyc = (cfg.abo_drain_cyc < drain_budget) ? cfg.abo_drain_cyc : drain_budget;
 
   // Power states, followed from the issued commands
   // vt_pwr changes pd_state and sr_state only on an issued PDE, SRE, PDX or SRX,

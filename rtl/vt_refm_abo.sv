@@ -406,7 +406,9 @@ module vt_refm_abo
   // Claims and holds
   assign active = state != ABO_IDLE;
   assign gate = active || alert_seen;
-  assign close = active ? served : '0;
+  // The claim starts with the alert, so that a drain of no cycles stops the
+  // column picks at once
+  assign close = active ? served : (alert_seen ? served_now : '0);
   assign col_allow = (state == ABO_IDLE && !(alert_seen && drain_len == '0)) || state == ABO_DRAIN;
   // No refresh between an alert and the rank's first RFM, except a critical one
   // taken first on a free rank, and that one only through the refresh owner

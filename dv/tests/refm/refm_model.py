@@ -35,6 +35,8 @@ ROW_NAME = {v: k for k, v in ROW.items()}
 PHASES = 8
 # 180 ns at 2.5 ns per clk cycle
 ABO_WINDOW_CYC = 72
+# Cycles from a column command's pick to its drive
+COL_PIPE_CYC = 3
 # Cycles from a register change to the soft and urgent levels that use it
 LEVEL_LAG = 2
 
@@ -131,9 +133,15 @@ class Cfg:
         return max(self.ref_postpone - self.critical_margin(refsb_mode), 1)
 
     @property
-    def drain_bound(self):
-        """Latest cycle, after the alert is seen, at which the drain may still run."""
-        return ABO_WINDOW_CYC - self.alert_lat - cycles(self.t_wrp) - cycles(self.t_rp)
+    def drain_cap(self):
+        """Most cycles in which column commands may be driven from the alert cycle on."""
+        return ABO_WINDOW_CYC - self.alert_lat - cycles(self.t_wrp) - cycles(self.t_rp) - 5
+
+    @property
+    def drain_picks(self):
+        """Cycles from the alert in which columns are still picked. A column command is
+        driven three cycles after its pick, so the picks end three cycles before the drive."""
+        return max(min(self.abo_drain_cyc, self.drain_cap) - COL_PIPE_CYC, 0)
 
 
 @dataclass
@@ -424,8 +432,8 @@ class RefmModel:
                 if a.drain_end < 0 and not out["abo_col_allow"]:
                     a.drain_end = k
                     self.stats.drains.append(k - a.seen)
-                if a.drain_end < 0 and k > a.seen + max(cfg.drain_bound, 0):
-                    self.error(k, "column drain runs past the ABO window")
+                if a.drain_end < 0 and k >= a.seen + cfg.drain_picks:
+                    self.error(k, "column picks run past the ABO drain window")
                     a.drain_end = k
         elif not alert_n and not all(out["abo_block_act"]):
             self.error(k, "ACT gate open while alert_n is low")
