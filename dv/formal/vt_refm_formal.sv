@@ -358,7 +358,9 @@ module vt_refm_formal
   localparam int unsigned SPENT = (T_WRP + PHASES - 1) / PHASES + (T_RP + PHASES - 1) / PHASES +
       ALERT_LAT + 5;
   localparam int unsigned BUDGET = (SPENT >= 72) ? 0 : 72 - SPENT;
-  localparam int unsigned DRAIN = (ABO_DRAIN < BUDGET) ? ABO_DRAIN : BUDGET;
+  // Columns are picked until three cycles before the drain window ends
+  localparam int unsigned DRAIN_CYC = (ABO_DRAIN < BUDGET) ? ABO_DRAIN : BUDGET;
+  localparam int unsigned DRAIN = (DRAIN_CYC > 3) ? DRAIN_CYC - 3 : 0;
 
   logic [1:0] settle_cyc;
   logic       drain_set_ok;
