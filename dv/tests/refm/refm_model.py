@@ -26,7 +26,7 @@ level, and switches in the first cycle its debt is at or below zero: its timer r
 (n REFab become 4n REFsb, m REFsb become floor(m / 4) REFab). A rank in
 self-refresh switches after the refresh owed at SRX.
 """
-from dataclasses import dataclass, field
+from dataclasses import dataclass, field, replace
 
 ROW = dict(ACT=0, PRE=1, PREAB=2, REFAB=3, REFSB=4, RFMAB=5, MRW=6,
            PDE=7, PDX=8, SRE=9, SRX=10)
@@ -38,7 +38,7 @@ ABO_WINDOW_CYC = 72
 # Cycles from a column command's pick to its drive
 COL_PIPE_CYC = 3
 # Cycles from a register change to the soft and urgent levels that use it
-LEVEL_LAG = 3
+LEVEL_LAG = 2
 
 
 def cycles(tck, phase=0):
@@ -185,7 +185,10 @@ class RefmModel:
         self.log = log
         self.errors = []
         # The unit takes the recovery length and the span H from the registers in
-        # two registered steps, so its levels follow a change that much later
+        # two registered steps, so its levels follow a change that much later.
+        # The recovery length comes first, so RFM_COUNT reaches the span one
+        # cycle after the other fields.
+        self.span_rfm_count = cfg.rfm_count
         self.levels = [self.level_set()] * LEVEL_LAG
         self.debt = [0] * nranks
         # Latency-class hold: the cycle each rank's refresh was first wanted
@@ -238,7 +241,8 @@ class RefmModel:
         return self.mode[r] != self.refsb_mode
 
     def level_set(self):
-        return {mode: (self.cfg.soft_level_in(mode), self.cfg.urgent_level_in(mode)) for mode in (0, 1)}
+        cfg = replace(self.cfg, rfm_count=self.span_rfm_count)
+        return {mode: (cfg.soft_level_in(mode), cfg.urgent_level_in(mode)) for mode in (0, 1)}
 
     def urgent_level(self, r):
         return self.levels[0][self.mode[r]][1]
@@ -361,6 +365,7 @@ class RefmModel:
         self.refsb_mode = self.refsb_mode_next
         self.refsb_mode_next = cfg.refsb_mode
         self.levels = self.levels[1:] + [self.level_set()]
+        self.span_rfm_count = cfg.rfm_count
 
         if not enable:
             self.enabled = False
