@@ -964,9 +964,9 @@ Latency-class hold
    after it is first wanted at the earliest.
 
    The following refreshes never wait for a holder: urgent and critical
-   refreshes, the refresh owed at SRX, and refreshes inside a recovery. After
-   a recovery the refreshes below the urgent level take the hold as usual,
-   the catch-up REFsb and the refreshes owed at a refresh mode change
+   refreshes, the refresh owed at SRX, the refreshes owed at a refresh mode
+   change, and refreshes inside a recovery. After a recovery the refreshes
+   below the urgent level take the hold as usual, the catch-up REFsb
    included.
 
    A refresh that stops being wanted before it starts (a pull-in when
@@ -995,13 +995,9 @@ REFsb order
 Refresh mode change
    Every rank follows a change of ``CTRL.REFSB_MODE`` on its own, starting
    one cycle after the write. A rank that owes refreshes first pays them in
-   its old mode, and its timer keeps running with the old interval
-   meanwhile. Each refresh it owes is requested as at the soft level,
-   whether entries for the rank are queued or not. It waits once for the
-   latency-class holders (latency-class hold), a REFsb below the urgent
-   level closes only its bank index, and the urgent level of the old mode
-   forces it as usual. The owed refreshes are therefore never urgent as a
-   block, and a latency-class read meets at most one of them. The rank
+   its old mode. Each refresh it owes is requested at once as an urgent
+   refresh of the old kind, whether entries for the rank are queued or not,
+   and its timer keeps running with the old interval meanwhile. The rank
    switches in the first cycle that begins with its debt at or below zero,
    which is the first cycle of the change if it owes nothing. At the switch
    its timer restarts with the new interval (``T_REFI`` or ``T_REFISB``) and
@@ -1014,8 +1010,8 @@ Refresh mode change
    again.
 
    For example, a rank under traffic in REFab mode at the reset values owes
-   6 REFab when ``REFSB_MODE`` is set. With no latency-class read waiting it
-   takes six REFab back to back and then starts REFsb mode with no debt, so its first REFsb is due
+   6 REFab when ``REFSB_MODE`` is set. It takes six urgent REFab back to back
+   and then starts REFsb mode with no debt, so its first REFsb is due
    ``T_REFISB`` later and urgent after four intervals. Restating the debt at
    once would have made it 24 REFsb against a limit of 8. An idle rank at
    -3 REFab switches at once to -12 REFsb, and a rank at -3 REFsb switches
@@ -1025,10 +1021,9 @@ Refresh mode change
    issued after it pays what it covers: four REFsb for a REFab, and nothing
    in REFab mode for a REFsb. Alerts around a change are served as usual,
    the RFMs first. Inside a recovery only a critical refresh goes, and the
-   debt left is paid after ACTs resume, still in the old mode and by the
-   rules above. In REFsb mode these are the catch-up REFsb of the recovery
-   (refresh), so a change written inside a recovery costs a latency-class
-   read no more than the recovery itself. A rank in self-refresh at the change keeps its old mode until
+   debt left is paid after ACTs resume, still in the old mode and with a
+   claim on the rank (an owed REFsb ahead of a change is never a catch-up
+   REFsb). A rank in self-refresh at the change keeps its old mode until
    SRX, takes the one refresh owed at SRX in that mode and then switches.
 
 ALERT_n and ABO
