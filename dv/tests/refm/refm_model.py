@@ -26,7 +26,7 @@ its debt is at or below zero: its timer restarts and its credit is restated
 (n REFab become 4n REFsb, m REFsb become floor(m / 4) REFab). A rank in
 self-refresh switches after the refresh owed at SRX.
 """
-from dataclasses import dataclass, field
+from dataclasses import dataclass, field, replace
 
 ROW = dict(ACT=0, PRE=1, PREAB=2, REFAB=3, REFSB=4, RFMAB=5, MRW=6,
            PDE=7, PDX=8, SRE=9, SRX=10)
@@ -35,6 +35,8 @@ ROW_NAME = {v: k for k, v in ROW.items()}
 PHASES = 8
 # 180 ns at 2.5 ns per clk cycle
 ABO_WINDOW_CYC = 72
+# Cycles from a column command's pick to its drive
+COL_PIPE_CYC = 3
 # Cycles from a register change to the soft and urgent levels that use it
 LEVEL_LAG = 2
 
@@ -131,9 +133,15 @@ class Cfg:
         return max(self.ref_postpone - self.critical_margin(refsb_mode), 1)
 
     @property
-    def drain_bound(self):
-        """Latest cycle, after the alert is seen, at which the drain may still run."""
-        return ABO_WINDOW_CYC - self.alert_lat - cycles(self.t_wrp) - cycles(self.t_rp)
+    def drain_cap(self):
+        """Most cycles in which column commands may be driven from the alert cycle on."""
+        return ABO_WINDOW_CYC - self.alert_lat - cycles(self.t_wrp) - cycles(self.t_rp) - 5
+
+    @property
+    def drain_picks(self):
+        """Cycles from the alert in which columns are still picked. A column command is
+        driven three cycles after its pick, so the picks end three cycles before the drive."""
+        return max(min(self.abo_drain_cyc, self.drain_cap) - COL_PIPE_CYC, 0)
 
 
 @dataclass
@@ -177,7 +185,10 @@ class RefmModel:
         self.log = log
         self.errors = []
         # The unit takes the recovery length and the span H from the registers in
-        # two registered steps, so its levels follow a change that much later
+        # two registered steps, so its levels follow a change that much later.
+        # The recovery length comes first, so RFM_COUNT reaches the span one
+        # cycle after the other fields.
+        self.span_rfm_count = cfg.rfm_count
         self.levels = [self.level_set()] * LEVEL_LAG
         self.debt = [0] * nranks
         # Latency-class hold: the cycle each rank's refresh was first wanted
@@ -230,7 +241,8 @@ class RefmModel:
         return self.mode[r] != self.refsb_mode
 
     def level_set(self):
-        return {mode: (self.cfg.soft_level_in(mode), self.cfg.urgent_level_in(mode)) for mode in (0, 1)}
+        cfg = replace(self.cfg, rfm_count=self.span_rfm_count)
+        return {mode: (cfg.soft_level_in(mode), cfg.urgent_level_in(mode)) for mode in (0, 1)}
 
     def urgent_level(self, r):
         """Ahead of a mode change every owed refresh is urgent."""
@@ -356,6 +368,7 @@ class RefmModel:
         self.refsb_mode = self.refsb_mode_next
         self.refsb_mode_next = cfg.refsb_mode
         self.levels = self.levels[1:] + [self.level_set()]
+        self.span_rfm_count = cfg.rfm_count
 
         if not enable:
             self.enabled = False
@@ -424,8 +437,8 @@ class RefmModel:
                 if a.drain_end < 0 and not out["abo_col_allow"]:
                     a.drain_end = k
                     self.stats.drains.append(k - a.seen)
-                if a.drain_end < 0 and k > a.seen + max(cfg.drain_bound, 0):
-                    self.error(k, "column drain runs past the ABO window")
+                if a.drain_end < 0 and k >= a.seen + cfg.drain_picks:
+                    self.error(k, "column picks run past the ABO drain window")
                     a.drain_end = k
         elif not alert_n and not all(out["abo_block_act"]):
             self.error(k, "ACT gate open while alert_n is low")
