@@ -1572,6 +1572,95 @@ and 2.7 to 3.2 ms on the large one.
      - 3,159
      - 3,226
 
+Rules at corner settings
+------------------------
+
+These cases hold the rules of the specification at settings and states that
+the regular load never reaches: drains that meet writes they cannot issue,
+``T_RAS`` below ``T_RCD``, an alert under a busy column slot, a one-ACT
+bucket, a throttle floor of 0, WRAP writes that come back to their first
+line, ZQ runs over resting ranks, and the edges of timing-safe mode. Each
+unit case drives its unit from its bench as the other cases of that bench
+do, and each top-level case runs the end checks before its own rule.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cases
+     - rule checked
+   * - ``test_drain`` (``dv/tests/sched/drain_tests.py``):
+       ``high_drain_counts_its_writes``, ``held_writes_start_no_drain``,
+       ``claimed_rank_writes_start_no_drain``,
+       ``writes_waiting_on_merge_start_no_drain``; ``top_drain``:
+       ``reads_keep_bound_under_write_streams`` (large),
+       ``drain_passes_writes_without_act_tokens``,
+       ``drain_passes_writes_at_throttle_floor``,
+       ``reads_keep_bound_while_zq_holds_written_rank`` (large),
+       ``drain_ends_with_scrubs_waiting_for_reads``
+     - a drain from ``HIGH`` issues ``HIGH - LOW`` writes, writes it cannot
+       issue neither start nor sustain a drain, and every read keeps the
+       issue bound
+   * - ``short_tras_aged_entries_share_bank``, ``short_tras_random_traffic``;
+       ``top_drain::slow_rcd_rows_stay_open_for_their_writes``,
+       ``slow_rcd_rows_stay_open_for_aged_reads``
+     - with ``T_RAS`` below ``T_RCD`` a row opened for an entry stays open
+       until that entry's column command, and every request is answered
+   * - ``test_resv`` (``dv/tests/sched/resv_tests.py``):
+       ``missing_holder_closes_row_under_hits``,
+       ``holder_write_goes_past_hits``, ``random_shared_lines``,
+       ``random_shared_lines_reading_port``;
+       ``top_resv_progress::reservation_progress_under_shared_lines``
+     - the reservation's progress bound under shared lines and random
+       valid and ready (``a_resv_progress``)
+   * - ``test_refm``: ``abo_drain_sweep``, ``abo_drain_window``,
+       ``abo_drain_short``; ``top_abo_window::columns_stop_at_abo_drain``,
+       ``first_rfm_in_window_after_long_drain`` (large)
+     - no column command after the ABO drain window, and the first RFM
+       within 576 tCK of the alert at the device
+   * - ``test_qos``: ``act_single_token_every_subchannel``;
+       ``top_act_tokens::one_act_token_serves_subchannel_zero``,
+       ``one_act_token_shares_both_subchannels`` (both large)
+     - a bucket of one ACT serves every subchannel at the port's rate
+   * - ``test_actgov``: ``throttle_climbs_from_zero``;
+       ``top_act_tokens::throttle_climbs_from_zero_floor``
+     - the throttled rate climbs back from ``FLOOR`` 0
+   * - ``test_port``: ``wrap_write_back_to_first_line``;
+       ``top_wrap::wrap_write_merges_revisited_line``
+     - a WRAP write that visits a line twice is one staged full line
+   * - ``test_init``: ``zq_wakes_resting_ranks_first``;
+       ``top_zq_wake::zq_run_wakes_rank_in_self_refresh``,
+       ``zq_run_wakes_rank_in_power_down``;
+       ``top_zq_rest::zq_run_with_ranks_in_self_refresh``,
+       ``zq_run_with_ranks_in_power_down`` (both large)
+     - a ZQ run wakes the resting ranks of its mask and busy ranks keep
+       the issue bound
+   * - ``test_safe``: ``entry_closes_open_rows``,
+       ``act_to_open_bank_not_driven``;
+       ``top_safe_entry::entry_closes_rows_before_first_slot``
+     - every bank is closed before the first slot
+   * - ``test_safe``: ``leaving_hands_over_unserved_requests``,
+       ``off_drops_a_launched_slot``; ``test_safe_ctrl``:
+       ``leaving_ends_with_a_request_left``;
+       ``top_safe_entry::leaving_serves_write_to_unowned_bank_group``
+     - leaving ends, and a request that no slot of its port serves is
+       served after off
+   * - ``test_safe_ctrl``: ``no_window_after_off``,
+       ``deferred_rfm_window_runs_before_off``;
+       ``top_safe_entry::no_window_after_off``, ``no_ref_window_after_off``
+     - no window opens once the mode reads off
+   * - ``test_safe``: ``alert_block_lifting_before_act``; ``test_refm``:
+       ``safe_alert_at_window_rfm_end``;
+       ``top_safe_alerts::alert_block_drops_slots_without_config_error``,
+       ``alert_at_cadence_rfm_end_counted``
+     - a slot that an alert blocked sets no ``CONFIG_ERR``, and every alert
+       after a recovery's RFMs counts in ``ABO_COUNT``
+   * - ``top_latency_refmode::worst_read_across_mode_change_in_recovery``
+       (large)
+     - the latency-class worst read across changes of ``CTRL.REFSB_MODE``
+       written inside recoveries
+
+The top-level cases without a build named run on the small build only.
+
 Code coverage
 -------------
 
