@@ -1076,15 +1076,20 @@ ALERT_n and ABO
    more cycles, in all at most
    ``n = 72 - ALERT_LAT - ceil(T_WRP / 8) - ceil(T_RP / 8) - 5`` cycles, so
    none is driven after cycle ``a + min(ABO_DRAIN, n) - 1``. The window is
-   counted at the slot outputs. A column command is driven three cycles
-   after the scheduler picks it, so the last column is picked in cycle
-   ``a + min(ABO_DRAIN, n) - 4`` and the close starts in the cycle after.
-   Columns picked before the alert is seen are still driven, up to cycle
-   ``a + 2``, so a window shorter than three cycles (``ABO_DRAIN`` 0, for
-   example) still ends at ``a + 2``. The first RFM meets the 180 ns window
-   whenever ``n`` is at least 3. For example, with ``ALERT_LAT`` 2,
-   ``T_WRP`` 96 and ``T_RP`` 120, ``n`` is 38, and with ``ABO_DRAIN`` 0xFFFF
-   the last column command is driven by ``a + 37``.
+   counted at the slot outputs. With ``ABO_DRAIN`` 0 the one column command
+   already in the slot register when the alert is seen is still driven in
+   cycle ``a``, and none after it. The scheduler picks a column command
+   three cycles before it is driven, so the last pick for the window is in
+   cycle ``a + min(ABO_DRAIN, n) - 4`` and the close is picked from the
+   cycle after, but not before cycle ``a``. A column command that was picked before the alert is seen
+   and would be driven after the window is dropped at the issue stage and
+   stays queued. The cap leaves the rest of the 72 cycles (180 ns) after
+   the device's alert to the alert latency, the last write's ``T_WRP``,
+   the PREab's ``T_RP`` and five cycles for the picks of the close and of
+   the RFM, so the first RFM of a rank that drains for the whole cap still
+   starts inside the window. For example, with ``ALERT_LAT`` 2, ``T_WRP`` 96
+   and ``T_RP`` 120, ``n`` is 38, and with ``ABO_DRAIN`` 0xFFFF the last
+   column command is driven by ``a + 37``.
 
    An RFMab that is still running when the alert is seen counts as the
    rank's first RFM, by the rule given under Alerts in the timing-safe
@@ -1935,8 +1940,9 @@ Maintenance claims
    ``c + 1``. A refresh requested without a claim is never given a PREab
    and waits for its banks to be closed. The only such request is a
    catch-up REFsb, which is urgent and is handled as described under
-   refresh. The ABO claim closes its ranks only after the drain window
-   ends.
+   refresh. The ABO claim closes its ranks from the cycle after the drain's
+   last column pick, so the PREab is driven after the window's last column
+   command (ALERT_n and ABO).
 
 Timing-safe mode
    While the mode is on, neither this arbiter nor the FR-FCFS pick is used.

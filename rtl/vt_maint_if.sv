@@ -38,6 +38,8 @@ interface vt_maint_if
 
   // Column drain window after an alert, then column candidates of claimed ranks are masked
   logic                  abo_col_allow;
+  // Ranks whose column commands may still go out in the cycle after the slot register takes them
+  logic [NUM_RANKS-1:0]  abo_col_drive;
 
   // Scheduler state for the owners. rank_closed may lag a claim by up to four
   // cycles while commands picked before the claim drain; owners ignore it for
@@ -59,6 +61,7 @@ interface vt_maint_if
 
   modport refm(
       output abo_req, ref_req, ref_urgent, abo_block_act, abo_close, ref_block_act, ref_close, abo_col_allow,
+      output abo_col_drive,
       input commit_hold, row_issued, col_issued, rank_closed, rank_demand, rank_busy, lat_wait, lat_any,
       input lat_bank, lat_left
   );
@@ -76,7 +79,7 @@ interface vt_maint_if
   modport sched(
       input abo_req, ref_req, ref_urgent, tbl_req, pwr_req,
       input abo_block_act, abo_close, ref_block_act, ref_close, tbl_block_act, tbl_close, pwr_block_act, pwr_close,
-      input abo_col_allow,
+      input abo_col_allow, abo_col_drive,
       output row_issued, col_issued, rank_closed, rank_demand, rank_busy, lat_wait, lat_any, lat_bank, lat_left
   );
 
@@ -98,7 +101,7 @@ interface vt_maint_if
   modport mon(
       input abo_req, ref_req, ref_urgent, tbl_req, pwr_req,
       input abo_block_act, abo_close, ref_block_act, ref_close, tbl_block_act, tbl_close, pwr_block_act, pwr_close,
-      input abo_col_allow, commit_hold, row_issued, col_issued, rank_closed, rank_demand, rank_busy, lat_wait,
+      input abo_col_allow, abo_col_drive, commit_hold, row_issued, col_issued, rank_closed, rank_demand, rank_busy, lat_wait,
       input lat_any, lat_bank, lat_left
   );
 

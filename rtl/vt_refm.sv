@@ -88,6 +88,7 @@ module vt_refm
   logic          [    CYC_W-1:0]             drain_budget;
   logic          [    CYC_W-1:0]             drain_cyc;
   logic          [    CYC_W-1:0]             drain_len;
+  logic          [    CYC_W-1:0]             drive_len;
 
   logic          [NUM_RANKS-1:0][DEBT_W-1:0] debt;
   logic          [NUM_RANKS-1:0][  BA_W-1:0] sb_bank;
@@ -203,11 +204,13 @@ module vt_refm
       window_spent <= '0;
       drain_budget <= '0;
       drain_len    <= '0;
+      drive_len    <= '0;
     end else begin
       refsb_mode <= cfg.refsb_mode;
 
       // Drain window cut so that alert latency, the last WR recovery and tRP fit the
-      // window. drain_len counts the cycles in which columns are still picked.
+      // window. drive_len counts the cycles in which columns may be driven and
+      // drain_len those in which they are still picked.
       window_spent <= CLOSE_W'((cfg.timing.t_wrp + TCK_W'(PHASES - 1)) >> PHASE_W) +
                       CLOSE_W'((cfg.timing.t_rp + TCK_W'(PHASES - 1)) >> PHASE_W) +
                       CLOSE_W'(cfg.alert_lat) + CLOSE_W'(ABO_PIPE_CYC);
@@ -221,6 +224,7 @@ module vt_refm
       end else begin
         drain_len <= '0;
       end
+      drive_len <= drain_cyc;
     end
   end
 
@@ -513,6 +517,7 @@ module vt_refm
       .enable        (enable),
       .alert_n       (alert_n),
       .drain_len     (drain_len),
+      .drive_len     (drive_len),
       .stuck_cyc     (cfg.abo_stuck_cyc),
       .t_rfm         (cfg.timing.t_rfm),
       .t_rfc         (cfg.timing.t_rfc),
@@ -534,6 +539,7 @@ module vt_refm
       .gate          (abo_gate),
       .close         (abo_close),
       .col_allow     (maint.abo_col_allow),
+      .col_drive     (maint.abo_col_drive),
       .refresh_hold  (refresh_hold),
       .first_hold    (first_hold),
       .refresh_first (refresh_first),

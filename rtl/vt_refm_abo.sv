@@ -18,6 +18,7 @@ module vt_refm_abo
     input  logic                          enable,
     input  logic                          alert_n,
     input  logic          [    CYC_W-1:0] drain_len,
+    input  logic          [    CYC_W-1:0] drive_len,
     input  logic          [    CYC_W-1:0] stuck_cyc,
     input  logic          [    TCK_W-1:0] t_rfm,
     input  logic          [          1:0] rfm_count,
@@ -39,6 +40,7 @@ module vt_refm_abo
     output logic                          gate,
     output logic          [NUM_RANKS-1:0] close,
     output logic                          col_allow,
+    output logic          [NUM_RANKS-1:0] col_drive,
     output logic          [NUM_RANKS-1:0] refresh_hold,
     output logic          [NUM_RANKS-1:0] first_hold,
     output logic          [NUM_RANKS-1:0] refresh_first,
@@ -100,6 +102,8 @@ module vt_refm_abo
   logic          [ NUM_RANKS-1:0]                 rfm_busy;
   logic          [ NUM_RANKS-1:0]                 ref_issued_rank;
   logic                                           new_alert_wait;
+  logic                                           col_open;
+  logic          [     CYC_W-1:0]                 col_left;
 
   // RFM_COUNT 0: 1, 1: 2, 2 and 3: 4
   always_comb begin
@@ -400,6 +404,31 @@ module vt_refm_abo
       abo_req.valid   = state == ABO_RFM && |rfm_ready;
       abo_req.row_cmd = ROW_RFMAB;
       abo_req.rank    = target;
+    end
+  end
+
+  // Column drive window
+  // col_drive tells stage 3 whether a column it takes now may be driven in the
+  // next cycle. The column of the alert cycle itself is already in the slot
+  // register and goes even with no drain, because stopping it would need a
+  // path from alert_n to the slot outputs. Only the alert cycle uses alert_n
+  // directly, and the later cycles follow a registered count.
+  always_ff @(posedge clk) begin
+    if (!rst_n || !enable) begin
+      col_open <= 1'b0;
+      col_left <= '0;
+    end else if (state == ABO_IDLE) begin
+      col_open <= drive_len > CYC_W'(2) && rfm_fresh != '0;
+      col_left <= (drive_len > CYC_W'(3) && rfm_fresh != '0) ? drive_len - CYC_W'(3) : '0;
+    end else begin
+      col_open <= col_left != '0;
+      if (col_left != '0) col_left <= col_left - 1'b1;
+    end
+  end
+
+  always_comb begin
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      col_drive[r] = !close[r] || (active ? col_open : drive_len > CYC_W'(1));
     end
   end
 

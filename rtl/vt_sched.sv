@@ -858,6 +858,7 @@ module vt_sched
       .fixed_row(fixed_row),
       .fixed_col(fixed_col),
       .block_act(block_any),
+      .col_drive(maint.abo_col_drive),
       .rq_valid(q.rq_valid),
       .rq_addr(q.rq_addr),
       .rq_port(q.rq_port),

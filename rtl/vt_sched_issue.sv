@@ -27,6 +27,7 @@ module vt_sched_issue
     input  logic                                          fixed_row,
     input  logic                                          fixed_col,
     input  logic              [NUM_RANKS-1:0]             block_act,
+    input  logic              [NUM_RANKS-1:0]             col_drive,
     input  logic              [ RQ_DEPTH-1:0]             rq_valid,
     input  vt_line_addr_t     [ RQ_DEPTH-1:0]             rq_addr,
     input  logic              [ RQ_DEPTH-1:0][PORT_W-1:0] rq_port,
@@ -270,7 +271,9 @@ module vt_sched_issue
         || (row_pick.cmd == ROW_PRE && same_rank && row_pick.bg == col_pick.bg && row_pick.bank == col_pick.bank);
 
     row_go = row_pick.valid && row_entry_live && row_ok;
-    col_go = col_pick.valid && col_entry_live && col_ok;
+    // A column of a rank whose alert drain window ends before the next cycle
+    // goes back to its queue like any other drop
+    col_go = col_pick.valid && col_entry_live && col_ok && col_drive[col_pick.rank];
 
     row_d = '{
         valid: row_go,

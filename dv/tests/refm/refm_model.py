@@ -138,6 +138,11 @@ class Cfg:
         return ABO_WINDOW_CYC - self.alert_lat - cycles(self.t_wrp) - cycles(self.t_rp) - 5
 
     @property
+    def drain_drives(self):
+        """Cycles after the alert cycle in which column commands may still be driven."""
+        return max(min(self.abo_drain_cyc, self.drain_cap) - 1, 0)
+
+    @property
     def drain_picks(self):
         """Cycles from the alert in which columns are still picked. A column command is
         driven three cycles after its pick, so the picks end three cycles before the drive."""
@@ -157,6 +162,9 @@ class Abo:
     low_since_rfm: bool = True
     ready_since: int = -1
     drain_end: int = -1
+    drive_end: int = -1
+    # Every served rank was inside an RFMab at the alert, so nothing is drained
+    no_drain: bool = False
     # Ranks that take a critical refresh before their first RFM, and those that took it
     ref_first: list = None
     ref_first_done: list = None
@@ -176,6 +184,7 @@ class Stats:
     stuck_seen: int = 0
     releases: int = 0
     drains: list = field(default_factory=list)
+    drives: list = field(default_factory=list)
 
 
 class RefmModel:
@@ -400,7 +409,8 @@ class RefmModel:
             running = [served[r] and self.rfm_at[r][1] > k for r in range(n)]
             self.abo = a = Abo(seen=k, served=served, rfm_done=[int(x) for x in running],
                                first_rfm=list(running), ref_first=[False] * n,
-                               ref_first_done=[False] * n, chained=old is not None)
+                               ref_first_done=[False] * n, chained=old is not None,
+                               no_drain=all(running[r] for r in range(n) if served[r]))
             if any(running):
                 a.last_issue = max(self.rfm_at[r][0] for r in range(n) if running[r])
                 a.rfm_end = max(self.rfm_at[r][1] for r in range(n) if running[r])
@@ -440,6 +450,18 @@ class RefmModel:
                 if a.drain_end < 0 and k >= a.seen + cfg.drain_picks:
                     self.error(k, "column picks run past the ABO drain window")
                     a.drain_end = k
+                # A column that stage 3 takes in cycle k is driven in cycle k + 1. A new
+                # alert before ACTs resume, or one that finds every served rank in an
+                # RFMab, finds no open row, so it has no window to check.
+                if not (a.chained or a.no_drain):
+                    drive = k < a.seen + cfg.drain_drives
+                    for r in range(n):
+                        if a.served[r] and out["abo_col_drive"][r] != drive:
+                            self.error(k, f"rank {r} column drive {out['abo_col_drive'][r]}, the window "
+                                          f"{'allows' if drive else 'has ended for'} a column in cycle {k + 1}")
+                    if a.drive_end < 0 and not any(out["abo_col_drive"][r] for r in range(n) if a.served[r]):
+                        a.drive_end = k
+                        self.stats.drives.append(k - a.seen)
         elif not alert_n and not all(out["abo_block_act"]):
             self.error(k, "ACT gate open while alert_n is low")
 

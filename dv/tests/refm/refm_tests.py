@@ -757,8 +757,8 @@ async def abo_new_alert_as_critical_refab_issues(dut):
 @cocotb.test()
 async def abo_drain_window(dut):
     """ABO_DRAIN sets the column window, cut short when the close would miss 180 ns. Columns
-    are picked until three cycles before the window ends, because they are driven three
-    cycles after their pick."""
+    may be driven in the alert cycle and ABO_DRAIN - 1 more, and are picked until three
+    cycles before the window ends, because they are driven three cycles after their pick."""
     bench = await started(dut, seed=27, abo_drain_cyc=5)
     set_demand(bench, 1)
     await bench.run(30)
@@ -772,32 +772,36 @@ async def abo_drain_window(dut):
     cfg = bench.cfg
     cap = ABO_WINDOW_CYC - cfg.alert_lat - cycles(cfg.t_wrp) - cycles(cfg.t_rp) - 5
     assert bench.model.stats.drains == [5 - 3, cap - 3], (bench.model.stats.drains, cap)
+    assert bench.model.stats.drives == [5 - 1, cap - 1], (bench.model.stats.drives, cap)
 
 
 @cocotb.test()
 async def abo_drain_short(dut):
     """A window of three cycles or less picks no column after the alert, and neither does a
-    T_WRP so long that the close alone fills the window."""
+    T_WRP so long that the close alone fills the window. Such windows still end exactly,
+    and with no window only the column already in the slot register goes in the alert cycle."""
     bench = await started(dut, seed=28, abo_drain_cyc=1)
     set_demand(bench, 1)
-    for drain, t_wrp in ((1, 90), (3, 90), (4, 90), (500, 440)):
+    for drain, t_wrp in ((1, 90), (3, 90), (4, 90), (500, 440), (0, 90), (2, 90)):
         bench.set_cfg(abo_drain_cyc=drain, t_wrp=t_wrp)
         await bench.run(30)
         await alert_pulse(bench)
     await bench.run(20)
     bench.check()
-    assert bench.model.stats.drains == [0, 0, 1, 0], bench.model.stats.drains
+    assert bench.model.stats.drains == [0, 0, 1, 0, 0, 0], bench.model.stats.drains
+    assert bench.model.stats.drives == [0, 2, 3, 0, 0, 1], bench.model.stats.drives
 
 
 @cocotb.test()
 async def abo_drain_sweep(dut):
-    """Over ABO_DRAIN, ALERT_LAT and the timing set, columns are picked in the alert cycle
-    and min(ABO_DRAIN, cap) - 4 more, where the cap is
-    72 - ALERT_LAT - ceil(T_WRP / 8) - ceil(T_RP / 8) - 5, so none is driven after
-    a + min(ABO_DRAIN, cap) - 1."""
+    """Over ABO_DRAIN, ALERT_LAT and the timing set, no column is driven after
+    a + min(ABO_DRAIN, cap) - 1, where the cap is
+    72 - ALERT_LAT - ceil(T_WRP / 8) - ceil(T_RP / 8) - 5, and with ABO_DRAIN 0 none after the
+    alert cycle. Columns are picked in the alert cycle and min(ABO_DRAIN, cap) - 4 more."""
     bench = await started(dut, seed=29, abo_drain_cyc=0)
     set_demand(bench, 1)
-    expected = []
+    picks = []
+    drives = []
     settings = [(drain, 2, 90, 116) for drain in (0, 1, 2, 3, 5, 8, 16, 30, 38, 39, 60, 0xFFFF)]
     settings += [(0xFFFF, 2, 96, 120), (39, 2, 96, 120), (0xFFFF, 15, 96, 120), (8, 15, 8, 8),
                  (0xFFFF, 0, 8, 8)]
@@ -805,11 +809,13 @@ async def abo_drain_sweep(dut):
         bench.set_cfg(abo_drain_cyc=drain, alert_lat=alert_lat, t_wrp=t_wrp, t_rp=t_rp)
         await bench.run(20)
         cap = ABO_WINDOW_CYC - alert_lat - cycles(t_wrp) - cycles(t_rp) - 5
-        expected.append(max(min(drain, cap) - 3, 0))
+        picks.append(max(min(drain, cap) - 3, 0))
+        drives.append(max(min(drain, cap) - 1, 0))
         await alert_pulse(bench)
     await bench.run(20)
     bench.check()
-    assert bench.model.stats.drains == expected, (bench.model.stats.drains, expected)
+    assert bench.model.stats.drains == picks, (bench.model.stats.drains, picks)
+    assert bench.model.stats.drives == drives, (bench.model.stats.drives, drives)
 
 
 # REFsb catch-up after an alert

@@ -71,6 +71,7 @@ module tb_refm
     output logic [NUM_RANKS-1:0] pwr_block_act,
     output logic [NUM_RANKS-1:0] pwr_close,
     output logic                 abo_col_allow,
+    output logic [NUM_RANKS-1:0] abo_col_drive,
 
     // Status
     output logic                   abo_active,
@@ -207,5 +208,6 @@ module tb_refm
   assign pwr_block_act = maint.pwr_block_act;
   assign pwr_close     = maint.pwr_close;
   assign abo_col_allow = maint.abo_col_allow;
+  assign abo_col_drive = maint.abo_col_drive;
 
 endmodule

@@ -5,7 +5,7 @@ import random
 import cocotb
 
 import queue_model
-from sched_tests import Bench, open_rows
+from sched_tests import Bench, Owner, open_rows
 from tests.sched.sched_bench import PORTS, RANKS
 from tests.tcheck.timing_model import RESET_TIMING
 
@@ -279,3 +279,66 @@ async def short_tras_random_traffic(dut):
         await bench.run_until_empty(limit=3000)
         dut._log.info("T_RAS %d: %d columns, %d row commands, %d ACTs closed unused", t_ras, len(bench.cols),
                       len(bench.rows), len(act_without_column(bench, 0)))
+
+
+class AlertBench(Bench):
+    """Bench that drives the alert drain windows of one rank as the ABO sequencer gives them."""
+
+    def __init__(self, dut, **kwargs):
+        super().__init__(dut, **kwargs)
+        self.alert = None
+
+    def drive(self):
+        cycle = self.model.cycle
+        stop = 0
+        self.abo_col_allow = 1
+        if self.alert is not None:
+            start, drain, rank = self.alert
+            # Picks reach the slot outputs three cycles later, and a column that
+            # stage 3 takes in cycle c is driven in cycle c + 1
+            self.abo_col_allow = int(cycle <= start + drain - 4)
+            if cycle + 1 > start + drain - 1:
+                stop = 1 << rank
+        super().drive()
+        self.dut.abo_col_stop.value = stop
+
+
+@cocotb.test()
+async def abo_columns_in_flight_stop_at_window(dut):
+    """Row-hit reads keep the column slot busy when an alert comes with ABO_DRAIN 0 to 3: no column command of
+    the rank goes after cycle a + ABO_DRAIN - 1, and with ABO_DRAIN 0 only the one already in the slot register
+    goes in cycle a."""
+    bench = AlertBench(dut)
+    await bench.start()
+    m = bench.model
+    rank = 0
+    await open_rows(bench, [(rank, bg, 1) for bg in range(8)], row=9)
+    col = 0
+    for drain in range(4):
+        driven = []
+        for _ in range(400):
+            while len(m.entries()) < 16 and m.free_slots(False):
+                m.insert(False, rank, col % 8, 1, 9, col % 64, port=1)
+                col += 1
+            seen = len(bench.cols)
+            await bench.step()
+            driven.append(any(co[1] == rank for _, co, _ in bench.cols[seen:]))
+            if len(driven) > 20 and all(driven[-3:]):
+                break
+        assert all(driven[-3:]), f"ABO_DRAIN {drain}: no steady column stream before the alert"
+        start = m.cycle
+        owner = Owner("abo", rank, 5)
+        bench.owners.append(owner)
+        bench.alert = (start, drain, rank)
+        for _ in range(300):
+            await bench.step()
+            if not owner.active:
+                break
+        assert not owner.active, f"ABO_DRAIN {drain}: RFMab never issued"
+        last = start + max(drain, 1) - 1
+        late = [(c, co[0]) for c, co, _ in bench.cols if co[1] == rank and last < c <= owner.issued_at]
+        assert not late, f"ABO_DRAIN {drain}, alert at {start}: columns after cycle {last}: {late}"
+        bench.alert = None
+        bench.owners.remove(owner)
+        await bench.step(20)
+    await bench.run_until_empty()

@@ -72,6 +72,8 @@ module tb_vt_sched
     input  logic          [           NUM_RANKS-1:0] pwr_block_act,
     input  logic          [           NUM_RANKS-1:0] pwr_close,
     input  logic                                     abo_col_allow,
+    // Ranks whose alert drain window has ended, so that benches leaving it at 0 are unaffected
+    input  logic          [           NUM_RANKS-1:0] abo_col_stop,
     input  logic          [           NUM_PORTS-1:0] act_hold,
     input  logic                                     credit_return,
     // Slots and reports
@@ -175,6 +177,7 @@ module tb_vt_sched
   assign maint.pwr_block_act = pwr_block_act;
   assign maint.pwr_close = pwr_close;
   assign maint.abo_col_allow = abo_col_allow;
+  assign maint.abo_col_drive = ~abo_col_stop;
   assign act.act_hold = act_hold;
   assign rdtag.credit_return = credit_return;
 
