@@ -44,7 +44,8 @@ module vt_sched_chk
     input logic          [NUM_RANKS*BANKS_PER_RANK-1:0] reserved,
     input vt_line_addr_t [WQ_DEPTH-1:0]                wq_addr,
     input logic          [NUM_RANKS-1:0]               rank_timer,
-    input logic                                        safe_on
+    input logic                                        safe_on,
+    input logic          [NUM_RANKS-1:0]               col_drive
 );
 
   localparam int unsigned BANKS = NUM_RANKS * BANKS_PER_RANK;
@@ -329,6 +330,14 @@ module vt_sched_chk
   a_resv_one_holder :
   assert property (@(posedge clk) disable iff (!rst_n) resv_mismatch == '0);
 
+  // No column after its rank's alert drain window
+  logic [NUM_RANKS-1:0] col_drive_prev;
+
+  always_ff @(posedge clk) col_drive_prev <= rst_n ? col_drive : '1;
+
+  a_col_window :
+  assert property (@(posedge clk) disable iff (!rst_n) col_cmd.valid |-> col_drive_prev[col_cmd.rank]);
+
   a_resv_progress :
   assert property (@(posedge clk) disable iff (!rst_n) resv_late == '0);
 
@@ -371,5 +380,6 @@ bind vt_sched vt_sched_chk #(
     .reserved(reserved_q),
     .wq_addr(q.wq_addr),
     .rank_timer(tc.rank_timer),
-    .safe_on(safe_on)
+    .safe_on(safe_on),
+    .col_drive(maint.abo_col_drive)
 );

@@ -59,7 +59,7 @@ class SafeBench(SchedBench):
                       abo_col_allow=1, safe_state=state)
         for name in ("abo_req", "ref_req", "tbl_req", "pwr_req", "ref_urgent", "abo_block_act", "abo_close",
                      "ref_block_act", "ref_close", "tbl_block_act", "tbl_close", "pwr_block_act", "pwr_close",
-                     "act_hold", "credit_return"):
+                     "act_hold", "credit_return", "abo_col_stop"):
             inputs[name] = 0
         await self.reset(inputs)
         horizon = 200000

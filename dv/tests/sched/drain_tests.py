@@ -299,8 +299,8 @@ class AlertBench(Bench):
             self.abo_col_allow = int(cycle <= start + drain - 4)
             if cycle + 1 > start + drain - 1:
                 stop = 1 << rank
+        self.abo_col_stop = stop
         super().drive()
-        self.dut.abo_col_stop.value = stop
 
 
 @cocotb.test()

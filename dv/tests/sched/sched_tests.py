@@ -63,6 +63,7 @@ class Bench(SchedBench):
         self.act_ports = []
         self.claim_seen = {}
         self.abo_col_allow = 0
+        self.abo_col_stop = 0
         self.prev_block = {}
         self.block = {}
         self.holder_since = {}
@@ -96,6 +97,7 @@ class Bench(SchedBench):
             getattr(dut, f"{k}_close").value = claims[k][1]
         dut.ref_urgent.value = urgent
         dut.abo_col_allow.value = self.abo_col_allow
+        dut.abo_col_stop.value = self.abo_col_stop
         dut.act_hold.value = self.act_hold
         returning = 1 if self.returns and self.returns[0] <= self.model.cycle else 0
         if returning:
