@@ -1081,9 +1081,9 @@ ALERT_n and ABO
    cycle ``a``, and none after it. The scheduler picks a column command
    three cycles before it is driven, so the last pick for the window is in
    cycle ``a + min(ABO_DRAIN, n) - 4`` and the close is picked from the
-   cycle after, but not before cycle ``a``. A column command that was picked before the alert is seen
-   and would be driven after the window is dropped at the issue stage and
-   stays queued. The cap leaves the rest of the 72 cycles (180 ns) after
+   cycle after, but not before cycle ``a``. A column command that was
+   picked before the alert is seen and would be driven after the window is
+   dropped at the issue stage and stays queued. The cap leaves the rest of the 72 cycles (180 ns) after
    the device's alert to the alert latency, the last write's ``T_WRP``,
    the PREab's ``T_RP`` and five cycles for the picks of the close and of
    the RFM, so the first RFM of a rank that drains for the whole cap still

@@ -101,8 +101,8 @@ interface vt_maint_if
   modport mon(
       input abo_req, ref_req, ref_urgent, tbl_req, pwr_req,
       input abo_block_act, abo_close, ref_block_act, ref_close, tbl_block_act, tbl_close, pwr_block_act, pwr_close,
-      input abo_col_allow, abo_col_drive, commit_hold, row_issued, col_issued, rank_closed, rank_demand, rank_busy, lat_wait,
-      input lat_any, lat_bank, lat_left
+      input abo_col_allow, abo_col_drive, commit_hold, row_issued, col_issued, rank_closed, rank_demand, rank_busy,
+      input lat_wait, lat_any, lat_bank, lat_left
   );
 
 endinterface
