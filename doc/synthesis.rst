@@ -337,8 +337,10 @@ above the sum of the flat unit runs.
 Small build
 -----------
 
-``make synth-small`` on commit 637a4a4 of the release RTL gave these
-figures:
+``make synth-small`` on commit 8598983, with the clock uncertainty of the
+constraints (50 ps setup, 20 ps hold), gave these figures. That commit has
+every mend of this release except the issue-stage drop of late ABO drain
+columns, which adds one term to the column issue test.
 
 .. list-table::
    :header-rows: 1
@@ -346,49 +348,41 @@ figures:
    * - figure
      - value
    * - cells
-     - 298,751
+     - 339,864
    * - area
-     - 47,186.1 um^2
+     - 52,050.9 um^2
    * - RAM macros
      - 44
    * - setup WNS / TNS, slow corner
-     - +590.4 ps / 0
+     - +425.2 ps / 0
    * - setup WNS / TNS, fast corner
-     - +1,062.8 ps / 0
+     - +957.8 ps / 0
    * - hold WNS / TNS, slow corner
-     - +38.4 ps / 0
+     - +22.2 ps / 0
    * - hold WNS / TNS, fast corner
-     - -2.3 ps / -2,317.2 ps
+     - -22.3 ps / -22,940.8 ps
    * - run time
-     - elaboration 10 s, flow synthesis 959 s
+     - elaboration 36 s, flow synthesis 2,986 s (on a loaded machine)
 
-The worst setup path runs from ``phy0_alert_n`` into the scheduler's
-maintenance row register (``maint_row_q``, 23 cells), and the other 19 of the
-20 worst run from the same input into ``maint_row_q`` and the idle precharge
-register ``idle_row_q``. Hold fails at the fast corner before clock tree
-synthesis (ideal clocks) on 1,018 endpoints, each a flop wired straight to a
-RAM tile's write data with no cell between, whose clock-to-Q of 47.7 ps is
-below the tile's 50 ps hold time:
+The 20 worst setup paths run from ``phy0_alert_n`` into the scheduler's
+maintenance and idle precharge registers (``maint_row_q``, ``idle_row_q``)
+and the write drain's counters (``wq_count_q``, ``high_left_q``), 21 to 33
+cells deep. The slack includes the 50 ps setup uncertainty, and the paths
+between ``clk`` and ``pclk`` meet their one-period bound within it. Hold
+fails at the fast corner before clock tree synthesis (ideal clocks) on the
+same flop-to-RAM paths as before, now by the 20 ps hold uncertainty more.
+Each is a flop wired straight to a RAM tile's write data with no cell
+between, whose clock-to-Q of 47.7 ps is below the tile's 50 ps hold time:
 
 .. list-table::
    :header-rows: 1
 
    * - from
      - into
-     - endpoints
-     - worst slack
    * - ``admit[*].data`` of ``vt_dmc``
      - write data buffer tiles of ``vt_txq`` (``u_wdb.u_adm_ram``)
-     - 512
-     - -2.3 ps
-   * - ``rdline[*].data`` of ``vt_dmc``
+   * - ``rdline[*].data`` and ``rdline[*].status`` of ``vt_dmc``
      - read data queue tiles of ``vt_rdret`` (``u_line_ram``)
-     - 504
-     - -2.3 ps
-   * - ``rdline[*].status``
-     - the same tiles
-     - 2
-     - -2.0 ps
 
 These are the flop-to-RAM paths between units that the layout section below
 closes.
@@ -716,16 +710,23 @@ commit 9f01850, the refresh request and first-RFM order of the release. On
 commit 637a4a4, before the first-RFM order, it gave 5,098 cells and setup
 +24.8 / +278.3 ps.
 
-The layout of ``vt_sched`` with ``vt_tcheck`` inside did not finish. It was
-run on the scheduler before bank turns and the chained reservation. Global
-routing took 13 minutes and ended at +155.4 ps of setup slack (slow corner)
-and +13.0 ps of hold slack (fast corner). Detailed routing was killed twice
-by the machine running out of memory while simulations ran beside it (at
-11.6 GB and 9.7 GB), and the third run ended its first iteration with
-14,259 violations, was at 11,529 halfway through the second with 16.0 GB in
-use, and was stopped to free the machine for the final CI run. The README
-lists it under known issues. The scheduler's RTL has changed since, so a
-new run is needed in any case.
+The layout of ``vt_sched`` with ``vt_tcheck`` inside did not finish. Its
+latest run was on commit 6954752 (the scheduler before this release's
+mends, with the clock uncertainty and the bounded crossings of the
+constraints). Global routing ended at +61.1 ps of setup slack at the slow
+corner, uncertainty included, and no hold violation, with 516,735 um of
+wire. Detailed routing was killed by the machine running out of memory at
+16.6 GB in its first iteration (4,076 violations at 30% of it), while
+simulations ran beside it. Earlier runs were killed at 11.6 GB and 9.7 GB,
+and one was stopped in its second iteration at 16.0 GB. The README lists
+it under known issues.
+
+``vt_txq`` was laid out again on the same commit (its RTL has not changed
+since) to check the new constraints. Global routing ended at +102.1 ps of
+setup slack at the slow corner, and detailed routing was stopped after its
+first iteration (7,304 violations, 11.5 GB) to free the machine, so no
+routed figure was taken. No other unit was laid out with the new
+constraints.
 
 Gate-level simulation
 ---------------------

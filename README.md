@@ -151,6 +151,18 @@ the glue. The whole build's figures are under Measured results. The flow, the
 per-unit table and the small build's cells by unit are in
 `doc/synthesis.rst`.
 
+The constraints (`syn/asap7/constraint.sdc`) keep 50 ps of setup uncertainty,
+for the jitter of the 400 MHz clock source and for the skew and on-chip
+variation that the ideal clocks of synthesis and the two library corners do
+not model, and 20 ps of hold uncertainty, for the skew between the clock
+trees of units laid out on their own. The paths between `clk` and `pclk` are
+bounded to one period of the capturing clock with clock latency ignored, and
+are not checked for hold, because the APB bridge captures its payload one
+cycle after the synchronized request rises and holds it around that edge.
+Only the small build's synthesis and the two layout runs named below were
+made with these constraints. The other synthesis and layout figures were
+taken before them, with no uncertainty and the crossings cut.
+
 The whole design is far past the 40,000 cells that the stock flow takes in
 one layout, so `make pnr` places and routes each unit on its own at reduced
 sizes (about 30,000 cells or less, the scheduler with its timing checker
@@ -204,10 +216,10 @@ their rows.
 | code coverage of `rtl/` over every simulation of `make test` | at least 90% of lines and of branches | 98.6% of lines (994 of 1,008), 99.2% of branches (1,279 of 1,289), 24 exclusions, from the simulations of the final `bash .ci/run` (its coverage step was run by hand after the run, with the REFab levels case listed as a known failure and two exclusions moved to their new lines) | `make coverage` |
 | functional cover points of the test plan | every point hit | 50 of 50 points, 369 of 452 bins | `make coverage` |
 | formal proofs | every property proved or held to its stated depth | every property of the 17 tasks passed in the final `bash .ci/run` (762 results), the `vt_refm` tasks with the latency-class holders free, the slowest `vt_refm.safe` (bounded, 120 cycles) at 239 s of CPU (`dv/formal/README.rst`) | `make formal` |
-| controller clock, small build, setup slack at the ASAP7 slow corner after synthesis | 400 MHz (2.5 ns) | +590.4 ps setup (+1,062.8 ps at the fast corner), 298,751 cells, on the release RTL (commit 637a4a4); hold -2.3 ps at the fast corner before clock tree synthesis, a miss (known issues) | `make synth-small` |
-| controller clock, large build by unit | 400 MHz (2.5 ns) | every unit meets setup and hold at both corners: `make synth-large` on commit 637a4a4, worst setup `vt_qos` +44.1 ps and `vt_sched` +96.7 ps (383,964 cells) at the slow corner, worst hold `vt_actgov` +1.4 ps at the fast corner; `vt_refm` from `make synth-large-refm` on commit 9f01850, +10.4 ps (on 637a4a4 it missed by 35.0 ps on input-to-output paths) | `make synth-large`, `make synth-large-<unit>` |
-| controller clock, whole large build from the unit netlists | 400 MHz (2.5 ns) | on the unit netlists of commit 637a4a4: setup +146.8 ps (slow corner), +847.4 ps (fast), 1,569,959 cells; hold -2.3 ps at the fast corner before clock tree synthesis on 2,036 flop-to-RAM endpoints between units, a miss (known issues) | `make synth-large-top` |
-| layout of each unit at reduced sizes | routed, no DRC, no negative slack at WC and BC | routed clean, 0 DRC and 0 unrouted nets each (WC / BC), on the current RTL: `vt_refm` (commit 9f01850) 5,172 cells, setup +5.8 / +272.3 ps, hold +66.4 / +17.0 ps; `vt_tcheck` (8 banks kept) 27,186 cells, setup +61.3 / +344.9 ps, hold +61.6 / +12.6 ps; `vt_pwr` 776 cells, setup +70.3 / +306.1 ps, hold +100.9 / +29.3 ps; `vt_actgov` 18,306 cells, setup +87.8 / +870.3 ps, hold +70.0 / +13.5 ps; `vt_port` 25,109 cells, setup +235.8 / +379.1 ps, hold +44.8 / +14.3 ps; `vt_txq` 29,302 cells and 17 RAM macros, setup +152.0 / +871.4 ps, hold +60.3 / +2.2 ps; `vt_init` 33,363 cells, setup +137.7 / +338.3 ps, hold +84.8 / +14.0 ps; `vt_rdret` 28,484 cells and 27 RAM macros, setup +429.4 / +994.5 ps, hold +63.0 / +14.0 ps. `vt_ecc` clean on its current RTL in an earlier run, `vt_qos` clean on its current RTL, 32,680 cells, setup +27.4 / +278.2 ps, hold +62.4 / +13.3 ps (`doc/synthesis.rst`). `vt_sched` with `vt_tcheck` inside (4 banks kept, 43,003 cells, on the scheduler before bank turns and the chained reservation) did not finish, a miss: after global routing +155.4 ps setup (WC) and +13.0 ps hold (BC), and detailed routing was stopped in its second iteration with 11,529 violations (known issues) | `make pnr-<unit>`, `make pnr-report` |
+| controller clock, small build, setup slack at the ASAP7 slow corner after synthesis | 400 MHz (2.5 ns) | +425.2 ps setup (+957.8 ps at the fast corner) with 50 ps of setup uncertainty, 339,864 cells, on commit 8598983 (every mend of this release but the issue-stage drop of late ABO drain columns); hold -22.3 ps at the fast corner before clock tree synthesis with 20 ps of hold uncertainty, on the flop-to-RAM paths between units, a miss (known issues) | `make synth-small` |
+| controller clock, large build by unit | 400 MHz (2.5 ns) | not run on this release's RTL or constraints. Before them, every unit met setup and hold at both corners: `make synth-large` on commit 637a4a4, worst setup `vt_qos` +44.1 ps and `vt_sched` +96.7 ps (383,964 cells) at the slow corner, worst hold `vt_actgov` +1.4 ps at the fast corner; `vt_refm` from `make synth-large-refm` on commit 9f01850, +10.4 ps (on 637a4a4 it missed by 35.0 ps on input-to-output paths) | `make synth-large`, `make synth-large-<unit>` |
+| controller clock, whole large build from the unit netlists | 400 MHz (2.5 ns) | not run on this release's RTL or constraints. On the unit netlists of commit 637a4a4: setup +146.8 ps (slow corner), +847.4 ps (fast), 1,569,959 cells; hold -2.3 ps at the fast corner before clock tree synthesis on 2,036 flop-to-RAM endpoints between units, a miss (known issues) | `make synth-large-top` |
+| layout of each unit at reduced sizes | routed, no DRC, no negative slack at WC and BC | no unit was routed with this release's RTL and constraints, a miss (known issues). With the new constraints on commit 6954752, `vt_sched` with `vt_tcheck` inside reached +61.1 ps setup (WC) and no hold violation after global routing and was killed by the out-of-memory killer at 16.6 GB in the first detailed-routing iteration, and `vt_txq` reached +102.1 ps after global routing and was stopped after its first detailed-routing iteration (7,304 violations) to free the machine. Earlier runs, without uncertainty and on earlier RTL of the units that this release changed, routed clean, 0 DRC and 0 unrouted nets each (WC / BC): `vt_refm` (commit 9f01850) 5,172 cells, setup +5.8 / +272.3 ps, hold +66.4 / +17.0 ps; `vt_tcheck` (8 banks kept) 27,186 cells, setup +61.3 / +344.9 ps, hold +61.6 / +12.6 ps; `vt_pwr` 776 cells, setup +70.3 / +306.1 ps, hold +100.9 / +29.3 ps; `vt_actgov` 18,306 cells, setup +87.8 / +870.3 ps, hold +70.0 / +13.5 ps; `vt_port` 25,109 cells, setup +235.8 / +379.1 ps, hold +44.8 / +14.3 ps; `vt_txq` 29,302 cells and 17 RAM macros, setup +152.0 / +871.4 ps, hold +60.3 / +2.2 ps; `vt_init` 33,363 cells, setup +137.7 / +338.3 ps, hold +84.8 / +14.0 ps; `vt_rdret` 28,484 cells and 27 RAM macros, setup +429.4 / +994.5 ps, hold +63.0 / +14.0 ps. `vt_ecc` clean on its current RTL in an earlier run, `vt_qos` clean on its current RTL, 32,680 cells, setup +27.4 / +278.2 ps, hold +62.4 / +13.3 ps (`doc/synthesis.rst`). `vt_sched` with `vt_tcheck` inside never finished detailed routing in any run (known issues) | `make pnr-<unit>`, `make pnr-report` |
 | gate-level small build | reset from X leaves every control output known; one top-level test passes | both pass on Icarus with the ASAP7 cell models on the small build's netlist of the release RTL (commit 637a4a4): the reset case from X (236 cycles, 112 s) and the smoke case (4,722 cycles, 297 s and 368 s) on two seeds of random start values for the flops without reset, whose X the cell models would otherwise keep (`doc/synthesis.rst`). The Verilator route of the smoke case (`GLS_SIM=verilator`) was not run on that netlist, and no gate-level run was made on this release's RTL, whose small build was not synthesized again | `make gls` |
 | `bash .ci/run` on 8 cores | at most 30 minutes and 150 CPU minutes, lint, elab and test near ten minutes | 27.4 minutes wall and 206.5 CPU minutes on an otherwise idle 8-core machine (554 passed, 20 expected failures and 1 failure then unlisted, the REFab levels case, now a known failure; 31 of 32 planted faults killed and 1 waived; every proof passed), over the CPU aim (known issues) | `bash .ci/run` |
 | `bash .ci/run` on 2 cores | within CI's 120 minutes | not measured on this release; 206.5 CPU minutes on 8 cores put it at over 103 minutes on 2, too close to the limit (known issues) | `bash .ci/run` |
@@ -373,33 +385,96 @@ tFAW 32 and tRC 167 tCK) that is min(7, 8) = 7 ACTs per rank and 1 per bank.
   rank, which the row-hit stream figure (97.6%) pays for. After a refresh
   issues, the other rank's refresh request follows one cycle later.
 - Layout (`make pnr`) has not finished for `vt_sched`, a miss of the
-  requirement that every unit goes through layout. The run now keeps
+  requirement that every unit goes through layout. The run keeps
   `vt_tcheck` inside with 4 banks kept (43,003 cells), so the paths from the
-  checker through the pick stay flop-to-flop, and global routing ends at
-  +155.4 ps of setup slack and +13.0 ps of hold slack, where the earlier
-  runs with the checker cut out had -296.5 ps. Detailed routing needs more
-  than 16 GB. Two runs were killed when the machine ran out of memory with
-  simulations beside them, and the third was stopped in its second
-  iteration (14,259 violations after the first, 11,529 halfway through the
-  second) to free the machine for the final CI run. It ran on the scheduler
-  before bank turns and the chained reservation. The unit syntheses, the
-  whole-build timing, the small build's synthesis and gate-level runs, and
-  the layouts of `vt_sched`, `vt_refm` and `vt_qos` were not run on the RTL
-  of this release, so the synthesis and layout figures below are of the
-  earlier RTL, and `vt_sched_turn`, `vt_sched_resv` and the refresh hold have
-  not been synthesized.
-- The small build's synthesis (+590.4 ps setup, release RTL) and the whole
-  large build's (+292.0 ps) fail hold by 2.3 ps at the fast corner before
-  clock tree synthesis, on flop-to-RAM paths between units: in both,
-  `vt_qos`'s admission data into the write data buffer of `vt_txq`, and
-  `vt_ecc`'s read line into the read data queues of `vt_rdret` (1,018
-  endpoints in the small build, 512 and 506 of each kind). A flop's
-  clock-to-Q of 47.7 ps is below the tile's hold time of 50 ps with no cell
-  between. After clock tree synthesis the `vt_qos`, `vt_ecc`, `vt_txq` and
-  `vt_rdret` layouts meet hold on their ends of these paths (`vt_txq`'s
-  admit inputs by 9.4 ps at the fast corner, every path of `vt_rdret` by
-  14.0 ps). `vt_actgov` meets hold by 1.4 ps at the fast corner in its unit
-  synthesis.
+  checker through the pick stay flop-to-flop. Its latest run (commit
+  6954752, the new constraints, the scheduler before this release's mends)
+  ended global routing at +61.1 ps of setup slack with no hold violation,
+  and detailed routing was killed by the out-of-memory killer at 16.6 GB in
+  its first iteration with simulations beside it. Earlier runs were killed
+  at 11.6 GB and 9.7 GB or stopped in their second iteration at 16.0 GB.
+  Detailed routing needs the whole 24 GB machine to itself.
+- This release's RTL and constraints went through the small build's
+  synthesis (commit 8598983, every mend but the issue-stage drop of late ABO
+  drain columns) and no layout. The unit syntheses of the large build, the
+  whole large build's timing and the layouts of every unit were not run
+  again, so their figures are of earlier RTL without clock uncertainty, and
+  the new scheduler logic of the drain count, the openers' PRE guard, the
+  reservation rules (among them `behind_chain`, a combinational AND-OR over
+  the read queue's age matrix into the column pick) and the issue-stage
+  column drop has been timed only in the small build. `vt_txq`, whose RTL
+  did not change, was laid out with the new constraints to +102.1 ps after
+  global routing and stopped after the first detailed-routing iteration.
+  There are no ECO or metal-change scripts in the tree.
+- The small build's synthesis fails hold by 22.3 ps at the fast corner
+  before clock tree synthesis (2.3 ps without the 20 ps hold uncertainty),
+  on flop-to-RAM paths between units: `vt_qos`'s admission data into the
+  write data buffer of `vt_txq`, and `vt_ecc`'s read line into the read data
+  queues of `vt_rdret`. A flop's clock-to-Q of 47.7 ps is below the tile's
+  hold time of 50 ps with no cell between. In the earlier layouts without
+  uncertainty the `vt_qos`, `vt_ecc`, `vt_txq` and `vt_rdret` units met hold
+  on their ends of these paths after clock tree synthesis (`vt_txq`'s admit
+  inputs by 9.4 ps at the fast corner, every path of `vt_rdret` by 14.0 ps),
+  which is less than the 20 ps now kept for skew.
+- `top_scrub::scrub_progress_under_full_queues` on the large build passed
+  before drains counted only the writes they can issue and fails now. A
+  drain from `HIGH` ends after `HIGH - LOW` of its own picks and the next
+  waits for a read's RD while an aged read is eligible, so with scrub
+  write-backs queued the ports' writes wait 300 to 600 cycles on average,
+  write admission goes mostly to ports holding no WQ entry, and the shares
+  move toward an even split: port 7 (weight 512) falls from 16.8% to 14.2%
+  against 21.1%, 2.55 points further than with the scrubber off, against a
+  limit of 2. With the old drain count it passes. It is a known failure.
+- While an aged read is eligible but cannot get its RD (no read data queue
+  credit because a port stalls R, say), `HIGH` starts no drain, so writes
+  drain only by `WR_AGE_CAP`, promotion or the rule for no eligible read. A
+  miss that waits on a same-line write is left out of the drain count even
+  when that write can issue, so chain tails count late toward `HIGH`.
+- With `T_RAS` below `T_RCD` every request is answered, but a row opened for
+  an entry can still be closed before its column command when a read's ACT
+  lands as a drain starts, a write's ACT lands as its drain ends, or a
+  promoted read miss closes a read's row (11 rows in
+  `top_drain::slow_rcd_rows_stay_open_for_their_writes`, a known failure).
+  A table run's claim can likewise close a row between an ACT and its column
+  command. A guard that kept every opened row for its opener and held the
+  claim's PREab for it was built, but it made a drain from `HIGH` write past
+  `HIGH - LOW` for its openers and broke `top_queue::drain_bursts_*`, so it
+  was not taken.
+- A change of `CTRL.REFSB_MODE` written inside an ABO recovery leaves the
+  refreshes owed in the old mode to go urgent and claimed after the
+  recovery, outside the latency-class budget:
+  `top_latency_refmode::worst_read_across_mode_change_in_recovery` takes
+  572 cycles against 475 (a known failure). Paying that debt as soft
+  refreshes with the latency-class hold was tried and let an owed REFsb
+  reach the device after the mode had changed, so it was taken out.
+- In timing-safe mode an alert seen as a window RFMab ends is counted
+  differently by the device and the controller: the device counts an RFMab
+  that was running when it drove `ALERT_n`, `ALERT_LAT` cycles earlier, and
+  the controller only the RFMabs still running when it sees the alert. The
+  controller then owes one RFM more, the device releases `ALERT_n` early, and
+  a second alert before that RFM is not taken as new
+  (`top_safe_alerts::alert_at_cadence_rfm_end_counted`, `ABO_COUNT` 11
+  against 12 alerts, a known failure).
+- With `ABO_DRAIN` 0 the column command already in the slot register when
+  the alert is seen is driven in the alert cycle, because dropping it would
+  need a path from `ALERT_n` to the slot outputs
+  (`top_abo_window::columns_stop_at_abo_drain`, a known failure). Every
+  `ABO_DRAIN` of 1 or more keeps its window exactly, and the first RFM
+  stays within 576 tCK.
+- Leaving timing-safe mode hands the requests still queued to normal
+  scheduling once a whole frame of slots has started without a pick, so a
+  request that a slot could serve but that its port's ACT cap or a missing
+  ACT token held back for a frame is also served after off, not in a slot.
+- A ZQ run keeps the claim of a rank taken for an earlier table entry while
+  a later entry wakes its resting ranks.
+- The admission starvation bound covers every port whose own quantum is at
+  least 64 bytes, whatever the other quanta are. A port with a quantum of 1
+  to 63 bytes needs several of its own turns per line, and no bound is
+  stated or checked for it.
+- The scheduler bench's queue model promotes a write only when a read
+  directly follows it, while the queue and the specification pass promotion
+  down the whole chain. The reservation cases use a model that follows the
+  chain, the older cases do not.
 - `bash .ci/run` misses its CPU aim: 206.5 CPU minutes and 27.4 minutes
   wall on 8 cores, against 150 CPU minutes, and on a 2-core machine it
   would take over 103 minutes, too close to CI's 120. The new cases of this
