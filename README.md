@@ -46,7 +46,8 @@ header is `sw/vt_dmc_regs.h`.
   every line), row-hit tracking against the bank's next state, and age
   matrices.
 - A three-stage FR-FCFS scheduler issuing one row and one column command per
-  cycle on DRAM-clock phases, with write-drain watermarks, the drain and
+  cycle on DRAM-clock phases, with write-drain watermarks that count only
+  the writes a drain can issue, the drain and
   promotion rules of the specification, bank ownership by the oldest aged
   read, drains that close rows held only by reads they cannot serve while an
   aged read waits, one latency-class reservation per bank that follows its
@@ -74,14 +75,17 @@ header is `sw/vt_dmc_regs.h`.
 - Timing-safe mode: a fixed-service slot schedule per subchannel from a
   software-loaded slot table, refresh and cadence RFMs in fixed windows,
   per-port admission cycles and queue shares, a per-port, per-bank ACT cap,
-  and its own entry and exit sequence.
+  and its own entry and exit sequence (entry closes every open row before
+  the first slot, and exit hands the requests that no slot serves to normal
+  scheduling).
 - Hsiao (72,64) SEC-DED over each burst, with an error log and interrupt,
   and a patrol scrubber per subchannel that writes corrected lines back. A
   scrub that has waited `SCRUB_INTERVAL` cycles goes ahead of the ports, so
   a pass ends under any load, and ports holding write-queue entries leave a
   waiting scrub its room from half that interval on.
 - APB4 registers on their own clock, shadowed timing registers with a commit
-  that makes its own quiescent point, and software-loaded init and ZQ tables.
+  that makes its own quiescent point, and software-loaded init and ZQ tables
+  (a ZQ run wakes the resting ranks of its mask).
 
 ## Running
 
