@@ -201,14 +201,14 @@ their rows.
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| hammering tenant (large): bandwidth of each of ports 1 to 7 while port 0 hammers, against port 0 sending row hits at the same request rate | at least 85% | lowest 86.8% (port 2), and 89.0%, 87.7% and 89.7% on the three seeds of `dv/tests/cases/hammer_seeds.txt`. With port 0 keeping 32 reads in flight 76.1% (port 4), and 69.3%, 75.0%, 65.1%, 74.6%, 80.7%, 79.4% and 67.4% on the seven seeds of `dv/tests/cases/hammer_deep_seeds.txt`, with `ROW_TURN` at its reset value 0 (bank turns off), a miss (known issues) | `make test` (`top_abo::hammering_tenant`, `hammering_tenant_seed_<n>`, `hammering_tenant_deep_attacker`, `hammering_tenant_deep_attacker_seed_<n>`) |
+| hammering tenant (large): bandwidth of each of ports 1 to 7 while port 0 hammers, against port 0 sending row hits at the same request rate | at least 85% | lowest 86.8% (port 2), and 89.0%, 87.7% and 89.7% on the three seeds of `dv/tests/cases/hammer_seeds.txt`. With port 0 keeping 32 reads in flight 77.3% (port 4), and 68.1%, 73.4%, 62.9%, 75.3%, 78.9%, 83.6% and 71.8% on the seven seeds of `dv/tests/cases/hammer_deep_seeds.txt` (final `bash .ci/run`), with `ROW_TURN` at its reset value 0 (bank turns off), a miss (known issues); every end check of these cases passes | `make test` (`top_abo::hammering_tenant`, `hammering_tenant_seed_<n>`, `hammering_tenant_deep_attacker`, `hammering_tenant_deep_attacker_seed_<n>`) |
 | ACTs per rank / per bank between ALERT_n at the device and the first RFM (`ABO_MAX_RANK` / `ABO_MAX_BANK`), reset settings | at most 7 / 1 (bound below) | worst 3 / 1 on both builds, equal to the device model's count in every case | `make test` (`top_abo::max_with_one_rfm`, `max_with_two_rfms`, `max_with_four_rfms`) |
 | timing-safe use case, largest difference of a latency bin's share (8-cycle bins) between attacker idle and hammering | at most 2 points | 0.00 points on both builds (400 reads per run); with the mode off 14.25 points (small) and 6.00 points (large) | `make test`, `make safe-histogram` (`top_safe::use_case_histogram`, `top_safe::mode_off_histogram`) |
 | row-hit read streams across bank groups, data-bus use per subchannel, one rank, refresh excluded | at least 90% | 97.6% on both builds | `make test` (`top_perf::row_hit_streams_one_rank`) |
 | the same with streams on both ranks (large) | at least 90% | 94.7% on both subchannels | `make test` (`top_perf::row_hit_streams_two_ranks`) |
-| latency-class worst read under full mixed load, REFab, worst over the base case and every seed of `dv/tests/cases/latency_seeds.txt`, `latency_seeds_drawn.txt` and, on the large build, `latency_seeds_large.txt`, with 5 to 9 hammer alerts in each measured window | 120 cycles plus one recovery (474 small, 475 large) | 437 (small, 9 runs), 441 (large, 13 runs), on the reservation and refresh-hold RTL before the merge with bank turns; on the released RTL every one of these cases passes (final `bash .ci/run`), which does not print the figures | `make test` (`top_latency::worst_read_under_mixed_load_refab`, `_seed_<n>`, `_drawn_seed_<n>`, `_large_seed_<n>`) |
+| latency-class worst read under full mixed load, REFab, worst over the base case and every seed of `dv/tests/cases/latency_seeds.txt`, `latency_seeds_drawn.txt` and, on the large build, `latency_seeds_large.txt`, with 5 to 9 hammer alerts in each measured window | 120 cycles plus one recovery (474 small, 475 large) | 437 (small, 9 runs), 441 (large, 13 runs), on the reservation and refresh-hold RTL before the merge with bank turns; in the final `bash .ci/run` of this release the large build's base case takes 485, a miss (known issues), and every other of these cases passes; the small build's base case took 418 on the reservation mends | `make test` (`top_latency::worst_read_under_mixed_load_refab`, `_seed_<n>`, `_drawn_seed_<n>`, `_large_seed_<n>`) |
 | the same, REFsb | 474 small, 475 large | 401 (small, 9 runs), 463 (large, 13 runs), as above; the large build's seed 4 takes 424 (493 before the chained reservation) and its seed 6 raises 7 hammer alerts in the window | `make test` (`top_latency::worst_read_under_mixed_load_refsb`, `_seed_<n>`, `_drawn_seed_<n>`, `_large_seed_<n>`) |
-| latency-class worst read with the latency-class port reading one bank index, and across a change of `CTRL.REFSB_MODE` | 474 small, 475 large, debt never above `REF_CFG.POSTPONE` | one bank index: REFsb 418 (small), 381 (large); REFab 402 (small), 542 (large, a miss, known issues); mode change 353 (small), 381 (large); debt within the limit in each | `make test` (`top_latency_refresh::*`) |
+| latency-class worst read with the latency-class port reading one bank index, and across a change of `CTRL.REFSB_MODE` | 474 small, 475 large, debt never above `REF_CFG.POSTPONE` | one bank index: REFsb 418 (small), 381 (large); REFab 402 (small), and the large build passes on this release's RTL; mode change 353 (small), 381 (large), and 413 (small) on the reservation mends; with the change written inside recoveries 572 (large, `top_latency_refmode`, a miss, known issues); debt within the limit in each | `make test` (`top_latency_refresh::*`) |
 | starved port (quantum 64) against row-hit streams: AR to RD, last W to B, B to WR, in cycles | at most 897, 65, 1344 (large), 849, 17, 1344 (small) | 637, 29, 493 (large); 575, 7, 1055 (small) | `make test` (`top_qos::starvation_bound_at_minimum_weight`) |
 | shares of admitted bytes with every port backlogged and both queues full | each port within 2 points of its quantum's share | a miss on both builds (known issues). Every port sending four-line row-hit bursts, half of them writes, with 48 outstanding: worst 1.7 points at quanta 384, 128, 256, 128, 384, 256, 128, 256 (large, port 4), and 32.3% and 67.7% against 28.6% and 71.4% at quanta 128 and 320 (small, 3.7 points). In runs outside the suite with every port sending one- to four-line reads and writes, the large build was 2.2 to 3.1 points off at random multiples of 64 as quanta, and the small build gave 36.7% and 63.3% at 128 and 320 | `make test` (`top_qos_full::shares_under_full_queues`) |
 | write drain from `WATERMARK.HIGH` | exactly `HIGH - LOW` WRs | 16 WRs and 8 left (large), 8 and 4 (small) at reset watermarks | `make test` (`top_queue::drain_bursts_*`) |
@@ -217,17 +217,17 @@ their rows.
 | refresh debt across self-refresh and across changes of `CTRL.REFSB_MODE`, counted by the device model | never above `REF_CFG.POSTPONE` | within the limit on every rank of both builds | `make test` (`top_power::no_refresh_debt_lost_across_self_refresh`, `top_refmode::*`) |
 | timing commit with every rank in self-refresh | the commit bound (161 cycles) | 82 (large), 81 (small) | `make test` (`top_power::timing_commit_in_self_refresh`) |
 | timing violations seen by the device model | zero | zero in every passing test | `make test` |
-| code coverage of `rtl/` over every simulation of `make test` | at least 90% of lines and of branches | 98.6% of lines (994 of 1,008), 99.2% of branches (1,279 of 1,289), 24 exclusions, from the simulations of the final `bash .ci/run` (its coverage step was run by hand after the run, with the REFab levels case listed as a known failure and two exclusions moved to their new lines) | `make coverage` |
-| functional cover points of the test plan | every point hit | 50 of 50 points, 369 of 452 bins | `make coverage` |
-| formal proofs | every property proved or held to its stated depth | every property of the 17 tasks passed in the final `bash .ci/run` (762 results), the `vt_refm` tasks with the latency-class holders free, the slowest `vt_refm.safe` (bounded, 120 cycles) at 239 s of CPU (`dv/formal/README.rst`) | `make formal` |
+| code coverage of `rtl/` over every simulation of `make test` | at least 90% of lines and of branches | 98.7% of lines (1,037 of 1,051), 99.3% of branches (1,333 of 1,343), 24 exclusions, from the simulations of the final `bash .ci/run` (its coverage step was run by hand after the run, with the two cases that failed in it listed as known failures) | `make coverage` |
+| functional cover points of the test plan | every point hit | 50 of 50 points, 373 of 452 bins | `make coverage` |
+| formal proofs | every property proved or held to its stated depth | every property of the 17 tasks passed in the final `bash .ci/run` (761 results), the `vt_qos` tasks with quanta of 0, 32, 64 and 128 bytes free in every cycle (`dv/formal/README.rst`) | `make formal` |
 | controller clock, small build, setup slack at the ASAP7 slow corner after synthesis | 400 MHz (2.5 ns) | +425.2 ps setup (+957.8 ps at the fast corner) with 50 ps of setup uncertainty, 339,864 cells, on commit 8598983 (every mend of this release but the issue-stage drop of late ABO drain columns); hold -22.3 ps at the fast corner before clock tree synthesis with 20 ps of hold uncertainty, on the flop-to-RAM paths between units, a miss (known issues) | `make synth-small` |
 | controller clock, large build by unit | 400 MHz (2.5 ns) | not run on this release's RTL or constraints. Before them, every unit met setup and hold at both corners: `make synth-large` on commit 637a4a4, worst setup `vt_qos` +44.1 ps and `vt_sched` +96.7 ps (383,964 cells) at the slow corner, worst hold `vt_actgov` +1.4 ps at the fast corner; `vt_refm` from `make synth-large-refm` on commit 9f01850, +10.4 ps (on 637a4a4 it missed by 35.0 ps on input-to-output paths) | `make synth-large`, `make synth-large-<unit>` |
 | controller clock, whole large build from the unit netlists | 400 MHz (2.5 ns) | not run on this release's RTL or constraints. On the unit netlists of commit 637a4a4: setup +146.8 ps (slow corner), +847.4 ps (fast), 1,569,959 cells; hold -2.3 ps at the fast corner before clock tree synthesis on 2,036 flop-to-RAM endpoints between units, a miss (known issues) | `make synth-large-top` |
 | layout of each unit at reduced sizes | routed, no DRC, no negative slack at WC and BC | no unit was routed with this release's RTL and constraints, a miss (known issues). With the new constraints on commit 6954752, `vt_sched` with `vt_tcheck` inside reached +61.1 ps setup (WC) and no hold violation after global routing and was killed by the out-of-memory killer at 16.6 GB in the first detailed-routing iteration, and `vt_txq` reached +102.1 ps after global routing and was stopped after its first detailed-routing iteration (7,304 violations) to free the machine. Earlier runs, without uncertainty and on earlier RTL of the units that this release changed, routed clean, 0 DRC and 0 unrouted nets each (WC / BC): `vt_refm` (commit 9f01850) 5,172 cells, setup +5.8 / +272.3 ps, hold +66.4 / +17.0 ps; `vt_tcheck` (8 banks kept) 27,186 cells, setup +61.3 / +344.9 ps, hold +61.6 / +12.6 ps; `vt_pwr` 776 cells, setup +70.3 / +306.1 ps, hold +100.9 / +29.3 ps; `vt_actgov` 18,306 cells, setup +87.8 / +870.3 ps, hold +70.0 / +13.5 ps; `vt_port` 25,109 cells, setup +235.8 / +379.1 ps, hold +44.8 / +14.3 ps; `vt_txq` 29,302 cells and 17 RAM macros, setup +152.0 / +871.4 ps, hold +60.3 / +2.2 ps; `vt_init` 33,363 cells, setup +137.7 / +338.3 ps, hold +84.8 / +14.0 ps; `vt_rdret` 28,484 cells and 27 RAM macros, setup +429.4 / +994.5 ps, hold +63.0 / +14.0 ps. `vt_ecc` clean on its current RTL in an earlier run, `vt_qos` clean on its current RTL, 32,680 cells, setup +27.4 / +278.2 ps, hold +62.4 / +13.3 ps (`doc/synthesis.rst`). `vt_sched` with `vt_tcheck` inside never finished detailed routing in any run (known issues) | `make pnr-<unit>`, `make pnr-report` |
-| gate-level small build | reset from X leaves every control output known; one top-level test passes | both pass on Icarus with the ASAP7 cell models on the small build's netlist of the release RTL (commit 637a4a4): the reset case from X (236 cycles, 112 s) and the smoke case (4,722 cycles, 297 s and 368 s) on two seeds of random start values for the flops without reset, whose X the cell models would otherwise keep (`doc/synthesis.rst`). The Verilator route of the smoke case (`GLS_SIM=verilator`) was not run on that netlist, and no gate-level run was made on this release's RTL, whose small build was not synthesized again | `make gls` |
-| `bash .ci/run` on 8 cores | at most 30 minutes and 150 CPU minutes, lint, elab and test near ten minutes | 27.4 minutes wall and 206.5 CPU minutes on an otherwise idle 8-core machine (554 passed, 20 expected failures and 1 failure then unlisted, the REFab levels case, now a known failure; 31 of 32 planted faults killed and 1 waived; every proof passed), over the CPU aim (known issues) | `bash .ci/run` |
-| `bash .ci/run` on 2 cores | within CI's 120 minutes | not measured on this release; 206.5 CPU minutes on 8 cores put it at over 103 minutes on 2, too close to the limit (known issues) | `bash .ci/run` |
-| planted faults killed | 30, at most two waived | 31 of 32 killed (the 30 drawn and two written for the new rules), 1 waived as equivalent (m30), in the final `bash .ci/run` | `make mutants` |
+| gate-level small build | reset from X leaves every control output known; one top-level test passes | all three items pass on Icarus with the ASAP7 cell models on the small build's netlist of commit 8598983 (every mend of this release but the issue-stage drop of late ABO drain columns): the reset case from X (212 s) and the smoke case on two seeds of random start values for the flops without reset (766 s and 530 s), whose X the cell models would otherwise keep (`doc/synthesis.rst`). The Verilator route of the smoke case (`GLS_SIM=verilator`) was not run | `make gls` |
+| `bash .ci/run` on 8 cores | at most 30 minutes and 150 CPU minutes, lint, elab and test near ten minutes | 31.1 minutes wall and 222.7 CPU minutes on an 8-core machine that also ran a gate-level simulation (580 passed, 22 expected failures, 2 expected failures then unlisted and since taken off the list because they pass, and 2 failures then unlisted, now known failures; 31 of 32 planted faults killed and 1 waived; every proof passed), over both aims (known issues) | `bash .ci/run` |
+| `bash .ci/run` on 2 cores | within CI's 120 minutes | not measured; 222.7 CPU minutes on 8 cores put it at over 111 minutes on 2, too close to the limit (known issues) | `bash .ci/run` |
+| planted faults killed | 30, at most two waived | 31 of 32 killed (the 30 drawn and two written for the bank-turn and reservation rules), 1 waived as equivalent (m30), in the final `bash .ci/run` | `make mutants` |
 | Murphi line-protocol model | no error, under 5 minutes | 3,639,815 states, no error, 381 s on the loaded machine (49 s on an idle one before) | `make model` |
 | Murphi queue-pipeline model, with the scheduler's write count a cycle late | no error, under 5 minutes | 418,262 states, no error, 536 s on the loaded machine (154 s of CPU) | `make model` |
 
@@ -298,12 +298,14 @@ tFAW 32 and tRC 167 tCK) that is min(7, 8) = 7 ACTs per rank and 1 per bank.
 ## Known issues
 
 - With port 0 keeping 32 hammering reads in flight instead of two, the
-  victims miss the 85% target: lowest 76.1% (port 4) in
-  `top_abo::hammering_tenant_deep_attacker`, and 69.3%, 75.0%, 65.1%,
-  74.6%, 80.7%, 79.4% and 67.4% on its seven seeds
+  victims miss the 85% target: lowest 77.3% (port 4) in
+  `top_abo::hammering_tenant_deep_attacker`, and 68.1%, 73.4%, 62.9%,
+  75.3%, 78.9%, 83.6% and 71.8% on its seven seeds
   (`dv/tests/cases/hammer_deep_seeds.txt`), with 1 or 2 alerts in each
-  window and port 0's `THROTTLE_RATE` at 0x3fff or 0xffff at the end. The
-  loss is in the victims' reads to the hammered bank. Bank turns between
+  window. Every end check of these cases passes (one response per request,
+  the device and PHY timing checks, the RFMs per alert, `ABO_MAX_RANK` and
+  `ABO_MAX_BANK` within 7 and 1, `QOS_ABO_COST`), and they fail only on the
+  share. The loss is in the victims' reads to the hammered bank. Bank turns between
   ports (the specification's rule, with the opener's ACT order and one turn
   per ACT token) are built behind `ROW_TURN`, but they made the case worse:
   65.1% at `ROW_TURN` 4 and 78.6% at 8 on the base case, 42.6% to 68.4% on
@@ -321,24 +323,20 @@ tFAW 32 and tRC 167 tCK) that is min(7, 8) = 7 ACTs per rank and 1 per bank.
   the first use case. Turns are off at reset.
 - In REFab mode every refresh under traffic is urgent, so the latency-class
   hold of a refresh below the urgent level reaches REFab only while the rank
-  has no queued entry. `top_latency_refresh::one_bank_index_refab` on the
-  large build takes 542 cycles against 475: the slow read was chained
-  behind three or four partial writes of the same line, an alert came 68
-  cycles after its AR, and the urgent REFab after the recovery closed the
-  bank inside the chain.
-- `top_refresh_load::levels_under_traffic_refsb` and
-  `levels_under_traffic_refab` on the large build passed before the
-  latency-class refresh hold and fail with it. In the REFsb case two REFsb
-  of subchannel 1 go at debt 1 against the soft level 2, and in the REFab
-  case one REFab goes at debt 5 against the level 6. A trace showed that
-  each went while its rank had no queued entry, which the specification
-  allows (a rank with no queued entry takes a refresh as soon as one is
-  due), because the two ports loading that rank stopped sending for about
-  80 cycles. The test takes its traffic to keep every queue busy and cannot
-  see the queues, so it counts these as faults. Why the ports stop was not
-  traced, and the REFab case was not traced at all. Both cases are listed
-  in the known failures. These are tests that passed before this release
-  and fail now.
+  has no queued entry, and an urgent REFab after a recovery can close a
+  reserved bank inside its holder's chain.
+  `top_latency_refresh::one_bank_index_refab` on the large build passes on
+  this release's RTL, but no rule keeps that REFab out of the chain.
+- `top_refresh_load::levels_under_traffic_refsb` on the large build passed
+  before the latency-class refresh hold and fails with it: a REFsb goes at
+  debt 1 against the soft level 2. A trace showed that such a refresh went
+  while its rank had no queued entry, which the specification allows (a
+  rank with no queued entry takes a refresh as soon as one is due), because
+  the two ports loading that rank stopped sending for about 80 cycles. The
+  test takes its traffic to keep every queue busy and cannot see the
+  queues, so it counts these as faults. Why the ports stop was not traced.
+  It is a known failure. Its REFab twin passes again on this release's
+  RTL.
 - The latency-class figures have little margin (worst 463 against 475 on
   the large build's REFsb seeds), and they move with single cycles of
   refresh timing. The family's hammer now runs on every subchannel with one
@@ -429,6 +427,14 @@ tFAW 32 and tRC 167 tCK) that is min(7, 8) = 7 ACTs per rank and 1 per bank.
   move toward an even split: port 7 (weight 512) falls from 16.8% to 14.2%
   against 21.1%, 2.55 points further than with the scrubber off, against a
   limit of 2. With the old drain count it passes. It is a known failure.
+- Two cases that passed before the ABO drain window was counted at the
+  slots (column picks ending three cycles earlier, late columns dropped at
+  the issue stage) fail in the final `bash .ci/run`, and neither was traced:
+  `top_latency::worst_read_under_mixed_load_refab` on the large build takes
+  485 cycles against 475, and `top_refmode::refab_to_refsb_with_alert` on
+  the large build sees one device-model violation, a REFab of the old mode
+  to rank 1 of subchannel 0 once the device has switched to REFsb mode after
+  a change with an alert. Both are known failures.
 - While an aged read is eligible but cannot get its RD (no read data queue
   credit because a port stalls R, say), `HIGH` starts no drain, so writes
   drain only by `WR_AGE_CAP`, promotion or the rule for no eligible read. A
@@ -479,21 +485,19 @@ tFAW 32 and tRC 167 tCK) that is min(7, 8) = 7 ACTs per rank and 1 per bank.
   directly follows it, while the queue and the specification pass promotion
   down the whole chain. The reservation cases use a model that follows the
   chain, the older cases do not.
-- `bash .ci/run` misses its CPU aim: 206.5 CPU minutes and 27.4 minutes
-  wall on 8 cores, against 150 CPU minutes, and on a 2-core machine it
-  would take over 103 minutes, too close to CI's 120. The new cases of this
-  release (seven deep-attacker seeds, 16 drawn latency seeds, the
-  `top_latency_refresh`, `top_qos_full` and `top_turns` cases) added about
-  a third. The large build's `top_qos_full::read_cap_written_under_traffic`
-  and `lat_reserve_written_under_traffic` run to their own limit (about
-  600 s each) as known failures. Of the ways to make runs cheaper, a
-  transaction-model change (byte masks computed once per beat) saves an
-  estimated 1.5 to 3 CPU minutes, and -O2, -O3, `--x-assign fast` and
-  `--unroll-count` for the model gave nothing beyond the noise of the small
-  build's measurements; the large build's -O2 was not measured. The longest
-  case, `top_safe::open_row_of_bank_5`, simulates 461,554 cycles of the
-  large build in about 650 s, 80% of it in the Verilator model. No test was
-  shortened or dropped for time.
+- `bash .ci/run` misses its aims: 222.7 CPU minutes and 31.1 minutes wall
+  on 8 cores (with a gate-level simulation beside it), against 150 CPU
+  minutes and 30 minutes, and on a 2-core machine it would take over 111
+  minutes, too close to CI's 120. The two large-build `top_qos_full` cases
+  that ran to their own limit now pass in about 70 s each, and the new
+  cases of this release (about 40 top-level items and nine unit items) take
+  that back and more. Of the ways to make runs cheaper, a transaction-model
+  change (byte masks computed once per beat) saves an estimated 1.5 to 3
+  CPU minutes, and -O2, -O3, `--x-assign fast` and `--unroll-count` for the
+  model gave nothing beyond the noise of the small build's measurements.
+  The longest case, `top_safe::open_row_of_bank_5`, simulates 461,554
+  cycles of the large build in about 650 s, 80% of it in the Verilator
+  model. No test was shortened or dropped for time.
 - The proofs are at small sizes (`dv/formal/README.rst`). `vt_refm` is proved
   with shortened refresh timing (tRFC and tRFM of 8 tCK, a refresh interval
   of 64 cycles), power states and timing commit off, and `REF_CFG.POSTPONE`
