@@ -490,7 +490,7 @@ tFAW 32 and tRC 167 tCK) that is min(7, 8) = 7 ACTs per rank and 1 per bank.
   minutes and 30 minutes, and on a 2-core machine it would take over 111
   minutes, too close to CI's 120. The two large-build `top_qos_full` cases
   that ran to their own limit now pass in about 70 s each, and the new
-  cases of this release (about 40 top-level items and nine unit items) take
+  cases of this release (25 top-level items and six unit items) take
   that back and more. Of the ways to make runs cheaper, a transaction-model
   change (byte masks computed once per beat) saves an estimated 1.5 to 3
   CPU minutes, and -O2, -O3, `--x-assign fast` and `--unroll-count` for the
