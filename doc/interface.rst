@@ -1083,8 +1083,8 @@ ALERT_n and ABO
    cycle ``a + min(ABO_DRAIN, n) - 4`` and the close is picked from the
    cycle after, but not before cycle ``a``. A column command that was
    picked before the alert is seen and would be driven after the window is
-   dropped at the issue stage and stays queued. The cap leaves the rest of the 72 cycles (180 ns) after
-   the device's alert to the alert latency, the last write's ``T_WRP``,
+   dropped at the issue stage and stays queued. The cap leaves the rest of
+   the 72 cycles (180 ns) after the device's alert to the alert latency, the last write's ``T_WRP``,
    the PREab's ``T_RP`` and five cycles for the picks of the close and of
    the RFM, so the first RFM of a rank that drains for the whole cap still
    starts inside the window. For example, with ``ALERT_LAT`` 2, ``T_WRP`` 96
@@ -1987,8 +1987,8 @@ ACT governor
    ABO charged to the port since the previous epoch end shifts the throttled
    rate left by ``STEP``, up to 0xFFFF, so the rate in force climbs back to
    ``QOS_ACT_RATE``. A throttled rate of 0, which ``FLOOR`` 0 allows, is
-   shifted as if it were 1 (with ``STEP`` 15 it climbs 0, 0x8000, 0xFFFF). The rate in force changes at most eight cycles after the
-   alert is seen, and an ABO whose change lands in the last cycle of an epoch
+   shifted as if it were 1 (with ``STEP`` 15 it climbs 0, 0x8000, 0xFFFF).
+   The rate in force changes at most eight cycles after the alert is seen, and an ABO whose change lands in the last cycle of an epoch
    counts in that epoch. With ``THROTTLE.EN`` clear or ``CTRL.TIMING_SAFE``
    set every throttled rate returns to 0xFFFF, so the rate in force is
    ``QOS_ACT_RATE``.
@@ -2188,8 +2188,8 @@ The frame is the slot table's first ``FRAME_SLOTS`` entries, repeated. Slot
 ``j`` of the mode uses entry ``j mod FRAME_SLOTS`` and starts ``L`` cycles
 after slot ``j - 1``. The first slot starts at ``tau = 8``. A slot that falls
 due while a window is open starts when the window closes and keeps its own
-table entry, and the frame carries on with the next entry. In a slot that starts in cycle ``t`` the
-owner's chosen request gets:
+table entry, and the frame carries on with the next entry. In a slot that
+starts in cycle ``t`` the owner's chosen request gets:
 
 .. list-table::
    :header-rows: 1
