@@ -6,9 +6,9 @@ import zlib
 
 import cocotb
 from cocotb.queue import Queue
-from cocotb.triggers import Event, RisingEdge
+from cocotb.triggers import Event, RisingEdge, SimTimeoutError, with_timeout
 
-from tb.vt_env import DmcEnv
+from tb.vt_env import CLK_PERIOD_NS, DmcEnv
 from tb.vt_model import (BEAT_BYTES, LINE_BYTES, BurstType, TransactionModel, build_of,
                          burst_beats)
 
@@ -497,6 +497,43 @@ class PacedTraffic(Traffic):
     def next_request(self):
         line = self.lines[self.issued % len(self.lines)]
         return self.driver.issue_read(line, length=2, ident=self.ident())
+
+class LineWrites:
+    """Full one-line writes of one port cycling over a list of lines, `depth` kept in flight."""
+
+    def __init__(self, driver, name, lines, depth=8):
+        self.driver = driver
+        self.lines = list(lines)
+        self.depth = depth
+        self.rng = random.Random(named_seed(name))
+        self.stopped = False
+        self.issued = 0
+
+    async def run(self):
+        in_flight = []
+        while not self.stopped:
+            in_flight = [request for request in in_flight if not request.done.is_set()]
+            if len(in_flight) >= self.depth:
+                await in_flight[0].done.wait()
+                continue
+            line = self.lines[self.issued % len(self.lines)]
+            in_flight.append(self.driver.issue_write(line, self.rng.randbytes(LINE_BYTES), length=2,
+                                                     ident=self.rng.randrange(4)))
+            self.issued += 1
+        for request in in_flight:
+            await request.done.wait()
+
+
+async def answered_within(bench, cycles, what):
+    """Wait for every response so far; fail naming the open requests if `cycles` pass first."""
+    try:
+        await with_timeout(cocotb.start_soon(bench.ports.drain()), cycles * CLK_PERIOD_NS, "ns")
+    except SimTimeoutError:
+        pending = bench.model.outstanding()
+        listing = "\n  ".join(f"{request} (issued at cycle {request.issue_cycle})" for request in pending[:8])
+        raise AssertionError(f"{what}: {len(pending)} requests still unanswered after {cycles} cycles "
+                             f"(cycle {bench.env.cycle}):\n  {listing}") from None
+
 
 def latency_report(model, ports=None):
     """Text table of per-port request counts, bytes and latency figures in cycles."""

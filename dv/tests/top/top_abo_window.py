@@ -1,13 +1,11 @@
 """Column commands in the ABO drain window and the first RFM of the recovery, under row-hit traffic."""
 
-import random
-
 import cocotb
-from cocotb.triggers import ClockCycles, SimTimeoutError, with_timeout
+from cocotb.triggers import ClockCycles
 
-from tb.vt_env import CLK_PERIOD_NS, only_on
+from tb.vt_env import only_on
 from tb.vt_model import LINE_BYTES
-from tb.vt_traffic import Bench, LoopTraffic, named_seed
+from tb.vt_traffic import Bench, LineWrites, LoopTraffic, answered_within
 
 WINDOW_CYCLES = 72
 HIT_ROW = 0x2C0
@@ -48,48 +46,12 @@ def drain_cap(env):
     return WINDOW_CYCLES - alert_latency - -(-timing["T_WRP"] // 8) - -(-timing["T_RP"] // 8) - 5
 
 
-async def answered_within(bench, cycles, what):
-    try:
-        await with_timeout(cocotb.start_soon(bench.ports.drain()), cycles * CLK_PERIOD_NS, "ns")
-    except SimTimeoutError:
-        pending = bench.model.outstanding()
-        listing = "\n  ".join(f"{request} (issued at cycle {request.issue_cycle})" for request in pending[:8])
-        raise AssertionError(f"{what}: {len(pending)} requests still unanswered after {cycles} cycles:\n  "
-                             f"{listing}") from None
-
-
 async def wait_recovered(env, device, cycles=RECOVERY_WAIT):
     for _ in range(cycles // 8):
         if all(alert.release is not None and 8 * env.cycle >= alert.release for alert in device.alerts):
             return
         await ClockCycles(env.dut.clk, 8)
     raise AssertionError(f"alerts on subchannel {device.index} not recovered within {cycles} cycles")
-
-
-class LineWrites:
-    """Full one-line writes of one port cycling over a list of lines, `depth` kept in flight."""
-
-    def __init__(self, driver, name, lines, depth=8):
-        self.driver = driver
-        self.lines = list(lines)
-        self.depth = depth
-        self.rng = random.Random(named_seed(name))
-        self.stopped = False
-        self.issued = 0
-
-    async def run(self):
-        in_flight = []
-        while not self.stopped:
-            in_flight = [request for request in in_flight if not request.done.is_set()]
-            if len(in_flight) >= self.depth:
-                await in_flight[0].done.wait()
-                continue
-            line = self.lines[self.issued % len(self.lines)]
-            in_flight.append(self.driver.issue_write(line, self.rng.randbytes(LINE_BYTES), length=2,
-                                                     ident=self.rng.randrange(4)))
-            self.issued += 1
-        for request in in_flight:
-            await request.done.wait()
 
 
 async def alerts_under_hits(bench, device, drains, columns):

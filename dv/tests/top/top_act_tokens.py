@@ -3,12 +3,12 @@
 from collections import Counter
 
 import cocotb
-from cocotb.triggers import ClockCycles, SimTimeoutError, with_timeout
+from cocotb.triggers import ClockCycles
 
-from tb.vt_env import CLK_PERIOD_NS, only_on
+from tb.vt_env import only_on
 from tb.vt_model import LINE_BYTES
 from tb.vt_probe import ColumnWatch
-from tb.vt_traffic import Bench, LoopTraffic
+from tb.vt_traffic import Bench, LoopTraffic, answered_within
 
 MISS_ROW = 0x300
 
@@ -46,17 +46,6 @@ class ActLog:
 
     def stop(self):
         self.watch.stop()
-
-
-async def answered_within(bench, cycles, what):
-    """Wait for every response so far; fail naming the open requests if `cycles` pass first."""
-    try:
-        await with_timeout(cocotb.start_soon(bench.ports.drain()), cycles * CLK_PERIOD_NS, "ns")
-    except SimTimeoutError:
-        pending = bench.model.outstanding()
-        listing = "\n  ".join(f"{request} (issued at cycle {request.issue_cycle})" for request in pending[:8])
-        raise AssertionError(f"{what}: {len(pending)} requests still unanswered after {cycles} cycles "
-                             f"(cycle {bench.env.cycle}):\n  {listing}") from None
 
 
 async def one_token_bucket(bench, port, rate):

@@ -8,7 +8,7 @@ from cocotb.triggers import ClockCycles, SimTimeoutError, with_timeout
 from tb.vt_env import CLK_PERIOD_NS, only_on
 from tb.vt_model import LINE_BYTES
 from tb.vt_probe import ColumnWatch, PortProbe, line_key
-from tb.vt_traffic import Bench, RandomTraffic, named_seed
+from tb.vt_traffic import Bench, LineWrites, RandomTraffic, answered_within, named_seed
 
 FRONT_END = 6
 INSERT = 1
@@ -28,17 +28,6 @@ async def read_bound(bench, port):
     admission = others + 2 if quanta[port] >= 128 else 2 * others + 2
     age_cap = (await env.reg_read("AGE_CAP")) & 0xFFFF
     return FRONT_END + admission + INSERT + age_cap + ISSUE_SLACK
-
-
-async def answered_within(bench, cycles, what):
-    """Wait for every response so far; fail naming the open requests if `cycles` pass first."""
-    try:
-        await with_timeout(cocotb.start_soon(bench.ports.drain()), cycles * CLK_PERIOD_NS, "ns")
-    except SimTimeoutError:
-        pending = bench.model.outstanding()
-        listing = "\n  ".join(f"{request} (issued at cycle {request.issue_cycle})" for request in pending[:8])
-        raise AssertionError(f"{what}: {len(pending)} requests still unanswered after {cycles} cycles "
-                             f"(cycle {bench.env.cycle}):\n  {listing}") from None
 
 
 class CommandLog:
@@ -170,32 +159,6 @@ async def drain_passes_writes_without_act_tokens(dut):
 @only_on("small")
 async def drain_passes_writes_at_throttle_floor(dut):
     await reads_past_unwritable_drain(dut, "drain-throttle-floor", 0x0480, 2)
-
-
-class LineWrites:
-    """Full one-line writes of one port cycling over a list of lines, `depth` kept in flight."""
-
-    def __init__(self, driver, name, lines, depth=8):
-        self.driver = driver
-        self.lines = list(lines)
-        self.depth = depth
-        self.rng = random.Random(named_seed(name))
-        self.stopped = False
-        self.issued = 0
-
-    async def run(self):
-        in_flight = []
-        while not self.stopped:
-            in_flight = [request for request in in_flight if not request.done.is_set()]
-            if len(in_flight) >= self.depth:
-                await in_flight[0].done.wait()
-                continue
-            line = self.lines[self.issued % len(self.lines)]
-            in_flight.append(self.driver.issue_write(line, self.rng.randbytes(LINE_BYTES), length=2,
-                                                     ident=self.rng.randrange(4)))
-            self.issued += 1
-        for request in in_flight:
-            await request.done.wait()
 
 
 def start_writes(streams):
