@@ -850,7 +850,8 @@ The timing registers are independent, and no value is required to be larger
 than another. ``T_RAS`` may be below ``T_RCD``, as with a slower DDR5-6400
 bin (tRCD 17.5 ns, 56 tCK) and the reference tRAS of 16 ns (52 tCK). A PRE
 can then be legal before the column command of the entry that opened the
-row, so the scheduler keeps such a row open. No queue entry precharges a
+row, so a row can be closed before its opener's column command. The
+scheduler keeps it open only as follows. No queue entry precharges a
 bank in the cycle after its ACT, and a miss older than its age cap that is
 neither latency-class nor promoted does not precharge a bank while an entry
 older than its age cap hits the open row and can issue its column command
@@ -1075,10 +1076,10 @@ ALERT_n and ABO
    Column commands may be driven in the alert cycle and ``ABO_DRAIN - 1``
    more cycles, in all at most
    ``n = 72 - ALERT_LAT - ceil(T_WRP / 8) - ceil(T_RP / 8) - 5`` cycles, so
-   none is driven after cycle ``a + min(ABO_DRAIN, n) - 1``. The window is
-   counted at the slot outputs. With ``ABO_DRAIN`` 0 the one column command
-   already in the slot register when the alert is seen is still driven in
-   cycle ``a``, and none after it. The scheduler picks a column command
+   none is driven after cycle ``a + max(min(ABO_DRAIN, n), 1) - 1``. The
+   window is counted at the slot outputs. With ``ABO_DRAIN`` 0 the one
+   column command already in the slot register when the alert is seen is
+   still driven in cycle ``a``, and none after it. The scheduler picks a column command
    three cycles before it is driven, so the last pick for the window is in
    cycle ``a + min(ABO_DRAIN, n) - 4`` and the close is picked from the
    cycle after, but not before cycle ``a``. A column command that was
@@ -1582,9 +1583,16 @@ Init and ZQ tables
    subchannel, lower rank first, each after its rank is claimed and closed.
    ``WAIT`` counts from the last command of the entry. An MRR entry waits for
    its data before the next command. ``STATUS.INIT_DONE`` and ``INT_STATUS.INIT_DONE`` are
-   then set. With ``INIT_CTRL.ZQ_EN`` set and ``INIT_DONE`` set, the ZQ table
-   runs every ``ZQ_INTERVAL`` cycles. A table command is
-   issued to every rank in its mask, in both subchannels.
+   then set. With ``INIT_CTRL.ZQ_EN`` and ``INIT_DONE`` set, the ZQ table
+   runs every ``ZQ_INTERVAL`` cycles. The first run falls due
+   ``ZQ_INTERVAL`` cycles after both are set, and each later run
+   ``ZQ_INTERVAL`` cycles after the previous run started. A run that is due
+   starts once no other run is in progress (while the timing-safe mode is
+   not off, also only in a REF window, as that mode describes). Its
+   commands wait for their ranks' claims, the close of those ranks and any
+   refresh that the refresh owner issues to them meanwhile, so the first
+   commands of two runs can be closer together than ``ZQ_INTERVAL``. A
+   table command is issued to every rank in its mask, in both subchannels.
 
    Claims are made per subchannel and rank, and every claim of a run is held
    to the end of the run. An MRW or MRR entry first claims the ranks of its
@@ -1624,13 +1632,12 @@ still go. Each port may hold at most
 The scheduler issues FR-FCFS within the following rules: row hits before
 misses, oldest first within a class, an entry older than ``AGE_CAP``
 outranks row hits, and latency-class reads outrank every other entry. The
-bus is in read mode or write-drain mode. A read is eligible while it is
-queued and not waiting on a same-line predecessor. A drain starts at the ``HIGH``
-watermark, when no read is eligible, when a WQ entry is older than
-``WR_AGE_CAP``, or when a WQ entry is the chain predecessor of a waiting
-read. A read is eligible when it waits on no same-line entry and either hits
-the open row or can take its ACT, which needs an ACT token for its port and
-no maintenance owner blocking ACTs on its rank.
+bus is in read mode or write-drain mode. A read is eligible when it waits
+on no same-line entry and either hits the open row or can take its ACT,
+which needs an ACT token for its port and no maintenance owner blocking
+ACTs on its rank. A drain starts at the ``HIGH`` watermark, when no read is
+eligible, when a WQ entry is older than ``WR_AGE_CAP``, or when a WQ entry
+is the chain predecessor of a waiting read.
 
 The watermarks count only the WQ entries whose WR a drain can issue. An
 entry is left out, and neither starts nor sustains a drain, while it waits

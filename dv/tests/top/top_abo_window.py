@@ -81,7 +81,7 @@ async def alerts_under_hits(bench, device, drains, columns):
         env.log.info("ABO_DRAIN %d: alert at the device in cycle %d, a %d, last column a + %s", drain,
                      alert.cycle, seen, drained[-1][0] - seen if drained else None)
         await wait_recovered(env, device)
-        last_allowed = seen + min(drain, cap) - 1
+        last_allowed = seen + max(min(drain, cap), 1) - 1
         first_rfm = max(alert.first_rfm[rank] for rank in alert.ranks)
         drained = columns.between(seen, first_rfm // 8)
         late = [column for column in drained if column[0] > last_allowed]
@@ -134,7 +134,7 @@ async def columns_stop_at_abo_drain(dut):
 
     dut._log.info("%s: cap %d cycles; %s", name, drain_cap(env), report(results))
     late = [result for result in results if result[3]]
-    assert not late, f"column commands after a + min(ABO_DRAIN, cap) - 1: {report(late)}"
+    assert not late, f"column commands after a + max(min(ABO_DRAIN, cap), 1) - 1: {report(late)}"
 
 
 # Write streams on both ranks at ABO_DRAIN 0xFFFF, with T_WRP and T_RP at the
@@ -173,6 +173,6 @@ async def first_rfm_in_window_after_long_drain(dut):
 
     dut._log.info("%s: cap %d cycles; %s", name, drain_cap(env), report(results))
     late = [result for result in results if result[3]]
-    assert not late, f"column commands after a + min(ABO_DRAIN, cap) - 1: {report(late)}"
+    assert not late, f"column commands after a + max(min(ABO_DRAIN, cap), 1) - 1: {report(late)}"
     slow = [result for result in results if result[4] > 576]
     assert not slow, f"first RFM more than 576 tCK after the alert at the device: {report(slow)}"

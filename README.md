@@ -210,7 +210,7 @@ their rows.
 | the same, REFsb | 474 small, 475 large | 401 (small, 9 runs), 463 (large, 13 runs), as above; the large build's seed 4 takes 424 (493 before the chained reservation) and its seed 6 raises 7 hammer alerts in the window | `make test` (`top_latency::worst_read_under_mixed_load_refsb`, `_seed_<n>`, `_drawn_seed_<n>`, `_large_seed_<n>`) |
 | latency-class worst read with the latency-class port reading one bank index, and across a change of `CTRL.REFSB_MODE` | 474 small, 475 large, debt never above `REF_CFG.POSTPONE` | one bank index: REFsb 418 (small), 381 (large); REFab 402 (small), and the large build passes on this release's RTL; mode change 353 (small), 381 (large), and 413 (small) on the reservation mends; with the change written inside recoveries 572 (large, `top_latency_refmode`, a miss, known issues); debt within the limit in each | `make test` (`top_latency_refresh::*`) |
 | starved port (quantum 64) against row-hit streams: AR to RD, last W to B, B to WR, in cycles | at most 897, 65, 1344 (large), 849, 17, 1344 (small) | 637, 29, 493 (large); 575, 7, 1055 (small) | `make test` (`top_qos::starvation_bound_at_minimum_weight`) |
-| shares of admitted bytes with every port backlogged and both queues full | each port within 2 points of its quantum's share | a miss on both builds (known issues). Every port sending four-line row-hit bursts, half of them writes, with 48 outstanding: worst 1.7 points at quanta 384, 128, 256, 128, 384, 256, 128, 256 (large, port 4), and 32.3% and 67.7% against 28.6% and 71.4% at quanta 128 and 320 (small, 3.7 points). In runs outside the suite with every port sending one- to four-line reads and writes, the large build was 2.2 to 3.1 points off at random multiples of 64 as quanta, and the small build gave 36.7% and 63.3% at 128 and 320 | `make test` (`top_qos_full::shares_under_full_queues`) |
+| shares of admitted bytes with every port backlogged and both queues full | each port within 2 points of its quantum's share | a miss on both builds (known issues). Every port sending four-line row-hit bursts, half of them writes, with 48 outstanding: worst 1.7 points at quanta 384, 128, 256, 128, 384, 256, 128, 256 (large, port 4), and 32.3% and 67.7% against 28.6% and 71.4% at quanta 128 and 320 (small, 3.7 points). With every port sending one- to four-line reads and writes instead (half of each, both queues full, runs outside the suite over six seeds), the large build was 2.1 to 5.7 points off at random multiples of 64 as quanta, and the small build 6.0 to 10.5 points off at 128 and 320 | `make test` (`top_qos_full::shares_under_full_queues`) |
 | write drain from `WATERMARK.HIGH` | exactly `HIGH - LOW` WRs | 16 WRs and 8 left (large), 8 and 4 (small) at reset watermarks | `make test` (`top_queue::drain_bursts_*`) |
 | patrol scrub under full port load: wait of a line, bound of "Patrol scrub" in the specification | 1,350 cycles at `SCRUB_INTERVAL` 2 | worst 1,061 cycles (small, row-hit streams, port shares 1.5 points further from the weights than with the scrubber off, limit 2), every line of a whole pass within the bound on both builds | `make test` (`top_scrub::*`) |
 | partial-write stream against the same lines sent as a full-line read and a full-line write | at least 95% | 101.4% (small), 112.0% (large) | `make test` (`top_review::dr16_partial_write_stream`) |
@@ -364,10 +364,10 @@ tFAW 32 and tRC 167 tCK) that is min(7, 8) = 7 ACTs per rank and 1 per bank.
   (four-line row-hit bursts, half writes, 48 outstanding per port) the large
   build is 1.7 points off at quanta 384, 128, 256, 128, 384, 256, 128, 256
   and the small build 3.7 points at 128 and 320, and in runs outside the
-  suite with one- to four-line reads and writes the large build was 2.2 to
-  3.1 points off at random multiples of 64 and the small build gave 36.7%
-  and 63.3% at 128 and 320. The top-level cases measure shares from
-  completed bytes, so a port's share can be off by the reads it holds
+  suite with one- to four-line reads and writes, half of each, over six
+  seeds the large build was 2.1 to 5.7 points off at random multiples of 64
+  and the small build 6.0 to 10.5 points off at 128 and 320. The top-level
+  cases measure shares from completed bytes, so a port's share can be off by the reads it holds
   queued at either end of a window (0.14 to 0.75 points in these runs).
 - Two ranks that both take a REFab first at a new alert are served side by
   side in the `vt_refm` unit bench (`refab_both_critical_at_new_alert`,
@@ -465,12 +465,6 @@ tFAW 32 and tRC 167 tCK) that is min(7, 8) = 7 ACTs per rank and 1 per bank.
   a second alert before that RFM is not taken as new
   (`top_safe_alerts::alert_at_cadence_rfm_end_counted`, `ABO_COUNT` 11
   against 12 alerts, a known failure).
-- With `ABO_DRAIN` 0 the column command already in the slot register when
-  the alert is seen is driven in the alert cycle, because dropping it would
-  need a path from `ALERT_n` to the slot outputs
-  (`top_abo_window::columns_stop_at_abo_drain`, a known failure). Every
-  `ABO_DRAIN` of 1 or more keeps its window exactly, and the first RFM
-  stays within 576 tCK.
 - Leaving timing-safe mode hands the requests still queued to normal
   scheduling once a whole frame of slots has started without a pick, so a
   request that a slot could serve but that its port's ACT cap or a missing
