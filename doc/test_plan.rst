@@ -1621,6 +1621,14 @@ do, and each top-level case runs the end checks before its own rule.
        ``top_act_tokens::one_act_token_serves_subchannel_zero``,
        ``one_act_token_shares_both_subchannels`` (both large)
      - a bucket of one ACT serves every subchannel at the port's rate
+   * - ``top_act_burst_one``: ``burst_one_writes_at_full_rate``,
+       ``burst_one_writes_at_throttled_rate``,
+       ``burst_two_writes_at_full_rate``, ``burst_three_writes_at_full_rate``,
+       ``burst_one_entry_at_throttled_rate``
+     - with ``QOS_ACT_BURST`` 1 to 3, every write of a port reaches the DRAM
+       within the token time of its requests plus the write issue bound, and
+       timing-safe entry over a throttled port's queue ends within the entry
+       bound
    * - ``test_actgov``: ``throttle_climbs_from_zero``;
        ``top_act_tokens::throttle_climbs_from_zero_floor``
      - the throttled rate climbs back from ``FLOOR`` 0

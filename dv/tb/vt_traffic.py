@@ -24,13 +24,15 @@ def stop(task):
 
 
 class Request:
-    """A burst queued on a driver. `transaction` is the model's record once it is issued."""
+    """A burst queued on a driver. `transaction` is the model's record once it is issued, and
+    `answered` the cycle of its B or last R beat."""
 
     def __init__(self, kind, arguments):
         self.kind = kind
         self.arguments = arguments
         self.transaction = None
         self.dropped = False
+        self.answered = None
         self.done = Event()
 
     async def wait(self):
@@ -231,6 +233,7 @@ class PortDriver:
                                                     self.env.cycle)
             self.writes_in_flight -= 1
             self.space.set()
+            transaction.context.answered = self.env.cycle
             transaction.context.done.set()
 
     async def _watch_r(self):
@@ -242,6 +245,7 @@ class PortDriver:
             if transaction is not None:
                 self.reads_in_flight -= 1
                 self.space.set()
+                transaction.context.answered = self.env.cycle
                 transaction.context.done.set()
 
 
