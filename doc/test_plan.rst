@@ -1629,6 +1629,12 @@ do, and each top-level case runs the end checks before its own rule.
        within the token time of its requests plus the write issue bound, and
        timing-safe entry over a throttled port's queue ends within the entry
        bound
+   * - ``top_token_share``: ``held_read_line_shared_with_writes``,
+       ``held_read_line_shared_with_reads``,
+       ``mixed_streams_with_emptied_bucket`` (small)
+     - an empty ACT bucket holds its own port's misses only, so a port that
+       queues behind it on a shared line, or shares its rows, is still
+       admitted and answered within the issue bounds
    * - ``test_actgov``: ``throttle_climbs_from_zero``;
        ``top_act_tokens::throttle_climbs_from_zero_floor``
      - the throttled rate climbs back from ``FLOOR`` 0

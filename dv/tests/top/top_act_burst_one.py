@@ -76,20 +76,29 @@ class WriteLog:
         self.watch.stop()
 
 
+def place(amap, line):
+    where = amap.decode(line)
+    return where.subchannel, where.rank, where.bank_group, where.bank, where.row
+
+
 def random_lines(bench, rng, subchannel, count, used, span=1):
-    """Lines at random rows of random banks, a new bank and row for each, `span` lines apart in address."""
+    """`count` bursts of `span` lines at random rows of random banks, every line at a bank and row of its own.
+
+    A burst starts on a multiple of its size, so a burst of two lines in the
+    large build puts one line on each subchannel.
+    """
     amap = bench.model.map
-    lines = []
-    while len(lines) < count:
+    starts = []
+    while len(starts) < count:
         line = amap.address(subchannel=subchannel, rank=rng.randrange(bench.build.ranks),
                             bank_group=rng.randrange(8), bank=rng.randrange(4), row=rng.randrange(0x40, 0x8000),
-                            column=rng.randrange(0, 64, span))
-        where = amap.decode(line)
-        place = (where.subchannel, where.rank, where.bank_group, where.bank, where.row)
-        if place not in used:
-            used.add(place)
-            lines.append(line)
-    return lines
+                            column=rng.randrange(64))
+        line -= line % (span * LINE_BYTES)
+        places = {place(amap, line + index * LINE_BYTES) for index in range(span)}
+        if len(places) == span and not places & used:
+            used |= places
+            starts.append(line)
+    return starts
 
 
 def preload_zero(bench, lines, span=1):
