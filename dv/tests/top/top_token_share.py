@@ -9,7 +9,7 @@ from tb.vt_env import only_on
 from tb.vt_model import LINE_BYTES, BurstType
 from tb.vt_probe import PortProbe, clock_cycle
 from tb.vt_traffic import Bench, RandomTraffic, named_seed
-from top_act_burst_one import (FRONT_END, INSERT, ISSUE_SLACK, WriteLog, admission_bound, end_checks,
+from top_act_burst_one import (FRONT_END, INSERT, ISSUE_SLACK, WriteLog, admission_bound, end_checks, place,
                                preload_zero, random_lines, restore_bucket, write_issue_bound)
 
 SERVED = 0
@@ -50,6 +50,16 @@ async def one_at_a_time(bench, port):
     return FRONT_END + await admission_bound(bench, port) + INSERT + ISSUE_SLACK
 
 
+def own_lines(bench, rng, line_x, used):
+    """Port 0's own lines, the first in X's bank at another row."""
+    amap = bench.model.map
+    where = amap.decode(line_x)
+    neighbour = amap.address(subchannel=where.subchannel, rank=where.rank, bank_group=where.bank_group,
+                             bank=where.bank, row=where.row ^ 0x100, column=rng.randrange(64))
+    used.add(place(amap, neighbour))
+    return [neighbour] + random_lines(bench, rng, where.subchannel, OWN_LINES - 1, used)
+
+
 def late(requests, start, bound):
     return [(hex(request.arguments["address"]), None if request.answered is None else request.answered - start)
             for request in requests if request.answered is None or request.answered - start > bound]
@@ -62,7 +72,8 @@ async def wait_answered(bench, requests, until):
 
 # Port 1 holds line X with a read that cannot take its ACT, port 0 queues
 # behind it on X, and port 1 fills the queue with misses of its own. Port 0
-# must still be served: X once its turn comes, then its own lines.
+# must still be served: X once its turn comes, then its own lines, one of
+# them in X's bank.
 
 @cocotb.test()
 async def held_read_line_shared_with_writes(dut):
@@ -78,7 +89,7 @@ async def held_read_line_shared_with_writes(dut):
     used = set()
     line_x = random_lines(bench, rng, 0, 1, used)[0]
     fill = random_lines(bench, rng, 0, build.wq_depth + EXTRA, used)
-    own = random_lines(bench, rng, 0, OWN_LINES, used)
+    own = own_lines(bench, rng, line_x, used)
     preload_zero(bench, [line_x])
     log = WriteLog(env)
 
@@ -136,7 +147,7 @@ async def held_read_line_shared_with_reads(dut):
     used = set()
     line_x = random_lines(bench, rng, 0, 1, used)[0]
     fill = random_lines(bench, rng, 0, -(-(build.rq_depth + EXTRA) // FILL_LINES), used)
-    own = random_lines(bench, rng, 0, OWN_LINES, used)
+    own = own_lines(bench, rng, line_x, used)
     preload_zero(bench, [line_x] + own + fill)
 
     empty.issue_read(line_x, length=2, ident=0)
