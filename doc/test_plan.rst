@@ -1629,6 +1629,14 @@ do, and each top-level case runs the end checks before its own rule.
        within the token time of its requests plus the write issue bound, and
        timing-safe entry over a throttled port's queue ends within the entry
        bound
+   * - ``top_safe_pd_ranks``: ``power_down_with_open_rows``,
+       ``power_down_closed_page`` (small),
+       ``power_down_and_self_refresh_open_page``,
+       ``power_down_and_self_refresh_closed_page`` (both large)
+     - timing-safe entry written while a rank rests in power-down, with its
+       rows open or closed and with the other rank in self-refresh, wakes
+       the ranks and is on within the entry bound, with the refresh debt
+       within ``REF_CFG.POSTPONE``
    * - ``top_token_share``: ``held_read_line_shared_with_writes``,
        ``held_read_line_shared_with_reads``,
        ``mixed_streams_with_emptied_bucket`` (small)
