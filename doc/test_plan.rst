@@ -1624,13 +1624,13 @@ do, and each top-level case runs the end checks before its own rule.
    * - ``top_act_burst_one``: ``burst_one_writes_at_full_rate``,
        ``burst_one_writes_at_throttled_rate``,
        ``burst_two_writes_at_full_rate``, ``burst_three_writes_at_full_rate``,
-       ``burst_one_entry_at_throttled_rate``
+       ``burst_one_entry_at_throttled_rate`` (all on both builds)
      - with ``QOS_ACT_BURST`` 1 to 3, every write of a port reaches the DRAM
        within the token time of its requests plus the write issue bound, and
        timing-safe entry over a throttled port's queue ends within the entry
        bound
-   * - ``top_safe_pd_ranks``: ``power_down_with_open_rows``,
-       ``power_down_closed_page`` (small),
+   * - ``top_safe_pd_ranks``: ``power_down_with_open_rows`` (both builds),
+       ``power_down_closed_page``,
        ``power_down_and_self_refresh_open_page``,
        ``power_down_and_self_refresh_closed_page`` (both large)
      - timing-safe entry written while a rank rests in power-down, with its
@@ -1638,8 +1638,8 @@ do, and each top-level case runs the end checks before its own rule.
        the ranks and is on within the entry bound, with the refresh debt
        within ``REF_CFG.POSTPONE``
    * - ``top_token_share``: ``held_read_line_shared_with_writes``,
-       ``held_read_line_shared_with_reads``,
-       ``mixed_streams_with_emptied_bucket`` (small)
+       ``held_read_line_shared_with_reads`` (both on both builds),
+       ``mixed_streams_with_emptied_bucket``
      - an empty ACT bucket holds its own port's misses only, so a port that
        queues behind it on a shared line, or shares its rows, is still
        admitted and answered within the issue bounds
