@@ -42,11 +42,11 @@ class Pair:
                 f"{first.cycle} and {second.cycle}, ABO_COUNT +{self.counted}")
 
 
-async def sweep(dut, name):
+async def sweep(dut, name, offsets, labels):
     bench = AlertBench(dut, name)
     env = bench.env
     await bench.start(threshold=1 << 30)
-    env.watchdog(len(SEEN_OFFSETS) * len(SECOND_GAPS) * (bench.cadence + RECOVERY_CYCLES) + 20_000)
+    env.watchdog(len(offsets) * len(labels) * (bench.cadence + RECOVERY_CYCLES) + 20_000)
     bench.device = device = env.dev[0]
     log = RowLog(device)
     bench.owner_reads()
@@ -56,8 +56,8 @@ async def sweep(dut, name):
     tau_zero = bench.on_cycle
 
     pairs = []
-    for label in SECOND_GAPS:
-        for offset in SEEN_OFFSETS:
+    for label in labels:
+        for offset in offsets:
             before = await env.reg_read("ABO_COUNT")
 
             # First RFMab of the next RFM window
@@ -93,7 +93,7 @@ async def sweep(dut, name):
     await bench.finish()
 
     swept = sorted({pair.offset for pair in pairs})
-    assert swept == list(SEEN_OFFSETS), f"alerts seen at offsets {swept}, wanted {list(SEEN_OFFSETS)}"
+    assert swept == list(offsets), f"alerts seen at offsets {swept}, wanted {list(offsets)}"
     late = [f"{pair.describe()}, late first RFM of {pair.late_rfms()}" for pair in pairs if pair.late_rfms()]
     assert not late, "first RFM outside the window:\n  " + "\n  ".join(late)
     short = [pair.describe() for pair in pairs if pair.counted != len(pair.alerts)]
@@ -103,4 +103,12 @@ async def sweep(dut, name):
 @cocotb.test()
 @only_on("small")
 async def alerts_around_window_rfm_end(dut):
-    await sweep(dut, "safe-alert-sweep")
+    await sweep(dut, "safe-alert-sweep", SEEN_OFFSETS, SECOND_GAPS)
+
+
+# Short gap only on the large build, to keep the run short
+
+@cocotb.test()
+@only_on("large")
+async def alerts_around_window_rfm_end_large(dut):
+    await sweep(dut, "safe-alert-sweep-large", SEEN_OFFSETS, ("short",))
