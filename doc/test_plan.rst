@@ -1609,9 +1609,15 @@ do, and each top-level case runs the end checks before its own rule.
        ``missing_holder_closes_row_under_hits``,
        ``holder_write_goes_past_hits``, ``random_shared_lines``,
        ``random_shared_lines_reading_port``;
-       ``top_resv_progress::reservation_progress_under_shared_lines``
+       ``top_resv_progress::reservation_progress_under_shared_lines``;
+       ``top_resv_random::shared_lines_seed_<n>`` and
+       ``partial_writes_seed_<n>`` (both builds, seeds of
+       ``resv_random_seeds.txt``), ``shared_lines_small_seed_<n>`` and
+       ``partial_writes_small_seed_<n>`` (seeds of
+       ``resv_random_seeds_small.txt``)
      - the reservation's progress bound under shared lines and random
-       valid and ready (``a_resv_progress``)
+       valid and ready (``a_resv_progress``), with full writes, and with
+       narrow and partial writes at ``CTRL`` 0x22c3 and ``WATERMARK`` 12/2
    * - ``test_refm``: ``abo_drain_sweep``, ``abo_drain_window``,
        ``abo_drain_short``; ``top_abo_window::columns_stop_at_abo_drain``,
        ``first_rfm_in_window_after_long_drain`` (large)
@@ -1651,11 +1657,16 @@ do, and each top-level case runs the end checks before its own rule.
    * - ``test_safe``: ``alert_block_lifting_before_act``; ``test_refm``:
        ``safe_alert_at_window_rfm_end``;
        ``top_safe_alerts::alert_block_drops_slots_without_config_error``,
-       ``alert_at_cadence_rfm_end_counted``
+       ``alert_at_cadence_rfm_end_counted``;
+       ``top_safe_alert_sweep::alerts_around_window_rfm_end``,
+       ``alerts_around_window_rfm_end_large`` (large)
      - a slot that an alert blocked sets no ``CONFIG_ERR``, and every alert
-       after a recovery's RFMs counts in ``ABO_COUNT``
-   * - ``top_latency_refmode::worst_read_across_mode_change_in_recovery``
-       (large)
+       after a recovery's RFMs counts in ``ABO_COUNT``, also when it is seen up
+       to 8 cycles before or after a window RFMab's end, with its first RFM
+       within 180 ns
+   * - ``top_latency_refmode::worst_read_across_mode_change_in_recovery``,
+       ``top_latency_refmode_seeds::worst_read_across_mode_change_in_recovery_seed_<n>``
+       (both large, seeds of ``latency_refmode_seeds.txt``)
      - the latency-class worst read across changes of ``CTRL.REFSB_MODE``
        written inside recoveries
 
