@@ -2159,6 +2159,13 @@ therefore find every bank closed. A slot that has not chosen its request
 when leaving completes is dropped, so no slot command is driven once
 ``STATE`` reads off.
 
+These PREs never hold up maintenance. A rank in power-down keeps its open
+rows until its PDX has been driven, a rank that a refresh, table run, power
+or alert owner is closing is left to that owner's PREab, and a maintenance
+command that is ready goes ahead of the next PRE. For example, a rank that
+entered power-down with rows open is woken at once when ``TIMING_SAFE`` is
+set, and its refreshes and the close of its rows follow as for an awake rank.
+
 Clearing ``TIMING_SAFE`` while entering returns to off at once. Setting it
 again while leaving has no effect until off is reached. Because no refresh
 is postponed while the mode is on and the first REF window comes within one

@@ -744,6 +744,9 @@ module vt_sched
       .wq_older      (q.wq_older),
       .abo_block     (maint.abo_block_act),
       .act_hold      (act.act_hold),
+      .pre_soon      (pre_soon),
+      .maint_close   (col_mask),
+      .maint_row_wait(maint_row_q.valid),
       .row_cmd       (row_cmd),
       .col_cmd       (col_cmd),
       .active        (safe_on),
@@ -798,6 +801,8 @@ module vt_sched
 
   // Slot commands take the slots, but maintenance picks of stage 2 keep them
   // over a slot ACT or column command, which then sets the configuration error.
+  // The entry close holds its PRE back while a maintenance candidate is on its
+  // way, so it never displaces one.
   // A read's RDQ credit is taken by stage 2 only, so the returns of slot reads
   // are kept from its count.
 

@@ -50,6 +50,13 @@ module vt_sched_slot
     // Ports without an ACT token
     input logic [NUM_PORTS-1:0] act_hold,
 
+    // Entry close: banks whose PRE can go two cycles ahead (none on a rank in
+    // power-down or self-refresh), ranks a maintenance owner closes itself, and
+    // a maintenance row candidate on its way to the pick
+    input logic [    BANKS-1:0] pre_soon,
+    input logic [NUM_RANKS-1:0] maint_close,
+    input logic                 maint_row_wait,
+
     // Commands driven this cycle
     // verilator lint_off UNUSEDSIGNAL
     input vt_row_slot_t row_cmd,
@@ -436,14 +443,29 @@ module vt_sched_slot
   // The bank of the last PRE is skipped for a cycle because its row is still
   // shown open until that PRE has been driven. A PRE the issue stage drops is
   // simply tried again.
+  // The close PRE takes the row slot ahead of stage 2, so it must never wait on
+  // a rank there. We offer it only where its timing is in view, which leaves out
+  // a sleeping rank until the power owner's PDX has woken it, skip ranks that a
+  // maintenance owner closes with its own PREab, and step aside while a
+  // maintenance candidate heads for the pick.
   logic closing;
+  logic [BANKS-1:0] close_ok_q;
   logic [BANKS-1:0] close_left;
   logic [BANKS-1:0] close_pick;
   logic [BANKS-1:0] close_last_q;
   vt_bank_idx_t close_bank;
 
-  assign closing = safe.state == SAFE_ENTERING && !(|rq_valid) && !(|wq_valid) && !(|rec_valid);
-  assign close_left = row_open_q & ~close_last_q;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      close_ok_q <= '0;
+    end else begin
+      for (int unsigned b = 0; b < BANKS; b++) close_ok_q[b] <= pre_soon[b] && !maint_close[b/BANKS_PER_RANK];
+    end
+  end
+
+  assign closing = safe.state == SAFE_ENTERING && !(|rq_valid) && !(|wq_valid) && !(|rec_valid) &&
+      !maint_row_wait;
+  assign close_left = row_open_q & ~close_last_q & close_ok_q;
   assign close_pick = close_left & (~close_left + 1'b1);
 
   always_comb begin

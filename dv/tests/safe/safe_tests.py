@@ -517,3 +517,86 @@ async def off_drops_a_launched_slot(dut):
         assert await run_free(bench, 3000, lambda: not bench.model.entries()) is not None, \
             f"left after off: {[e.name() for e in bench.model.entries()]}"
         assert bench.slot_errors == 0
+
+
+# Entry over a rank in power-down
+
+MAINT_FIELDS = [("valid", 1), ("slot", 2), ("row_cmd", 4), ("col_cmd", 2), ("rank", 1), ("bg", 3), ("bank", 2),
+                ("mr_addr", 8), ("mr_data", 8)]
+PREAB, REFAB, PDE, PDX = 2, 3, 7, 8
+
+
+def row_request(cmd, rank):
+    """A maintenance row request, packed as vt_maint_req_t."""
+    fields = dict(valid=1, row_cmd=cmd, rank=rank)
+    value = 0
+    for name, width in MAINT_FIELDS:
+        value = (value << width) | (fields.get(name, 0) & ((1 << width) - 1))
+    return value
+
+
+def driven(bench, kind, rank, since):
+    return [cycle for cycle, name, r, *_ in bench.model.row_log if name == kind and r == rank and cycle >= since]
+
+
+async def claim_refresh(bench, rank, cycles):
+    """The refresh owner claims the rank for a REFab and lets go once it is driven; returns the cycles taken."""
+    dut = bench.dut
+    claimed = bench.model.cycle
+    dut.ref_req.value = row_request(REFAB, rank)
+    dut.ref_block_act.value = 1 << rank
+    dut.ref_close.value = 1 << rank
+    dut.ref_urgent.value = 1
+    taken = await run_free(bench, cycles, lambda: driven(bench, "REFAB", rank, claimed))
+    dut.ref_req.value = 0
+    dut.ref_block_act.value = 0
+    dut.ref_close.value = 0
+    dut.ref_urgent.value = 0
+    return taken
+
+
+@cocotb.test()
+async def entry_wakes_rank_in_power_down(dut):
+    """Rows left open on rank 0 (and on rank 1 where there is one), and rank 0 then put in power-down.
+    Entry has the power owner ask for PDX, as vt_pwr does once the mode leaves off. The PDX and every
+    close reach the slots, first with the close alone and then with a refresh claim at the wake."""
+    bench = SafeBench(dut, example_table(), page_policy=0)
+    bench.start_at = 1 << 30
+    await bench.start(state=SAFE_OFF)
+    rng = random.Random(37)
+    for claim in (False, True):
+        requests = owners_requests(rng, 12)
+        for port, write, bg, bank, row in requests[:6] if RANKS > 1 else ():
+            assert bench.model.insert(write, 1, bg, bank, row, bank, port=port) is not None
+        await leave_rows_open(bench, requests)
+
+        # Power-down with the rows open
+        asked = bench.model.cycle
+        dut.pwr_req.value = row_request(PDE, 0)
+        slept = await run_free(bench, 100, lambda: driven(bench, "PDE", 0, asked))
+        assert slept is not None, "no PDE"
+        dut.pwr_req.value = 0
+        dut.pwr_block_act.value = 1
+        assert any(key[0] == 0 for key in bench.model.open), "rank 0 asleep with no row open"
+
+        # Entry: power-down is off, so the power owner wants the rank awake
+        entered = bench.model.cycle
+        dut.safe_state.value = SAFE_ENTERING
+        dut.pwr_req.value = row_request(PDX, 0)
+        woke = await run_free(bench, 100, lambda: driven(bench, "PDX", 0, entered))
+        dut.pwr_req.value = 0
+        dut.pwr_block_act.value = 0
+        assert woke is not None, f"no PDX in 100 cycles of entry, rows open {sorted(bench.model.open)}"
+        refreshed = None
+        if claim:
+            refreshed = await claim_refresh(bench, 0, 200)
+            assert refreshed is not None, f"no REFab in 200 cycles of the claim, rows open {sorted(bench.model.open)}"
+
+        def closed():
+            return not bench.model.open and not bench.read("safe_busy")
+
+        assert await run_free(bench, 300, closed) is not None, f"rows still open: {sorted(bench.model.open)}"
+        dut._log.info("claim %s: PDX %d cycles into entry, REFab %s cycles later, every row closed after %d",
+                      claim, woke, refreshed, bench.model.cycle - entered)
+        dut.safe_state.value = SAFE_OFF
+        await run_free(bench, 20)
