@@ -523,7 +523,7 @@ async def off_drops_a_launched_slot(dut):
 
 MAINT_FIELDS = [("valid", 1), ("slot", 2), ("row_cmd", 4), ("col_cmd", 2), ("rank", 1), ("bg", 3), ("bank", 2),
                 ("mr_addr", 8), ("mr_data", 8)]
-PREAB, REFAB, PDE, PDX = 2, 3, 7, 8
+REFAB, PDE, PDX = 3, 7, 8
 
 
 def row_request(cmd, rank):
@@ -600,3 +600,32 @@ async def entry_wakes_rank_in_power_down(dut):
                       claim, woke, refreshed, bench.model.cycle - entered)
         dut.safe_state.value = SAFE_OFF
         await run_free(bench, 20)
+
+
+@cocotb.test()
+async def entry_close_yields_to_refresh(dut):
+    """Rows left open on rank 0, and entry closing them when the refresh owner claims a rank for a REFab:
+    rank 1 where there is one, whose banks are closed, and rank 0 otherwise. The REFab goes ahead of the
+    closes, and the claimed rank is closed by the owner's PREab alone."""
+    bench = SafeBench(dut, example_table(), page_policy=0)
+    bench.start_at = 1 << 30
+    await bench.start(state=SAFE_OFF)
+    rng = random.Random(41)
+    await leave_rows_open(bench, owners_requests(rng, 16))
+    rank = RANKS - 1
+    dut.safe_state.value = SAFE_ENTERING
+    await run_free(bench, 3)
+
+    claimed = bench.model.cycle
+    open_before = len(bench.model.open)
+    refreshed = await claim_refresh(bench, rank, 200)
+    assert refreshed is not None, f"no REFab in 200 cycles of the claim, rows open {sorted(bench.model.open)}"
+    at = claimed + refreshed - 1
+    # PREs picked before the claim was seen may still be driven
+    closes = [(cycle, r, bg, bank) for cycle, name, r, bg, bank, _ in bench.model.row_log
+              if name == "PRE" and claimed + 3 <= cycle < at]
+    dut._log.info("REFab of rank %d %d cycles after the claim, %d of %d rows still open, PREs in between %s",
+                  rank, refreshed, len(bench.model.open), open_before, closes)
+    assert not closes, f"entry PREs {closes} driven ahead of the REFab"
+    assert await run_free(bench, 300, lambda: not bench.model.open and not bench.read("safe_busy")) is not None, \
+        f"rows still open: {sorted(bench.model.open)}"
