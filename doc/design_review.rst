@@ -280,8 +280,9 @@ and ACT-governor rules and found six more cases.
        chain predecessors of waiting reads, their promotion exempts them from
        the ACT-token hold, and the tenant escapes its ACT limit.
      - high
-     - The exemption applies only while the waiting read's port has an ACT
-       token, and the ACT is debited to that port.
+     - A promoted write takes its ACT only on a token of its own port or of
+       a port waiting on it, so a port reading back its own writes pays with
+       its own tokens.
      - ``top_review::throttled_port_reading_own_writes``
    * - R2-6
      - An alert that falls just after an epoch boundary is charged to the

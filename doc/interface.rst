@@ -703,8 +703,8 @@ so it wakes the rank from power-down or self-refresh and restarts the idle
 count. Its row commands are scheduled like those of a port write, but its
 ACTs belong to no port. They need no ACT token and are left out of
 ``QOS_ACT_COUNT`` and of the ACT governor's counts and attribution, unless a
-waiting read has promoted the scrub, in which case its ACT is debited to the
-read's port like any promoted write.
+waiting read has promoted the scrub, in which case its ACT is debited to a
+port waiting on it (token buckets in Admission and scheduling).
 
 ``SCRUB_ADDR<k>`` holds the next line the scrubber of subchannel ``k`` will
 enter, and moves on when that line is admitted. After the last line below the
@@ -1617,7 +1617,9 @@ debited at admission, ACT tokens when the scheduler issues an ACT for that
 port's entry. An ACT token is reserved from the scheduler's pick on, so a
 port never issues an ACT without one (token buckets above). A port with no
 ACT token has its row misses held back in the scheduler while its row hits
-still go. Each port may hold at most
+still go. A miss that another port's entry waits on in its line's chain may
+take its ACT on that port's token instead (token buckets above). Each port
+may hold at most
 ``RQ_CAP`` and ``WQ_CAP`` entries of each subchannel queue, and
 ``LAT_RESERVE`` RQ entries are kept free for the latency-class port.
 
@@ -1629,15 +1631,15 @@ queued and not waiting on a same-line predecessor. A drain starts at the ``HIGH`
 watermark, when no read is eligible, when a WQ entry is older than
 ``WR_AGE_CAP``, or when a WQ entry is the chain predecessor of a waiting
 read. A read is eligible when it waits on no same-line entry and either hits
-the open row or can take its ACT, which needs an ACT token for its port and
-no maintenance owner blocking ACTs on its rank.
+the open row or can take its ACT, which needs an ACT token for its port or
+for a port waiting on it, and no maintenance owner blocking ACTs on its rank.
 
 The watermarks count only the WQ entries whose WR a drain can issue. An
 entry is left out, and neither starts nor sustains a drain, while it waits
 on a read (directly or through its chain), while its read-modify-write read
 is still to return and merge, or while it misses and cannot take an ACT
-because its port (for a promoted entry, the waiting read's port) has no
-ACT token, a maintenance owner blocks ACTs on its rank, or a same-line write
+because neither its port nor a port waiting on it has an ACT token, a
+maintenance owner blocks ACTs on its rank, or a same-line write
 ahead of it is still queued. The read a WQ entry waits on is promoted. A
 partial write or scrub whose read-modify-write read has not issued is not
 counted either, but it starts and sustains a drain when it is older than
@@ -1685,12 +1687,10 @@ port has no ACT token owns no bank, so a throttled port never stops another
 port's hits.
 
 A WQ entry that is the chain predecessor of a waiting read takes that read's
-priority. It is exempt from its own port's ACT-token hold only while the
-waiting read's port has an ACT token, and its ACT is then debited to the
-waiting read's port. Without this a throttled port could escape its ACT
-limit by reading back its own held writes. A write promoted after the
-scheduler's stage 1 took its ACT under its own port's hold is debited to its
-own port.
+priority. Its ACT still needs a token of its own port or of a port waiting
+on it, like any other miss. Promotion does not exempt it from the hold,
+because a throttled port could then escape its ACT limit by reading back its
+own held writes.
 
 Each bank has at most one latency-class reservation. It is held by the
 oldest latency-class read queued for the bank (in admission order) while
@@ -1718,8 +1718,7 @@ a bank that holds an open row a latency-class read hits. A read that a WQ
 entry waits on is promoted to the latency class's rank in the pick and may go
 during a drain. Promotion is inherited along a line's chain: the
 predecessor of a latency-class read or of a promoted entry is promoted too,
-one link per cycle, and a promoted write debits its ACT to the port of the
-read at the end of the chain. So a latency-class read never waits behind
+one link per cycle. So a latency-class read never waits behind
 an ordinary entry of its own line.
 
 A write waits while a latency-class read of its rank hits and can issue,

@@ -123,15 +123,18 @@ The fixed rule of the scheduling section is implemented with these flags.
    * - ``wq_waits_on_read``
      - the WQ entry waits on a read, directly or through a chain of WQ entries
      - the entry neither starts nor sustains a drain and does not count toward the watermarks
-   * - ``wq_promote``, ``wq_promote_port``
-     - a read is the entry's direct successor (port of that read)
-     - drain cause, the read's priority and ACT-token port
+   * - ``wq_promote``
+     - a read is the entry's direct successor
+     - drain cause and the read's priority
    * - ``rq_pred_wq``
      - the read waits on a WQ entry
      - not counted as a waiting read
    * - ``rq_promote``
      - a WQ entry is the read's direct successor, so every write behind it in the chain waits on it
      - the promoted read's priority
+   * - ``rq_waiters``, ``wq_waiters``
+     - one bit per port with a read or write waiting on the entry through its chain, gathered one link per cycle
+     - ports whose ACT token the entry's miss may take
 
 ``wq_waits_on_read`` is set at insert from the predecessor's own flag and is
 then recomputed every cycle from the predecessor, so it clears one chain link
@@ -251,7 +254,9 @@ testbench plays admission, the scheduler, the banks, the read return and a
 DRAM that executes column commands in issue order. Expected values come from a
 Python model of the rules in this section, which is written from this text and
 not from the RTL. Every cycle it checks every queued entry's blocked and
-row-hit bits and its waits-on-read flag against the model. It also checks every
+row-hit bits and its waits-on-read flag against the model. It checks that
+the waiting ports of an entry are ports that wait on it, each one named at
+the latest one cycle per chain link after its entry's insert. It also checks every
 WR line against the model's line, every read's DRAM data at its RD, and every
 commit. Besides the directed tests above, ``same_line_many_sources`` runs 2,500
 cycles of random reads, full and partial writes and scrubs from three ports and

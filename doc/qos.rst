@@ -31,6 +31,13 @@ because it has ``LAT_RESERVE``. The scrubber leaves ``P`` entries free,
 one more than a port, because scrubs can fill the write queue while every
 port holds none of it.
 
+The reserve works because every entry leaves its queue once it has issued.
+The misses of a port without ACT tokens do not leave, and they count against
+that port alone. They can fill a queue up to the reserve, and every other
+port is then admitted one entry at a time. That entry never waits for the
+held port's tokens, even on a line the two ports share (Token buckets), so it
+issues and the port is admitted again.
+
 ``QOS_QCAP`` resets to the whole queue (``RQ_CAP`` 64 and ``WQ_CAP`` 32 in the
 large build, 32 and 16 in the small build). A port working alone should get
 the depth it needs for full throughput, which is up to the queue size less the
@@ -146,6 +153,23 @@ starts empty after reset.
 The ACT rate in force is ``QOS_ACT_RATE`` unless the ACT governor has
 throttled the port (see the ACT governor paragraph of the specification).
 
+Lines shared between ports need one exception to debiting the entry's own
+port. Every entry waits for the entry admitted before it on its line (Line
+order in the queues), so a port without tokens would otherwise hold the
+entries of every other port behind its own misses. A miss may therefore
+take its ACT on the token of its own port or of any port with a read or
+write waiting on it in its line's chain. The ACT is debited to its own port
+if that port was allowed in the cycle in which stage 1 took the ACT, and
+otherwise to the lowest-numbered waiting port that was. A scrub's ACT is
+free unless a waiting read has promoted the scrub, and then only the
+waiting ports can pay.
+
+For example, port 1 with an empty ACT bucket reads line X, and port 0 then
+writes X. Port 1's read takes its ACT on port 0's token, and port 0's write
+follows it as a row hit. The waiting port pays for a row that its own entry
+needs anyway. A chain made only of port 1's entries gets no ACT this way,
+so an empty bucket holds the misses of its own port and nothing else.
+
 Byte eligibility is decided from the level at the start of the cycle, so a
 port with one line of tokens can be admitted into every subchannel in the
 same cycle. The level then goes below zero by at most 64 bytes per extra
@@ -157,7 +181,8 @@ be at least 64, or the port is never admitted. The level saturates at minus
 
 ACT tokens are exact: a port never has more ACTs issued than its bucket has
 earned, so over any window of *T* cycles it gets at most
-``ACT_BURST + rate * T`` ACTs, counting the promoted writes debited to it.
+``ACT_BURST + rate * T`` ACTs, counting the ACTs of other ports' entries
+debited to it.
 The bucket is debited when an ACT is issued, which is three cycles after the
 scheduler's stage 1 decided that the entry may take one. To cover that gap,
 each scheduler's ``act_hold`` is taken, in the same cycle, from the whole

@@ -32,6 +32,8 @@ module vt_sched
 
   localparam int unsigned BANKS = NUM_RANKS * BANKS_PER_RANK;
   localparam int unsigned BI_W = $clog2(BANKS);
+  localparam int unsigned RQ_W = $clog2(RQ_DEPTH);
+  localparam int unsigned WQ_W = $clog2(WQ_DEPTH);
 
   // Look-ahead limits: stage 1 looks two cycles ahead, stage 2 one
   localparam logic [LOOK_W-1:0] AHEAD2 = LOOK_W'(3 * PHASES - 1);
@@ -321,6 +323,13 @@ module vt_sched
     end
   end
 
+  // An entry's ACT may be paid by its own port or by any port with an entry
+  // waiting on it in its line's chain, so a port without tokens holds only
+  // its own misses. Scrubs are paid by no port unless promoted.
+  function automatic logic all_held(logic [MAX_PORTS-1:0] hold, logic [MAX_PORTS-1:0] payers);
+    return (payers & ~hold) == '0;
+  endfunction
+
   // verilator lint_off UNUSEDSIGNAL
   function automatic logic col_follow_ok(vt_col_pick_t prev, logic write, vt_line_addr_t a,
                                          logic [COL_REL-1:0] table_ok);
@@ -524,8 +533,10 @@ module vt_sched
       automatic logic first = q.rq_lat[i] || q.rq_promote[i];
       automatic logic urgent = first || q.rq_aged[i];
       automatic logic mode_ok = mode_q == MODE_READ || first;
-      automatic logic held = port_held(act_hold, q.rq_port[i]);
-      automatic logic held_q = port_held(act_hold_prev, q.rq_port[i]);
+      automatic logic [MAX_PORTS-1:0] payers = q.rq_waiters[i] | MAX_PORTS'(1) << q.rq_port[i];
+      automatic logic held = all_held(act_hold, payers);
+      automatic logic held_q = all_held(act_hold_prev, payers);
+      automatic logic own_held_q = port_held(act_hold_prev, q.rq_port[i]);
       automatic
       logic
       miss = (ready || (live && holder)) && !q.rq_row_hit[i] && mode_ok && !bank_busy[b]
@@ -541,7 +552,7 @@ module vt_sched
       if (q.rq_valid[i] && q.rq_row_hit[i] && q.rq_lat[i]) first_hit_d[b] = 1'b1;
       if (q.rq_valid[i] && q.rq_lat[i] && !q.rq_blocked[i] && q.rq_row_hit[i]) begin
         if (q.rq_port[i] == cfg.lat_port) lat_wait_hit_d[b] = 1'b1;
-        else if (!held_q) moved_wait_hit_d[b] = 1'b1;
+        else if (!own_held_q) moved_wait_hit_d[b] = 1'b1;
       end
       if (miss && !held_q && urgent) want_close_d[b] = 1'b1;
       if (ready && q.rq_lat[i] && q.rq_row_hit[i] && !bank_busy[b] && !col_mask[a.rank])
@@ -578,10 +589,11 @@ module vt_sched
       automatic logic ready = live && !q.wq_blocked[j] && (rmw || write);
       automatic logic urgent = q.wq_aged[j] || q.wq_promote[j];
       automatic logic mode_ok = rmw || mode_q == MODE_DRAIN;
-      automatic logic [PORT_W-1:0] payer = q.wq_promote[j] ? q.wq_promote_port[j] : q.wq_port[j];
+      automatic logic [MAX_PORTS-1:0] payers = q.wq_waiters[j]
+          | (q.wq_scrub[j] ? '0 : MAX_PORTS'(1) << q.wq_port[j]);
       automatic logic tenant = q.wq_promote[j] || !q.wq_scrub[j];
-      automatic logic held = tenant && port_held(act_hold, payer);
-      automatic logic held_q = tenant && port_held(act_hold_prev, payer);
+      automatic logic held = tenant && all_held(act_hold, payers);
+      automatic logic held_q = tenant && all_held(act_hold_prev, payers);
       automatic
       logic
       miss = ready && !q.wq_row_hit[j] && mode_ok && !bank_busy[b] && !block_any[a.rank]
@@ -828,17 +840,50 @@ module vt_sched
 
   assign safe.busy = slot_busy || slot_credits_q != '0;
 
-  // ACT tokens are reserved from the pick on. The pick register's ACT is reported, and the
-  // issue stage debits a write's ACT to the port whose hold stage 1 checked, so a promotion
-  // that arrives after stage 1 cannot move the debit to a port that had no token.
-  // A slot ACT is always debited to the slot owner, as the engine checked only its hold.
+  // ACT tokens are reserved from the pick on. The pick register's ACT is reported, and
+  // admission has reserved a token for every port that was not held in the stage-1 cycle
+  // of that pick. So the ACT is debited to the entry's own port if it was allowed then,
+  // else to the lowest allowed port waiting on the entry. A port waits on an entry until
+  // the entry leaves, so the ports stage 1 saw are still there. A scrub counts as a
+  // tenant only if it was promoted in that cycle. A slot ACT is always debited to the
+  // slot owner, as the engine checked only its hold.
   logic [WQ_DEPTH-1:0] wq_prom_picked;
+  logic [MAX_PORTS-1:0] act_hold_picked;
+  logic [PORT_W-1:0] row_own;
+  logic [MAX_PORTS-1:0] row_waiters;
+  logic row_own_pays;
+  logic [MAX_PORTS-1:0] row_lenders;
+  logic [PORT_W-1:0] row_payer;
+  logic row_paid;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       wq_prom_picked <= '0;
+      act_hold_picked <= '1;
     end else begin
       wq_prom_picked <= wq_prom_q;
+      act_hold_picked <= act_hold_prev;
+    end
+  end
+
+  always_comb begin
+    if (w2_row.from_wq) begin
+      row_own = q.wq_port[WQ_W'(w2_row.idx)];
+      row_waiters = q.wq_waiters[WQ_W'(w2_row.idx)];
+      row_own_pays = !q.wq_scrub[WQ_W'(w2_row.idx)];
+      row_paid = row_own_pays || wq_prom_picked[WQ_W'(w2_row.idx)];
+    end else begin
+      row_own = q.rq_port[RQ_W'(w2_row.idx)];
+      row_waiters = q.rq_waiters[RQ_W'(w2_row.idx)];
+      row_own_pays = 1'b1;
+      row_paid = 1'b1;
+    end
+    row_lenders = row_waiters & ~act_hold_picked;
+    row_payer = row_own;
+    if (!fixed_row && !(row_own_pays && !port_held(act_hold_picked, row_own))) begin
+      for (int p = MAX_PORTS - 1; p >= 0; p--) begin
+        if (row_lenders[p]) row_payer = PORT_W'(p);
+      end
     end
   end
 
@@ -867,8 +912,8 @@ module vt_sched
       .wq_addr(q.wq_addr),
       .wq_port(q.wq_port),
       .wq_scrub(q.wq_scrub),
-      .wq_promote(wq_prom_picked),
-      .wq_promote_port(q.wq_promote_port),
+      .row_payer(row_payer),
+      .row_paid(row_paid),
       .bank_held(bank_held),
       .rank_held(rank_held),
       .faw_held(faw_held),

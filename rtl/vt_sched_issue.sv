@@ -36,8 +36,9 @@ module vt_sched_issue
     input  vt_line_addr_t     [ WQ_DEPTH-1:0]             wq_addr,
     input  logic              [ WQ_DEPTH-1:0][PORT_W-1:0] wq_port,
     input  logic              [ WQ_DEPTH-1:0]             wq_scrub,
-    input  logic              [ WQ_DEPTH-1:0]             wq_promote,
-    input  logic              [ WQ_DEPTH-1:0][PORT_W-1:0] wq_promote_port,
+    // Port debited for the row pick's ACT, and whether a port pays for it at all
+    input  logic              [   PORT_W-1:0]             row_payer,
+    input  logic                                          row_paid,
     input  vt_held_t [NUM_RANKS*BANKS_PER_RANK-1:0][CLASSES-1:0] bank_held,
     input  vt_held_t [NUM_RANKS-1:0][RK_CMDS-1:0]         rank_held,
     input  vt_held_t [NUM_RANKS-1:0][1:0]                 faw_held,
@@ -69,8 +70,6 @@ module vt_sched_issue
   vt_line_addr_t col_addr;
   logic row_entry_live;
   logic col_entry_live;
-  logic [PORT_W-1:0] row_port;
-  logic row_tenant;
   logic [PORT_W-1:0] col_port;
   logic [BI_W-1:0] row_bank;
   logic [BI_W-1:0] col_bank;
@@ -79,14 +78,9 @@ module vt_sched_issue
     if (row_pick.from_wq) begin
       row_addr = wq_addr[WQ_W'(row_pick.idx)];
       row_entry_live = wq_valid[WQ_W'(row_pick.idx)];
-      row_port = (wq_promote[WQ_W'(row_pick.idx)] && !fixed_row) ? wq_promote_port[WQ_W'(row_pick.idx)]
-          : wq_port[WQ_W'(row_pick.idx)];
-      row_tenant = wq_promote[WQ_W'(row_pick.idx)] || !wq_scrub[WQ_W'(row_pick.idx)];
     end else begin
       row_addr = rq_addr[RQ_W'(row_pick.idx)];
       row_entry_live = rq_valid[RQ_W'(row_pick.idx)];
-      row_port = rq_port[RQ_W'(row_pick.idx)];
-      row_tenant = 1'b1;
     end
     if (col_pick.from_wq) begin
       col_addr = wq_addr[WQ_W'(col_pick.idx)];
@@ -344,8 +338,8 @@ module vt_sched_issue
           : col_pick.from_wq ? TAG_W'(col_pick.idx) : rq_tag[RQ_W'(col_pick.idx)];
       col_tag.addr <= (col_pick.src == SRC_QUEUE) ? col_addr : '0;
       // A scrub's ACT belongs to no port unless a waiting read has promoted it
-      act_valid <= row_d.valid && row_d.cmd == ROW_ACT && row_pick.src == SRC_QUEUE && row_tenant;
-      act_port <= row_port;
+      act_valid <= row_d.valid && row_d.cmd == ROW_ACT && row_pick.src == SRC_QUEUE && row_paid;
+      act_port <= row_payer;
       act_rank <= row_pick.rank;
       act_bg <= row_pick.bg;
       act_bank <= row_pick.bank;

@@ -99,7 +99,6 @@ module vt_txq
   logic          [WQ_DEPTH-1:0]                 wq_aged_q;
   logic          [WQ_DEPTH-1:0]                 wq_waits_read_q;
   logic          [WQ_DEPTH-1:0]                 wq_promote_q;
-  logic          [WQ_DEPTH-1:0][    PORT_W-1:0] wq_promote_port_q;
 
   logic          [WQ_DEPTH-1:0]                 wq_pending;
   logic          [WQ_DEPTH-1:0]                 wq_free;
@@ -300,31 +299,62 @@ module vt_txq
   // cycle, so a latency-class read never waits behind an ordinary entry.
   logic [RQ_DEPTH-1:0] rq_inherit;
   logic [WQ_DEPTH-1:0] wq_inherit;
-  logic [WQ_DEPTH-1:0][PORT_W-1:0] wq_inherit_port;
 
   always_comb begin
     rq_inherit = '0;
     wq_inherit = '0;
-    wq_inherit_port = '0;
     for (int unsigned j = 0; j < RQ_DEPTH; j++) begin
       if (rq_valid_q[j] && rq_pred_valid_q[j] && (rq_lat_q[j] || rq_promote_q[j])) begin
-        if (rq_pred_wq_q[j]) begin
-          wq_inherit[WQ_W'(rq_pred_idx_q[j])] = 1'b1;
-          wq_inherit_port[WQ_W'(rq_pred_idx_q[j])] = rq_port_q[j];
-        end else begin
-          rq_inherit[RQ_W'(rq_pred_idx_q[j])] = 1'b1;
-        end
+        if (rq_pred_wq_q[j]) wq_inherit[WQ_W'(rq_pred_idx_q[j])] = 1'b1;
+        else rq_inherit[RQ_W'(rq_pred_idx_q[j])] = 1'b1;
       end
     end
     for (int unsigned j = 0; j < WQ_DEPTH; j++) begin
       if (wq_pending[j] && wq_pred_valid_q[j] && wq_promote_q[j]) begin
-        if (wq_pred_wq_q[j]) begin
-          wq_inherit[WQ_W'(wq_pred_idx_q[j])] = 1'b1;
-          wq_inherit_port[WQ_W'(wq_pred_idx_q[j])] = wq_promote_port_q[j];
-        end else begin
-          rq_inherit[RQ_W'(wq_pred_idx_q[j])] = 1'b1;
-        end
+        if (wq_pred_wq_q[j]) wq_inherit[WQ_W'(wq_pred_idx_q[j])] = 1'b1;
+        else rq_inherit[RQ_W'(wq_pred_idx_q[j])] = 1'b1;
       end
+    end
+  end
+
+  // Ports waiting on each entry, gathered back along the chain one link per
+  // cycle. The scheduler lets a miss take its ACT on the token of any of
+  // these ports, so an entry never waits for another port's token. A scrub
+  // adds no port.
+  logic [RQ_DEPTH-1:0][MAX_PORTS-1:0] rq_waiters_q;
+  logic [WQ_DEPTH-1:0][MAX_PORTS-1:0] wq_waiters_q;
+  logic [RQ_DEPTH-1:0][MAX_PORTS-1:0] rq_waiters_d;
+  logic [WQ_DEPTH-1:0][MAX_PORTS-1:0] wq_waiters_d;
+
+  always_comb begin
+    rq_waiters_d = '0;
+    wq_waiters_d = '0;
+    for (int unsigned j = 0; j < RQ_DEPTH; j++) begin
+      automatic logic [MAX_PORTS-1:0] ports = rq_waiters_q[j] | MAX_PORTS'(1) << rq_port_q[j];
+      if (rq_valid_q[j] && rq_pred_valid_q[j]) begin
+        if (rq_pred_wq_q[j]) wq_waiters_d[WQ_W'(rq_pred_idx_q[j])] |= ports;
+        else rq_waiters_d[RQ_W'(rq_pred_idx_q[j])] |= ports;
+      end
+    end
+    for (int unsigned j = 0; j < WQ_DEPTH; j++) begin
+      automatic logic [MAX_PORTS-1:0] ports = wq_waiters_q[j]
+          | (wq_scrub_q[j] ? '0 : MAX_PORTS'(1) << wq_port_q[j]);
+      if (wq_pending[j] && wq_pred_valid_q[j]) begin
+        if (wq_pred_wq_q[j]) wq_waiters_d[WQ_W'(wq_pred_idx_q[j])] |= ports;
+        else rq_waiters_d[RQ_W'(wq_pred_idx_q[j])] |= ports;
+      end
+    end
+  end
+
+  // A freed entry keeps its bits for one cycle, until its successors have
+  // dropped their pointers, which is before it can be allocated again
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rq_waiters_q <= '0;
+      wq_waiters_q <= '0;
+    end else begin
+      rq_waiters_q <= rq_waiters_d;
+      wq_waiters_q <= wq_waiters_d;
     end
   end
 
@@ -473,8 +503,6 @@ module vt_txq
         wq_pred_wq_q[i]  <= ins_pred_wq;
         wq_pred_idx_q[i] <= ins_pred_idx;
       end
-      if (ins_rq && wq_match[i]) wq_promote_port_q[i] <= admit.req.port;
-      else if (wq_inherit[i] && !wq_promote_q[i]) wq_promote_port_q[i] <= wq_inherit_port[i];
     end
   end
 
@@ -615,6 +643,7 @@ module vt_txq
     assign sched.rq_lat[i]     = rq_lat_q[i];
     assign sched.rq_aged[i]    = rq_aged_q[i];
     assign sched.rq_promote[i] = rq_promote_q[i];
+    assign sched.rq_waiters[i] = rq_waiters_q[i];
     assign sched.rq_pred_wq[i] = rq_pred_valid_q[i] && rq_pred_wq_q[i];
     assign sched.rq_tag[i]     = rq_tag_q[i];
   end
@@ -633,7 +662,7 @@ module vt_txq
         || (wq_state_q[i] == WQ_FIRST && !wq_partial_q[i] && !wq_scrub_q[i]);
     assign sched.wq_waits_on_read[i] = wq_pending[i] && wq_waits_read_q[i];
     assign sched.wq_promote[i] = wq_pending[i] && wq_promote_q[i];
-    assign sched.wq_promote_port[i] = wq_promote_port_q[i];
+    assign sched.wq_waiters[i] = wq_waiters_q[i];
   end
 
 endmodule

@@ -178,9 +178,11 @@ class QueueModel:
         for i, e in rq_entries:
             if e.uid in promoted:
                 promote |= 1 << i
+        waiters = self.waiters(rq_entries + wq_entries)
         v = {"rq_valid": rq["valid"], "rq_blocked": blocked, "rq_row_hit": hit, "rq_addr": rq["addr"],
              "rq_port": rq["port"], "rq_lat": rq["flag"], "rq_aged": aged, "rq_pred_wq": pred_wq,
-             "rq_promote": promote, "rq_tag": rq["tag"], "rq_older": rq["older"]}
+             "rq_promote": promote, "rq_waiters": self.pack_waiters(rq_entries, waiters), "rq_tag": rq["tag"],
+             "rq_older": rq["older"]}
 
         # Write queue
         readers = {}
@@ -189,7 +191,7 @@ class QueueModel:
                 best = readers.get(id(r.pred))
                 if best is None or r.uid < best.uid:
                     readers[id(r.pred)] = r
-        blocked = hit = aged = need_rmw_rd = wr_ready = waits = promote = promote_port = 0
+        blocked = hit = aged = need_rmw_rd = wr_ready = waits = promote = 0
         for i, e in wq_entries:
             bit = 1 << i
             p = e.pred
@@ -208,15 +210,27 @@ class QueueModel:
                     waits |= bit
                     break
                 p = p.pred
-            reader = readers.get(id(e))
-            if reader is not None:
+            if readers.get(id(e)) is not None:
                 promote |= bit
-                promote_port |= (reader.port & 7) << (3 * i)
         v.update({"wq_valid": wq["valid"], "wq_blocked": blocked, "wq_row_hit": hit, "wq_addr": wq["addr"],
                   "wq_port": wq["port"], "wq_scrub": wq["flag"], "wq_aged": aged, "wq_need_rmw_rd": need_rmw_rd,
                   "wq_wr_ready": wr_ready, "wq_waits_on_read": waits, "wq_promote": promote,
-                  "wq_promote_port": promote_port, "wq_older": wq["older"]})
+                  "wq_waiters": self.pack_waiters(wq_entries, waiters), "wq_older": wq["older"]})
         return v
+
+    def waiters(self, entries):
+        """Ports of the reads and writes waiting on each entry through its chain, by uid."""
+        ports = {}
+        for _, e in entries:
+            if e.scrub:
+                continue
+            for p in self.chain(e):
+                ports[p.uid] = ports.get(p.uid, 0) | 1 << e.port
+        return ports
+
+    @staticmethod
+    def pack_waiters(entries, ports):
+        return sum(ports.get(e.uid, 0) << (8 * i) for i, e in entries)
 
     def fixed(self, name):
         """Vectors of the fields an entry keeps from insert to issue.

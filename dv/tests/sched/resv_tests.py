@@ -18,22 +18,16 @@ OTHER_PORT = 1
 
 class ChainModel(QueueModel):
     """The queue model with promotion inherited along a line's chain: every write in front of a waiting read is
-    promoted and debits its ACT to the port of the nearest read behind it."""
+    promoted."""
 
     def vectors(self):
         v = super().vectors()
         promote = v["wq_promote"]
-        ports = v["wq_promote_port"]
-        for r in sorted((e for e in self.rq if e is not None), key=lambda e: -e.uid):
-            port = r.port
+        for r in (e for e in self.rq if e is not None):
             for p in self.chain(r):
-                if not p.write:
-                    port = p.port
-                elif not promote >> p.idx & 1:
+                if p.write:
                     promote |= 1 << p.idx
-                    ports = ports & ~(7 << 3 * p.idx) | (port & 7) << 3 * p.idx
         v["wq_promote"] = promote
-        v["wq_promote_port"] = ports
         return v
 
 

@@ -544,6 +544,91 @@ async def promoted_act_hold(dut):
     await bench.run_until_empty()
 
 
+async def lent_act(bench, chain, hold, bank, cycles=120):
+    """Queue `chain` (write flag and port of each entry, oldest first) on one line of a closed bank with
+    `act_hold` at `hold`, run, and return the entries and the ports debited for ACTs at that bank."""
+    m = bench.model
+    bench.act_hold = hold
+    since = m.cycle
+    entries = [m.insert(write, 0, *bank, 40 + bank[1], 5, port=port) for write, port in chain]
+    await bench.step(cycles)
+    acts = [p for c, p, row in bench.act_ports if row[1:4] == (0, *bank) and c >= since]
+    return entries, acts
+
+
+@cocotb.test()
+async def held_read_lends_from_waiting_write(dut):
+    """A read of a port without tokens, with another port's write of its line behind it, takes its ACT on the
+    writer's token. The writer's other writes are no longer stuck behind it."""
+    bench = Bench(dut)
+    await bench.start()
+    entries, acts = await lent_act(bench, [(False, 1), (True, 0)], hold=1 << 1, bank=(3, 2))
+    assert all(e.done for e in entries), f"chain of a held read and another port's write never issued, ACTs {acts}"
+    assert acts == [0], f"ACT ports {acts}, the read's ACT must be debited to the waiting writer"
+    bench.act_hold = 0
+    await bench.run_until_empty()
+
+
+@cocotb.test()
+async def held_entries_lend_in_both_queues(dut):
+    """Reads and writes of a port without tokens, waited on by another port's read or write, each take their ACT
+    on the waiting port's token."""
+    bench = Bench(dut)
+    await bench.start()
+    for number, (head, waiter) in enumerate(((False, False), (True, False), (True, True))):
+        entries, acts = await lent_act(bench, [(head, 1), (waiter, 0)], hold=1 << 1, bank=(4 + number, 1))
+        kinds = ("W" if head else "R") + ("W" if waiter else "R")
+        assert all(e.done for e in entries), f"{kinds}: chain behind a held port never issued, ACTs {acts}"
+        assert acts == [0], f"{kinds}: ACT ports {acts}, expected the waiting port 0"
+    bench.act_hold = 0
+    await bench.run_until_empty()
+
+
+@cocotb.test()
+async def lender_found_past_held_ports(dut):
+    """Two held ports in a row ahead of a port with tokens: the head's ACT goes to the port with tokens. With
+    the head's own port holding tokens, its own port pays."""
+    bench = Bench(dut)
+    await bench.start()
+    third = min(2, PORTS - 1)
+    held = 1 << 1 | 1 << third if third != 1 else 1 << 1
+    entries, acts = await lent_act(bench, [(False, 1), (True, third), (False, 1), (False, 0)], hold=held,
+                                   bank=(2, 3))
+    assert all(e.done for e in entries), f"chain behind two held ports never issued, ACTs {acts}"
+    assert acts == [0], f"ACT ports {acts}, expected port 0 behind the held ports"
+    entries, acts = await lent_act(bench, [(False, 1), (True, 0)], hold=0, bank=(6, 0))
+    assert all(e.done for e in entries) and acts == [1], f"ACT ports {acts}, the head's own port must pay"
+    bench.act_hold = 0
+    await bench.run_until_empty()
+
+
+@cocotb.test()
+async def held_port_gets_no_act_from_itself(dut):
+    """A port without tokens gets no ACT for a chain of its own entries, however it orders them, and its misses
+    of other lines stay held while another port lends for one shared line."""
+    bench = Bench(dut)
+    await bench.start()
+    entries, acts = await lent_act(bench, [(False, 1), (True, 1), (False, 1)], hold=1 << 1, bank=(1, 1))
+    assert not acts and not any(e.done for e in entries), f"ACT ports {acts} for a chain of a held port"
+    shared, acts = await lent_act(bench, [(False, 1), (True, 0)], hold=1 << 1, bank=(1, 2))
+    assert all(e.done for e in shared) and acts == [0], f"ACT ports {acts} at the shared line"
+    assert not any(e.done for e in entries), "the held port's own chain issued on another port's token"
+    bench.act_hold = 0
+    await bench.run_until_empty()
+
+
+@cocotb.test()
+async def promoted_write_keeps_own_token(dut):
+    """A write whose port has tokens is not held by the empty bucket of a read waiting on it."""
+    bench = Bench(dut)
+    await bench.start()
+    entries, acts = await lent_act(bench, [(True, 1), (False, 0)], hold=1 << 0, bank=(5, 3))
+    assert entries[0].done, f"port 1's write waited on port 0's token, ACT ports {acts}"
+    assert acts == [1], f"ACT ports {acts}, the write's own port must pay"
+    bench.act_hold = 0
+    await bench.run_until_empty()
+
+
 @cocotb.test()
 async def maintenance_claim(dut):
     """A refresh claim stops columns and ACTs on its rank, closes it, refreshes it; the other rank keeps going."""

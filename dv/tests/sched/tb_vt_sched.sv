@@ -41,6 +41,7 @@ module tb_vt_sched
     input  logic          [            RQ_DEPTH-1:0] rq_aged,
     input  logic          [            RQ_DEPTH-1:0] rq_pred_wq,
     input  logic          [            RQ_DEPTH-1:0] rq_promote,
+    input  logic          [  RQ_DEPTH*MAX_PORTS-1:0] rq_waiters,
     input  logic          [      RQ_DEPTH*TAG_W-1:0] rq_tag,
     input  logic          [   RQ_DEPTH*RQ_DEPTH-1:0] rq_older,
     // Write queue
@@ -55,7 +56,7 @@ module tb_vt_sched
     input  logic          [            WQ_DEPTH-1:0] wq_wr_ready,
     input  logic          [            WQ_DEPTH-1:0] wq_waits_on_read,
     input  logic          [            WQ_DEPTH-1:0] wq_promote,
-    input  logic          [     WQ_DEPTH*PORT_W-1:0] wq_promote_port,
+    input  logic          [  WQ_DEPTH*MAX_PORTS-1:0] wq_waiters,
     input  logic          [   WQ_DEPTH*WQ_DEPTH-1:0] wq_older,
     // Maintenance owners
     input  vt_maint_req_t                            abo_req,
@@ -147,6 +148,7 @@ module tb_vt_sched
   assign q.rq_aged = rq_aged;
   assign q.rq_pred_wq = rq_pred_wq;
   assign q.rq_promote = rq_promote;
+  assign q.rq_waiters = rq_waiters;
   assign q.rq_tag = rq_tag;
   assign q.rq_older = rq_older;
   assign q.wq_valid = wq_valid;
@@ -160,7 +162,7 @@ module tb_vt_sched
   assign q.wq_wr_ready = wq_wr_ready;
   assign q.wq_waits_on_read = wq_waits_on_read;
   assign q.wq_promote = wq_promote;
-  assign q.wq_promote_port = wq_promote_port;
+  assign q.wq_waiters = wq_waiters;
   assign q.wq_older = wq_older;
 
   assign maint.abo_req = abo_req;

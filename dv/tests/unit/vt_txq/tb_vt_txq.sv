@@ -41,6 +41,7 @@ module tb_vt_txq
     output logic [            RQ_DEPTH-1:0] rq_aged,
     output logic [            RQ_DEPTH-1:0] rq_pred_wq,
     output logic [            RQ_DEPTH-1:0] rq_promote,
+    output logic [  RQ_DEPTH*MAX_PORTS-1:0] rq_waiters,
     output logic [      RQ_DEPTH*TAG_W-1:0] rq_tag,
     output logic [RQ_DEPTH*LINE_ADDR_W-1:0] rq_addr,
     output logic [     RQ_DEPTH*PORT_W-1:0] rq_port,
@@ -58,7 +59,7 @@ module tb_vt_txq
     output logic [WQ_DEPTH*LINE_ADDR_W-1:0] wq_addr,
     output logic [     WQ_DEPTH*PORT_W-1:0] wq_port,
     output logic [            WQ_DEPTH-1:0] wq_scrub,
-    output logic [     WQ_DEPTH*PORT_W-1:0] wq_promote_port,
+    output logic [  WQ_DEPTH*MAX_PORTS-1:0] wq_waiters,
     output logic [   WQ_DEPTH*WQ_DEPTH-1:0] wq_older,
 
     // banks and commands
@@ -136,6 +137,7 @@ module tb_vt_txq
   assign rq_aged             = sched.rq_aged;
   assign rq_pred_wq          = sched.rq_pred_wq;
   assign rq_promote          = sched.rq_promote;
+  assign rq_waiters          = sched.rq_waiters;
   assign rq_older            = sched.rq_older;
   assign rq_addr             = sched.rq_addr;
   assign rq_port             = sched.rq_port;
@@ -152,7 +154,7 @@ module tb_vt_txq
   assign wq_addr             = sched.wq_addr;
   assign wq_port             = sched.wq_port;
   assign wq_scrub            = sched.wq_scrub;
-  assign wq_promote_port     = sched.wq_promote_port;
+  assign wq_waiters          = sched.wq_waiters;
 
   // banks and commands
   assign sched.bank_open     = bank_open;

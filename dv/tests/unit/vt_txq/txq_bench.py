@@ -13,6 +13,7 @@ from txq_model import (CLEAN, CORRECTED, FULL, FULL_STROBE, PARTIAL, READ, SCRUB
 TAG_W = 6
 TAGS = 1 << TAG_W
 PORT_W = 3
+MAX_PORTS = 8
 ROW_W = 16
 LINE_ADDR_W = 28
 BANKS_PER_RANK = 32
@@ -140,9 +141,9 @@ class TxqBench:
 
     def read_outputs(self):
         dut = self.dut
-        names = ("rq_valid", "rq_blocked", "rq_row_hit", "rq_aged", "rq_pred_wq", "rq_promote", "rq_tag",
+        names = ("rq_valid", "rq_blocked", "rq_row_hit", "rq_aged", "rq_pred_wq", "rq_promote", "rq_waiters", "rq_tag",
                  "rq_addr", "rq_port", "wq_valid", "wq_blocked", "wq_row_hit", "wq_need_rmw_rd",
-                 "wq_wr_ready", "wq_waits_on_read", "wq_promote", "wq_promote_port", "wq_tag",
+                 "wq_wr_ready", "wq_waits_on_read", "wq_promote", "wq_waiters", "wq_tag",
                  "wq_addr", "wq_scrub", "rq_free", "wq_free", "commit_valid", "commit_port",
                  "commit_tag", "commit_err", "wdb_valid", "wdb_data", "wq_aged", "rq_release",
                  "rq_release_port", "wq_release", "wq_release_port", "wq_release_scrub")
@@ -160,7 +161,8 @@ class TxqBench:
                 self.entries[op.seq] = Entry("rq", i, op, {
                     "blocked": s["rq_blocked"] >> i & 1, "hit": s["rq_row_hit"] >> i & 1,
                     "aged": s["rq_aged"] >> i & 1, "pred_wq": s["rq_pred_wq"] >> i & 1,
-                    "promote": s["rq_promote"] >> i & 1})
+                    "promote": s["rq_promote"] >> i & 1,
+                    "waiters": field(s["rq_waiters"], i, MAX_PORTS)})
         for i in range(self.wq_depth):
             if s["wq_valid"] >> i & 1:
                 tag = field(s["wq_tag"], i, TAG_W)
@@ -176,7 +178,7 @@ class TxqBench:
                     "wr_ready": s["wq_wr_ready"] >> i & 1,
                     "waits_read": s["wq_waits_on_read"] >> i & 1,
                     "promote": s["wq_promote"] >> i & 1,
-                    "promote_port": field(s["wq_promote_port"], i, PORT_W),
+                    "waiters": field(s["wq_waiters"], i, MAX_PORTS),
                     "aged": s["wq_aged"] >> i & 1})
 
     def check(self, condition, message):
@@ -251,6 +253,7 @@ class TxqBench:
             self.check(e.hit == int(hit), f"{op} row hit {e.hit}, bank says {int(hit)}")
             if e.queue == "wq" and self.model.waits_on_read(op):
                 self.check(e.waits_read == 1, f"{op} waits on a read but is not flagged")
+            self.check_waiters(op, e)
 
         # the DUT holds nothing the model has finished
         for e in self.entries.values():
@@ -261,6 +264,19 @@ class TxqBench:
         self.check(s["rq_free"] + rq_used <= self.rq_depth, "rq_free overstates")
         self.check(s["wq_free"] <= self.wq_depth - sum(1 for e in self.entries.values()
                                                         if e.queue == "wq"), "wq_free overstates")
+
+    def check_waiters(self, op, e):
+        """An entry names exactly the ports waiting on it, each from one cycle per chain link on."""
+        allowed = due = 0
+        later = [o for o in self.model.by_line[op.line] if o.seq > op.seq and not o.complete]
+        for distance, waiter in enumerate(later, 1):
+            if waiter.kind == SCRUB:
+                continue
+            allowed |= 1 << waiter.port
+            if self.cycle >= waiter.admit_cycle + 1 + distance:
+                due |= 1 << waiter.port
+        self.check(e.waiters & ~allowed == 0, f"{op} lists waiting ports {e.waiters:#x}, only {allowed:#x} wait")
+        self.check(e.waiters & due == due, f"{op} lists waiting ports {e.waiters:#x}, ports {due:#x} wait")
 
     # one cycle
 

@@ -185,7 +185,7 @@ async def drain_waits_on_read(dut):
     await bench.step()
     w, r1, r2 = bench.entry(write), bench.entry(first), bench.entry(second)
     bench.check(w.waits_read, "W2 must be flagged as waiting on a read")
-    bench.check(w.promote and w.promote_port == 2, "W2 must take R2's priority")
+    bench.check(w.promote and w.waiters == 1 << 2, "W2 must take R2's priority and list its port as waiting")
     bench.check(r2.pred_wq, "R2 waits on a WQ entry")
     bench.check(r1.promote and not r1.aged, "R1 must be promoted")
 
