@@ -1578,8 +1578,9 @@ Rules at corner settings
 These cases hold the rules of the specification at settings and states that
 the regular load never reaches: drains that meet writes they cannot issue,
 ``T_RAS`` below ``T_RCD``, an alert under a busy column slot, a one-ACT
-bucket, a throttle floor of 0, WRAP writes that come back to their first
-line, ZQ runs over resting ranks, and the edges of timing-safe mode. Each
+bucket, an empty ACT bucket on a line shared with other ports, a throttle
+floor of 0, WRAP writes that come back to their first line, ZQ runs over
+resting ranks, and the edges of timing-safe mode. Each
 unit case drives its unit from its bench as the other cases of that bench
 do, and each top-level case runs the end checks before its own rule.
 
@@ -1624,6 +1625,17 @@ do, and each top-level case runs the end checks before its own rule.
    * - ``test_actgov``: ``throttle_climbs_from_zero``;
        ``top_act_tokens::throttle_climbs_from_zero_floor``
      - the throttled rate climbs back from ``FLOOR`` 0
+   * - ``test_sched``: ``held_read_lends_from_waiting_write``,
+       ``held_entries_lend_in_both_queues``, ``lender_found_past_held_ports``,
+       ``held_port_gets_no_act_from_itself``, ``promoted_write_keeps_own_token``;
+       ``test_txq`` (waiting ports of every entry, every cycle);
+       ``top_token_line``: ``held_read_shares_line_with_write``,
+       ``held_port_fills_write_queue``, ``mixed_traffic_with_empty_bucket``
+       (small)
+     - an empty ACT bucket holds its own port's misses only: a miss that
+       another port's entry waits on takes its ACT on that port's token,
+       every other port keeps being admitted and answered, and no ACT is
+       debited to the empty bucket
    * - ``test_port``: ``wrap_write_back_to_first_line``;
        ``top_wrap::wrap_write_merges_revisited_line``
      - a WRAP write that visits a line twice is one staged full line
