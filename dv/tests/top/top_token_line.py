@@ -20,10 +20,9 @@ FRONT_END = 6
 ADMISSION = {"large": 30, "small": 6}
 INSERT = 1
 WRITTEN = 1024 + 320
-# After its WR a write frees its entry at the WDB read-out (WRLAT - 2 cycles,
-# at most 24 at the reset PHY_CFG), the release reaches admission one cycle
-# later and its count one more.
-RELEASE = 24 + 2
+# After its WR a write frees its entry at the WDB read-out, WRLAT - 2 cycles
+# later (at most 13), and admission counts the release two cycles after that.
+RELEASE = 13 + 2
 
 
 async def empty_act_bucket(bench, port):
@@ -125,45 +124,57 @@ async def held_port_fills_write_queue(dut):
     await shared_line_case(dut, "token-line-own", shared=False)
 
 
-# Every port streams reads and full and partial writes over lines in shared
-# rows. Once port 1's bucket is emptied its misses wait for good, and port 0
-# must keep being answered. Port 0 always has requests waiting, so its answers
-# may be apart by at most the wait of one write for the write before it.
+# Every port streams reads, partial writes and full writes over lines in
+# shared rows. Once port 1's bucket is emptied its misses wait for good, and
+# port 0 must keep being answered. Port 0's oldest request is then either a
+# queued read, which keeps its issue bound with one bank cycle for each older
+# aged read of its bank, or a write that is admitted once port 0's queued
+# writes have been written. The specification gives no figure from a RD to
+# its last R beat, so we allow RDLAT and 16 cycles for the ECC check and the
+# return path.
 
 SHARED_BANKS = [(0, 1), (1, 2), (2, 0), (3, 3)]
 SHARED_ROWS = (0x31, 0x52)
 MIXED_WARMUP = 1500
 MIXED_WINDOW = 7500
+MIXED_PARTS = 3
+AGE_CAP = 512
+ISSUE = 320
+BANK_CYCLE = 24
+RDLAT = 8
+RETURN = 16
 
 
 class AnswerLog:
-    """Cycles in which a port's read or write count went up."""
+    """Cycles in which a port's read count or write count went up."""
 
     def __init__(self, bench, port):
         self.bench = bench
         self.port = port
-        self.cycles = []
-        self.reads = 0
-        self.writes = 0
+        self.reads = []
+        self.writes = []
         self.stopped = False
         self.task = cocotb.start_soon(self._watch())
 
     async def _watch(self):
         stats = self.bench.model.stats[self.port]
-        seen = 0
+        reads = writes = 0
         while not self.stopped:
             await ClockCycles(self.bench.dut.clk, 1)
-            count = stats.reads + stats.writes
-            if count != seen:
-                self.cycles.append(self.bench.env.cycle)
-                seen = count
+            if stats.reads != reads:
+                self.reads.append(self.bench.env.cycle)
+                reads = stats.reads
+            if stats.writes != writes:
+                self.writes.append(self.bench.env.cycle)
+                writes = stats.writes
 
     def longest_gap(self, since, until):
-        marks = [since] + [cycle for cycle in self.cycles if since <= cycle <= until] + [until]
+        marks = [since] + sorted(cycle for cycle in self.reads + self.writes if since <= cycle <= until) + [until]
         return max(later - earlier for earlier, later in zip(marks, marks[1:]))
 
-    def answered(self, since, until):
-        return sum(1 for cycle in self.cycles if since <= cycle <= until)
+    @staticmethod
+    def count(cycles, since, until):
+        return sum(1 for cycle in cycles if since <= cycle < until)
 
 
 @cocotb.test()
@@ -202,12 +213,19 @@ async def mixed_traffic_with_empty_bucket(dut):
         log.stopped = True
     await bench.finish()
 
-    gap_bound = FRONT_END + ADMISSION[bench.build_name] + INSERT + WRITTEN + RELEASE
+    reads_bound = AGE_CAP + ISSUE + (bench.build.rq_depth - 1) * BANK_CYCLE + RDLAT + RETURN
+    writes_bound = FRONT_END + ADMISSION[bench.build_name] + INSERT + WRITTEN + RELEASE
+    gap_bound = max(reads_bound, writes_bound)
+    part = (until - since) // MIXED_PARTS
     for port, log in logs.items():
         gap = log.longest_gap(since, until)
-        dut._log.info("%s: port %d answered %d requests in %d cycles with port %d's bucket empty, longest gap %d",
-                      name, port, log.answered(since, until), until - since, HELD_PORT, gap)
+        reads = [log.count(log.reads, since + n * part, since + (n + 1) * part) for n in range(MIXED_PARTS)]
+        dut._log.info("%s: port %d got %d B and %d reads (%s per part) in %d cycles with port %d's bucket empty, "
+                      "longest gap %d (bound %d)", name, port, log.count(log.writes, since, until), sum(reads),
+                      reads, until - since, HELD_PORT, gap, gap_bound)
         assert gap <= gap_bound, (f"port {port} answered nothing for {gap} cycles while port {HELD_PORT}'s ACT "
                                   f"bucket was empty (bound {gap_bound})")
+        assert all(reads), (f"port {port} had reads answered {reads} in parts of {part} cycles while port "
+                            f"{HELD_PORT}'s ACT bucket was empty")
     assert held_after == held_acts, (f"{held_after - held_acts} ACTs debited to port {HELD_PORT} while its bucket "
                                      f"was empty")
