@@ -71,7 +71,9 @@ header is `sw/vt_dmc_regs.h`.
   token rate down to a floor (and back up after quiet epochs), and measures
   the ACTs that reach each rank and bank between ALERT_n and the first RFM
   (`ABO_MAX_RANK`, `ABO_MAX_BANK`). ACT tokens are reserved from the
-  scheduler's pick, so a port never issues an ACT without one.
+  scheduler's pick, so a port never issues an ACT without one. A miss
+  that another port's entry waits on may take its ACT on that port's
+  token, so an empty bucket holds only its own port's misses.
 - Timing-safe mode: a fixed-service slot schedule per subchannel from a
   software-loaded slot table, refresh and cadence RFMs in fixed windows,
   per-port admission cycles and queue shares, a per-port, per-bank ACT cap,
@@ -469,6 +471,14 @@ tFAW 32 and tRC 167 tCK) that is min(7, 8) = 7 ACTs per rank and 1 per bank.
   scheduling once a whole frame of slots has started without a pick, so a
   request that a slot could serve but that its port's ACT cap or a missing
   ACT token held back for a frame is also served after off, not in a slot.
+- A port with an empty ACT bucket still holds its own misses in the queues.
+  When its held writes fill the write queue up to the admission reserve, an
+  overdue scrub can find no room, because the scrub bound of the
+  specification takes every queued write to be written within the issue
+  bound, which such a port's writes are not. In timing-safe mode a slot
+  serves only entries that wait on nothing, so an entry that waits on a
+  same-line entry of a port without a token also waits for that port's
+  token.
 - A ZQ run keeps the claim of a rank taken for an earlier table entry while
   a later entry wakes its resting ranks.
 - The admission starvation bound covers every port whose own quantum is at
