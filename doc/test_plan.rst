@@ -1753,7 +1753,11 @@ cycles off the controller's, so when the change falls within 32 cycles of a
 debt increment the controller may owe one refresh more or less. One more
 refresh of the old kind is then accepted within the urgent latency after the
 switch, or a rank that the model counts one refresh in debt may switch
-without paying it.
+without paying it. For the same reason a rank whose debt the model sees
+paid within 32 cycles before its next increment may still owe that
+increment in the controller. The model switches, and a refresh of the old
+kind that follows before any of the new kind takes the rank back to the old
+mode, with the increments since, to pay it there and switch again.
 
 Every case commits ``T_REFI`` 320 cycles (above the 251-cycle ABO wait, so
 the window condition still holds) and keeps ``T_REFISB`` at 195. The init

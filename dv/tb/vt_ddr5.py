@@ -301,6 +301,7 @@ class Rank:
         self.near_increment = False
         self.after_increment = False
         self.extra_old_kind = None
+        self.late_increment = None
         self.mode_changes = []
         self.debt = 0
         self.next_due = 0
@@ -430,6 +431,7 @@ class Ddr5Subchannel:
         for rank in self.ranks:
             if not rank.refresh_started:
                 continue
+            rank.late_increment = None
             if rank.refsb == refsb_mode:
                 rank.switch_pending = False
                 continue
@@ -804,7 +806,14 @@ class Ddr5Subchannel:
         if rank.switch_pending:
             rank.mode_changes[-1].old_kind_paid += 1
             if rank.debt <= 0:
+                # The controller's timer runs ahead of ours, so it may already
+                # have counted our next increment and still owe one refresh
+                late = (command.name, rank.debt, rank.next_due)
                 self._switch_mode(rank, command.cycle)
+                if late[2] - command.cycle <= TIMER_SKEW:
+                    rank.late_increment = late
+        elif command.name == ("REFsb" if rank.refsb else "REFab"):
+            rank.late_increment = None
 
     def _check_refresh_kind(self, rank, command):
         """REFab in REFab mode and REFsb in REFsb mode, with two exceptions.
@@ -815,6 +824,20 @@ class Ddr5Subchannel:
         """
         expected = "REFsb" if rank.refsb else "REFab"
         if command.name == expected or not self.check_kind:
+            return
+        if rank.late_increment is not None and rank.late_increment[0] == command.name:
+            # The controller counted the increment before its last refresh of the
+            # old kind, so the rank goes back to that mode, takes its increments
+            # since and pays this refresh there
+            _, rank.debt, rank.next_due = rank.late_increment
+            rank.late_increment = None
+            rank.refsb = not rank.refsb
+            rank.switch_pending = True
+            rank.mode_changes[-1].switched = None
+            unit = self.refresh_unit(rank)
+            while command.cycle >= rank.next_due:
+                rank.debt += unit
+                rank.next_due += self.refresh_interval(rank)
             return
         if rank.switched_from is not None:
             kind, cycle = rank.switched_from

@@ -711,6 +711,47 @@ def test_one_more_old_refresh_near_an_increment():
     assert rules(dev) == ["refresh_kind"]
 
 
+def switched_near_an_increment():
+    """A change to REFsb mode with one REFab owed, paid ten cycles before the model's next increment."""
+    dev = device(ranks=1, T_REFI=100, T_REFISB=25)
+    dev.postpone = 4
+    dev.start_refresh(0)
+    step_to(dev, 150)
+    dev.set_refsb_mode(True, 150)
+    run(dev, [cmd(8 * 190, "REFab")])
+    assert dev.ranks[0].refsb and dev.ranks[0].mode_changes[0].switched == 190
+    return dev
+
+
+def test_one_more_old_refresh_after_a_switch_near_an_increment():
+    # The controller counted that increment first and paid it before switching
+    dev = switched_near_an_increment()
+    run(dev, [cmd(8 * 230, "REFab")])
+    change = dev.ranks[0].mode_changes[0]
+    assert change.switched == 230 and change.old_kind_paid == 2
+    assert dev.debt(0) == 0 and dev.ranks[0].next_due == 255
+    run(dev, [cmd(8 * 260, "REFsb", bank=0)])
+    assert dev.violations == []
+
+
+def test_new_kind_after_a_switch_near_an_increment():
+    dev = switched_near_an_increment()
+    run(dev, [cmd(8 * 260, "REFsb", bank=0)])
+    assert dev.violations == [] and dev.debt(0) == 1
+    run(dev, [cmd(8 * 300, "REFab")])
+    assert rules(dev) == ["refresh_kind"]
+
+
+def test_old_refresh_after_a_switch_away_from_an_increment():
+    dev = device(ranks=1, T_REFI=100, T_REFISB=25)
+    dev.postpone = 4
+    dev.start_refresh(0)
+    step_to(dev, 150)
+    dev.set_refsb_mode(True, 150)
+    run(dev, [cmd(8 * 160, "REFab"), cmd(8 * 230, "REFab")])
+    assert rules(dev) == ["refresh_kind"]
+
+
 def test_change_in_self_refresh_switches_after_the_srx_refresh():
     dev = device(ranks=1, T_REFI=40, T_REFISB=10, T_XS=16)
     dev.start_refresh(0)

@@ -427,14 +427,11 @@ tFAW 32 and tRC 167 tCK) that is min(7, 8) = 7 ACTs per rank and 1 per bank.
   move toward an even split: port 7 (weight 512) falls from 16.8% to 14.2%
   against 21.1%, 2.55 points further than with the scrubber off, against a
   limit of 2. With the old drain count it passes. It is a known failure.
-- Two cases that passed before the ABO drain window was counted at the
-  slots (column picks ending three cycles earlier, late columns dropped at
-  the issue stage) fail in the final `bash .ci/run`, and neither was traced:
-  `top_latency::worst_read_under_mixed_load_refab` on the large build takes
-  485 cycles against 475, and `top_refmode::refab_to_refsb_with_alert` on
-  the large build sees one device-model violation, a REFab of the old mode
-  to rank 1 of subchannel 0 once the device has switched to REFsb mode after
-  a change with an alert. Both are known failures.
+- `top_latency::worst_read_under_mixed_load_refab` passed before the ABO
+  drain window was counted at the slots (column picks ending three cycles
+  earlier, late columns dropped at the issue stage) and takes 485 cycles
+  against 475 on the large build in the final `bash .ci/run`. It was not
+  traced and is a known failure.
 - While an aged read is eligible but cannot get its RD (no read data queue
   credit because a port stalls R, say), `HIGH` starts no drain, so writes
   drain only by `WR_AGE_CAP`, promotion or the rule for no eligible read. A
