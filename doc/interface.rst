@@ -985,9 +985,9 @@ Latency-class hold
    after it is first wanted at the earliest.
 
    The following refreshes never wait for a holder: urgent and critical
-   refreshes, the refresh owed at SRX, the refreshes owed at a refresh mode
-   change, and refreshes inside a recovery. After a recovery the refreshes
-   below the urgent level take the hold as usual, the catch-up REFsb
+   refreshes, the refresh owed at SRX, and refreshes inside a recovery. After
+   a recovery the refreshes below the urgent level take the hold as usual,
+   the catch-up REFsb and the refreshes owed at a refresh mode change
    included.
 
    A refresh that stops being wanted before it starts (a pull-in when
@@ -1016,36 +1016,42 @@ REFsb order
 Refresh mode change
    Every rank follows a change of ``CTRL.REFSB_MODE`` on its own, starting
    one cycle after the write. A rank that owes refreshes first pays them in
-   its old mode. Each refresh it owes is requested at once as an urgent
-   refresh of the old kind, whether entries for the rank are queued or not,
-   and its timer keeps running with the old interval meanwhile. The rank
-   switches in the first cycle that begins with its debt at or below zero,
-   which is the first cycle of the change if it owes nothing. At the switch
-   its timer restarts with the new interval (``T_REFI`` or ``T_REFISB``) and
-   its credit is restated in the new mode: n REFab of credit become 4n
-   REFsb, and m REFsb of credit become floor(m / 4) REFab. A tick of the old
-   timer in the switch cycle is dropped. The debt therefore never exceeds
-   ``REF_CFG.POSTPONE`` across a change, whatever was owed. If
-   ``REFSB_MODE`` returns to the rank's mode before its switch, the rank
-   keeps that mode and its timer, and its debt follows the usual levels
-   again.
+   its old mode, and its timer keeps running with the old interval meanwhile.
+   Until the debt is paid, the soft level is one owed refresh, so each
+   refresh it owes is requested whether entries for the rank are queued or
+   not. Each one still waits once for the latency-class holders
+   (latency-class hold), a REFsb below the urgent level closes only its bank
+   index, and the urgent level of the old mode forces it as usual. A
+   latency-class read therefore meets at most one of the owed refreshes, as
+   it would without the change. The rank switches in the first cycle that
+   begins with its debt at or below zero, which is the first cycle of the
+   change if it owes nothing. At the switch its timer restarts with the new
+   interval (``T_REFI`` or ``T_REFISB``) and its credit is restated in the
+   new mode: n REFab of credit become 4n REFsb, and m REFsb of credit become
+   floor(m / 4) REFab. A tick of the old timer in the switch cycle is
+   dropped. The debt therefore never exceeds ``REF_CFG.POSTPONE`` across a
+   change, whatever was owed. If ``REFSB_MODE`` returns to the rank's mode
+   before its switch, the rank keeps that mode and its timer, and its debt
+   follows the usual levels again.
 
    For example, a rank under traffic in REFab mode at the reset values owes
-   6 REFab when ``REFSB_MODE`` is set. It takes six urgent REFab back to back
-   and then starts REFsb mode with no debt, so its first REFsb is due
-   ``T_REFISB`` later and urgent after four intervals. Restating the debt at
-   once would have made it 24 REFsb against a limit of 8. An idle rank at
-   -3 REFab switches at once to -12 REFsb, and a rank at -3 REFsb switches
-   to REFab with no credit.
+   6 REFab when ``REFSB_MODE`` is set. With no latency-class read waiting it
+   takes six REFab back to back and then starts REFsb mode with no debt, so
+   its first REFsb is due ``T_REFISB`` later and urgent after four
+   intervals. Restating the debt at once would have made it 24 REFsb against
+   a limit of 8. An idle rank at -3 REFab switches at once to -12 REFsb, and
+   a rank at -3 REFsb switches to REFab with no credit.
 
    A refresh of the old kind that the scheduler picked before the switch and
    issued after it pays what it covers: four REFsb for a REFab, and nothing
-   in REFab mode for a REFsb. Alerts around a change are served as usual,
-   the RFMs first. Inside a recovery only a critical refresh goes, and the
-   debt left is paid after ACTs resume, still in the old mode and with a
-   claim on the rank (an owed REFsb ahead of a change is never a catch-up
-   REFsb). A rank in self-refresh at the change keeps its old mode until
-   SRX, takes the one refresh owed at SRX in that mode and then switches.
+   in REFab mode for a REFsb. Alerts around a change are served as usual, the
+   RFMs first. Inside a recovery only a critical refresh goes, and the debt
+   left is paid after ACTs resume, still in the old mode and by the rules
+   above. In REFsb mode these REFsb are the catch-up REFsb of the recovery
+   (refresh), so a change written inside a recovery costs a latency-class
+   read no more than the recovery itself. A rank in self-refresh at the
+   change keeps its old mode until SRX, takes the one refresh owed at SRX in
+   that mode and then switches.
 
 ALERT_n and ABO
    When ``alert_n`` is seen low, every ACT and every refresh start of the
@@ -1933,7 +1939,10 @@ Latency-class budget
    queued, with its close and its ``T_RFC`` (REFab) or ``T_RFCSB`` (REFsb).
    A refresh below the urgent level that comes later waits for the holder
    (Refresh), so it is not in the budget. The ABO recovery is the ``R`` term
-   of the target.
+   of the target. The budget holds across a change of ``CTRL.REFSB_MODE``
+   written at any time, inside a recovery included, because the refreshes
+   owed at the change take the latency-class hold like any other refresh
+   below the urgent level (refresh mode change).
 
 Maintenance claims
    An owner's ACT block raised in cycle ``c`` stops ACTs on the slots from

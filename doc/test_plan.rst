@@ -586,8 +586,7 @@ cases and a seed taken out removes them, with no change to the code.
 refresh side of the latency class. A refresh below the urgent level waits
 once for the latency-class reads that hold a reservation on its rank or bank
 index, and we check that this hold never lets the debt grow past
-``REF_CFG.POSTPONE`` and that the refreshes owed at a refresh mode change
-never wait. Every case checks the bound, the hammer's alerts, the refreshes
+``REF_CFG.POSTPONE``, the refreshes owed at a refresh mode change included. Every case checks the bound, the hammer's alerts, the refreshes
 and the read count of ``top_latency``, and the highest debt of every rank as
 the device model counts it.
 
@@ -1734,9 +1733,9 @@ Refresh mode change
 
 ``dv/tests/top/top_refmode.py`` changes ``CTRL.REFSB_MODE`` while every rank
 owes refreshes and checks the rule for a change (Refresh, under Refresh, ABO
-and power rules): a rank that owes refreshes pays them in the old mode as
-urgent refreshes, with its timer still running in the old mode, and switches
-once its debt is at or below zero. Its timer then restarts with the new
+and power rules): a rank that owes refreshes pays them in the old mode,
+each requested as at a soft level of one owed refresh, with its timer still
+running in the old mode, and switches once its debt is at or below zero. Its timer then restarts with the new
 interval and any credit is restated in the new mode.
 
 The device model follows each rank through the change. While the rank owes,
@@ -1841,11 +1840,10 @@ bound in every cycle. Every case runs with two ranks and with one.
    * - ``mode_change_pays_refab_debt``, ``mode_change_pays_refsb_debt``
      - reset values, traffic on every rank, the change made once 6 REFab
        (4 REFsb) are owed
-     - the owed refreshes go as urgent refreshes of the old kind with
-       entries queued, then the switch, then the first refresh of the new
-       kind at the soft level of the restarted timer (latency-class reads
-       hold the soft refreshes back until the change, so the debt can reach
-       the urgent level)
+     - the owed refreshes of the old kind go with entries queued, then the
+       switch, then the first refresh of the new kind at the soft level of
+       the restarted timer (latency-class reads hold the soft refreshes back
+       until the change, so the debt can reach the urgent level)
    * - ``mode_change_postpone_one``
      - ``POSTPONE`` 1 under traffic, the scheduler held for three cycles
        so that one refresh is still owed at the change, both directions
@@ -1867,6 +1865,22 @@ bound in every cycle. Every case runs with two ranks and with one.
      - random traffic, latency-class reads, alerts and changes at
        ``POSTPONE`` 1 and 8, intervals that leave room for the alert wait
      - every rule of the model, debt never above ``POSTPONE``
+   * - ``mode_change_waits_for_holders``
+     - REFsb mode under traffic with 2 REFsb owed, latency-class reads on
+       every bank index, then the change to REFab, and the reads leave 60
+       cycles later
+     - no owed REFsb below the urgent level while the reads stay, then the
+       debt paid in REFsb and the switch
+   * - ``mode_change_in_recovery_catch_up``
+     - the change to REFab written 30 cycles into a recovery with 2 REFsb
+       owed, a latency-class read on bank index 3 from the last RFM
+     - the owed REFsb after the release claim no rank, the one of index 3
+       waits for its read, then the switch
+   * - ``mode_change_in_recovery_refab_hold``
+     - the change to REFsb written 30 cycles into a recovery with 3 REFab
+       owed, latency-class reads on every bank index from the last RFM
+     - no owed REFab in the 300 cycles after the release while the reads
+       stay, then the debt paid in REFab and the switch
 
 The refresh-debt bound across a change, the ABO gate and the first-RFM
 window are also proved unbounded with SymbiYosys (``dv/formal/README.rst``).

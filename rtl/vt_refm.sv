@@ -9,7 +9,7 @@
 // refresh and the refreshes owed after an alert's RFMs close only their bank
 // index, and a critical debt is paid inside a recovery with REFab in both
 // modes. Each rank follows a change of REFSB_MODE on its own, once it has paid
-// its debt in the old mode (see vt_refm_rank).
+// its debt in the old mode as soft refreshes (see vt_refm_rank).
 module vt_refm
   import vt_pkg::*;
 #(
@@ -96,7 +96,6 @@ module vt_refm
   logic                                      refab_issued;
   logic                                      refsb_mode;
   logic          [NUM_RANKS-1:0]             rank_refsb;
-  logic          [NUM_RANKS-1:0]             changing;
   logic          [NUM_RANKS-1:0]             due;
   logic          [NUM_RANKS-1:0]             soft_due;
   logic          [NUM_RANKS-1:0]             light;
@@ -289,7 +288,6 @@ module vt_refm
         .critical_sb   (critical_sb),
         .floor_level   (floor_level),
         .refsb_mode    (rank_refsb[r]),
-        .changing      (changing[r]),
         .debt          (debt[r]),
         .due           (due[r]),
         .soft_due      (soft_due[r]),
@@ -305,12 +303,11 @@ module vt_refm
         !maint.commit_hold;
     assign pull[r] = !maint.rank_demand[r] && above_floor[r];
 
-    // Catch-up from the alert until the debt is paid. A rank that owes refreshes
-    // ahead of a mode change pays them as claimed urgent refreshes instead.
+    // Catch-up from the alert until the debt is paid, ahead of a mode change too
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         catch_up_q[r] <= 1'b0;
-      end else if (!enable || !rank_refsb[r] || changing[r] || !due[r]) begin
+      end else if (!enable || !rank_refsb[r] || !due[r]) begin
         catch_up_q[r] <= 1'b0;
       end else if (abo_active) begin
         catch_up_q[r] <= served[r];
@@ -320,14 +317,15 @@ module vt_refm
 
     // Latency-class hold
     // Below the urgent level a refresh waits once for the holders of its rank
-    // or bank index. Urgent and critical refreshes, the refresh owed at SRX,
-    // the debt ahead of a mode change and refreshes inside a recovery never
-    // wait. Every term is a register, to keep lat_bank off the request path.
-    assign lat_free[r] = urgent[r] || critical[r] || srx_owed[r] || changing[r] || abo_active;
+    // or bank index, the debt ahead of a mode change included. Urgent and
+    // critical refreshes, the refresh owed at SRX and refreshes inside a
+    // recovery never wait. Every term is a register, to keep lat_bank off the
+    // request path.
+    assign lat_free[r] = urgent[r] || critical[r] || srx_owed[r] || abo_active;
     assign lat_hold[r] = !lat_free[r] && lat_held[r];
 
     // In REFsb mode a soft refresh closes only its bank index, like a catch-up REFsb
-    assign light[r] = catch_up[r] || (rank_refsb[r] && !changing[r] && soft_due[r] && !urgent[r]);
+    assign light[r] = catch_up[r] || (rank_refsb[r] && soft_due[r] && !urgent[r]);
 
     // During a recovery only a critical refresh goes, and pull-ins stop in
     // timing-safe mode. No refresh for a rank in power-down or self-refresh;
@@ -337,7 +335,7 @@ module vt_refm
     // would be paid at once, and the whole debt would go back to back ahead of
     // the waiting traffic. The refresh owed at SRX still goes, because the rank
     // leaves self-refresh closed, and so does the debt ahead of a mode change,
-    // which the rank flags as urgent.
+    // which the rank flags as soft.
     assign owed[r] = abo_active ? critical[r] :
         (urgent[r] || catch_up[r] || soft_due[r] || (srx_owed[r] && due[r]) ||
          (due[r] && !maint.rank_demand[r]));

@@ -1,9 +1,9 @@
 // Refresh interval timer, debt, debt levels, refresh mode, REFsb bank index and
 // latency-class hold of one rank.
 // The rank keeps its own refresh mode. When REFSB_MODE changes, the rank pays what
-// it owes in its old mode first, as urgent refreshes, and switches in the first
-// cycle its debt is at or below zero. The switch restarts the timer with the new
-// interval and restates the credit in refreshes of the new mode.
+// it owes in its old mode first, every owed refresh as a soft one, and switches in
+// the first cycle its debt is at or below zero. The switch restarts the timer with
+// the new interval and restates the credit in refreshes of the new mode.
 // A refresh below the urgent level notes the reserved banks in the cycle it is
 // first wanted and waits until each noted holder has left. REFsb takes the
 // indices of a set in any order, so an index without a noted holder goes first.
@@ -35,7 +35,6 @@ module vt_refm_rank
     input  logic signed [        DEBT_W-1:0] critical_sb,
     input  logic signed [        DEBT_W-1:0] floor_level,
     output logic                             refsb_mode,
-    output logic                             changing,
     output logic signed [        DEBT_W-1:0] debt,
     output logic                             due,
     output logic                             soft_due,
@@ -59,6 +58,7 @@ module vt_refm_rank
   logic        [         CYC_W-1:0] interval;
   logic        [         CYC_W-1:0] elapsed;
   logic                             tick;
+  logic                             changing;
   logic                             self_refresh_q;
   logic                             srx;
   logic                             switch_now;
@@ -156,11 +156,14 @@ module vt_refm_rank
     else debt_d = debt_next;
   end
 
-  // Levels of the next cycle's mode. While a change waits for the debt, every
-  // owed refresh is urgent. REFab mode has no soft level of its own.
+  // Levels of the next cycle's mode. While a change waits for the debt, the soft
+  // level is one owed refresh, so the debt goes whatever waits but still takes the
+  // latency-class hold. The urgent level stays that of the old mode, because an
+  // urgent refresh of a whole debt would go back to back past the latency-class
+  // target. REFab mode has no soft level of its own.
   assign changing_d     = mode_d != target_next;
   assign soft_level     = changing_d ? DEBT_ONE : (mode_d ? soft_sb : urgent_ab);
-  assign urgent_level   = changing_d ? DEBT_ONE : (mode_d ? urgent_sb : urgent_ab);
+  assign urgent_level   = mode_d ? urgent_sb : urgent_ab;
   assign critical_level = mode_d ? critical_sb : critical_ab;
 
   // The level flags are compared a cycle ahead, from the next debt and the

@@ -11,8 +11,8 @@ refresh owed at SRX is requested at once all the same.
 Below the urgent level a refresh waits once for the latency-class reads that
 hold a bank of its rank (REFab) or bank index (REFsb) in the cycle it is first
 wanted, until each of them has left its bank (lat_bank clear or lat_left). Urgent and
-critical refreshes, the refresh owed at SRX, the debt ahead of a mode change
-and refreshes inside a recovery never wait. REFsb takes each bank index once
+critical refreshes, the refresh owed at SRX and refreshes inside a recovery
+never wait. REFsb takes each bank index once
 per set of four, in any order, and a REFab starts a new set.
 In REFsb mode a soft REFsb claims no rank, and the ranks an alert served owe
 catch-up REFsb from the alert until their debt is paid; those are urgent and
@@ -21,8 +21,8 @@ Inside a recovery only a critical refresh goes (a REFab in both modes), ahead of
 the rank's next RFM or before ACTs resume. An RFMab still in its tRFM when an
 alert is seen is the rank's first RFM for that alert.
 Each rank has its own refresh mode. When REFSB_MODE changes, a rank that owes
-refreshes pays them in its old mode, all urgent, and switches in the first cycle
-its debt is at or below zero: its timer restarts and its credit is restated
+refreshes pays them in its old mode, each from a debt of one as at the soft
+level, and switches in the first cycle its debt is at or below zero: its timer restarts and its credit is restated
 (n REFab become 4n REFsb, m REFsb become floor(m / 4) REFab). A rank in
 self-refresh switches after the refresh owed at SRX.
 """
@@ -254,12 +254,10 @@ class RefmModel:
         return {mode: (cfg.soft_level_in(mode), cfg.urgent_level_in(mode)) for mode in (0, 1)}
 
     def urgent_level(self, r):
-        """Ahead of a mode change every owed refresh is urgent."""
-        if self.changing(r):
-            return 1
         return self.levels[0][self.mode[r]][1]
 
     def soft_level(self, r):
+        """Ahead of a mode change every owed refresh is soft."""
         if self.changing(r):
             return 1
         return self.levels[0][self.mode[r]][0]
@@ -271,8 +269,7 @@ class RefmModel:
         """A REFsb that closes only its bank index: catch-up, or soft below the urgent level."""
         if self.catching(r):
             return True
-        return (bool(self.mode[r]) and not self.changing(r) and self.soft_go(r)
-                and self.debt[r] < self.urgent_level(r))
+        return bool(self.mode[r]) and self.soft_go(r) and self.debt[r] < self.urgent_level(r)
 
     def critical_level(self, r):
         return self.cfg.critical_level_in(self.mode[r])
@@ -332,7 +329,7 @@ class RefmModel:
     def lat_exempt(self, r, abo_on):
         """Refreshes that never wait for latency-class reads."""
         return (self.debt[r] >= self.urgent_level(r) or self.critical(r) or self.srx_owed[r]
-                or self.changing(r) or abo_on)
+                or abo_on)
 
     def sb_left(self, r):
         return [i for i in range(4) if i not in self.sb_done[r]]
@@ -656,7 +653,7 @@ class RefmModel:
                 elif (lat_left[r] >> b) & 1 or self.held_since[r][b] is None:
                     self.held_since[r][b] = k
         for r in range(n):
-            if not self.mode[r] or self.changing(r) or not due_before[r]:
+            if not self.mode[r] or not due_before[r]:
                 self.catch_up[r] = False
             elif a is not None and k > a.seen:
                 self.catch_up[r] = a.served[r]

@@ -155,7 +155,7 @@ def check_paid_then_switched(bench, at, debts, old, new, interval, level, ticks=
 @cocotb.test()
 async def mode_change_pays_refab_debt(dut):
     """Reset values under traffic: six REFab owed at the change to REFsb are paid at
-    once, as urgent REFab, before the rank switches. Restated, they would be 24 REFsb
+    once, the traffic waiting, before the rank switches. Restated, they would be 24 REFsb
     against POSTPONE 8."""
     bench = await started(dut, seed=61)
     at, debts = await change_with_debt(bench, 1, 6)
@@ -262,7 +262,7 @@ async def mode_change_late_refsb(dut):
 async def mode_change_alert_after(dut):
     """An alert seen just after a change with six REFab owed: the RFMs go first, only a
     critical refresh goes inside the recovery, and the rest of the debt is paid as
-    urgent REFab after it, before the switch."""
+    REFab after it, before the switch."""
     bench = await started(dut, seed=65)
     at, debts = await change_with_debt(bench, 1, 6, alert_at=2)
     await bench.step()
@@ -1021,26 +1021,96 @@ async def srx_refresh_does_not_wait(dut):
 
 
 @cocotb.test()
-async def mode_change_does_not_wait(dut):
-    """The refreshes owed at a change of REFSB_MODE go while latency-class reads hold
-    every bank index, and the rank switches."""
+async def mode_change_waits_for_holders(dut):
+    """The refreshes owed at a change of REFSB_MODE go whatever waits, but below the urgent
+    level each waits for the latency-class reads queued before it was wanted (the model
+    checks the hold), and closes only its bank index. Once the reads leave the rank pays
+    its debt and switches."""
     bench = await started(dut, seed=47, refsb_mode=1)
     cfg = bench.cfg
     model = bench.model
     set_demand(bench, 1)
+    await wait_for(bench, lambda: min(model.debt) >= 2, 20 * cfg.t_refisb_cyc, "owed refreshes")
     bench.lat_wait = [[1] * 4 for _ in range(bench.n)]
-    await wait_for(bench, lambda: min(model.debt) >= 3, 20 * cfg.t_refisb_cyc, "owed refreshes")
+    await bench.run(4)
     at = bench.cycle
     debts = list(model.debt)
     bench.set_cfg(refsb_mode=0)
-    bound = max(debts) * bench.n * (cycles(cfg.t_rfcsb) + cycles(cfg.t_rp) + 10) + 60
+    await bench.run(60)
+    held = [c for r in range(bench.n) for c, _ in refreshes(bench, r, at)
+            if model.debt[r] < cfg.urgent_level_in(1)]
+    bench.lat_wait = [[0] * 4 for _ in range(bench.n)]
+    bound = 4 * bench.n * (cycles(cfg.t_rfcsb) + cycles(cfg.t_rp) + 10) + 60
     await wait_for(bench, lambda: all(model.switches[r] for r in range(bench.n)), bound, "switch")
     for r in range(bench.n):
         paid = [x for c, x in refreshes(bench, r, at) if c < model.switches[r][-1]]
         assert len(paid) >= debts[r] and all(x == ROW["REFSB"] for x in paid), (debts, paid)
-    bench.lat_wait = [[0] * 4 for _ in range(bench.n)]
+    assert not held, f"refreshes below the urgent level while every index was held: {held}"
     await bench.run(600)
     bench.check()
+
+
+@cocotb.test()
+async def mode_change_in_recovery_catch_up(dut):
+    """REFsb to REFab written inside a recovery: after the RFMs the REFsb owed in the old
+    mode are catch-up REFsb, without a claim, and the one of a bank index that a
+    latency-class read holds waits for it. The ranks switch once the debt is paid."""
+    bench = await started(dut, seed=48, refsb_mode=1)
+    cfg = bench.cfg
+    model = bench.model
+    set_demand(bench, 1)
+    await wait_for(bench, lambda: min(model.debt) >= 2, 20 * cfg.t_refisb_cyc, "owed refreshes")
+    bench.alert_n = 0
+    await bench.run(30)
+    at = bench.cycle
+    bench.set_cfg(refsb_mode=0)
+    await wait_for(bench, lambda: model.abo is not None and model.rfms_done(), 3000, "RFMs")
+    bench.lat_wait = [[0, 0, 0, 1] for _ in range(bench.n)]
+    bench.alert_n = 1
+    await wait_for(bench, lambda: model.abo is None, 3000, "release")
+    claimed = []
+    for _ in range(300):
+        out = await bench.step()
+        claimed += [(bench.cycle, r) for r in range(bench.n)
+                    if out["ref_close"][r] and out["ref_req_cmd"] == ROW["REFSB"]
+                    and model.debt[r] < cfg.urgent_level_in(1)]
+    bench.lat_wait = [[0] * 4 for _ in range(bench.n)]
+    await wait_for(bench, lambda: all(model.switches[r] and model.switches[r][-1] >= at
+                                      for r in range(bench.n)), 6 * cfg.t_refi_cyc, "switch")
+    await bench.run(200)
+    bench.check()
+    assert not claimed, f"owed REFsb below the urgent level claimed their rank: {claimed[:4]}"
+
+
+@cocotb.test()
+async def mode_change_in_recovery_refab_hold(dut):
+    """REFab to REFsb written inside a recovery with three REFab owed: after the RFMs each
+    owed REFab below the urgent level waits for the latency-class reads noted when it was
+    first wanted, so none goes while they stay. Once they leave the rank pays its debt
+    and switches."""
+    bench = await started(dut, seed=49)
+    cfg = bench.cfg
+    model = bench.model
+    set_demand(bench, 1)
+    await wait_for(bench, lambda: min(model.debt) >= 3, 5 * cfg.t_refi_cyc, "owed refreshes")
+    bench.alert_n = 0
+    await bench.run(30)
+    at = bench.cycle
+    bench.set_cfg(refsb_mode=1)
+    await wait_for(bench, lambda: model.abo is not None and model.rfms_done(), 3000, "RFMs")
+    bench.lat_wait = [[1] * 4 for _ in range(bench.n)]
+    bench.alert_n = 1
+    await wait_for(bench, lambda: model.abo is None, 3000, "release")
+    release = bench.cycle
+    assert max(model.debt) + 1 < cfg.urgent_level_in(0), model.debt
+    await bench.run(300)
+    held = [c for r in range(bench.n) for c, _ in refreshes(bench, r, release)]
+    bench.lat_wait = [[0] * 4 for _ in range(bench.n)]
+    await wait_for(bench, lambda: all(model.switches[r] and model.switches[r][-1] >= at
+                                      for r in range(bench.n)), 4 * cfg.t_refi_cyc, "switch")
+    await bench.run(200)
+    bench.check()
+    assert not held, f"owed REFab below the urgent level while every bank was held: {held}"
 
 
 @cocotb.test()
