@@ -1771,8 +1771,10 @@ urgent REFab at ``POSTPONE`` 1 reaches the slots. Each rank must
 switch within the time of paying its debt at once, ``d`` owed refreshes
 taking ``d (ceil(T_WRP / 8) + ceil(T_RP / 8) + ceil(T / 8)) + 12`` cycles,
 where ``T`` is ``T_RFC`` or ``T_RFCSB`` of the old mode and 12 is the pick
-and output latency. One ABO recovery is added for each alert that overlaps
-the payment. The run then goes on for four intervals of the new mode under
+and output latency. ``d`` is the number of refreshes of the old kind paid
+before the switch, at least the debt at the change, because the old timer
+runs on while the rank pays. One ABO recovery is added for each alert that
+overlaps the payment. The run then goes on for four intervals of the new mode under
 traffic and two idle.
 
 .. list-table::

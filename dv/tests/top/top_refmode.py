@@ -76,8 +76,12 @@ def urgent_level(postpone, refsb):
 
 
 def pay_bound(env, change, alerts):
-    """Cycles from the change to the switch: each owed refresh with its close, plus the recoveries."""
-    owed = math.ceil(change.debt)
+    """Cycles from the change to the switch: each owed refresh with its close, plus the recoveries.
+
+    The old timer runs on until the switch, so the refreshes owed are those paid
+    before it, the increments during a recovery included.
+    """
+    owed = max(math.ceil(change.debt), change.old_kind_paid)
     if owed <= 0:
         return 0
     timing = env.timing_shadow

@@ -208,7 +208,7 @@ their rows.
 | the same with streams on both ranks (large) | at least 90% | 94.7% on both subchannels | `make test` (`top_perf::row_hit_streams_two_ranks`) |
 | latency-class worst read under full mixed load, REFab, worst over the base case and every seed of `dv/tests/cases/latency_seeds.txt`, `latency_seeds_drawn.txt` and, on the large build, `latency_seeds_large.txt`, with 5 to 9 hammer alerts in each measured window | 120 cycles plus one recovery (474 small, 475 large) | 437 (small, 9 runs), 441 (large, 13 runs), on the reservation and refresh-hold RTL before the merge with bank turns; in the final `bash .ci/run` of this release the large build's base case takes 485, a miss (known issues), and every other of these cases passes; the small build's base case took 418 on the reservation mends | `make test` (`top_latency::worst_read_under_mixed_load_refab`, `_seed_<n>`, `_drawn_seed_<n>`, `_large_seed_<n>`) |
 | the same, REFsb | 474 small, 475 large | 401 (small, 9 runs), 463 (large, 13 runs), as above; the large build's seed 4 takes 424 (493 before the chained reservation) and its seed 6 raises 7 hammer alerts in the window | `make test` (`top_latency::worst_read_under_mixed_load_refsb`, `_seed_<n>`, `_drawn_seed_<n>`, `_large_seed_<n>`) |
-| latency-class worst read with the latency-class port reading one bank index, and across a change of `CTRL.REFSB_MODE` | 474 small, 475 large, debt never above `REF_CFG.POSTPONE` | one bank index: REFsb 418 (small), 381 (large); REFab 402 (small), and the large build passes on this release's RTL; mode change 353 (small), 381 (large), and 413 (small) on the reservation mends; with the change written inside recoveries 572 (large, `top_latency_refmode`, a miss, known issues); debt within the limit in each | `make test` (`top_latency_refresh::*`) |
+| latency-class worst read with the latency-class port reading one bank index, and across a change of `CTRL.REFSB_MODE` | 474 small, 475 large, debt never above `REF_CFG.POSTPONE` | one bank index: REFsb 418 (small), 381 (large); REFab 402 (small), and the large build passes on this release's RTL; mode change 353 (small), 381 (large), and 413 (small) on the reservation mends; with the change written inside recoveries 406 (large, `top_latency_refmode`) and 353 to 430 on its five seeds (`top_latency_refmode_seeds`), 572 and 489 to 542 before the owed refreshes took the latency-class hold; debt within the limit in each | `make test` (`top_latency_refresh::*`, `top_latency_refmode::*`, `top_latency_refmode_seeds::*`) |
 | starved port (quantum 64) against row-hit streams: AR to RD, last W to B, B to WR, in cycles | at most 897, 65, 1344 (large), 849, 17, 1344 (small) | 637, 29, 493 (large); 575, 7, 1055 (small) | `make test` (`top_qos::starvation_bound_at_minimum_weight`) |
 | shares of admitted bytes with every port backlogged and both queues full | each port within 2 points of its quantum's share | a miss on both builds (known issues). Every port sending four-line row-hit bursts, half of them writes, with 48 outstanding: worst 1.7 points at quanta 384, 128, 256, 128, 384, 256, 128, 256 (large, port 4), and 32.3% and 67.7% against 28.6% and 71.4% at quanta 128 and 320 (small, 3.7 points). In runs outside the suite with every port sending one- to four-line reads and writes, the large build was 2.2 to 3.1 points off at random multiples of 64 as quanta, and the small build gave 36.7% and 63.3% at 128 and 320 | `make test` (`top_qos_full::shares_under_full_queues`) |
 | write drain from `WATERMARK.HIGH` | exactly `HIGH - LOW` WRs | 16 WRs and 8 left (large), 8 and 4 (small) at reset watermarks | `make test` (`top_queue::drain_bursts_*`) |
@@ -447,13 +447,6 @@ tFAW 32 and tRC 167 tCK) that is min(7, 8) = 7 ACTs per rank and 1 per bank.
   claim's PREab for it was built, but it made a drain from `HIGH` write past
   `HIGH - LOW` for its openers and broke `top_queue::drain_bursts_*`, so it
   was not taken.
-- A change of `CTRL.REFSB_MODE` written inside an ABO recovery leaves the
-  refreshes owed in the old mode to go urgent and claimed after the
-  recovery, outside the latency-class budget:
-  `top_latency_refmode::worst_read_across_mode_change_in_recovery` takes
-  572 cycles against 475 (a known failure). Paying that debt as soft
-  refreshes with the latency-class hold was tried and let an owed REFsb
-  reach the device after the mode had changed, so it was taken out.
 - In timing-safe mode an alert seen as a window RFMab ends is counted
   differently by the device and the controller: the device counts an RFMab
   that was running when it drove `ALERT_n`, `ALERT_LAT` cycles earlier, and
