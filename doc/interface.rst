@@ -1629,15 +1629,16 @@ queued and not waiting on a same-line predecessor. A drain starts at the ``HIGH`
 watermark, when no read is eligible, when a WQ entry is older than
 ``WR_AGE_CAP``, or when a WQ entry is the chain predecessor of a waiting
 read. A read is eligible when it waits on no same-line entry and either hits
-the open row or can take its ACT, which needs an ACT token for its port and
-no maintenance owner blocking ACTs on its rank.
+the open row or can take its ACT, which needs an ACT token due for its port
+(``act_token``, Token buckets in the QoS rules) and no maintenance owner
+blocking ACTs on its rank.
 
 The watermarks count only the WQ entries whose WR a drain can issue. An
 entry is left out, and neither starts nor sustains a drain, while it waits
 on a read (directly or through its chain), while its read-modify-write read
 is still to return and merge, or while it misses and cannot take an ACT
 because its port (for a promoted entry, the waiting read's port) has no
-ACT token, a maintenance owner blocks ACTs on its rank, or a same-line write
+ACT token due, a maintenance owner blocks ACTs on its rank, or a same-line write
 ahead of it is still queued. The read a WQ entry waits on is promoted. A
 partial write or scrub whose read-modify-write read has not issued is not
 counted either, but it starts and sustains a drain when it is older than

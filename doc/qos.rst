@@ -185,6 +185,22 @@ ACT that is dropped after the pick gives its reservation back when its report
 would have come. The bucket level can still go below zero only if software
 lowers ``QOS_ACT_BURST`` under the level, and it saturates at minus 256 ACTs.
 
+A single waiting token thus allows a subchannel in one cycle out of up to
+3\ *S*, and a subchannel that cannot use that cycle passes the turn on. A
+write miss can take its ACT only in drain mode, and a drain needs two cycles
+to start once its writes are counted. So each scheduler also gets
+``act_token``, which is asserted for a port whose ACT bucket holds a whole
+token or will hold one within four cycles at its rate, provided its
+``QOS_ACT_BURST`` is at least 1. It is the same on every subchannel and
+takes no account of the turn or of reservations. The schedulers use
+``act_token`` instead of ``act_hold`` to decide whether a row miss is work
+for a drain and whether a read miss is eligible (Admission and scheduling in
+the specification), so a subchannel with write misses of the port is already
+in drain mode when the turn brings it the token. For example, in the large
+build with ``QOS_ACT_BURST`` 1 and ``QOS_ACT_RATE`` 0x0625, a port with read
+misses always waiting on subchannel 0 and write misses on subchannel 1 gets
+its tokens on the two subchannels in turn.
+
 ``QOS_ACT_COUNT`` counts every ACT reported for the port, saturating at
 2\ :sup:`32` - 1.
 

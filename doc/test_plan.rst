@@ -1617,10 +1617,15 @@ do, and each top-level case runs the end checks before its own rule.
        ``first_rfm_in_window_after_long_drain`` (large)
      - no column command after the ABO drain window, and the first RFM
        within 576 tCK of the alert at the device
-   * - ``test_qos``: ``act_single_token_every_subchannel``;
+   * - ``test_qos``: ``act_single_token_every_subchannel``,
+       ``act_token_ahead_of_turn``; ``test_drain``:
+       ``turn_allowed_writes_drain``, ``turn_allowed_promoted_write``,
+       ``turn_allowed_reads_between_drains``;
        ``top_act_tokens::one_act_token_serves_subchannel_zero``,
        ``one_act_token_shares_both_subchannels`` (both large)
-     - a bucket of one ACT serves every subchannel at the port's rate
+     - a bucket of one ACT serves every subchannel at the port's rate, and
+       a port that its turn allows one cycle in two to six gets its writes
+       drained, its promoted writes drained and its reads served
    * - ``test_actgov``: ``throttle_climbs_from_zero``;
        ``top_act_tokens::throttle_climbs_from_zero_floor``
      - the throttled rate climbs back from ``FLOOR`` 0

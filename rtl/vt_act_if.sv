@@ -18,10 +18,13 @@ interface vt_act_if
   // Ports whose row misses are held back
   logic [NUM_PORTS-1:0] act_hold;
 
-  modport sched(output act_valid, act_port, act_rank, act_bg, act_bank, pick_act, input act_hold);
+  // Ports with an ACT token now or within a few cycles, whatever the turn
+  logic [NUM_PORTS-1:0] act_token;
 
-  modport qos(input act_valid, act_port, act_rank, act_bg, act_bank, pick_act, output act_hold);
+  modport sched(output act_valid, act_port, act_rank, act_bg, act_bank, pick_act, input act_hold, act_token);
 
-  modport mon(input act_valid, act_port, act_rank, act_bg, act_bank, pick_act, act_hold);
+  modport qos(input act_valid, act_port, act_rank, act_bg, act_bank, pick_act, output act_hold, act_token);
+
+  modport mon(input act_valid, act_port, act_rank, act_bg, act_bank, pick_act, act_hold, act_token);
 
 endinterface

@@ -3,7 +3,9 @@
 // bucket of a port is shared by all subchannels and is debited by every admission of the
 // port. The ACT bucket is debited by every ACT the schedulers issue for the port, and each
 // scheduler's hold is taken from the tokens left after every ACT that may already be past
-// its pick, so a port never issues an ACT without a token.
+// its pick, so a port never issues an ACT without a token. The schedulers also learn which
+// ports have a token or will have one within TOKEN_LEAD cycles, so that a subchannel can
+// be in drain mode by the time its turn allows a write miss.
 module vt_qos
   import vt_pkg::*;
 #(
@@ -55,6 +57,8 @@ module vt_qos
   localparam int unsigned SUBCH_IDX_W = NUM_SUBCH > 1 ? $clog2(NUM_SUBCH) : 1;
   localparam logic signed [SPARE_W-1:0] SPARE_ALL = SPARE_W'(NUM_SUBCH);
   localparam logic signed [SPARE_W-1:0] SPARE_ONE = SPARE_W'(1);
+  // A drain starts two cycles after its writes are counted
+  localparam int unsigned TOKEN_LEAD = 4;
 
   // Port heads, regrouped per subchannel
   logic    [NUM_SUBCH-1:0][NUM_PORTS-1:0]                 rd_valid;
@@ -126,6 +130,7 @@ module vt_qos
   logic [NUM_SUBCH-1:0][NUM_PORTS-1:0] allowed;
   logic [NUM_SUBCH-1:0][NUM_PORTS-1:0] allowed_q;
   logic [NUM_SUBCH-1:0][NUM_PORTS-1:0] allowed_qq;
+  logic [NUM_PORTS-1:0] token_due;
 
   for (genvar k = 0; k < NUM_SUBCH; k++) begin : g_act
     assign act_valid[k] = act[k].act_valid;
@@ -133,6 +138,7 @@ module vt_qos
     assign pick_act[k] = act[k].pick_act;
     assign act_hold[k] = ~allowed[k];
     assign act[k].act_hold = act_hold[k];
+    assign act[k].act_token = token_due;
   end
 
   // A subchannel that was allowed a port in the previous cycle may be picking one of its ACTs
@@ -161,7 +167,9 @@ module vt_qos
     logic turn_used;
     // verilator lint_off UNUSEDSIGNAL
     // Admission needs only the byte bucket's ok, the scheduler only the ACT bucket's units
+    // and due
     logic byte_units;
+    logic byte_due;
     logic act_ok;
     // verilator lint_on UNUSEDSIGNAL
 
@@ -242,7 +250,8 @@ module vt_qos
         .burst (cfg.port[n].byte_burst),
         .debits(byte_debits),
         .ok    (byte_ok[n]),
-        .units (byte_units)
+        .units (byte_units),
+        .due   (byte_due)
     );
 
     vt_qos_bucket #(
@@ -251,7 +260,8 @@ module vt_qos
         .BURST_W   (ACT_BURST_W),
         .UNIT      (1),
         .MAX_DEBITS(NUM_SUBCH),
-        .UNITS_W   (UNITS_W)
+        .UNITS_W   (UNITS_W),
+        .LEAD      (TOKEN_LEAD)
     ) u_act_bucket (
         .clk   (clk),
         .rst_n (rst_n),
@@ -259,7 +269,8 @@ module vt_qos
         .burst (cfg.port[n].act_burst),
         .debits(act_debits),
         .ok    (act_ok),
-        .units (act_units)
+        .units (act_units),
+        .due   (token_due[n])
     );
 
     // Saturating ACT count

@@ -305,13 +305,20 @@ module vt_sched
   logic [BANKS-1:0] aged_hit_d, aged_hit_q;
   logic [BANKS-1:0] act_last_q;
 
-  // ACT-token holds of this and the previous cycle
+  // ACT-token holds of this and the previous cycle, and the ports with a token due
   logic [NUM_PORTS-1:0] act_hold_q;
   logic [MAX_PORTS-1:0] act_hold;
   logic [MAX_PORTS-1:0] act_hold_prev;
+  logic [MAX_PORTS-1:0] act_token;
 
   assign act_hold = MAX_PORTS'(act.act_hold);
   assign act_hold_prev = MAX_PORTS'(act_hold_q);
+
+  // Port codes beyond NUM_PORTS are never held, as with act_hold
+  always_comb begin
+    act_token = '1;
+    act_token[NUM_PORTS-1:0] = act.act_token;
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -496,8 +503,10 @@ module vt_sched
 
   // The hold arrives late from admission, so it is applied to each entry's
   // ACT and PRE eligibility with a single gate. The wide per-bank close
-  // request takes the previous cycle's hold, because it only steers column
-  // commands and a cycle's lag cannot let an ACT through without a token.
+  // request, the drain count and read readiness take act_token instead. At
+  // QOS_ACT_BURST 1 the hold lifts here one cycle in up to 3 * NUM_SUBCH, and
+  // a drain counted from those cycles would end before the next one. These
+  // terms only steer columns and the bus mode, so no ACT goes without a token.
   always_comb begin
     hit_pending_d = '0;
     aged_hit_d = '0;
@@ -526,6 +535,7 @@ module vt_sched
       automatic logic mode_ok = mode_q == MODE_READ || first;
       automatic logic held = port_held(act_hold, q.rq_port[i]);
       automatic logic held_q = port_held(act_hold_prev, q.rq_port[i]);
+      automatic logic tokenless = !act_token[q.rq_port[i]];
       automatic
       logic
       miss = (ready || (live && holder)) && !q.rq_row_hit[i] && mode_ok && !bank_busy[b]
@@ -543,7 +553,7 @@ module vt_sched
         if (q.rq_port[i] == cfg.lat_port) lat_wait_hit_d[b] = 1'b1;
         else if (!held_q) moved_wait_hit_d[b] = 1'b1;
       end
-      if (miss && !held_q && urgent) want_close_d[b] = 1'b1;
+      if (miss && !tokenless && urgent) want_close_d[b] = 1'b1;
       if (ready && q.rq_lat[i] && q.rq_row_hit[i] && !bank_busy[b] && !col_mask[a.rank])
         lat_hit_rank[a.rank] = 1'b1;
 
@@ -562,7 +572,7 @@ module vt_sched
       // Aged hits that can issue now keep their row against urgent misses
       if (ready && q.rq_row_hit[i] && q.rq_aged[i] && mode_ok && !(behind_miss_q[i] && !first)) aged_hit_d[b] = 1'b1;
       rq_ready[i] = q.rq_valid[i] && !q.rq_blocked[i] && !q.rq_pred_wq[i]
-          && (q.rq_row_hit[i] || !(held_q || block_any[a.rank]));
+          && (q.rq_row_hit[i] || !(tokenless || block_any[a.rank]));
     end
 
     for (int unsigned j = 0; j < WQ_DEPTH; j++) begin
@@ -581,7 +591,7 @@ module vt_sched
       automatic logic [PORT_W-1:0] payer = q.wq_promote[j] ? q.wq_promote_port[j] : q.wq_port[j];
       automatic logic tenant = q.wq_promote[j] || !q.wq_scrub[j];
       automatic logic held = tenant && port_held(act_hold, payer);
-      automatic logic held_q = tenant && port_held(act_hold_prev, payer);
+      automatic logic tokenless = tenant && !act_token[payer];
       automatic
       logic
       miss = ready && !q.wq_row_hit[j] && mode_ok && !bank_busy[b] && !block_any[a.rank]
@@ -593,7 +603,7 @@ module vt_sched
         drain_hit_d[b]   = 1'b1;
       end
       if (ready && q.wq_row_hit[j] && q.wq_promote[j] && mode_ok) first_hit_d[b] = 1'b1;
-      if (miss && !held_q && urgent) want_close_d[b] = 1'b1;
+      if (miss && !tokenless && urgent) want_close_d[b] = 1'b1;
       if (ready && write && q.wq_row_hit[j] && q.wq_promote[j]) chain_write_d[b] = 1'b1;
 
       wq_write_d[j] = write;
@@ -622,9 +632,9 @@ module vt_sched
       // pending same-line write ahead of it) is no work for a drain. An entry
       // past stage 2 is a hit, so it stays counted until it leaves the queue.
       wq_writable[j] = q.wq_valid[j] && !q.wq_waits_on_read[j] && write
-          && (q.wq_row_hit[j] || !(held_q || block_any[a.rank] || q.wq_blocked[j]));
+          && (q.wq_row_hit[j] || !(tokenless || block_any[a.rank] || q.wq_blocked[j]));
       wq_drainable[j] = q.wq_valid[j] && !q.wq_waits_on_read[j] && (write || rmw)
-          && (q.wq_row_hit[j] || !(held_q || block_any[a.rank] || q.wq_blocked[j]));
+          && (q.wq_row_hit[j] || !(tokenless || block_any[a.rank] || q.wq_blocked[j]));
     end
 
     lat_hit_d = '0;

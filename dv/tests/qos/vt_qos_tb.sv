@@ -47,6 +47,7 @@ module vt_qos_tb
     input  logic [NUM_SUBCH-1:0][PORT_W-1:0] act_port,
     input  logic [NUM_SUBCH-1:0]             pick_act,
     output logic [NUM_SUBCH-1:0][NUM_PORTS-1:0] act_hold,
+    output logic [NUM_SUBCH-1:0][NUM_PORTS-1:0] act_token,
 
     input  logic    [NUM_SUBCH-1:0] scrub_valid,
     input  vt_req_t [NUM_SUBCH-1:0] scrub_req,
@@ -108,6 +109,7 @@ module vt_qos_tb
     assign act[k].act_bank = '0;
     assign act[k].pick_act = pick_act[k];
     assign act_hold[k] = act[k].act_hold;
+    assign act_token[k] = act[k].act_token;
   end
 
   vt_qos #(

@@ -13,6 +13,8 @@ from cocotb.triggers import FallingEdge, ReadOnly, Timer
 
 REQ_W = 41
 LINE = 64
+# Cycles ahead of a whole ACT token that act_token rises (Token buckets)
+TOKEN_LEAD = 4
 
 
 def field(value, index, width):
@@ -56,6 +58,7 @@ class QosBench:
         self.act_level = [min(cfg["act_rate"][n] / 65536.0, cfg["act_burst"][n])
                           for n in range(self.ports)]
         self.act_total = [0] * self.ports
+        self.token_expect = self.tokens_due()
         # Reservation state: ports allowed one and two cycles ago, and per port the
         # subchannel whose turn it is at a single spare token
         self.allowed_1 = [[False] * self.ports for _ in range(self.subch)]
@@ -134,6 +137,15 @@ class QosBench:
                 self.offer(port, k, 0)
             while writes and len(self.heads[port][k][1]) < 2:
                 self.offer(port, k, 1)
+
+    def tokens_due(self):
+        """Ports whose bucket holds a whole ACT token or earns one within TOKEN_LEAD cycles."""
+        due = 0
+        for n in range(self.ports):
+            rate = self.cfg["act_rate"][n] / 65536.0
+            if self.cfg["act_burst"][n] >= 1 and self.act_level[n] + TOKEN_LEAD * rate >= 1:
+                due |= 1 << n
+        return due
 
     def drive_heads(self):
         dut = self.dut
@@ -264,10 +276,12 @@ class QosBench:
         for n in range(self.ports):
             if allowed[self.turn[n]][n]:
                 self.turn[n] = (self.turn[n] + 1) % self.subch
+        token_expect = self.token_expect
         for n in range(self.ports):
             rate = self.cfg["act_rate"][n] / 65536.0
             self.act_level[n] = min(self.act_level[n] + rate, self.cfg["act_burst"][n]) - acts[n]
             self.act_level[n] = max(self.act_level[n], -256.0)
+        self.token_expect = self.tokens_due()
         counts = int(dut.act_count.value)
         for n in range(self.ports):
             assert field(counts, n, 32) == self.act_total[n] - acts[n], f"port {n}: act_count"
@@ -276,6 +290,10 @@ class QosBench:
         await ReadOnly()
         hold = int(dut.act_hold.value)
         assert hold == self.act_hold_expect, f"act_hold {hold:#x} != model {self.act_hold_expect:#x}"
+        token = int(dut.act_token.value)
+        for k in range(self.subch):
+            assert field(token, k, self.ports) == token_expect, (
+                f"act_token of subch {k} {field(token, k, self.ports):#x} != model {token_expect:#x}")
 
         # Grants of this cycle
         rd_ready = int(dut.rd_ready.value)
@@ -1222,3 +1240,50 @@ async def act_single_token_every_subchannel(dut):
             share = min(earned, cycles / 8) / (2 * len(busy))
             for k in busy:
                 assert got[k] >= share, f"rate {rate:#x}, busy {sorted(busy)}: subch {k} got {got[k]} ACTs"
+
+
+@cocotb.test()
+async def act_token_ahead_of_turn(dut):
+    """With QOS_ACT_BURST 1, act_token is the same on every subchannel and rises at least two cycles before
+    any subchannel is allowed the port, so a scheduler can be in drain mode when its turn comes. It stays low
+    between tokens of a slow rate, and with QOS_ACT_BURST 0 it never rises."""
+    ports, subch = sizes(dut)
+    cfg = base_cfg(ports, subch)
+    cfg["act_burst"] = [1] * (ports - 1) + [0]
+    await start(dut, cfg)
+    cycles = 1500
+    for rate in (0xFFFF, 0x0625, 0x0100):
+        dut.act_rate.value = sum(rate << (16 * n) for n in range(ports))
+        picks = [set() for _ in range(subch)]
+        reports = [set() for _ in range(subch)]
+        tokens = []
+        early = []
+        for t in range(cycles):
+            await FallingEdge(dut.clk)
+            dut.pick_act.value = sum(1 << k for k in range(subch) if t in picks[k])
+            dut.act_valid.value = sum(1 << k for k in range(subch) if t in reports[k])
+            dut.act_port.value = 0
+            await ReadOnly()
+            hold = int(dut.act_hold.value)
+            token = int(dut.act_token.value)
+            sides = {field(token, k, ports) for k in range(subch)}
+            assert len(sides) == 1, f"rate {rate:#x}, cycle {t}: act_token differs between subchannels {sides}"
+            tokens.append(token & 1)
+            assert not (token >> (ports - 1)) & 1, f"rate {rate:#x}, cycle {t}: act_token with QOS_ACT_BURST 0"
+            for k in range(subch):
+                if not (hold >> (k * ports)) & 1:
+                    if t >= 2 and not (tokens[t - 1] and tokens[t - 2]):
+                        early.append((t, k))
+                    if t + 3 < cycles:
+                        picks[k].add(t + 2)
+                        reports[k].add(t + 3)
+        await FallingEdge(dut.clk)
+        dut.pick_act.value = 0
+        dut.act_valid.value = 0
+        await FallingEdge(dut.clk)
+        share = sum(tokens[100:]) / len(tokens[100:])
+        dut._log.info("rate %#06x: act_token high in %.1f%% of the cycles, allowed early %s", rate, 100 * share,
+                      early[:4])
+        assert not early, f"rate {rate:#x}: port allowed without act_token in the two cycles before: {early[:4]}"
+        if rate < 0x1000:
+            assert share < 0.5, f"rate {rate:#x}: act_token high in {100 * share:.1f}% of the cycles"

@@ -342,3 +342,104 @@ async def abo_columns_in_flight_stop_at_window(dut):
         bench.owners.remove(owner)
         await bench.step(20)
     await bench.run_until_empty()
+
+
+
+# One waiting token at QOS_ACT_BURST 1 allows a port here for one cycle in up to 3 * NUM_SUBCH
+# cycles (Token buckets), and the token stays due all the while
+TURN_PERIODS = range(2, 7)
+
+
+class TurnBench(DrainBench):
+    """Bench whose port 0 keeps a token due and is allowed one cycle in `period`."""
+
+    def __init__(self, dut, period, phase, **kwargs):
+        kwargs.setdefault("wr_age_cap", 4000)
+        super().__init__(dut, **kwargs)
+        self.period = period
+        self.phase = phase
+        self.turns = False
+
+    def drive(self):
+        if self.turns:
+            self.act_hold = int((self.model.cycle + self.phase) % self.period != 0)
+        super().drive()
+        self.dut.token_kept.value = int(self.turns)
+
+
+async def served_within(bench, entries, limit):
+    start = bench.model.cycle
+    while not all(e.done for e in entries) and bench.model.cycle - start < limit:
+        await bench.step()
+    return bench.model.cycle - start
+
+
+@cocotb.test()
+async def turn_allowed_writes_drain(dut):
+    """Write misses of a port that its turn allows one cycle in two to six, with no read queued: a drain
+    starts and stays until each miss has taken its ACT, whatever the phase of the turn."""
+    for period in TURN_PERIODS:
+        for phase in range(period):
+            bench = TurnBench(dut, period, phase)
+            await bench.start()
+            m = bench.model
+            bench.turns = True
+            writes = [m.insert(True, 0, n % 8, n % 4, MISS_ROW, n, port=0) for n in range(6)]
+            limit = 40 + 12 * period
+            took = await served_within(bench, writes, limit)
+            done = sum(e.done for e in writes)
+            assert done == len(writes), (f"period {period}, phase {phase}: {done} of {len(writes)} writes after "
+                                         f"{took} cycles, drains {bench.drains()[:4]}")
+            bench.turns = False
+            await bench.run_until_empty()
+
+
+@cocotb.test()
+async def turn_allowed_promoted_write(dut):
+    """A read of the port waits on its own write miss to the same line while another port's read hits keep a
+    read eligible: the promoted write drains at its turn and the read follows."""
+    for period in TURN_PERIODS:
+        bench = TurnBench(dut, period, 1)
+        await bench.start()
+        await open_rows(bench, BANKS, row=OPEN_ROW)
+        m = bench.model
+        bench.turns = True
+        write = m.insert(True, 0, 3, 2, MISS_ROW, 5, port=0)
+        read = m.insert(False, 0, 3, 2, MISS_ROW, 5, port=0)
+        limit = 60 + 12 * period
+        start = m.cycle
+        column = 0
+        while not read.done and m.cycle - start < limit:
+            if not any(e is not None and e.port == VICTIM for e in m.rq):
+                m.insert(False, 0, 1 + column % 7, 0, OPEN_ROW, column % 60, port=VICTIM)
+                column += 1
+            await bench.step()
+        assert write.done and read.done, (f"period {period}: write {'done' if write.done else 'queued'}, read "
+                                          f"{'done' if read.done else 'queued'} after {m.cycle - start} cycles")
+        bench.turns = False
+        await bench.run_until_empty()
+
+
+@cocotb.test()
+async def turn_allowed_reads_between_drains(dut):
+    """Read misses of the port while another port's write hits arrive every cycle: no drain starts for want of
+    an eligible read, so the reads take their ACTs in read mode at the port's turn."""
+    for period in TURN_PERIODS:
+        bench = TurnBench(dut, period, 2)
+        await bench.start()
+        await open_rows(bench, BANKS, row=OPEN_ROW)
+        m = bench.model
+        bench.turns = True
+        reads = [m.insert(False, 0, n % 8, 1 + n % 3, MISS_ROW, n, port=0) for n in range(4)]
+        limit = 100 + 20 * period
+        start = m.cycle
+        column = 0
+        while not all(e.done for e in reads) and m.cycle - start < limit:
+            if m.free_slots(True) and len([e for e in m.wq if e is not None]) < HIGH - 1:
+                m.insert(True, 0, column % 8, 0, OPEN_ROW, column % 64, port=VICTIM)
+                column += 1
+            await bench.step()
+        done = sum(e.done for e in reads)
+        assert done == len(reads), f"period {period}: {done} of {len(reads)} reads after {m.cycle - start} cycles"
+        bench.turns = False
+        await bench.run_until_empty()

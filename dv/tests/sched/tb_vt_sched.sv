@@ -75,6 +75,9 @@ module tb_vt_sched
     // Ranks whose alert drain window has ended, so that benches leaving it at 0 are unaffected
     input  logic          [           NUM_RANKS-1:0] abo_col_stop,
     input  logic          [           NUM_PORTS-1:0] act_hold,
+    // Ports that keep a token due while act_hold holds them, so that benches leaving it at 0
+    // give a port a token exactly when it is not held
+    input  logic          [           NUM_PORTS-1:0] token_kept,
     input  logic                                     credit_return,
     // Slots and reports
     output logic                                     row_valid,
@@ -179,6 +182,7 @@ module tb_vt_sched
   assign maint.abo_col_allow = abo_col_allow;
   assign maint.abo_col_drive = ~abo_col_stop;
   assign act.act_hold = act_hold;
+  assign act.act_token = ~act_hold | token_kept;
   assign rdtag.credit_return = credit_return;
 
   vt_safe_if #(
