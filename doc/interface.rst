@@ -1642,8 +1642,9 @@ misses, oldest first within a class, an entry older than ``AGE_CAP``
 outranks row hits, and latency-class reads outrank every other entry. The
 bus is in read mode or write-drain mode. A read is eligible when it waits
 on no same-line entry and either hits the open row or can take its ACT,
-which needs an ACT token for its port or for a port waiting on it, and no
-maintenance owner blocking ACTs on its rank. A drain starts at the ``HIGH``
+which needs an ACT token due (Token buckets in the QoS rules) for its port
+or for a port waiting on it, and no maintenance owner blocking ACTs on its
+rank. A drain starts at the ``HIGH``
 watermark, when no read is eligible, when a WQ entry is older than
 ``WR_AGE_CAP``, or when a WQ entry is the chain predecessor of a waiting
 read.
@@ -1652,7 +1653,7 @@ The watermarks count only the WQ entries whose WR a drain can issue. An
 entry is left out, and neither starts nor sustains a drain, while it waits
 on a read (directly or through its chain), while its read-modify-write read
 is still to return and merge, or while it misses and cannot take an ACT
-because neither its port nor a port waiting on it has an ACT token, a
+because neither its port nor a port waiting on it has an ACT token due, a
 maintenance owner blocks ACTs on its rank, or a same-line write
 ahead of it is still queued. The read a WQ entry waits on is promoted. A
 partial write or scrub whose read-modify-write read has not issued is not
