@@ -326,23 +326,56 @@ module vt_txq
   logic [RQ_DEPTH-1:0][MAX_PORTS-1:0] rq_waiters_d;
   logic [WQ_DEPTH-1:0][MAX_PORTS-1:0] wq_waiters_d;
 
+  // Ports each entry passes on to its predecessor, by port
+  logic [MAX_PORTS-1:0][RQ_DEPTH-1:0] rq_passed;
+  logic [MAX_PORTS-1:0][WQ_DEPTH-1:0] wq_passed;
+
   always_comb begin
-    rq_waiters_d = '0;
-    wq_waiters_d = '0;
     for (int unsigned j = 0; j < RQ_DEPTH; j++) begin
       automatic logic [MAX_PORTS-1:0] ports = rq_waiters_q[j] | MAX_PORTS'(1) << rq_port_q[j];
-      if (rq_valid_q[j] && rq_pred_valid_q[j]) begin
-        if (rq_pred_wq_q[j]) wq_waiters_d[WQ_W'(rq_pred_idx_q[j])] |= ports;
-        else rq_waiters_d[RQ_W'(rq_pred_idx_q[j])] |= ports;
-      end
+      for (int unsigned p = 0; p < MAX_PORTS; p++) rq_passed[p][j] = ports[p];
     end
     for (int unsigned j = 0; j < WQ_DEPTH; j++) begin
       automatic logic [MAX_PORTS-1:0] ports = wq_waiters_q[j]
           | (wq_scrub_q[j] ? '0 : MAX_PORTS'(1) << wq_port_q[j]);
-      if (wq_pending[j] && wq_pred_valid_q[j]) begin
-        if (wq_pred_wq_q[j]) wq_waiters_d[WQ_W'(wq_pred_idx_q[j])] |= ports;
-        else rq_waiters_d[RQ_W'(wq_pred_idx_q[j])] |= ports;
-      end
+      for (int unsigned p = 0; p < MAX_PORTS; p++) wq_passed[p][j] = ports[p];
+    end
+  end
+
+  // Every entry has at most one successor, found by matching the successors'
+  // predecessor pointers. Each bit is a wide AND-OR rather than an indexed
+  // accumulate, which synthesis would build as a chain through every entry.
+  for (genvar k = 0; k < RQ_DEPTH; k++) begin : g_rq_waiters
+    logic [RQ_DEPTH-1:0] from_rq;
+    logic [WQ_DEPTH-1:0] from_wq;
+
+    for (genvar j = 0; j < RQ_DEPTH; j++) begin : g_rq
+      assign from_rq[j] = rq_valid_q[j] && rq_pred_valid_q[j] && !rq_pred_wq_q[j]
+          && RQ_W'(rq_pred_idx_q[j]) == RQ_W'(k);
+    end
+    for (genvar j = 0; j < WQ_DEPTH; j++) begin : g_wq
+      assign from_wq[j] = wq_pending[j] && wq_pred_valid_q[j] && !wq_pred_wq_q[j]
+          && RQ_W'(wq_pred_idx_q[j]) == RQ_W'(k);
+    end
+    for (genvar p = 0; p < MAX_PORTS; p++) begin : g_port
+      assign rq_waiters_d[k][p] = |(from_rq & rq_passed[p]) || |(from_wq & wq_passed[p]);
+    end
+  end
+
+  for (genvar k = 0; k < WQ_DEPTH; k++) begin : g_wq_waiters
+    logic [RQ_DEPTH-1:0] from_rq;
+    logic [WQ_DEPTH-1:0] from_wq;
+
+    for (genvar j = 0; j < RQ_DEPTH; j++) begin : g_rq
+      assign from_rq[j] = rq_valid_q[j] && rq_pred_valid_q[j] && rq_pred_wq_q[j]
+          && WQ_W'(rq_pred_idx_q[j]) == WQ_W'(k);
+    end
+    for (genvar j = 0; j < WQ_DEPTH; j++) begin : g_wq
+      assign from_wq[j] = wq_pending[j] && wq_pred_valid_q[j] && wq_pred_wq_q[j]
+          && WQ_W'(wq_pred_idx_q[j]) == WQ_W'(k);
+    end
+    for (genvar p = 0; p < MAX_PORTS; p++) begin : g_port
+      assign wq_waiters_d[k][p] = |(from_rq & rq_passed[p]) || |(from_wq & wq_passed[p]);
     end
   end
 
