@@ -1733,11 +1733,12 @@ writes of its rank back like a latency-class read, and a step that is a
 write is exempt from that hold. A step in the WQ goes before every other WQ
 entry in the pick and takes the holder's age, so reads younger than the
 holder get no column command while the step is ready. The hold does not reach
-the holder of another bank that took its bank before the step was ready, nor
+a holder of another bank that took its bank while no chain held the reads, nor
 the reads of that holder's line, so the reservations of different banks do not
-hold each other's chains. A holder that takes its bank while the hold is on
-waits for the step. Otherwise a stream of latency-class hits to other banks,
-each read holding its bank in turn, could keep the step off the column slot.
+hold each other's chains. A holder that takes its bank while a hold is on is
+held until no chain holds the reads. Otherwise a stream of latency-class hits
+to other banks, each read holding its bank in turn, could keep the step off
+the column slot.
 
 For example, holders A (bank 4) and B (bank 9, queued after A) both wait at
 the open row, A on another port's write of its line and B on another port's

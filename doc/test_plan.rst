@@ -1607,11 +1607,14 @@ do, and each top-level case runs the end checks before its own rule.
        until that entry's column command, and every request is answered
    * - ``test_resv`` (``dv/tests/sched/resv_tests.py``):
        ``missing_holder_closes_row_under_hits``,
-       ``holder_write_goes_past_hits``, ``random_shared_lines``,
-       ``random_shared_lines_reading_port``;
+       ``holder_write_goes_past_hits``, ``partial_write_goes_past_hits``,
+       ``other_bank_keeps_its_chain``, ``random_shared_lines``,
+       ``random_shared_lines_reading_port``,
+       ``random_shared_lines_partial_writes``;
        ``top_resv_progress::reservation_progress_under_shared_lines``
-     - the reservation's progress bound under shared lines and random
-       valid and ready (``a_resv_progress``)
+     - the reservation's progress bound under shared lines, partial writes
+       and random valid and ready, with the reservations of different banks
+       not holding each other's chains (``a_resv_progress``)
    * - ``test_refm``: ``abo_drain_sweep``, ``abo_drain_window``,
        ``abo_drain_short``; ``top_abo_window::columns_stop_at_abo_drain``,
        ``first_rfm_in_window_after_long_drain`` (large)

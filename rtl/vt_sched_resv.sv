@@ -169,10 +169,10 @@ module vt_sched_resv
     end
   end
 
-  // The hold does not reach the line of a holder that took its bank before
-  // the hold began, so reservations of different banks do not hold each
-  // other's chains. A holder that takes its bank during the hold waits for
-  // it, which keeps a stream of latency-class hits to other banks from
+  // The hold does not reach the line of a holder that took its bank while no
+  // chain held the reads, so reservations of different banks do not hold each
+  // other's chains. A holder that takes its bank during a hold waits until the
+  // holds end, which keeps a stream of latency-class hits to other banks from
   // starving the chain.
   always_comb begin
     for (int unsigned i = 0; i < RQ_DEPTH; i++) begin
