@@ -385,19 +385,19 @@ module vt_sched
   logic [BANKS-1:0][COL_W-1:0] holder_col_q;
   logic [BANKS-1:0] chain_write_d, chain_write_q;
   logic [WQ_DEPTH-1:0] wq_chain_d, wq_chain_q;
-  logic [NUM_RANKS-1:0] chain_rmw_d, chain_rmw_q;
+  logic [NUM_RANKS-1:0] chain_read_d, chain_read_q;
 
   // WQ entries of a holder's line ready at the open row, their banks, and the
-  // ranks where one of them waits for its read-modify-write read
+  // ranks where the next step of a holder's chain is a read
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       chain_write_q <= '0;
       wq_chain_q <= '0;
-      chain_rmw_q <= '0;
+      chain_read_q <= '0;
     end else begin
       chain_write_q <= chain_write_d;
       wq_chain_q <= wq_chain_d;
-      chain_rmw_q <= chain_rmw_d;
+      chain_read_q <= chain_read_d;
     end
   end
 
@@ -518,7 +518,7 @@ module vt_sched
     rank_demand_d = '0;
     lat_hit_rank = '0;
     chain_write_d = '0;
-    chain_rmw_d = '0;
+    chain_read_d = '0;
     lat_held = port_held(act_hold, cfg.lat_port);
 
     for (int unsigned i = 0; i < RQ_DEPTH; i++) begin
@@ -536,7 +536,6 @@ module vt_sched
       automatic logic mode_ok = mode_q == MODE_READ || first;
       automatic logic held = port_held(act_hold, q.rq_port[i]);
       automatic logic held_q = port_held(act_hold_prev, q.rq_port[i]);
-      automatic logic chain_read;
       automatic
       logic
       miss = (ready || (live && holder)) && !q.rq_row_hit[i] && mode_ok && !bank_busy[b]
@@ -555,11 +554,10 @@ module vt_sched
         else if (!held_q) moved_wait_hit_d[b] = 1'b1;
       end
       if (miss && !held_q && urgent) want_close_d[b] = 1'b1;
-      // The next read of a holder's chain holds the writes off like a
-      // latency-class read
-      chain_read = ready && q.rq_row_hit[i] && chain_open_q[b] && a.col == holder_col_q[b];
-      if (ready && (q.rq_lat[i] || chain_read) && q.rq_row_hit[i] && !bank_busy[b] && !col_mask[a.rank])
+      if (ready && q.rq_lat[i] && q.rq_row_hit[i] && !bank_busy[b] && !col_mask[a.rank])
         lat_hit_rank[a.rank] = 1'b1;
+      if (ready && q.rq_row_hit[i] && chain_open_q[b] && a.col == holder_col_q[b])
+        chain_read_d[a.rank] = 1'b1;
 
       rq_col_d[i] = ready && q.rq_row_hit[i] && mode_ok && !bank_busy[b] && !col_mask[a.rank]
           && rd_soon[b] && col_follow_ok(w2_col, 1'b0, a, col_ok16_q) &&
@@ -614,16 +612,15 @@ module vt_sched
       // at the bank lead other reads' chains.
       wq_chain_d[j] = ready && q.wq_row_hit[j] && chain_open_q[b] && a.col == holder_col_q[b];
       if (wq_chain_d[j]) chain_write_d[b] = 1'b1;
-      if (wq_chain_d[j] && rmw) chain_rmw_d[a.rank] = 1'b1;
+      if (wq_chain_d[j] && rmw) chain_read_d[a.rank] = 1'b1;
 
       wq_write_d[j] = write;
       // A latency-class read waiting on this rank holds the writes off, because
-      // each write would push its tWTR out again, and so does the
-      // read-modify-write read of a holder's chain, a cycle late. The next
-      // write of a holder's chain is exempt, since the holder cannot go before
-      // it.
+      // each write would push its tWTR out again, and so does a read that is
+      // the next step of a holder's chain, a cycle late. The next write of a
+      // holder's chain is exempt, since the holder cannot go before it.
       wq_col_d[j] = ready && q.wq_row_hit[j] && mode_ok && !bank_busy[b] && !col_mask[a.rank]
-          && !(write && (lat_hit_rank[a.rank] || chain_rmw_q[a.rank]) && !wq_chain_d[j])
+          && !(write && (lat_hit_rank[a.rank] || chain_read_q[a.rank]) && !wq_chain_d[j])
           && (write ? wr_soon[b] : rd_soon[b]) && col_follow_ok(w2_col, write, a, col_ok16_q) &&
           !(want_close_q[b] && !urgent) && !(turn_close[b] && !urgent)
           && !holder_miss_q[b];
