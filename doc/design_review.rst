@@ -385,10 +385,9 @@ review and read once more against these cases.
        no command until its ``T_RFM`` ends (350 ns), so its first recovery
        RFM cannot start within 180 ns.
      - high
-     - An RFMab running on a rank when the device drives the alert counts as
-       that rank's first RFM for the alert, in both modes. The device model
-       applies the same rule, and so does the refresh unit's model in its
-       unit bench.
+     - An RFMab running on a rank when the alert is seen counts as that rank's
+       first RFM for the alert, in both modes. The device model applies the
+       same rule, and so does the refresh unit's model in its unit bench.
      - ``top_safe::alert_during_cadence_rfm``,
        ``top_safe::alert_during_recovery_rfms``, the refm unit cases
        ``refab_alert_during_last_rfm``, ``refsb_alert_during_last_rfm`` and

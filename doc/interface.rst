@@ -1098,28 +1098,13 @@ ALERT_n and ABO
    and ``T_RP`` 120, ``n`` is 38, and with ``ABO_DRAIN`` 0xFFFF the last
    column command is driven by ``a + 37``.
 
-   The device decides which RFMabs count for an alert, and it judges by
-   its own cycle ``d``, because a DRAM reckons the reaction window and the
-   RFMs of a recovery from its assertion of ALERT_n and does not know the
-   controller's alert latency (PRAC: Per-Row Activation Counters in DDR5
-   DRAM, section 1, Core mechanism and protocol semantics). An RFMab whose
-   ``T_RFM`` has not elapsed in cycle ``d`` counts as one of the rank's
-   RFMs for the alert, and so does every RFMab issued to the rank after
-   ``d``. The controller counts the same RFMabs when it sees the alert in
-   cycle ``a``, including one whose ``T_RFM`` ended between ``d`` and
-   ``a``. The rank then receives only the RFMs still owed, and ACTs stay
-   blocked until a running ``T_RFM`` has also elapsed. ``T_RFM`` must be at
-   least ``8 * ALERT_LAT`` tCK, so at most two RFMabs of a rank count this
-   way. For example, with ``ALERT_LAT`` 2 an alert seen in the cycle in
-   which a window RFMab's ``T_RFM`` ends was driven inside that ``T_RFM``,
-   so the RFMab counts and the rank gets one RFM fewer. The rule holds in
-   both modes.
-
-   Every other rank takes its first RFM before a rank with a running RFMab
-   that counts takes its next one, because that RFM cannot start until the
-   running ``T_RFM`` ends. For example, an alert that comes between an RFM
-   window's RFMab to rank 0 and its RFMab to rank 1 sends the recovery's
-   first RFM to rank 1. When RFMabs that count make up the whole
+   An RFMab that is still running when the alert is seen counts as the
+   rank's first RFM, by the rule given under Alerts in the timing-safe
+   section, which holds in both modes. Every other rank takes its first RFM
+   before such a rank takes its next one, because that RFM cannot start
+   until the running ``T_RFM`` ends. For example, an alert that comes
+   between an RFM window's RFMab to rank 0 and its RFMab to rank 1 sends
+   the recovery's first RFM to rank 1. When such RFMs make up the whole
    recovery, nothing is drained, ACTs wait for ``alert_n`` to be seen high
    after the alert, and ``ABO_STUCK`` is counted from the alert. An RFMab
    that a timing-safe RFM window issues to a rank after the alert, in the
@@ -1138,18 +1123,18 @@ ALERT_n and ABO
 
    Alerts that follow each other closely need one more rule. When a new
    alert is seen after the RFMs of the previous one and before ACTs resume,
-   a critical rank that is running no refresh and has no RFMab that counts
-   for the alert takes one REFab before its first RFM. That REFab goes ahead
-   of every other rank's
+   a critical rank that is running neither a refresh nor an RFMab takes one
+   REFab before its first RFM. That REFab goes ahead of every other rank's
    refresh. A refresh issued in the cycle the alert is seen counts as
    running.
    If the rank is idle, its banks are already closed and the RFM starts
    inside the window as long as ``ALERT_LAT + 6 + ceil(T_RFC / 8)`` is at
    most 72 cycles (72 with the reset values). Without this rule, alerts
    raised as each ``T_RFM`` ends would keep the rank in RFMs and its debt
-   would grow without limit. A rank whose last RFM counts for the new alert
-   already has its first RFM, so its critical REFab goes ahead of its next
-   RFM, or before ACTs resume when ``CTRL.RFM_COUNT`` gives one RFM.
+   would grow without limit. A rank still in the ``T_RFM`` of its last RFM
+   already has its first RFM for the new alert, so its critical REFab goes
+   ahead of its next RFM, or before ACTs resume when ``CTRL.RFM_COUNT``
+   gives one RFM.
 
    Two ranks that both take such a REFab are served side by side. Both
    REFabs are requested from the cycle after the alert is seen, the issue
@@ -2415,10 +2400,15 @@ Alerts
 ~~~~~~
 
 ALERT_n is honored in the mode exactly as in normal operation, and the
-recovery stalls every port. A window RFMab counts for an alert by the rule
-of ALERT_n and ABO, like any other RFMab. Without that rule an alert raised
-during a cadence RFM could not get its first RFM within 180 ns, because the
-rank takes no command until the running RFM ends.
+recovery stalls every port. One rule applies in both modes. An RFMab whose
+``T_RFM`` has not elapsed in the cycle ``alert_n`` is first seen low counts as
+that rank's first RFM for the alert. The rank then receives ``RFM_COUNT - 1``
+more RFMab (none when the count is one), and ACTs stay blocked until that
+RFM's ``T_RFM`` has also elapsed. The device model counts an RFMab that is in
+progress when it asserts ALERT_n, or that starts after it, as an RFM for
+that alert. Without this rule an alert raised during a cadence RFM could not
+get its first RFM within 180 ns, because the rank takes no command until the
+running RFM ends.
 
 The cap is sized so that the mode raises no alert. A port that spreads its
 capped ACTs over the rows not yet mitigated drives the highest row count to

@@ -1468,8 +1468,9 @@ specification's rules before they are loaded.
    * - ``alert_during_recovery_rfms``
      - an alert injected 4 cycles after the last RFMab of a recovery, first
        out of the mode and then in it
-     - as above. Out of the mode, a rank whose RFMab still ran when the
-       device drove the alert gets one RFMab fewer than every other rank.
+     - as above. Out of the mode, a rank whose RFMab still runs when the
+       controller sees the alert gets ``RFM_COUNT`` - 1 more RFMab and every
+       other rank ``RFM_COUNT``.
 
 ``dv/tests/top/top_safe_abo.py`` checks the rule for alerts that follow
 each other closely while the mode is on, on the large build. It uses the
@@ -1702,15 +1703,6 @@ do, and each top-level case runs the end checks before its own rule.
        after a recovery's RFMs counts in ``ABO_COUNT``, also when it is seen up
        to 8 cycles before or after a window RFMab's end, with its first RFM
        within 180 ns
-   * - ``test_refm``: ``abo_alert_as_rfm_ends``,
-       ``abo_alert_seen_as_rfm_ends_counts_it``,
-       ``abo_alert_seen_after_rfm_end_counts_it``,
-       ``abo_one_rfm_counted_after_its_end``,
-       ``safe_alert_as_window_rfm_ends_at_device``
-     - an RFMab counts for an alert when its ``T_RFM`` had not elapsed as
-       the device drove ``ALERT_n``, also when it is over by the time the
-       alert is seen, and the next low after the recovery's RFMs is a new
-       alert
    * - ``top_latency_refmode::worst_read_across_mode_change_in_recovery``,
        ``top_latency_refmode_seeds::worst_read_across_mode_change_in_recovery_seed_<n>``
        (both large, seeds of ``latency_refmode_seeds.txt``)

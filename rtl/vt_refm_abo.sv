@@ -3,8 +3,7 @@
 // which every rank that was not in self-refresh is closed and gets the configured
 // RFMab count, ranks interleaved. ACTs stay blocked until the last RFM's tRFM has
 // passed, alert_n has been high since that RFM and refresh_due is low. An RFMab
-// still in its tRFM when the device drove ALERT_n, alert_lat cycles before we see
-// it, counts as one of the rank's RFMs, and so does one issued after that. A rank
+// still in its tRFM when the alert is seen counts as that rank's first RFM. A rank
 // whose refresh is critical takes it ahead of its next RFM, so that back-to-back
 // alerts cannot hold its refreshes off for longer than one RFM. When a new alert
 // makes several ranks take a REFab first, we request all but one of them here and
@@ -21,7 +20,6 @@ module vt_refm_abo
     input  logic          [    CYC_W-1:0] drain_len,
     input  logic          [    CYC_W-1:0] drive_len,
     input  logic          [    CYC_W-1:0] stuck_cyc,
-    input  logic          [          3:0] alert_lat,
     input  logic          [    TCK_W-1:0] t_rfm,
     input  logic          [          1:0] rfm_count,
     input  logic          [NUM_RANKS-1:0] power_down,
@@ -89,12 +87,7 @@ module vt_refm_abo
   logic          [ NUM_RANKS-1:0][RFM_WAIT_W-1:0] busy_left;
   logic          [ NUM_RANKS-1:0]                 busy_rfm;
   logic          [ NUM_RANKS-1:0]                 refreshing;
-  logic          [ NUM_RANKS-1:0][RFM_WAIT_W-1:0] count_left;
-  logic          [ NUM_RANKS-1:0][RFM_WAIT_W-1:0] prev_left;
-  logic          [ NUM_RANKS-1:0][           1:0] rfm_counted_num;
-  logic          [ NUM_RANKS-1:0]                 rfm_counted_q;
-  logic          [ NUM_RANKS-1:0]                 rfm_counts;
-  logic          [RFM_WAIT_W-1:0]                 count_load;
+  logic          [ NUM_RANKS-1:0]                 rfm_running;
   logic          [RFM_WAIT_W-1:0]                 run_left;
   logic          [ NUM_RANKS-1:0]                 first_pending;
   logic          [ NUM_RANKS-1:0]                 ref_first;
@@ -106,6 +99,7 @@ module vt_refm_abo
   logic          [ NUM_RANKS-1:0]                 sooner;
   logic          [ NUM_RANKS-1:0]                 ref_first_now;
   logic          [ NUM_RANKS-1:0]                 ref_first_free;
+  logic          [ NUM_RANKS-1:0]                 rfm_busy;
   logic          [ NUM_RANKS-1:0]                 ref_issued_rank;
   logic                                           new_alert_wait;
   logic                                           col_open;
@@ -123,12 +117,11 @@ module vt_refm_abo
   assign alert_seen = enable && !alert_n;
   assign high_now   = high_since_rfm || alert_n;
 
-  // RFMs a new alert owes the given ranks, less the RFMabs that already count
+  // RFMs a new alert owes the given ranks. A running RFMab is already the first.
   function automatic logic [NUM_RANKS-1:0][RFM_LEFT_W-1:0] rfm_owed(
-      logic [NUM_RANKS-1:0] ranks, logic [RFM_LEFT_W-1:0] count, logic [NUM_RANKS-1:0][1:0] counted);
+      logic [NUM_RANKS-1:0] ranks, logic [RFM_LEFT_W-1:0] count, logic [NUM_RANKS-1:0] running);
     for (int r = 0; r < NUM_RANKS; r++) begin
-      rfm_owed[r] = '0;
-      if (ranks[r] && count > RFM_LEFT_W'(counted[r])) rfm_owed[r] = count - RFM_LEFT_W'(counted[r]);
+      rfm_owed[r] = ranks[r] ? count - RFM_LEFT_W'(running[r]) : '0;
     end
   endfunction
 
@@ -136,7 +129,7 @@ module vt_refm_abo
   // serves every rank not in self-refresh, like one from idle, so a rank whose
   // SRX was already picked when the first alert came is served too.
   assign served_now  = ~self_refresh;
-  assign rfm_fresh   = rfm_owed(served_now, rfm_num, rfm_counted_num);
+  assign rfm_fresh   = rfm_owed(served_now, rfm_num, rfm_running);
   assign rfm_reload  = rfm_owed(served, rfm_num, '0);
 
   // RFM issue bookkeeping
@@ -155,7 +148,6 @@ module vt_refm_abo
   // tRFM of the RFM just issued, in cycles, from its phase
   assign rfm_wait_load = RFM_WAIT_W'(({1'b0, t_rfm} + TCK_W'(issued_phase) + TCK_W'(PHASES - 1)) >>
                                      PHASE_W);
-  assign count_load    = rfm_wait_load - 1'b1 + RFM_WAIT_W'(alert_lat);
 
   // Per-rank RFM and refresh timers, in cycles from the command's phase
   always_comb begin
@@ -185,30 +177,9 @@ module vt_refm_abo
 
     assign refreshing[r] = busy_left[r] != '0 && !busy_rfm[r];
 
-    // RFMabs the device counts for an alert seen now
-    // The device judges by its own cycle, alert_lat cycles before ours, so an
-    // RFMab whose tRFM ended in between still counts, and so does the next one
-    // if it was issued in those cycles. count_left times the last RFMab and
-    // prev_left the one before. A third cannot count while T_RFM is at least
-    // 8 * ALERT_LAT tCK. Both stay apart from busy_left, which a refresh
-    // started in those cycles reloads.
-    always_ff @(posedge clk) begin
-      if (!rst_n || !enable) begin
-        count_left[r] <= '0;
-        prev_left[r]  <= '0;
-      end else if (rfm_issued && issued_rank == RANK_W'(r)) begin
-        count_left[r] <= count_load;
-        prev_left[r]  <= (count_left[r] != '0) ? count_left[r] - 1'b1 : '0;
-      end else begin
-        if (count_left[r] != '0) count_left[r] <= count_left[r] - 1'b1;
-        if (prev_left[r] != '0) prev_left[r] <= prev_left[r] - 1'b1;
-      end
-    end
-
-    assign rfm_counted_q[r]   = count_left[r] != '0 || prev_left[r] != '0;
-    assign rfm_counted_num[r] = 2'(count_left[r] != '0) + 2'(prev_left[r] != '0) +
-        2'(rfm_issued && issued_rank == RANK_W'(r));
-    assign rfm_counts[r]      = rfm_counted_q[r] || (rfm_issued && issued_rank == RANK_W'(r));
+    // An RFMab issued in this very cycle is running too
+    assign rfm_busy[r]    = busy_left[r] != '0 && busy_rfm[r];
+    assign rfm_running[r] = rfm_busy[r] || (rfm_issued && issued_rank == RANK_W'(r));
   end
 
   // Rank whose RFM or refresh ends strictly first, for the order of first RFMs
@@ -249,13 +220,11 @@ module vt_refm_abo
   // the commit, and both stay off the request path. A refresh issued in the
   // alert cycle is the one taken first, so it sets no ref_first, which would
   // otherwise wait for a refresh that no longer comes and hold the RFMs for ever.
-  // A rank whose last RFMab still counts already has its first RFM, even when
-  // that tRFM is over.
   always_comb begin
     for (int r = 0; r < NUM_RANKS; r++) begin
       ref_first_free[r] = !self_refresh[r] && !power_down[r] && !refreshing[r] &&
-          !rfm_counted_q[r] && critical[r];
-      ref_first_now[r] = ref_first_free[r] && !rfm_counts[r] && ref_critical[r];
+          !rfm_busy[r] && critical[r];
+      ref_first_now[r] = ref_first_free[r] && !rfm_running[r] && ref_critical[r];
     end
   end
 
@@ -308,7 +277,7 @@ module vt_refm_abo
             served         <= served_now;
             high_since_rfm <= 1'b0;
             stuck_count    <= '0;
-            first_pending  <= served_now & ~rfm_counts;
+            first_pending  <= served_now & ~rfm_running;
             ref_first      <= '0;
             ref_own        <= '0;
             rfm_left       <= rfm_fresh;
@@ -355,7 +324,7 @@ module vt_refm_abo
             stuck_count    <= '0;
             served         <= served_now;
             rfm_left       <= rfm_fresh;
-            first_pending  <= served_now & ~rfm_counts;
+            first_pending  <= served_now & ~rfm_running;
             ref_first      <= ref_first_next;
             ref_own        <= ref_own_next;
             if (run_left > rfm_wait) rfm_wait <= run_left;

@@ -28,8 +28,6 @@ module vt_refm_chk
     input logic                             abo_high_since,
     input logic [NUM_RANKS-1:0][ RUN_W-1:0] abo_busy_left,
     input logic [NUM_RANKS-1:0]             abo_busy_rfm,
-    input logic [NUM_RANKS-1:0][ RUN_W-1:0] abo_count_left,
-    input logic [NUM_RANKS-1:0][ RUN_W-1:0] abo_prev_left,
     input logic [NUM_RANKS-1:0]             abo_first_pending,
     input logic                             window_active
 );
@@ -60,9 +58,6 @@ module vt_refm_chk
   logic                                  gate_ok;
   logic                                  low_ok;
   logic [ NUM_RANKS-1:0][     RUN_W-1:0] run_left;
-  logic [ NUM_RANKS-1:0][     RUN_W-1:0] count_left;
-  logic [ NUM_RANKS-1:0][     RUN_W-1:0] prev_left;
-  logic [ NUM_RANKS-1:0][    LEFT_W-1:0] counted;
   logic                                  power_ok;
   logic [ NUM_RANKS-1:0]                 first_left;
   logic [ NUM_RANKS-1:0]                 first_open;
@@ -78,7 +73,6 @@ module vt_refm_chk
   logic                                  idle_ok;
   logic                                  state_ok;
   logic                                  run_ok;
-  logic                                  count_ok;
   logic                                  first_ok;
   logic [     RUN_W-1:0]                 run_max;
 
@@ -92,10 +86,7 @@ module vt_refm_chk
 
   // Gate model: from an alert seen with alert_n high since the last RFM of the
   // last recovery, until every rank not in self-refresh has had its RFMs. An
-  // RFMab still in its tRFM when the device drove the alert, ALERT_LAT cycles
-  // before our input, is the first of them, and one issued after that counts
-  // too. count_left times the last RFMab and prev_left the one before it, as
-  // in the sequencer. While a stuck
+  // RFMab still in its tRFM at the alert is the first of them. While a stuck
   // alert repeats the RFMs (STATUS.ALERT_STUCK) no new recovery is modelled,
   // because a low between the repeated RFMs is no new alert.
   always_comb begin
@@ -112,8 +103,7 @@ module vt_refm_chk
   always_comb begin
     for (int r = 0; r < NUM_RANKS; r++) begin
       rfm_rank[r]      = rfm_issued && row_issued.rank == RANK_W'(r);
-      counted[r]       = LEFT_W'(count_left[r] != '0) + LEFT_W'(prev_left[r] != '0);
-      rfm_seen_next[r] = start ? counted[r] : rfm_seen[r];
+      rfm_seen_next[r] = start ? LEFT_W'(run_left[r] != '0) : rfm_seen[r];
       if (rfm_rank[r] && rfm_seen_next[r] != '1) rfm_seen_next[r] = rfm_seen_next[r] + 1'b1;
       rank_done[r] = rfm_seen_next[r] >= rfm_num || sr_state[r] || (start ? 1'b0 : !served[r]);
     end
@@ -128,21 +118,14 @@ module vt_refm_chk
       pending  <= 1'b0;
       served   <= '0;
       rfm_seen <= '0;
-      run_left   <= '0;
-      count_left <= '0;
-      prev_left  <= '0;
+      run_left <= '0;
     end else begin
       for (int r = 0; r < NUM_RANKS; r++) begin
         if (rfm_rank[r]) begin
           run_left[r] <= RUN_W'(({1'b0, cfg.timing.t_rfm} + TCK_W'(row_issued.phase) + TCK_W'(PHASES - 1)) >>
                                 PHASE_W) - 1'b1;
-          count_left[r] <= RUN_W'(({1'b0, cfg.timing.t_rfm} + TCK_W'(row_issued.phase) + TCK_W'(PHASES - 1)) >>
-                                  PHASE_W) - 1'b1 + RUN_W'(cfg.alert_lat);
-          prev_left[r] <= (count_left[r] != '0) ? count_left[r] - 1'b1 : '0;
-        end else begin
-          if (run_left[r] != '0) run_left[r] <= run_left[r] - 1'b1;
-          if (count_left[r] != '0) count_left[r] <= count_left[r] - 1'b1;
-          if (prev_left[r] != '0) prev_left[r] <= prev_left[r] - 1'b1;
+        end else if (run_left[r] != '0) begin
+          run_left[r] <= run_left[r] - 1'b1;
         end
       end
       if (start || (rfm_issued && pending)) armed <= 1'b0;
@@ -162,7 +145,7 @@ module vt_refm_chk
 
   always_comb begin
     for (int r = 0; r < NUM_RANKS; r++) begin
-      first_open[r] = (start ? counted[r] == '0 : first_left[r]) && !sr_state[r];
+      first_open[r] = (start ? run_left[r] == '0 : first_left[r]) && !sr_state[r];
       if (rfm_rank[r]) begin
         rank_late[r] = first_open[r] &&
             WINDOW_W'(since) * WINDOW_W'(PHASES) + WINDOW_W'(row_issued.phase) > deadline;
@@ -194,8 +177,7 @@ module vt_refm_chk
   // has its RFMs either seen or still to go, and the sequencer drains or
   // issues RFMs only for such a recovery or a stuck repeat. A running RFMab
   // has the same time left in both, because no refresh or RFM starts on a
-  // rank in its tRFM, and so has the time in which an alert counts it. The
-  // sequencer sees a new alert wherever the model does:
+  // rank in its tRFM. The sequencer sees a new alert wherever the model does:
   // idle, or waiting with alert_n seen high since the last RFM (a rank that
   // entered self-refresh during the RFMs can end them without an RFM, and one
   // whose SRE was already picked leaves the model's count before the
@@ -211,7 +193,6 @@ module vt_refm_chk
         owed_ok = 1'b0;
       end
       if (run_left[r] != (abo_busy_rfm[r] ? abo_busy_left[r] : '0)) running_ok = 1'b0;
-      if (count_left[r] != abo_count_left[r] || prev_left[r] != abo_prev_left[r]) running_ok = 1'b0;
     end
   end
 
@@ -222,17 +203,6 @@ module vt_refm_chk
     run_ok = 1'b1;
     for (int r = 0; r < NUM_RANKS; r++) begin
       if (run_left[r] > run_max) run_ok = 1'b0;
-    end
-  end
-
-  // Counted time: ALERT_LAT cycles past the tRFM, for the induction, which
-  // holds ALERT_LAT fixed
-  always_comb begin
-    count_ok = 1'b1;
-    for (int r = 0; r < NUM_RANKS; r++) begin
-      if (count_left[r] > run_max + RUN_W'(cfg.alert_lat)) count_ok = 1'b0;
-      if (prev_left[r] > run_max + RUN_W'(cfg.alert_lat)) count_ok = 1'b0;
-      if (run_left[r] != '0 && count_left[r] != run_left[r] + RUN_W'(cfg.alert_lat)) count_ok = 1'b0;
     end
   end
 
@@ -274,8 +244,6 @@ module vt_refm_chk
   assert property (@(posedge clk) !rst_n || state_ok);
   f_rfm_time :
   assert property (@(posedge clk) !rst_n || run_ok);
-  f_rfm_counted_time :
-  assert property (@(posedge clk) !rst_n || count_ok);
   f_first_pending :
   assert property (@(posedge clk) !rst_n || first_ok);
 `else
@@ -360,8 +328,6 @@ bind vt_refm vt_refm_chk #(
     .abo_high_since(u_abo.high_since_rfm),
     .abo_busy_left (u_abo.busy_left),
     .abo_busy_rfm  (u_abo.busy_rfm),
-    .abo_count_left(u_abo.count_left),
-    .abo_prev_left (u_abo.prev_left),
     .abo_first_pending(u_abo.first_pending),
     .window_active (window_active)
 );

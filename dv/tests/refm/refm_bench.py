@@ -51,8 +51,6 @@ class Bench:
         self.issued = []
         # REFsb issued, with their bank index: (cycle, rank, index)
         self.refsb_banks = []
-        # RFMab issued, with the cycle their tRFM ends: (cycle, rank, end)
-        self.rfm_ends = []
         self.hold_row = None
         # Refresh requests left waiting, as a busy scheduler may leave them
         self.ref_stall = False
@@ -263,7 +261,6 @@ class Bench:
             self.busy_until[r] = now + cycles(cfg.t_rfcsb)
         elif cmd == ROW["RFMAB"]:
             self.busy_until[r] = now + cycles(cfg.t_rfm, phase)
-            self.rfm_ends.append((now, r, self.busy_until[r]))
         elif cmd == ROW["PDE"]:
             self.pd[r] = True
             self.busy_until[r] = now + cycles(cfg.t_pd)

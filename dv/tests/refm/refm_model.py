@@ -219,8 +219,6 @@ class RefmModel:
         self.abo = None
         # Last RFM and last refresh or RFM of each rank: (issue cycle, end cycle)
         self.rfm_at = [(-1, -1)] * nranks
-        # The two RFMs before that, which an alert can still count
-        self.rfm_before = [[] for _ in range(nranks)]
         self.busy_end = [-1] * nranks
         self.commit = 0
         self.catch_up = [False] * nranks
@@ -404,13 +402,9 @@ class RefmModel:
                 served = [not self.sr[r] for r in range(n)]
             else:
                 served = a.served
-            # An RFMab whose tRFM had not elapsed when the device drove ALERT_n,
-            # ALERT_LAT cycles ago, counts for the alert, and so does every RFMab
-            # issued after that
-            counted = [sum(1 for at, end in self.rfm_before[r] + [self.rfm_at[r]]
-                           if at >= 0 and end > k - cfg.alert_lat) if served[r] else 0 for r in range(n)]
-            running = [x > 0 for x in counted]
-            self.abo = a = Abo(seen=k, served=served, rfm_done=counted,
+            # An RFMab whose tRFM has not elapsed is the rank's first RFM for the alert
+            running = [served[r] and self.rfm_at[r][1] > k for r in range(n)]
+            self.abo = a = Abo(seen=k, served=served, rfm_done=[int(x) for x in running],
                                first_rfm=list(running), ref_first=[False] * n,
                                ref_first_done=[False] * n, chained=old is not None,
                                no_drain=all(running[r] for r in range(n) if served[r]))
@@ -731,7 +725,6 @@ class RefmModel:
                 self.error(k, f"rank {r} pulled in to debt {self.debt[r]}, below -PULLIN")
         elif cmd == ROW["RFMAB"]:
             self.stats.rfms[r] += 1
-            self.rfm_before[r] = (self.rfm_before[r] + [self.rfm_at[r]])[-2:]
             self.rfm_at[r] = (k, k + cycles(cfg.t_rfm, phase))
             if a is None:
                 self.error(k, f"RFM on rank {r} outside an ABO")

@@ -1214,13 +1214,12 @@ async def refab_alerts_at_rfm_end(dut):
     await alerts_back_to_back(dut, 0, 46, 1)
 
 
-async def alert_during_last_rfm(dut, seed, mode, rfm_count, after_end=None, alert_lat=2):
+async def alert_during_last_rfm(dut, seed, mode, rfm_count, at_end):
     """A second alert while the last RFMs of the first recovery may still run. With
-    `after_end` it is seen that many cycles after the earliest of those RFMs ends,
-    otherwise three cycles after alert_n went high. A rank whose RFMab was still in
-    its tRFM when the device drove the alert, ALERT_LAT cycles before it is seen,
-    counts it as its first RFM and gets RFM_COUNT - 1 more."""
-    bench = await started(dut, seed=seed, refsb_mode=mode, rfm_count=rfm_count, alert_lat=alert_lat)
+    `at_end` it is seen in the cycle the earliest of those RFMs ends, otherwise three
+    cycles after alert_n went high. A rank whose RFMab is still in its tRFM counts it
+    as its first RFM and gets RFM_COUNT - 1 more."""
+    bench = await started(dut, seed=seed, refsb_mode=mode, rfm_count=rfm_count)
     model = bench.model
     set_demand(bench, 1)
     await bench.run(40)
@@ -1229,10 +1228,10 @@ async def alert_during_last_rfm(dut, seed, mode, rfm_count, after_end=None, aler
     bench.alert_n = 1
     await bench.step()
     ends = [model.rfm_at[r][1] for r in range(bench.n)]
-    seen = bench.cycle + 2 if after_end is None else min(ends) + after_end
+    seen = min(ends) if at_end else bench.cycle + 2
     while bench.cycle < seen:
         await bench.step()
-    running = [end > seen - alert_lat for end in ends]
+    running = [end > seen for end in ends]
     bench.alert_n = 0
     await bench.step()
     await wait_for(bench, lambda: model.rfms_done(), 3000, "RFMs of the second alert")
@@ -1255,47 +1254,25 @@ async def alert_during_last_rfm(dut, seed, mode, rfm_count, after_end=None, aler
 @cocotb.test()
 async def refab_alert_during_last_rfm(dut):
     """REFab mode, two RFMs per alert: a rank with its last RFM running gets one more."""
-    await alert_during_last_rfm(dut, 51, 0, 1)
+    await alert_during_last_rfm(dut, 51, 0, 1, False)
 
 
 @cocotb.test()
 async def refsb_alert_during_last_rfm(dut):
     """REFsb mode, four RFMs per alert: a rank with its last RFM running gets three more."""
-    await alert_during_last_rfm(dut, 52, 1, 2)
+    await alert_during_last_rfm(dut, 52, 1, 2, False)
 
 
 @cocotb.test()
 async def abo_running_rfm_is_whole_recovery(dut):
     """One RFM per alert: the running RFMs are the whole recovery, and ACTs wait for them."""
-    await alert_during_last_rfm(dut, 53, 0, 0)
+    await alert_during_last_rfm(dut, 53, 0, 0, False)
 
 
 @cocotb.test()
 async def abo_alert_as_rfm_ends(dut):
-    """An alert seen ALERT_LAT cycles after the earliest last RFM's tRFM ends: the device drove
-    it as that tRFM ended, so that rank's RFM does not count."""
-    await alert_during_last_rfm(dut, 54, 0, 1, after_end=2)
-
-
-@cocotb.test()
-async def abo_alert_seen_as_rfm_ends_counts_it(dut):
-    """An alert seen in the cycle the earliest last RFM's tRFM ends: the device drove it inside
-    that tRFM, so the rank gets one RFM fewer."""
-    await alert_during_last_rfm(dut, 55, 0, 1, after_end=0)
-
-
-@cocotb.test()
-async def abo_alert_seen_after_rfm_end_counts_it(dut):
-    """ALERT_LAT 4, an alert seen three cycles after the earliest last RFM's tRFM ends, and four
-    RFMs per alert: the device drove it inside that tRFM, so the rank gets three more."""
-    await alert_during_last_rfm(dut, 56, 1, 2, after_end=3, alert_lat=4)
-
-
-@cocotb.test()
-async def abo_one_rfm_counted_after_its_end(dut):
-    """One RFM per alert and an alert seen a cycle after the earliest last RFM's tRFM ends: that
-    RFM is the rank's whole recovery, although it ended before the alert was seen."""
-    await alert_during_last_rfm(dut, 57, 0, 0, after_end=1)
+    """An alert seen in the cycle the earliest last RFM's tRFM ends: that rank is not running."""
+    await alert_during_last_rfm(dut, 54, 0, 1, True)
 
 
 async def alert_stuck_long(dut, mode, seed):
@@ -1544,23 +1521,24 @@ async def safe_alert_during_window_rfm(dut):
     await safe_leave(bench)
 
 
-async def alerts_at_window_rfm_end(dut, seed, offsets, alert_lat=2):
-    """Alerts seen `offsets` cycles from the end of an RFM window's first RFMab, where the
-    window's next RFMab goes. Each starts one recovery, in which an RFMab counts when its
-    tRFM had not elapsed as the device drove the alert, ALERT_LAT cycles before it is seen.
-    A window RFMab issued during the drain is one of its RFMs, so a low seen 10 cycles after
-    the recovery's last RFM is a new alert and counts again."""
-    bench = await started(dut, seed=seed, rfm_count=1, t_refi_cyc=600, cadence_cyc=1200, safe_lead=40,
-                          ref_offset=40, ref_len=128, rfm_offset=180, rfm_len=360, alert_lat=alert_lat)
+@cocotb.test()
+async def safe_alert_at_window_rfm_end(dut):
+    """An alert seen from 8 cycles before to 4 after the end of an RFM window's first RFMab,
+    where the window's next RFMab goes, starts one recovery. A window RFMab issued during the
+    drain is one of its RFMs, so a low seen 10 cycles after the recovery's last RFM is a new
+    alert and counts again."""
+    bench = await started(dut, seed=73, rfm_count=1, t_refi_cyc=600, cadence_cyc=1200, safe_lead=40,
+                          ref_offset=40, ref_len=128, rfm_offset=180, rfm_len=360)
     await bench.run(50)
     rfm_num = bench.cfg.rfm_num
-    for offset in offsets:
+    for offset in (-8, -3, 0, 4):
         start, _ = await safe_run(bench, 0)
         await wait_for(bench, lambda: bench.count(ROW["RFMAB"], 0, since=start) > 0, 400,
                        "the window's RFMab")
         await bench.run(offset + bench.busy_until[0] - bench.cycle)
         alert = bench.cycle
-        running = [sum(1 for c, rr, end in bench.rfm_ends if rr == r and c < alert and end > alert - alert_lat)
+        running = [bench.cycle < bench.busy_until[r] and
+                   max((c, x) for c, x, rr in bench.issued if rr == r)[1] == ROW["RFMAB"]
                    for r in range(bench.n)]
         bench.alert_n = 0
         events = 0
@@ -1593,20 +1571,6 @@ async def alerts_at_window_rfm_end(dut, seed, offsets, alert_lat=2):
         await bench.run(1200 - (bench.cycle - start) % 1200)
 
 
-@cocotb.test()
-async def safe_alert_at_window_rfm_end(dut):
-    """Alerts seen from 8 cycles before to 4 after the end of a window's first RFMab."""
-    await alerts_at_window_rfm_end(dut, 73, (-8, -3, 0, 4))
-
-
-@cocotb.test()
-async def safe_alert_as_window_rfm_ends_at_device(dut):
-    """ALERT_LAT 3 and alerts seen up to three cycles after the end of a window's first RFMab:
-    the device drove the first three inside its tRFM, so each counts it, and a second low soon
-    after the recovery's last RFM is still a new alert."""
-    await alerts_at_window_rfm_end(dut, 74, (0, 1, 2, 3), alert_lat=3)
-
-
 # A new alert right after a recovery, with a critical rank free
 
 
@@ -1615,20 +1579,15 @@ RFM_WAIT_W = 10
 
 
 def abo_view(bench):
-    """Sequencer state, and per rank: free of RFM and refresh timers, inside an RFMab as the
-    device sees it (an alert seen now would count it), critical."""
+    """Sequencer state, and per rank: free of RFM and refresh timers, inside an RFMab, critical."""
     abo = bench.dut.u_refm.u_abo
-
-    def per_rank(signal):
-        value = int(signal.value)
-        return [(value >> (RFM_WAIT_W * r)) & ((1 << RFM_WAIT_W) - 1) for r in range(bench.n)]
-
-    left = per_rank(abo.busy_left)
-    counted = [a or b for a, b in zip(per_rank(abo.count_left), per_rank(abo.prev_left))]
+    busy = int(abo.busy_left.value)
+    rfm = int(abo.busy_rfm.value)
     critical = int(bench.dut.u_refm.critical.value)
+    left = [(busy >> (RFM_WAIT_W * r)) & ((1 << RFM_WAIT_W) - 1) for r in range(bench.n)]
     return dict(state=int(abo.state.value), high=int(abo.high_since_rfm.value),
-                free=[left[r] == 0 and not counted[r] for r in range(bench.n)],
-                in_rfm=[bool(counted[r]) for r in range(bench.n)],
+                free=[left[r] == 0 for r in range(bench.n)],
+                in_rfm=[left[r] != 0 and bool((rfm >> r) & 1) for r in range(bench.n)],
                 critical=[bool((critical >> r) & 1) for r in range(bench.n)])
 
 
@@ -1899,12 +1858,11 @@ async def window_rfm_at_new_alert(dut, postpone, seed, window_rank):
     await bench.run(4)
     bench.alert_n = 1
 
-    # The new alert once every rank is free at the device, ALERT_LAT cycles before the alert
-    # is seen, the window's RFMab issued in the next cycle
+    # The new alert once every rank is free, the window's RFMab issued in the next cycle
     def window_rfm_ready():
         p = bench.prev
         return (p["ref_req_valid"] and p["ref_req_cmd"] == ROW["RFMAB"] and p["ref_req_rank"] == window_rank
-                and all(bench.cycle >= bench.busy_until[r] + cfg.alert_lat for r in range(n)))
+                and all(bench.cycle >= bench.busy_until[r] for r in range(n)))
     await wait_for(bench, window_rfm_ready, 600, f"the RFM window's RFMab to rank {window_rank}")
     assert all(bench.prev["abo_block_act"]), "ACTs resumed before the window's RFMab"
     bench.alert_n = 0

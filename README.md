@@ -449,6 +449,14 @@ tFAW 32 and tRC 167 tCK) that is min(7, 8) = 7 ACTs per rank and 1 per bank.
   claim's PREab for it was built, but it made a drain from `HIGH` write past
   `HIGH - LOW` for its openers and broke `top_queue::drain_bursts_*`, so it
   was not taken.
+- In timing-safe mode an alert seen as a window RFMab ends is counted
+  differently by the device and the controller: the device counts an RFMab
+  that was running when it drove `ALERT_n`, `ALERT_LAT` cycles earlier, and
+  the controller only the RFMabs still running when it sees the alert. The
+  controller then owes one RFM more, the device releases `ALERT_n` early, and
+  a second alert before that RFM is not taken as new
+  (`top_safe_alerts::alert_at_cadence_rfm_end_counted`, `ABO_COUNT` 11
+  against 12 alerts, a known failure).
 - Leaving timing-safe mode hands the requests still queued to normal
   scheduling once a whole frame of slots has started without a pick, so a
   request that a slot could serve but that its port's ACT cap or a missing
