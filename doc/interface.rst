@@ -1737,28 +1737,10 @@ one link per cycle. So a latency-class read never waits behind
 an ordinary entry of its own line.
 
 A write waits while a latency-class read of its rank hits and can issue,
-because each write would push the read's ``T_WTR_*`` out again.
-
-While a holder waits on its chain at the open row, the next step of the chain
-is the entry of the holder's line that no longer waits on a predecessor.
-Promoted entries of other lines at the bank are not part of the chain. A step
-that is a read, or the read-modify-write read of a partial write, holds the
-writes of its rank back like a latency-class read, and a step that is a
-write is exempt from that hold. A step in the WQ goes before every other WQ
-entry in the pick and takes the holder's age, so reads younger than the
-holder get no column command while the step is ready. The hold does not reach
-a holder of another bank that took its bank while no chain held the reads, nor
-the reads of that holder's line, so the reservations of different banks do not
-hold each other's chains. A holder that takes its bank while a hold is on is
-held until no chain holds the reads. Otherwise a stream of latency-class hits
-to other banks, each read holding its bank in turn, could keep the step off
-the column slot.
-
-For example, holders A (bank 4) and B (bank 9, queued after A) both wait at
-the open row, A on another port's write of its line and B on another port's
-read of its line. A's write goes ahead of the older writes to other lines of
-bank 4. While it waits for the drain, B's predecessor and then B still get
-their column commands, because B held its bank first.
+because each write would push the read's ``T_WTR_*`` out again. A promoted
+write to a reserved bank whose holder waits on its chain at the open row is
+exempt. Such a write also takes the holder's age in the pick, so reads
+younger than the holder get no column command while it is ready.
 
 No queued entry precharges a bank without a reservation while a
 latency-class or promoted entry that hits its open row can issue. Without
@@ -1954,10 +1936,9 @@ Reservation progress
    close of the open row (12), ``T_WTR_L`` (12) and an RMW read's data at
    ``RDLAT`` plus its merge below it. Three pick stages (3), one ``T_FAW``
    window (4) and the switch into a drain with ``T_RTW`` (3) come on top,
-   and so does one column command for each latency-class read that the pick
-   takes first, older reads and the holders of other banks that held their
-   bank first (32, the reads one port can have outstanding). That is 57
-   cycles, rounded up to 64. The bound is derived, not proved, and an
+   and so does one column command for each older latency-class read that
+   the pick takes first (32, the reads one port can have outstanding). That
+   is 57 cycles, rounded up to 64. The bound is derived, not proved, and an
    assertion checks it in every simulation of the scheduler.
 
 Latency-class budget

@@ -1607,17 +1607,14 @@ do, and each top-level case runs the end checks before its own rule.
        until that entry's column command, and every request is answered
    * - ``test_resv`` (``dv/tests/sched/resv_tests.py``):
        ``missing_holder_closes_row_under_hits``,
-       ``holder_write_goes_past_hits``, ``partial_write_goes_past_hits``,
-       ``other_bank_keeps_its_chain``, ``random_shared_lines``,
-       ``random_shared_lines_reading_port``,
-       ``random_shared_lines_partial_writes``;
+       ``holder_write_goes_past_hits``, ``random_shared_lines``,
+       ``random_shared_lines_reading_port``;
        ``top_resv_progress::reservation_progress_under_shared_lines``;
        ``top_resv_random::shared_lines_seed_<n>`` and
        ``partial_writes_seed_<n>`` (both builds, seeds of
        ``resv_random_seeds.txt``)
-     - the reservation's progress bound under shared lines, partial writes
-       and random valid and ready, with the reservations of different banks
-       not holding each other's chains (``a_resv_progress``), and with
+     - the reservation's progress bound under shared lines and random
+       valid and ready (``a_resv_progress``), with full writes, and with
        narrow and partial writes at ``CTRL`` 0x22c3 and ``WATERMARK`` 12/2
    * - ``test_refm``: ``abo_drain_sweep``, ``abo_drain_window``,
        ``abo_drain_short``; ``top_abo_window::columns_stop_at_abo_drain``,

@@ -398,22 +398,14 @@ module vt_sched
   logic [BANKS-1:0] chain_open_q;
   logic [BANKS-1:0] holder_miss_q;
   logic [RQ_DEPTH-1:0] behind_chain;
-  logic [BANKS-1:0][COL_W-1:0] holder_col_q;
   logic [BANKS-1:0] chain_write_d, chain_write_q;
-  logic [WQ_DEPTH-1:0] wq_chain_d, wq_chain_q;
-  logic [NUM_RANKS-1:0] chain_read_d, chain_read_q;
 
-  // WQ entries of a holder's line ready at the open row, their banks, and the
-  // ranks where the next step of a holder's chain is a read
+  // Banks with a promoted write ready at the open row
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       chain_write_q <= '0;
-      wq_chain_q <= '0;
-      chain_read_q <= '0;
     end else begin
       chain_write_q <= chain_write_d;
-      wq_chain_q <= wq_chain_d;
-      chain_read_q <= chain_read_d;
     end
   end
 
@@ -437,7 +429,6 @@ module vt_sched
       .act_hold_prev(act_hold_q),
       .chain_write(chain_write_q),
       .holder(holder_q),
-      .holder_col(holder_col_q),
       .reserved(reserved_q),
       .reserved_next(reserved_d),
       .left(reserved_left),
@@ -536,7 +527,6 @@ module vt_sched
     rank_demand_d = '0;
     lat_hit_rank = '0;
     chain_write_d = '0;
-    chain_read_d = '0;
     lat_held = port_held(act_hold, cfg.lat_port);
 
     for (int unsigned i = 0; i < RQ_DEPTH; i++) begin
@@ -576,8 +566,6 @@ module vt_sched
       if (miss && !tokenless && urgent) want_close_d[b] = 1'b1;
       if (ready && q.rq_lat[i] && q.rq_row_hit[i] && !bank_busy[b] && !col_mask[a.rank])
         lat_hit_rank[a.rank] = 1'b1;
-      if (ready && q.rq_row_hit[i] && chain_open_q[b] && a.col == holder_col_q[b])
-        chain_read_d[a.rank] = 1'b1;
 
       rq_col_d[i] = ready && q.rq_row_hit[i] && mode_ok && !bank_busy[b] && !col_mask[a.rank]
           && rd_soon[b] && col_follow_ok(w2_col, 1'b0, a, col_ok16_q) &&
@@ -627,21 +615,15 @@ module vt_sched
       end
       if (ready && q.wq_row_hit[j] && q.wq_promote[j] && mode_ok) first_hit_d[b] = 1'b1;
       if (miss && !tokenless && urgent) want_close_d[b] = 1'b1;
-      // Next step of a holder's chain, a write or a read-modify-write read. It
-      // is matched by its line rather than by promotion, which reaches the head
-      // of a long chain only some cycles later. Promoted entries of other lines
-      // at the bank lead other reads' chains.
-      wq_chain_d[j] = ready && q.wq_row_hit[j] && chain_open_q[b] && a.col == holder_col_q[b];
-      if (wq_chain_d[j]) chain_write_d[b] = 1'b1;
-      if (wq_chain_d[j] && rmw) chain_read_d[a.rank] = 1'b1;
+      if (ready && write && q.wq_row_hit[j] && q.wq_promote[j]) chain_write_d[b] = 1'b1;
 
       wq_write_d[j] = write;
       // A latency-class read waiting on this rank holds the writes off, because
-      // each write would push its tWTR out again, and so does a read that is
-      // the next step of a holder's chain, a cycle late. The next write of a
-      // holder's chain is exempt, since the holder cannot go before it.
+      // each write would push its tWTR out again. The promoted writes at a bank
+      // whose holder waits on its chain at the open row are exempt, since the
+      // holder cannot go before its chain.
       wq_col_d[j] = ready && q.wq_row_hit[j] && mode_ok && !bank_busy[b] && !col_mask[a.rank]
-          && !(write && (lat_hit_rank[a.rank] || chain_read_q[a.rank]) && !wq_chain_d[j])
+          && !(write && lat_hit_rank[a.rank] && !(q.wq_promote[j] && chain_open_q[b]))
           && (write ? wr_soon[b] : rd_soon[b]) && col_follow_ok(w2_col, write, a, col_ok16_q) &&
           !(want_close_q[b] && !urgent) && !(turn_close[b] && !urgent)
           && !holder_miss_q[b];
@@ -821,7 +803,6 @@ module vt_sched
       .wq_pre(safe_on ? '0 : wq_pre_q),
       .wq_write(wq_write_q),
       .wq_promote(wq_prom_q),
-      .wq_chain(wq_chain_q),
       .wq_aged(wq_aged_q),
       .wq_bank(wq_bank_q),
       .wq_older(q.wq_older),

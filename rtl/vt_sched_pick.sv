@@ -33,8 +33,6 @@ module vt_sched_pick
     input  logic            [ WQ_DEPTH-1:0]               wq_pre,
     input  logic            [ WQ_DEPTH-1:0]               wq_write,
     input  logic            [ WQ_DEPTH-1:0]               wq_promote,
-    // Next step of a latency-class holder's chain
-    input  logic            [ WQ_DEPTH-1:0]               wq_chain,
     input  logic            [ WQ_DEPTH-1:0]               wq_aged,
     input  logic            [ WQ_DEPTH-1:0][    BI_W-1:0] wq_bank,
     input  logic            [ WQ_DEPTH-1:0][WQ_DEPTH-1:0] wq_older,
@@ -188,15 +186,14 @@ module vt_sched_pick
   end
 
   // Per-class oldest picks
-  logic [MAX_RQ-1:0] rq_lat_x, rq_aged_x, wq_chain_x, wq_prom_x, wq_aged_x;
-  assign rq_lat_x   = MAX_RQ'(rq_lat);
-  assign rq_aged_x  = MAX_RQ'(rq_aged);
-  assign wq_chain_x = MAX_RQ'(wq_chain);
-  assign wq_prom_x  = MAX_RQ'(wq_promote);
-  assign wq_aged_x  = MAX_RQ'(wq_aged);
+  logic [MAX_RQ-1:0] rq_lat_x, rq_aged_x, wq_prom_x, wq_aged_x;
+  assign rq_lat_x  = MAX_RQ'(rq_lat);
+  assign rq_aged_x = MAX_RQ'(rq_aged);
+  assign wq_prom_x = MAX_RQ'(wq_promote);
+  assign wq_aged_x = MAX_RQ'(wq_aged);
 
   logic [MAX_RQ-1:0] c_rq_lat, c_rq_aged, c_rq_pref, c_rq_any;
-  logic [MAX_RQ-1:0] c_wq_chain, c_wq_prom, c_wq_aged, c_wq_pref, c_wq_any;
+  logic [MAX_RQ-1:0] c_wq_prom, c_wq_aged, c_wq_pref, c_wq_any;
   logic [MAX_RQ-1:0] r_rq_lat, r_rq_aged, r_rq_any;
   logic [MAX_RQ-1:0] r_wq_prom, r_wq_aged, r_wq_any;
 
@@ -204,7 +201,6 @@ module vt_sched_pick
   assign c_rq_aged = oldest(rq_c & rq_aged_x, rq_older_x, RQ_DEPTH);
   assign c_rq_pref = oldest(rq_c & rq_pref, rq_older_x, RQ_DEPTH);
   assign c_rq_any  = oldest(rq_c, rq_older_x, RQ_DEPTH);
-  assign c_wq_chain = oldest(wq_c & wq_chain_x, wq_older_x, WQ_DEPTH);
   assign c_wq_prom = oldest(wq_c & wq_prom_x, wq_older_x, WQ_DEPTH);
   assign c_wq_aged = oldest(wq_c & wq_aged_x, wq_older_x, WQ_DEPTH);
   assign c_wq_pref = oldest(wq_c & wq_pref, wq_older_x, WQ_DEPTH);
@@ -221,7 +217,7 @@ module vt_sched_pick
   // the correction holds the class back the slot stays empty for a cycle, so
   // that a stream in a lower class cannot starve it.
   logic [MAX_RQ-1:0] rq_lat_raw_c, rq_aged_raw_c, rq_pref_raw_c;
-  logic [MAX_RQ-1:0] wq_chain_raw_c, wq_prom_raw_c, wq_aged_raw_c, wq_pref_raw_c;
+  logic [MAX_RQ-1:0] wq_prom_raw_c, wq_aged_raw_c, wq_pref_raw_c;
   logic [MAX_RQ-1:0] col_win;
   logic col_wq;
   logic [MAX_RQ-1:0] row_win;
@@ -230,7 +226,6 @@ module vt_sched_pick
   assign rq_lat_raw_c  = rq_c_raw & rq_lat_x;
   assign rq_aged_raw_c = rq_c_raw & rq_aged_x;
   assign rq_pref_raw_c = rq_c_raw & rq_pref;
-  assign wq_chain_raw_c = wq_c_raw & wq_chain_x;
   assign wq_prom_raw_c = wq_c_raw & wq_prom_x;
   assign wq_aged_raw_c = wq_c_raw & wq_aged_x;
   assign wq_pref_raw_c = wq_c_raw & wq_pref;
@@ -242,8 +237,7 @@ module vt_sched_pick
       col_win = c_rq_lat;
     end else if (mode == MODE_DRAIN && |wq_c_raw) begin
       col_wq = 1'b1;
-      if (|wq_chain_raw_c) col_win = c_wq_chain;
-      else if (|wq_prom_raw_c) col_win = c_wq_prom;
+      if (|wq_prom_raw_c) col_win = c_wq_prom;
       else if (|wq_aged_raw_c) col_win = c_wq_aged;
       else if (|wq_pref_raw_c) col_win = c_wq_pref;
       else col_win = c_wq_any;
@@ -253,8 +247,7 @@ module vt_sched_pick
       else col_win = c_rq_any;
     end else begin
       col_wq = 1'b1;
-      if (|wq_chain_raw_c) col_win = c_wq_chain;
-      else if (|wq_prom_raw_c) col_win = c_wq_prom;
+      if (|wq_prom_raw_c) col_win = c_wq_prom;
       else if (|wq_aged_raw_c) col_win = c_wq_aged;
       else if (|wq_pref_raw_c) col_win = c_wq_pref;
       else col_win = c_wq_any;

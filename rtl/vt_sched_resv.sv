@@ -6,8 +6,8 @@
 // the pairwise bank compare gets a cycle of its own, and stage 1 sees the
 // holders and reservations a cycle after the queue state they come from. We also
 // mark the banks whose holder misses or waits on its chain at the open row, and
-// the reads younger than a holder whose own chain has a WQ entry ready, so that
-// stage 1 can let that entry go first.
+// the reads younger than a holder whose chain has a write ready, so that stage 1
+// can let that chain go first.
 module vt_sched_resv
   import vt_pkg::*;
   import vt_sched_pkg::*;
@@ -22,7 +22,7 @@ module vt_sched_resv
     // verilator lint_off UNUSEDSIGNAL
     // Only the latency-class fields are used here
     input  vt_pkg::vt_cfg_t                               cfg,
-    // Only the bank and column fields of each address are used here
+    // Only the bank fields of each address are used here
     input  vt_line_addr_t   [ RQ_DEPTH-1:0]               rq_addr,
     // Only the source fields of the slot column are used here
     input  vt_col_pick_t                                  slot_col,
@@ -36,11 +36,9 @@ module vt_sched_resv
     // ACT-token holds of this cycle (late) and of the previous one
     input  logic            [NUM_PORTS-1:0]               act_hold,
     input  logic            [NUM_PORTS-1:0]               act_hold_prev,
-    // Banks whose holder's line has a WQ entry ready at the open row, a cycle
-    // late
+    // Banks with a promoted write ready at the open row, a cycle late
     input  logic            [    BANKS-1:0]               chain_write,
     output logic            [ RQ_DEPTH-1:0]               holder,
-    output logic            [    BANKS-1:0][   COL_W-1:0] holder_col,
     output logic            [    BANKS-1:0]               reserved,
     output logic            [    BANKS-1:0]               reserved_next,
     output logic            [    BANKS-1:0]               left,
@@ -72,12 +70,6 @@ module vt_sched_resv
   logic [BANKS-1:0] chain_open_d, chain_open_q;
   logic [BANKS-1:0] holder_miss_d, holder_miss_q;
   logic [RQ_DEPTH-1:0] write_wait_d, write_wait_q;
-  logic [BANKS-1:0][COL_W-1:0] holder_col_d, holder_col_q;
-  logic [RQ_DEPTH-1:0] behind_d, behind_q;
-  logic [RQ_DEPTH-1:0] valid_q;
-  logic [RQ_DEPTH-1:0] exempt;
-  logic [BANKS-1:0] settled_d, settled_q;
-  logic any_wait;
 
   // A read whose RD is on the command slot holds nothing, so its slot can be
   // reused without a stale holder flag. A read that stage 2 has picked still
@@ -129,9 +121,6 @@ module vt_sched_resv
       if (holder_q[i] && !holder_d[i]) left_d[bank_idx_t'(bank_of(rq_addr[i]))] = 1'b1;
     end
 
-    // Holders that took their bank while no chain held the reads
-    settled_d = reserved_d & ((settled_q & ~left_d) | {BANKS{!any_wait}});
-
     // Holders that miss, and holders waiting on their chain at the open row
     chain_open_d  = '0;
     holder_miss_d = '0;
@@ -141,49 +130,20 @@ module vt_sched_resv
       if (holder_d[i] && !rq_row_hit[i]) holder_miss_d[b] = 1'b1;
       write_wait_d[i] = holder_d[i] && rq_blocked[i] && rq_row_hit[i] && chain_write[b];
     end
-
-    // Column of each holder. A holder waiting at the open row shares bank
-    // and row with every entry of its chain, so the column names its line.
-    holder_col_d = '0;
-    for (int unsigned b = 0; b < BANKS; b++) begin
-      for (int unsigned i = 0; i < RQ_DEPTH; i++) begin
-        if (holder_d[i] && bank_idx_t'(bank_of(rq_addr[i])) == bank_idx_t'(b))
-          holder_col_d[b] = holder_col_d[b] | rq_addr[i].col;
-      end
-    end
   end
 
-  // A WQ entry of a holder's chain takes the holder's age in the pick, so the
-  // reads younger than the holder wait for it. The age compare is registered,
-  // which makes the hold a cycle later than the wait. A read that enters the
-  // queue in this cycle is missing from the registered compare, but it is
-  // younger than every holder, so it is held whenever any holder waits. The
-  // queue leaves a slot empty for at least a cycle between two reads, so the
-  // valid bit marks the new read.
+  // A write of a holder's chain takes the holder's age in the pick, so the
+  // reads younger than the holder wait for it. The age compare uses this
+  // cycle's matrix, because a read queued in this cycle is younger than every
+  // holder and would otherwise get one pick ahead of the write.
   always_comb begin
     for (int unsigned i = 0; i < RQ_DEPTH; i++) begin
-      behind_d[i] = 1'b0;
+      behind_chain[i] = 1'b0;
       for (int unsigned k = 0; k < RQ_DEPTH; k++) begin
-        if (k != i && write_wait_q[k] && rq_older[k][i]) behind_d[i] = 1'b1;
+        if (k != i && write_wait_q[k] && rq_older[k][i]) behind_chain[i] = 1'b1;
       end
     end
   end
-
-  // The hold does not reach the line of a holder that took its bank while no
-  // chain held the reads, so reservations of different banks do not hold each
-  // other's chains. A holder that takes its bank during a hold waits until the
-  // holds end, which keeps a stream of latency-class hits to other banks from
-  // starving the chain.
-  always_comb begin
-    for (int unsigned i = 0; i < RQ_DEPTH; i++) begin
-      automatic bank_idx_t b = bank_idx_t'(bank_of(rq_addr[i]));
-      exempt[i] = settled_q[b] && !holder_miss_q[b] && rq_row_hit[i]
-          && rq_addr[i].col == holder_col_q[b];
-    end
-  end
-
-  assign any_wait = |write_wait_q;
-  assign behind_chain = (behind_q | (rq_valid & ~valid_q & {RQ_DEPTH{any_wait}})) & ~exempt;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -193,10 +153,6 @@ module vt_sched_resv
       chain_open_q  <= '0;
       holder_miss_q <= '0;
       write_wait_q  <= '0;
-      holder_col_q  <= '0;
-      behind_q      <= '0;
-      valid_q       <= '0;
-      settled_q     <= '0;
     end else begin
       holder_q      <= holder_d;
       reserved_q    <= reserved_d;
@@ -204,15 +160,10 @@ module vt_sched_resv
       chain_open_q  <= chain_open_d;
       holder_miss_q <= holder_miss_d;
       write_wait_q  <= write_wait_d;
-      holder_col_q  <= holder_col_d;
-      behind_q      <= behind_d;
-      valid_q       <= rq_valid;
-      settled_q     <= settled_d;
     end
   end
 
   assign holder = holder_q;
-  assign holder_col = holder_col_q;
   assign reserved = reserved_q;
   assign reserved_next = reserved_d;
   assign left = left_q;

@@ -18,19 +18,7 @@ OTHER_PORT = 1
 
 class ChainModel(QueueModel):
     """The queue model with promotion inherited along a line's chain: every write in front of a waiting read is
-    promoted. As in vt_txq, a slot whose entry left in the previous cycle is not given to a new entry yet."""
-
-    def __init__(self, *args, **kwargs):
-        super().__init__(*args, **kwargs)
-        self.left = set()
-
-    def free_slots(self, write):
-        return [i for i in super().free_slots(write) if (write, i) not in self.left]
-
-    def apply(self, row, col, col_from_wq, col_idx, col_rmw):
-        served, errors = super().apply(row, col, col_from_wq, col_idx, col_rmw)
-        self.left = {(served.write, served.idx)} if served is not None and served.done else set()
-        return served, errors
+    promoted."""
 
     def vectors(self):
         v = super().vectors()
@@ -141,80 +129,20 @@ async def holder_write_goes_past_hits(dut):
     await bench.run_until_empty()
 
 
-@cocotb.test()
-async def partial_write_goes_past_hits(dut):
-    """As holder_write_goes_past_hits with a partial write in the chain: its read-modify-write read, its write and
-    then the holder's RD follow within the bound while the hits stream."""
-    bench = chain_bench(dut, lat_en=1, lat_port=LAT_PORT)
-    await bench.start()
-    m = bench.model
-    bank, left, right = (0, 2, 1), (0, 4, 0), (0, 5, 2)
-    for key in (bank, left, right):
-        m.insert(False, *key, 7, 63, port=OTHER_PORT)
-    await bench.run_until_empty()
-
-    hits = [(*key, 7, c) for c in range(16) for key in (left, right)]
-    for line in hits[:4]:
-        m.insert(False, *line, port=LAT_PORT, lat=True)
-    await bench.step(2)
-    write = m.insert(True, *bank, 7, 12, port=OTHER_PORT, rmw=True)
-    await bench.step()
-    holder = m.insert(False, *bank, 7, 12, port=LAT_PORT, lat=True)
-    since = m.cycle
-    await bench.step()
-    streamed = await stream_hits(bench, hits, holder)
-    assert write.done and holder.done, f"chain {write.name()}, {holder.name()} not served while {streamed} hits " \
-        "streamed"
-    check_progress(bench, holder, since)
-    await bench.run_until_empty()
-
-
-@cocotb.test()
-async def other_bank_keeps_its_chain(dut):
-    """A holder waits at its open row on another port's write of its line, behind other ports' writes to other
-    lines of that row that reads wait on, so promoted writes stay ready at its bank for about as long as the bound.
-    The holder of a bank in another bank group, queued with it, opens its row and reads. Both chains keep the
-    bound."""
-    bench = chain_bench(dut, lat_en=1, lat_port=LAT_PORT)
-    await bench.start()
-    m = bench.model
-    bank, other = (0, 2, 1), (0, 6, 3)
-    m.insert(False, *bank, 7, 63, port=OTHER_PORT)
-    await bench.run_until_empty()
-
-    for c in range(WQ_DEPTH - 2):
-        m.insert(True, *bank, 7, c, port=OTHER_PORT)
-        m.insert(False, *bank, 7, c, port=OTHER_PORT)
-    write = m.insert(True, *bank, 7, 40, port=OTHER_PORT)
-    holder = m.insert(False, *bank, 7, 40, port=LAT_PORT, lat=True)
-    far = m.insert(False, *other, 3, 5, port=LAT_PORT, lat=True)
-    since = m.cycle
-    for _ in range(600):
-        await bench.step()
-        if holder.done and far.done:
-            break
-    assert write.done and holder.done and far.done, f"{write.name()}, {holder.name()} or {far.name()} not served"
-    check_progress(bench, holder, since)
-    check_progress(bench, far, since)
-    await bench.run_until_empty()
-
-
 class Traffic:
     """Ports that send one- and two-line reads and full writes to shared lines.
 
     Admission takes one line a cycle, the latency-class port first, and the
     second line of a two-line request follows on a later cycle. A port keeps
-    at most READS_OUT read lines queued. With a partial share, writes span two
-    lines as well, and that share of them are partial writes.
+    at most READS_OUT read lines queued.
     """
 
-    def __init__(self, bench, rng, lines, lat_port, write_share, partial=0.0):
+    def __init__(self, bench, rng, lines, lat_port, write_share):
         self.bench = bench
         self.rng = rng
         self.lines = lines
         self.lat_port = lat_port
         self.write_share = write_share
-        self.partial = partial
         self.pending = {port: [] for port in range(PORTS)}
 
     def request(self, port):
@@ -222,10 +150,9 @@ class Traffic:
         write = rng.random() < self.write_share[port]
         line = rng.choice(self.lines)
         lines = [line]
-        if (not write or self.partial) and rng.random() < 0.5 and line[4] % 2 == 0:
+        if not write and rng.random() < 0.5 and line[4] % 2 == 0:
             lines.append(line[:4] + (line[4] + 1,))
-        rmw = write and self.partial and rng.random() < self.partial
-        return [(write, line, rmw) for line in lines]
+        return [(write, line) for line in lines]
 
     def admit(self):
         rng = self.rng
@@ -242,8 +169,8 @@ class Traffic:
         if not ready:
             return
         port = self.lat_port if self.lat_port in ready else rng.choice(ready)
-        write, line, rmw = self.pending[port].pop(0)
-        m.insert(write, *line, port=port, lat=not write and port == self.lat_port, rmw=rmw)
+        write, line = self.pending[port].pop(0)
+        m.insert(write, *line, port=port, lat=not write and port == self.lat_port)
 
 
 def shared_lines(rng, count=48):
@@ -258,14 +185,14 @@ def shared_lines(rng, count=48):
     return sorted(lines)[:count]
 
 
-async def random_runs(dut, seeds, lat_writes, partial=0.0):
-    for run, seed in enumerate(seeds):
-        rng = random.Random(seed)
+async def random_runs(dut, seed, lat_writes):
+    for run in range(3):
+        rng = random.Random(seed + run)
         lat_port = rng.randrange(PORTS)
-        bench = chain_bench(dut, lat_en=1, lat_port=lat_port, wm_high=12, wm_low=2 if partial else 4, seed=run)
+        bench = chain_bench(dut, lat_en=1, lat_port=lat_port, wm_high=12, wm_low=4, seed=run)
         await bench.start()
-        share = {p: (0.4 if partial else 0.25) if lat_writes or p != lat_port else 0.0 for p in range(PORTS)}
-        traffic = Traffic(bench, rng, shared_lines(rng), lat_port, share, partial)
+        share = {p: 0.25 if lat_writes or p != lat_port else 0.0 for p in range(PORTS)}
+        traffic = Traffic(bench, rng, shared_lines(rng), lat_port, share)
         # Read data leaves in order, with random stalls
         for _ in range(1500):
             traffic.admit()
@@ -280,18 +207,11 @@ async def random_runs(dut, seeds, lat_writes, partial=0.0):
 async def random_shared_lines(dut):
     """Every port sends one- and two-line reads and full writes to 48 shared lines over six banks and three rows,
     with the latency class on a random port; the checker holds every chain to the progress bound."""
-    await random_runs(dut, [900, 901, 902], lat_writes=True)
+    await random_runs(dut, 900, lat_writes=True)
 
 
 @cocotb.test()
 async def random_shared_lines_reading_port(dut):
     """As random_shared_lines, with a latency-class port that only reads, so that its reads keep the column slot
     busy while holders wait on other ports' writes."""
-    await random_runs(dut, [950, 951, 952], lat_writes=False)
-
-
-@cocotb.test()
-async def random_shared_lines_partial_writes(dut):
-    """As random_shared_lines with writes of one and two lines, a third of them partial, and a low watermark of 2,
-    so that chains start with a partial write whose read-modify-write read has not issued."""
-    await random_runs(dut, [1009, 1046, 1047], lat_writes=True, partial=0.3)
+    await random_runs(dut, 950, lat_writes=False)
