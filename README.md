@@ -222,10 +222,10 @@ their rows.
 | code coverage of `rtl/` over every simulation of `make test` | at least 90% of lines and of branches | 98.7% of lines (1,037 of 1,051), 99.3% of branches (1,333 of 1,343), 24 exclusions, from the simulations of the final `bash .ci/run` (its coverage step was run by hand after the run, with the two cases that failed in it listed as known failures) | `make coverage` |
 | functional cover points of the test plan | every point hit | 50 of 50 points, 373 of 452 bins | `make coverage` |
 | formal proofs | every property proved or held to its stated depth | every property of the 17 tasks passed in the final `bash .ci/run` (761 results), the `vt_qos` tasks with quanta of 0, 32, 64 and 128 bytes free in every cycle (`dv/formal/README.rst`) | `make formal` |
-| controller clock, small build, setup slack at the ASAP7 slow corner after synthesis | 400 MHz (2.5 ns) | +425.2 ps setup (+957.8 ps at the fast corner) with 50 ps of setup uncertainty, 339,864 cells, on commit 8598983 (every mend of this release but the issue-stage drop of late ABO drain columns); hold -22.3 ps at the fast corner before clock tree synthesis with 20 ps of hold uncertainty, on the flop-to-RAM paths between units, a miss (known issues) | `make synth-small` |
-| controller clock, large build by unit | 400 MHz (2.5 ns) | not run on this release's RTL or constraints. Before them, every unit met setup and hold at both corners: `make synth-large` on commit 637a4a4, worst setup `vt_qos` +44.1 ps and `vt_sched` +96.7 ps (383,964 cells) at the slow corner, worst hold `vt_actgov` +1.4 ps at the fast corner; `vt_refm` from `make synth-large-refm` on commit 9f01850, +10.4 ps (on 637a4a4 it missed by 35.0 ps on input-to-output paths) | `make synth-large`, `make synth-large-<unit>` |
-| controller clock, whole large build from the unit netlists | 400 MHz (2.5 ns) | not run on this release's RTL or constraints. On the unit netlists of commit 637a4a4: setup +146.8 ps (slow corner), +847.4 ps (fast), 1,569,959 cells; hold -2.3 ps at the fast corner before clock tree synthesis on 2,036 flop-to-RAM endpoints between units, a miss (known issues) | `make synth-large-top` |
-| layout of each unit at reduced sizes | routed, no DRC, no negative slack at WC and BC | no unit was routed with this release's RTL and constraints, a miss (known issues). With the new constraints on commit 6954752, `vt_sched` with `vt_tcheck` inside reached +61.1 ps setup (WC) and no hold violation after global routing and was killed by the out-of-memory killer at 16.6 GB in the first detailed-routing iteration, and `vt_txq` reached +102.1 ps after global routing and was stopped after its first detailed-routing iteration (7,304 violations) to free the machine. Earlier runs, without uncertainty and on earlier RTL of the units that this release changed, routed clean, 0 DRC and 0 unrouted nets each (WC / BC): `vt_refm` (commit 9f01850) 5,172 cells, setup +5.8 / +272.3 ps, hold +66.4 / +17.0 ps; `vt_tcheck` (8 banks kept) 27,186 cells, setup +61.3 / +344.9 ps, hold +61.6 / +12.6 ps; `vt_pwr` 776 cells, setup +70.3 / +306.1 ps, hold +100.9 / +29.3 ps; `vt_actgov` 18,306 cells, setup +87.8 / +870.3 ps, hold +70.0 / +13.5 ps; `vt_port` 25,109 cells, setup +235.8 / +379.1 ps, hold +44.8 / +14.3 ps; `vt_txq` 29,302 cells and 17 RAM macros, setup +152.0 / +871.4 ps, hold +60.3 / +2.2 ps; `vt_init` 33,363 cells, setup +137.7 / +338.3 ps, hold +84.8 / +14.0 ps; `vt_rdret` 28,484 cells and 27 RAM macros, setup +429.4 / +994.5 ps, hold +63.0 / +14.0 ps. `vt_ecc` clean on its current RTL in an earlier run, `vt_qos` clean on its current RTL, 32,680 cells, setup +27.4 / +278.2 ps, hold +62.4 / +13.3 ps (`doc/synthesis.rst`). `vt_sched` with `vt_tcheck` inside never finished detailed routing in any run (known issues) | `make pnr-<unit>`, `make pnr-report` |
+| controller clock, small build, setup slack at the ASAP7 slow corner after synthesis | 400 MHz (2.5 ns) | not measured on this release's RTL: `make synth-small` on it was stopped when abc was killed for memory beside other runs. On commit 8598983 (earlier RTL): +425.2 ps setup (+957.8 ps at the fast corner) with 50 ps of setup uncertainty, 339,864 cells, and hold -22.3 ps at the fast corner before clock tree synthesis with 20 ps of hold uncertainty, on the flop-to-RAM paths between units, a miss (known issues) | `make synth-small` |
+| controller clock, large build by unit | 400 MHz (2.5 ns) | with the stated uncertainty, on commit 850ed7e for `vt_ecc`, `vt_rdret`, `vt_port`, `vt_init`, `vt_actgov` and `vt_ecc_log` (their RTL is this release's, apart from an ACT interface member that `vt_actgov` does not read), 2d296ad for `vt_qos` and `vt_pwr` and 7c89efe for `vt_txq` (both this release's RTL): `vt_ecc` +326.1 ps (7,300 cells), `vt_rdret` +426.9 ps (179,833), `vt_port` +349.3 ps (27,636), `vt_init` +102.0 ps (35,816), `vt_actgov` +473.2 ps (104,127), `vt_ecc_log` +1,135.4 ps, `vt_txq` +220.5 ps (166,504), `vt_pwr` +96.4 ps, and `vt_qos` -5.7 ps (58,915 cells) on an input-to-output path of the unit's budgets, a miss (known issues). Hold before clock tree synthesis at the fast corner: -12.8 ps (`vt_rdret`, `vt_txq`) and -18.6 ps (`vt_actgov`) on RAM and input paths, met in each unit's layout that was run. `vt_sched` and `vt_refm` were not synthesized on this release's RTL | `make synth-large-<unit>` |
+| controller clock, whole large build from the unit netlists | 400 MHz (2.5 ns) | not run on this release's RTL or constraints. On the unit netlists of commit 637a4a4 without uncertainty: setup +146.8 ps (slow corner), +847.4 ps (fast), 1,569,959 cells; hold -2.3 ps at the fast corner before clock tree synthesis on 2,036 flop-to-RAM endpoints between units, a miss (known issues) | `make synth-large-top` |
+| layout of each unit at reduced sizes | routed, no DRC, no negative slack at WC and BC | with the stated uncertainty, on commit 850ed7e, whose RTL of these units is this release's (WC / BC): `vt_ecc` 11,087 cells, setup +209.4 / +339.6 ps, hold +24.1 / +5.0 ps; `vt_port` 28,941 cells, setup +206.0 / +340.0 ps, hold +27.9 / +5.9 ps; `vt_actgov` 18,961 cells, setup +176.7 / +840.1 ps, hold +52.5 / +8.4 ps; `vt_init` 34,897 cells, setup +122.4 / +302.2 ps, hold +72.1 / +2.6 ps; each 0 DRC and 0 unrouted nets. `vt_rdret` was killed by the out-of-memory killer at 14.0 GB in detailed routing beside other runs, `vt_tcheck` was stopped before routing, and `vt_qos`, `vt_txq`, `vt_refm`, `vt_pwr` were not laid out on this release, a miss (known issues). `vt_sched` with `vt_tcheck` inside (commit 45a658b, before this release's scheduler mends) reached +12.2 ps setup and +10.1 ps hold after global routing and was stopped in its first detailed-routing iteration at 15.6 GB; it has never finished detailed routing | `make pnr-<unit>`, `make pnr-report` |
 | gate-level small build | reset from X leaves every control output known; one top-level test passes | all three items pass on Icarus with the ASAP7 cell models on the small build's netlist of commit 8598983 (every mend of this release but the issue-stage drop of late ABO drain columns): the reset case from X (212 s) and the smoke case on two seeds of random start values for the flops without reset (766 s and 530 s), whose X the cell models would otherwise keep (`doc/synthesis.rst`). The Verilator route of the smoke case (`GLS_SIM=verilator`) was not run | `make gls` |
 | `bash .ci/run` on 8 cores | at most 30 minutes and 150 CPU minutes, lint, elab and test near ten minutes | 31.1 minutes wall and 222.7 CPU minutes on an 8-core machine that also ran a gate-level simulation (580 passed, 22 expected failures, 2 expected failures then unlisted and since taken off the list because they pass, and 2 failures then unlisted, now known failures; 31 of 32 planted faults killed and 1 waived; every proof passed), over both aims (known issues) | `bash .ci/run` |
 | `bash .ci/run` on 2 cores | within CI's 120 minutes | not measured; 222.7 CPU minutes on 8 cores put it at over 111 minutes on 2, too close to the limit (known issues) | `bash .ci/run` |
@@ -392,24 +392,31 @@ tFAW 32 and tRC 167 tCK) that is min(7, 8) = 7 ACTs per rank and 1 per bank.
   requirement that every unit goes through layout. The run keeps
   `vt_tcheck` inside with 4 banks kept (43,003 cells), so the paths from the
   checker through the pick stay flop-to-flop. Its latest run (commit
-  6954752, the new constraints, the scheduler before this release's mends)
-  ended global routing at +61.1 ps of setup slack with no hold violation,
-  and detailed routing was killed by the out-of-memory killer at 16.6 GB in
-  its first iteration with simulations beside it. Earlier runs were killed
-  at 11.6 GB and 9.7 GB or stopped in their second iteration at 16.0 GB.
-  Detailed routing needs the whole 24 GB machine to itself.
-- This release's RTL and constraints went through the small build's
-  synthesis (commit 8598983, every mend but the issue-stage drop of late ABO
-  drain columns) and no layout. The unit syntheses of the large build, the
-  whole large build's timing and the layouts of every unit were not run
-  again, so their figures are of earlier RTL without clock uncertainty, and
-  the new scheduler logic of the drain count, the openers' PRE guard, the
-  reservation rules (among them `behind_chain`, a combinational AND-OR over
-  the read queue's age matrix into the column pick) and the issue-stage
-  column drop has been timed only in the small build. `vt_txq`, whose RTL
-  did not change, was laid out with the new constraints to +102.1 ps after
-  global routing and stopped after the first detailed-routing iteration.
-  There are no ECO or metal-change scripts in the tree.
+  45a658b, before this release's scheduler mends) ended global routing at
+  +12.2 ps of setup slack and +10.1 ps of hold slack, and its detailed
+  routing grew to 15.6 GB by a tenth of the first iteration, beside
+  simulations, and was stopped. Earlier runs were killed at 16.6, 11.6 and
+  9.7 GB or stopped at 16.0 GB. Detailed routing in this flow needs the
+  whole 24 GB machine to itself, and no run on this release's scheduler
+  was made.
+- This release's RTL with the stated uncertainty went through the unit
+  syntheses of the large build for every unit but `vt_sched` and `vt_refm`,
+  and through the layouts of `vt_ecc`, `vt_port`, `vt_actgov` and `vt_init`
+  (Measured results). `make synth-small` was stopped when abc was killed
+  for memory beside other runs, so the small build's figures, the
+  gate-level runs (`make gls`) and the whole large build's timing (`make
+  synth-large-top`) are of earlier RTL. `vt_rdret`'s layout was killed for
+  memory in detailed routing (14.0 GB) and `vt_tcheck`'s stopped, and the
+  layouts of `vt_qos`, `vt_txq`, `vt_refm` and `vt_pwr` were not run. The
+  scheduler's logic of this release has been timed in no synthesis. There
+  are no ECO or metal-change scripts in the tree.
+- `vt_qos` at the large build's sizes misses setup by 5.7 ps at the slow
+  corner with 50 ps of uncertainty, on the combinational path from a
+  port's request valid to another port's ready (14 cells). The unit's
+  budgets give each input and output 40% of the period, so the path has
+  20% for its own logic. It met by 44.1 ps before the uncertainty was
+  added, and the whole build's timing, which times the path through the
+  ports' flops, was not run on this release.
 - The small build's synthesis fails hold by 22.3 ps at the fast corner
   before clock tree synthesis (2.3 ps without the 20 ps hold uncertainty),
   on flop-to-RAM paths between units: `vt_qos`'s admission data into the
@@ -432,8 +439,24 @@ tFAW 32 and tRC 167 tCK) that is min(7, 8) = 7 ACTs per rank and 1 per bank.
 - `top_latency::worst_read_under_mixed_load_refab` passed before the ABO
   drain window was counted at the slots (column picks ending three cycles
   earlier, late columns dropped at the issue stage) and takes 485 cycles
-  against 475 on the large build in the final `bash .ci/run`. It was not
-  traced and is a known failure.
+  against 475 on the large build. It was not traced. It passed with the
+  reservation change described below, which was not taken, and is a known
+  failure.
+- The latency-class reservation misses its progress bound in one of the 24
+  drawn runs of `top_resv_random` (large build, seed 167899,
+  `a_resv_progress` on subchannel 1, a known failure). A holder's chain can
+  wait behind promoted writes of other lines of its open row, which hold
+  the younger reads, other banks' holders among them, through
+  `behind_chain`, and a chain that starts with a partial write gets no
+  priority for its read-modify-write read. Finding a chain's next step by
+  bank, row and column, giving it first place among WQ entries and
+  registering `behind_chain` kept the bound in every random run, but the
+  latency-class bound then failed in two cases that pass without it
+  (`top_latency::worst_read_under_mixed_load_refab` on the small build, 486
+  cycles against 474, and its large seed 3, 481 against 475, each after an
+  alert recovery followed by REFabs), so it was not taken.
+  `behind_chain` stays a combinational AND-OR over the read queue's age
+  matrix into the column pick.
 - While an aged read is eligible but cannot get its RD (no read data queue
   credit because a port stalls R, say), `HIGH` starts no drain, so writes
   drain only by `WR_AGE_CAP`, promotion or the rule for no eligible read. A
@@ -456,7 +479,15 @@ tFAW 32 and tRC 167 tCK) that is min(7, 8) = 7 ACTs per rank and 1 per bank.
   controller then owes one RFM more, the device releases `ALERT_n` early, and
   a second alert before that RFM is not taken as new
   (`top_safe_alerts::alert_at_cadence_rfm_end_counted`, `ABO_COUNT` 11
-  against 12 alerts, a known failure).
+  against 12 alerts, and `top_safe_alert_sweep::alerts_around_window_rfm_end`,
+  which loses the second alert at an alert seen 0 or 1 cycles after the
+  RFMab's end on the small build and 1 cycle after on the large build, known
+  failures). Counting as the device does (an RFMab still in its `T_RFM` when
+  `ALERT_n` was driven) was built and passed these cases and every `vt_refm`
+  proof, but it gave a rank that ran a REFab at the alert its first RFM
+  592 tCK after the alert at the device, past the 576 tCK window
+  (`top_refab_first::refab_first_beside_refab_issued_at_alert`), so it was
+  taken out.
 - Leaving timing-safe mode hands the requests still queued to normal
   scheduling once a whole frame of slots has started without a pick, so a
   request that a slot could serve but that its port's ACT cap or a missing
