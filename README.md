@@ -219,17 +219,17 @@ their rows.
 | refresh debt across self-refresh and across changes of `CTRL.REFSB_MODE`, counted by the device model | never above `REF_CFG.POSTPONE` | within the limit on every rank of both builds | `make test` (`top_power::no_refresh_debt_lost_across_self_refresh`, `top_refmode::*`) |
 | timing commit with every rank in self-refresh | the commit bound (161 cycles) | 82 (large), 81 (small) | `make test` (`top_power::timing_commit_in_self_refresh`) |
 | timing violations seen by the device model | zero | zero in every passing test | `make test` |
-| code coverage of `rtl/` over every simulation of `make test` | at least 90% of lines and of branches | 98.7% of lines (1,037 of 1,051), 99.3% of branches (1,333 of 1,343), 24 exclusions, from the simulations of the final `bash .ci/run` (its coverage step was run by hand after the run, with the two cases that failed in it listed as known failures) | `make coverage` |
-| functional cover points of the test plan | every point hit | 50 of 50 points, 373 of 452 bins | `make coverage` |
-| formal proofs | every property proved or held to its stated depth | every property of the 17 tasks passed in the final `bash .ci/run` (761 results), the `vt_qos` tasks with quanta of 0, 32, 64 and 128 bytes free in every cycle (`dv/formal/README.rst`) | `make formal` |
+| code coverage of `rtl/` over every simulation of `make test` | at least 90% of lines and of branches | 98.8% of lines (1,049 of 1,062), 99.3% of branches (1,336 of 1,345), 24 exclusions, in the final `bash .ci/run` (commit 98a4d84) | `make coverage` |
+| functional cover points of the test plan | every point hit | 50 of 50 points, 374 of 452 bins, in the final `bash .ci/run` | `make coverage` |
+| formal proofs | every property proved or held to its stated depth | every property of the 17 tasks passed in the final `bash .ci/run` (commit 98a4d84, 761 results), the `vt_qos` tasks with quanta of 0, 32, 64 and 128 bytes free in every cycle (`dv/formal/README.rst`) | `make formal` |
 | controller clock, small build, setup slack at the ASAP7 slow corner after synthesis | 400 MHz (2.5 ns) | not measured on this release's RTL: `make synth-small` on it was stopped when abc was killed for memory beside other runs. On commit 8598983 (earlier RTL): +425.2 ps setup (+957.8 ps at the fast corner) with 50 ps of setup uncertainty, 339,864 cells, and hold -22.3 ps at the fast corner before clock tree synthesis with 20 ps of hold uncertainty, on the flop-to-RAM paths between units, a miss (known issues) | `make synth-small` |
 | controller clock, large build by unit | 400 MHz (2.5 ns) | with the stated uncertainty, on commit 850ed7e for `vt_ecc`, `vt_rdret`, `vt_port`, `vt_init`, `vt_actgov` and `vt_ecc_log` (their RTL is this release's, apart from an ACT interface member that `vt_actgov` does not read), 2d296ad for `vt_qos` and `vt_pwr` and 7c89efe for `vt_txq` (both this release's RTL): `vt_ecc` +326.1 ps (7,300 cells), `vt_rdret` +426.9 ps (179,833), `vt_port` +349.3 ps (27,636), `vt_init` +102.0 ps (35,816), `vt_actgov` +473.2 ps (104,127), `vt_ecc_log` +1,135.4 ps, `vt_txq` +220.5 ps (166,504), `vt_pwr` +96.4 ps, and `vt_qos` -5.7 ps (58,915 cells) on an input-to-output path of the unit's budgets, a miss (known issues). Hold before clock tree synthesis at the fast corner: -12.8 ps (`vt_rdret`, `vt_txq`) and -18.6 ps (`vt_actgov`) on RAM and input paths, met in each unit's layout that was run. `vt_sched` and `vt_refm` were not synthesized on this release's RTL | `make synth-large-<unit>` |
 | controller clock, whole large build from the unit netlists | 400 MHz (2.5 ns) | not run on this release's RTL or constraints. On the unit netlists of commit 637a4a4 without uncertainty: setup +146.8 ps (slow corner), +847.4 ps (fast), 1,569,959 cells; hold -2.3 ps at the fast corner before clock tree synthesis on 2,036 flop-to-RAM endpoints between units, a miss (known issues) | `make synth-large-top` |
 | layout of each unit at reduced sizes | routed, no DRC, no negative slack at WC and BC | with the stated uncertainty, on commit 850ed7e, whose RTL of these units is this release's (WC / BC): `vt_ecc` 11,087 cells, setup +209.4 / +339.6 ps, hold +24.1 / +5.0 ps; `vt_port` 28,941 cells, setup +206.0 / +340.0 ps, hold +27.9 / +5.9 ps; `vt_actgov` 18,961 cells, setup +176.7 / +840.1 ps, hold +52.5 / +8.4 ps; `vt_init` 34,897 cells, setup +122.4 / +302.2 ps, hold +72.1 / +2.6 ps; each 0 DRC and 0 unrouted nets. `vt_rdret` was killed by the out-of-memory killer at 14.0 GB in detailed routing beside other runs, `vt_tcheck` was stopped before routing, and `vt_qos`, `vt_txq`, `vt_refm`, `vt_pwr` were not laid out on this release, a miss (known issues). `vt_sched` with `vt_tcheck` inside (commit 45a658b, before this release's scheduler mends) reached +12.2 ps setup and +10.1 ps hold after global routing and was stopped in its first detailed-routing iteration at 15.6 GB; it has never finished detailed routing | `make pnr-<unit>`, `make pnr-report` |
 | gate-level small build | reset from X leaves every control output known; one top-level test passes | all three items pass on Icarus with the ASAP7 cell models on the small build's netlist of commit 8598983 (every mend of this release but the issue-stage drop of late ABO drain columns): the reset case from X (212 s) and the smoke case on two seeds of random start values for the flops without reset (766 s and 530 s), whose X the cell models would otherwise keep (`doc/synthesis.rst`). The Verilator route of the smoke case (`GLS_SIM=verilator`) was not run | `make gls` |
-| `bash .ci/run` on 8 cores | at most 30 minutes and 150 CPU minutes, lint, elab and test near ten minutes | 31.1 minutes wall and 222.7 CPU minutes on an 8-core machine that also ran a gate-level simulation (580 passed, 22 expected failures, 2 expected failures then unlisted and since taken off the list because they pass, and 2 failures then unlisted, now known failures; 31 of 32 planted faults killed and 1 waived; every proof passed), over both aims (known issues) | `bash .ci/run` |
-| `bash .ci/run` on 2 cores | within CI's 120 minutes | not measured; 222.7 CPU minutes on 8 cores put it at over 111 minutes on 2, too close to the limit (known issues) | `bash .ci/run` |
-| planted faults killed | 30, at most two waived | 31 of 32 killed (the 30 drawn and two written for the bank-turn and reservation rules), 1 waived as equivalent (m30), in the final `bash .ci/run` | `make mutants` |
+| `bash .ci/run` on 8 cores | at most 30 minutes and 150 CPU minutes, lint, elab and test near ten minutes | 49.0 minutes wall and 297.1 CPU minutes on commit 98a4d84, on an 8-core machine that also ran two other simulations (669 passed, 24 expected failures, no failure; 31 of 32 planted faults killed and 1 waived; every proof passed), over both aims (known issues) | `bash .ci/run` |
+| `bash .ci/run` on 2 cores | within CI's 120 minutes | not measured; 297.1 CPU minutes on 8 cores put it at about 150 minutes on 2, over the limit (known issues) | `bash .ci/run` |
+| planted faults killed | 30, at most two waived | 31 of 32 killed (the 30 drawn and two written for the bank-turn and reservation rules), 1 waived as equivalent (m30), in the final `bash .ci/run` (commit 98a4d84) | `make mutants` |
 | Murphi line-protocol model | no error, under 5 minutes | 3,639,815 states, no error, 381 s on the loaded machine (49 s on an idle one before) | `make model` |
 | Murphi queue-pipeline model, with the scheduler's write count a cycle late | no error, under 5 minutes | 418,262 states, no error, 536 s on the loaded machine (154 s of CPU) | `make model` |
 
@@ -510,19 +510,18 @@ tFAW 32 and tRC 167 tCK) that is min(7, 8) = 7 ACTs per rank and 1 per bank.
   directly follows it, while the queue and the specification pass promotion
   down the whole chain. The reservation cases use a model that follows the
   chain, the older cases do not.
-- `bash .ci/run` misses its aims: 222.7 CPU minutes and 31.1 minutes wall
-  on 8 cores (with a gate-level simulation beside it), against 150 CPU
-  minutes and 30 minutes, and on a 2-core machine it would take over 111
-  minutes, too close to CI's 120. The two large-build `top_qos_full` cases
-  that ran to their own limit now pass in about 70 s each, and the new
-  cases of this release (25 top-level items and six unit items) take
-  that back and more. Of the ways to make runs cheaper, a transaction-model
-  change (byte masks computed once per beat) saves an estimated 1.5 to 3
-  CPU minutes, and -O2, -O3, `--x-assign fast` and `--unroll-count` for the
-  model gave nothing beyond the noise of the small build's measurements.
-  The longest case, `top_safe::open_row_of_bank_5`, simulates 461,554
-  cycles of the large build in about 650 s, 80% of it in the Verilator
-  model. No test was shortened or dropped for time.
+- `bash .ci/run` misses its aims and, on a 2-core machine, CI's limit: the
+  final run took 297.1 CPU minutes and 49.0 minutes wall on 8 cores (with
+  two other simulations beside it), against 150 CPU minutes and 30
+  minutes, so 2 cores would need about 150 minutes against CI's 120. The
+  previous release took 222.7 CPU minutes. This release adds 183 top-level
+  items (the drawn reservation seeds, the mode-change seeds, the alert
+  sweeps, the token and bucket cases and the resting-rank entry cases), and
+  the large build's longest case, `top_safe::open_row_of_bank_5`, took
+  1,744 s against 814 s before, which points to a slower large-build
+  model after the queues' waiting-port logic (a wide AND-OR over every
+  entry pair) rather than to load alone; that was not measured apart. No
+  test was shortened or dropped for time, and no saving elsewhere was made.
 - The proofs are at small sizes (`dv/formal/README.rst`). `vt_refm` is proved
   with shortened refresh timing (tRFC and tRFM of 8 tCK, a refresh interval
   of 64 cycles), power states and timing commit off, and `REF_CFG.POSTPONE`
