@@ -486,8 +486,12 @@ tFAW 32 and tRC 167 tCK) that is min(7, 8) = 7 ACTs per rank and 1 per bank.
   `ALERT_n` was driven) was built and passed these cases and every `vt_refm`
   proof, but it gave a rank that ran a REFab at the alert its first RFM
   592 tCK after the alert at the device, past the 576 tCK window
-  (`top_refab_first::refab_first_beside_refab_issued_at_alert`), so it was
-  taken out.
+  (`top_refab_first::refab_first_beside_refab_issued_at_alert`), as that
+  case judges which RFMab counts at the cycle the alert is seen. With the
+  case judging it at the device's alert cycle, as the rule asks, it and the
+  ABO, window, refresh-first and latency-class cases passed in a run
+  outside the full suite, but that came too late for a full run, so the
+  rule was not taken.
 - Leaving timing-safe mode hands the requests still queued to normal
   scheduling once a whole frame of slots has started without a pick, so a
   request that a slot could serve but that its port's ACT cap or a missing
