@@ -439,9 +439,16 @@ tFAW 32 and tRC 167 tCK) that is min(7, 8) = 7 ACTs per rank and 1 per bank.
 - `top_latency::worst_read_under_mixed_load_refab` passed before the ABO
   drain window was counted at the slots (column picks ending three cycles
   earlier, late columns dropped at the issue stage) and takes 485 cycles
-  against 475 on the large build. It was not traced. It passed with the
-  reservation change described below, which was not taken, and is a known
-  failure.
+  against 475 on the large build, a known failure. Its slowest read waits
+  behind four partial writes of another port to its line, whose
+  read-modify-write pairs take 142 cycles after the recovery, because the
+  bus drains writes to other bank groups of the rank and each pushes the
+  next RMW read's tWTR out. Holding the rank's writes for such an RMW read,
+  as for a latency-class read, brought the case to 446, but in each of
+  three forms another seed that passes now went over its bound (483, 478
+  and 532 cycles), so no form was taken. The 120-cycle budget does not
+  cover several same-line partial writes of other ports ahead of a
+  latency-class read that meets an alert.
 - The latency-class reservation misses its progress bound in one of the 24
   drawn runs of `top_resv_random` (large build, seed 167899,
   `a_resv_progress` on subchannel 1, a known failure). A holder's chain can
