@@ -9,7 +9,7 @@ from cocotb.triggers import ClockCycles
 from tb.vt_model import LINE_BYTES
 from tb.vt_probe import ColumnWatch, line_key
 from tb.vt_traffic import Bench, answered_within, named_seed
-from top_safe import STATE_ENTERING, STATE_ON, SafeBench
+from top_safe import SafeBench
 
 PORT = 0
 READS = 24
@@ -20,7 +20,6 @@ THROTTLED_RATE = 0x0625
 FRONT_END = 6
 INSERT = 1
 ISSUE_SLACK = 320
-POLL_SLACK = 64
 
 
 # Bounds and end checks shared with the other token cases
@@ -228,13 +227,7 @@ async def burst_one_entry_at_throttled_rate(dut):
 
     await env.reg_write("CTRL", env.ctrl | env.regs["CTRL_TIMING_SAFE"])
     written = env.cycle
-    on = None
-    while env.cycle - written <= bound + POLL_SLACK:
-        state = await bench.state()
-        if state == STATE_ON:
-            on = env.cycle
-            break
-        assert state == STATE_ENTERING, f"SAFE_STATUS.STATE {state} while entering"
+    on = await bench.poll_on(written, bound)
     status = await env.reg_read("SAFE_STATUS")
     entry = (await env.reg_read("SAFE_ENTRY")) & 0xFFFFFF
     open_reads = [hex(request.arguments["address"]) for request in read_requests

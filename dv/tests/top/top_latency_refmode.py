@@ -80,10 +80,8 @@ async def alerts_with_mode_changes(load):
         load.changes.append((device.index, alert.cycle, env.cycle, alert.release))
 
 
-@cocotb.test()
-@only_on("large")
-async def worst_read_across_mode_change_in_recovery(dut):
-    name = "lat-refmode-recovery"
+async def mode_change_run(dut, name):
+    """Forced alerts with REFSB_MODE written inside their recoveries; the latency-class worst read against its bound."""
     load = ModeChangeLoad(dut, name, refsb=True)
     await load.start()
     await load.measure_while(alerts_with_mode_changes)
@@ -98,3 +96,9 @@ async def worst_read_across_mode_change_in_recovery(dut):
     assert load.worst <= load.bound, (
         f"latency-class read of 0x{load.address:x} took {load.worst} cycles, bound {load.bound} "
         f"({TARGET_CYCLES} plus one recovery)")
+
+
+@cocotb.test()
+@only_on("large")
+async def worst_read_across_mode_change_in_recovery(dut):
+    await mode_change_run(dut, "lat-refmode-recovery")

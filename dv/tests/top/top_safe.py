@@ -235,6 +235,19 @@ class SafeBench(Bench):
     async def state(self):
         return (await self.env.reg_read("SAFE_STATUS")) & 3
 
+    async def poll_on(self, written, bound, slack=64):
+        """Poll the state until it reads on, up to bound + slack cycles after cycle `written`.
+
+        Returns the cycle it read on, or None. Any state but entering before that fails.
+        """
+        env = self.env
+        while env.cycle - written <= bound + slack:
+            state = await self.state()
+            if state == STATE_ON:
+                return env.cycle
+            assert state == STATE_ENTERING, f"SAFE_STATUS.STATE {state} while entering"
+        return None
+
     async def enter(self, bound=None):
         """Set CTRL.TIMING_SAFE and wait for the state to read on; returns the SAFE_ENTRY figure."""
         env = self.env

@@ -5,7 +5,7 @@ import random
 import cocotb
 from cocotb.triggers import ClockCycles, RisingEdge
 
-from top_safe import RFM_COUNT_FIELD, STATE_ENTERING, STATE_ON, preload_zero
+from top_safe import RFM_COUNT_FIELD, preload_zero
 from top_safe_entry import EntryBench, open_banks
 from tb.vt_traffic import named_seed
 
@@ -100,14 +100,9 @@ async def enter_over_power_down(dut, name, page_policy):
         if wake is not before:
             assert all(refresh.cycle > wake.cycle for refresh in device.ranks[0].refresh_log[count:]), (
                 "rank 0 woke for a refresh before TIMING_SAFE was written")
-    state = STATE_ENTERING
-    while env.cycle - written <= bound + 64:
-        state = await bench.state()
-        if state == STATE_ON:
-            break
-        assert state == STATE_ENTERING, f"SAFE_STATUS.STATE {state} while entering"
+    on = await bench.poll_on(written, bound)
     peaks = debt_peaks(env)
-    assert state == STATE_ON, (
+    assert on is not None, (
         f"entry not done {env.cycle - written} cycles after TIMING_SAFE was set (bound {bound}): "
         f"modes {[d.ranks[0].mode for d in devices]}, open {[open_banks(d) for d in devices]}, "
         f"debt peaks {peaks}")

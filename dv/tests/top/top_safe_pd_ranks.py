@@ -5,8 +5,8 @@ from cocotb.triggers import ClockCycles
 
 from tb.vt_env import only_on
 from tb.vt_traffic import PortSet, answered_within, named_seed
-from top_act_burst_one import POLL_SLACK, check_debt, preload_zero
-from top_safe import RFM_COUNT_FIELD, STATE_ENTERING, STATE_ON, SafeBench
+from top_act_burst_one import check_debt, preload_zero
+from top_safe import RFM_COUNT_FIELD, SafeBench
 
 PD_IDLE = 30
 SR_IDLE = 300
@@ -70,13 +70,7 @@ async def entry_over_resting_ranks(dut, name, page_policy, self_refresh):
     await env.reg_write("CTRL", env.ctrl | env.regs["CTRL_TIMING_SAFE"])
     written = env.cycle
     bound = bench.entry_bound()
-    on = None
-    while env.cycle - written <= bound + POLL_SLACK:
-        state = await bench.state()
-        if state == STATE_ON:
-            on = env.cycle
-            break
-        assert state == STATE_ENTERING, f"SAFE_STATUS.STATE {state} while entering"
+    on = await bench.poll_on(written, bound)
     status = await env.reg_read("SAFE_STATUS")
     entry = (await env.reg_read("SAFE_ENTRY")) & 0xFFFFFF
     stuck = rank_states(env)
