@@ -1600,6 +1600,12 @@ do, and each top-level case runs the end checks before its own rule.
      - a drain from ``HIGH`` issues ``HIGH - LOW`` writes, writes it cannot
        issue neither start nor sustain a drain, and every read keeps the
        issue bound
+   * - ``top_drain_stall::stream_beside_single_requests_<n>`` (both
+       builds, seeds of ``drain_stall_seeds.txt``)
+     - every read keeps the issue bound counted from its AR, and the bus
+       carries a command at least every ``ceil(T_RFC / 8) + 4`` cycles while
+       a read hit or a read miss to a closed bank is queued, which read mode
+       would issue, so no drain holds the bus with writes it cannot issue
    * - ``short_tras_aged_entries_share_bank``, ``short_tras_random_traffic``;
        ``top_drain::slow_rcd_rows_stay_open_for_their_writes``,
        ``slow_rcd_rows_stay_open_for_aged_reads``
@@ -1666,6 +1672,15 @@ do, and each top-level case runs the end checks before its own rule.
        another port's entry waits on takes its ACT on that port's token,
        every other port keeps being admitted and answered, and no ACT is
        debited to the empty bucket
+   * - ``top_safe_token_line``: ``held_read_ahead_of_shared_write``,
+       ``chain_of_three_on_shared_line``,
+       ``held_write_ahead_of_shared_read`` (all on both builds)
+     - in timing-safe mode an empty ACT bucket holds its own port's
+       requests only: port 0's requests behind port 1's read or write of a
+       shared line are answered with the mode on, within one frame per
+       slot they wait for plus the windows, no ACT is debited to port 1,
+       port 1's reads of its own lines wait for its tokens, and port 0's
+       answers do not move with port 1's requests to its own lines
    * - ``test_port``: ``wrap_write_back_to_first_line``;
        ``top_wrap::wrap_write_merges_revisited_line``
      - a WRAP write that visits a line twice is one staged full line
