@@ -266,10 +266,10 @@ async def refill(bench, held, since):
     # In force in admission two cycles after the write, which is before the access completes
     restored = env.cycle
     frames = max(1, len([request for request in held.values() if not request.done.is_set()]))
-    bound = bench.slot_wait(restored, frames) + await bench.read_return() + RETURN_SLACK
+    bound = bench.slot_wait(restored, frames) - 1 + await bench.read_return() + RETURN_SLACK
     await wait_all(bench, list(held.values()), bound)
-    assert not late(held, bound), (f"port {HELD}'s requests not answered within {bound - restored} cycles of its tokens coming "
-                      f"back: {described(held, since)} cycles after the first request")
+    assert not late(held, bound), (f"port {HELD}'s requests not answered within {bound - restored} cycles of its "
+                                   f"tokens coming back: {described(held, since)} cycles after the first request")
 
 
 async def shared_read_then_write(bench, name, extra_held):
