@@ -2050,8 +2050,9 @@ ACT governor
 Timing-safe mode
 ----------------
 
-In timing-safe mode the service a port gets depends only on time and on that
-port's own requests. Each subchannel runs a fixed-service schedule: demand
+In timing-safe mode the service a port gets depends only on time, on that
+port's own requests and on other ports' requests to the lines it shares with
+them. Each subchannel runs a fixed-service schedule: demand
 traffic goes in a frame of slots that software lays out in a slot table, and
 refresh and cadence RFMs go in maintenance windows at fixed times. A slot
 belongs to one port. If that port has nothing to send, the slot stays idle
@@ -2239,22 +2240,22 @@ both directions keeps the PREs of two slots out of one cycle. Row commands go
 at phase 0 and column commands at phase 2, so the two commands of one cycle
 never meet on the CA bus.
 
-The chosen request is the oldest entry of the owner in this subchannel that
+The candidates of a slot are the owner's entries in this subchannel and the
+heads of the line chains on which an entry of the owner waits (Lines shared
+between ports). The chosen request is the oldest candidate that
 matches the slot's rank and bank group, is not waiting on a predecessor of
 the same line, and is not to a bank on which the owner has reached its ACT
-cap. An entry takes part if it is queued in cycle ``t - 3``. An owner that
-holds no ACT token in cycle ``t - 3`` has no candidate in the slot, exactly
-as if every bank were capped. Its token is reserved from that cycle on
-through the same path as for a pick in normal operation, and the ACT is
-debited to the owner, also when a waiting read of another port has
-promoted the entry. A read slot
-takes reads and the reads of read-modify-write entries (partial writes), and
-when the owner has both waiting they take turns, starting with a read. A
-write slot takes writes whose data is complete, so the merged write of a
-partial write goes in a later write slot of its owner. If no entry
-qualifies, the slot is idle. Queue order between ports never
-matters, because the candidates of a slot are the owner's alone. Row hits
-play no part: every slot opens and closes its own row.
+cap. An entry of the owner takes part if it is queued in cycle ``t - 3``. An
+owner that holds no ACT token in cycle ``t - 3`` has no candidate in the
+slot, exactly as if every bank were capped. Its token is reserved from that
+cycle on through the same path as for a pick in normal operation, and the
+ACT is debited to the owner, whatever port the chosen entry belongs to. A
+read slot takes reads and the reads of read-modify-write entries (partial
+writes), and when the owner has both waiting they take turns, starting with
+a read. A write slot takes writes whose data is complete, so the merged write
+of a partial write goes in a later write slot. If no entry qualifies, the
+slot is idle. Row hits play no part: every slot opens and closes its own
+row.
 
 Nothing limits the addresses a port may send in the mode, and with
 ``HASH_EN`` any address can land in any bank group. A request whose rank and
@@ -2307,6 +2308,40 @@ Rules for the table
 
    Note that ``CTRL.REFSB_MODE`` must be clear while the mode is on, because
    the REF windows issue REFab.
+
+Lines shared between ports
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Entries of one line keep their admission order whatever their ports
+(Line order in the queues), so an entry of port ``p`` can wait on a head
+that belongs to another port. The slots of ``p`` serve such a head. The
+head of every chain in which an entry of ``p`` waits is a candidate in the
+slots of ``p`` under the rules for the owner's own entries, so it must suit
+the slot's direction, its ACT goes on the token of ``p`` and counts toward
+the ACT cap of ``p``. The head's own port still serves it in its own slots,
+and it goes in whichever slot takes it first. The ports waiting on an entry
+are gathered back along its chain one link per cycle, so a head takes part
+in a slot of ``p`` if an entry of ``p`` that waits ``k`` links behind it is
+queued in cycle ``t - 3 - k``. A chain of one port's entries alone is
+served only in that port's slots.
+
+For example, port 1 has ``QOS_ACT_BURST`` 0 and ``QOS_ACT_RATE`` 0 and reads
+line ``X``, and port 0 then writes ``X`` and reads it. Once port 0's write
+is queued, port 1's read goes in the next read slot of port 0 that names the
+rank and bank group of ``X``, and its ACT is debited to port 0. Port 0's
+write follows in one of its write slots and its read in a later read slot.
+Port 1's requests to lines that no entry of port 0 waits on stay queued
+until port 1 has tokens again, so an empty ACT bucket holds its own port's
+requests and no others.
+
+Ports that share no line never move each other's commands by a cycle.
+On a shared line the slots of each port can take the other's heads, so
+queue order between the ports matters there, and every slot command
+still goes at its fixed cycle. A head of a kind for which ``p`` has no
+slot at that rank and bank group waits for a slot of its own port, and
+so does everything behind it. For example, when port 0 owns only read
+slots at a bank group, a write of port 1 that port 0's read waits on
+there needs a token of port 1.
 
 Windows
 ~~~~~~~
@@ -2368,8 +2403,10 @@ Admission
 ACT cap
    Each port may issue at most ``SAFE_ACT_CAP`` ACTs to each bank in each
    cadence period, counted from the opening of one RFM window to the next
-   (and from ``tau = 0`` to the first). Entries of a capped port to that bank
-   are not chosen in its slots. Attribution throttling is off in the mode.
+   (and from ``tau = 0`` to the first). A slot ACT counts for the slot's
+   owner, also when it serves another port's head, and the slots of a
+   capped port choose no entry to that bank. Attribution throttling is off
+   in the mode.
 
 Power, scrub and ZQ
    Power-down and self-refresh are off while ``STATE`` is not off, whatever

@@ -170,6 +170,12 @@ follows it as a row hit. The waiting port pays for a row that its own entry
 needs anyway. A chain made only of port 1's entries gets no ACT this way,
 so an empty bucket holds the misses of its own port and nothing else.
 
+Timing-safe mode keeps the same rule through its slots. A slot of port 0
+may take the head of a chain in which an entry of port 0 waits, whatever
+port the head belongs to, and its ACT is debited to port 0 (Lines shared
+between ports, in the timing-safe section of the specification). In the
+example, port 1's read goes in a read slot of port 0.
+
 Byte eligibility is decided from the level at the start of the cycle, so a
 port with one line of tokens can be admitted into every subchannel in the
 same cycle. The level then goes below zero by at most 64 bytes per extra

@@ -732,6 +732,7 @@ module vt_sched
   logic safe_on;
   logic slot_busy;
   vt_row_pick_t slot_row_pick;
+  logic [PORT_W-1:0] slot_payer;
   vt_col_pick_t slot_col_pick;
   logic fixed_row;
   logic fixed_col;
@@ -755,6 +756,7 @@ module vt_sched
       .rq_addr       (q.rq_addr),
       .rq_port       (q.rq_port),
       .rq_older      (q.rq_older),
+      .rq_waiters    (q.rq_waiters),
       .wq_valid      (q.wq_valid),
       .wq_blocked    (q.wq_blocked),
       .wq_addr       (q.wq_addr),
@@ -763,6 +765,7 @@ module vt_sched
       .wq_need_rmw_rd(q.wq_need_rmw_rd),
       .wq_wr_ready   (q.wq_wr_ready),
       .wq_older      (q.wq_older),
+      .wq_waiters    (q.wq_waiters),
       .abo_block     (maint.abo_block_act),
       .act_hold      (act.act_hold),
       .pre_soon      (pre_soon),
@@ -773,6 +776,7 @@ module vt_sched
       .active        (safe_on),
       .busy          (slot_busy),
       .row_pick      (slot_row_pick),
+      .row_payer     (slot_payer),
       .col_pick      (slot_col_pick)
   );
 
@@ -860,7 +864,8 @@ module vt_sched
   // else to the lowest allowed port waiting on the entry. A port waits on an entry until
   // the entry leaves, so the ports stage 1 saw are still there. A scrub counts as a
   // tenant only if it was promoted in that cycle. A slot ACT is always debited to the
-  // slot owner, as the engine checked only its hold.
+  // slot owner, as the engine checked only its hold, also when the entry is the head
+  // of another port's chain that the owner waits on.
   logic [WQ_DEPTH-1:0] wq_prom_picked;
   logic [MAX_PORTS-1:0] act_hold_picked;
   logic [PORT_W-1:0] row_own;
@@ -893,7 +898,7 @@ module vt_sched
       row_paid = 1'b1;
     end
     row_lenders = row_waiters & ~act_hold_picked;
-    row_payer = row_own;
+    row_payer = fixed_row ? slot_payer : row_own;
     if (!fixed_row && !(row_own_pays && !port_held(act_hold_picked, row_own))) begin
       for (int p = MAX_PORTS - 1; p >= 0; p--) begin
         if (row_lenders[p]) row_payer = PORT_W'(p);

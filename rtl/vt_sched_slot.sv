@@ -30,19 +30,21 @@ module vt_sched_slot
     vt_safe_if.sched_slot safe,
 
     // Queue entries
-    input logic          [RQ_DEPTH-1:0]               rq_valid,
-    input logic          [RQ_DEPTH-1:0]               rq_blocked,
-    input vt_line_addr_t [RQ_DEPTH-1:0]               rq_addr,
-    input logic          [RQ_DEPTH-1:0][  PORT_W-1:0] rq_port,
-    input logic          [RQ_DEPTH-1:0][RQ_DEPTH-1:0] rq_older,
-    input logic          [WQ_DEPTH-1:0]               wq_valid,
-    input logic          [WQ_DEPTH-1:0]               wq_blocked,
-    input vt_line_addr_t [WQ_DEPTH-1:0]               wq_addr,
-    input logic          [WQ_DEPTH-1:0][  PORT_W-1:0] wq_port,
-    input logic          [WQ_DEPTH-1:0]               wq_scrub,
-    input logic          [WQ_DEPTH-1:0]               wq_need_rmw_rd,
-    input logic          [WQ_DEPTH-1:0]               wq_wr_ready,
-    input logic          [WQ_DEPTH-1:0][WQ_DEPTH-1:0] wq_older,
+    input logic          [RQ_DEPTH-1:0]                rq_valid,
+    input logic          [RQ_DEPTH-1:0]                rq_blocked,
+    input vt_line_addr_t [RQ_DEPTH-1:0]                rq_addr,
+    input logic          [RQ_DEPTH-1:0][   PORT_W-1:0] rq_port,
+    input logic          [RQ_DEPTH-1:0][ RQ_DEPTH-1:0] rq_older,
+    input logic          [RQ_DEPTH-1:0][MAX_PORTS-1:0] rq_waiters,
+    input logic          [WQ_DEPTH-1:0]                wq_valid,
+    input logic          [WQ_DEPTH-1:0]                wq_blocked,
+    input vt_line_addr_t [WQ_DEPTH-1:0]                wq_addr,
+    input logic          [WQ_DEPTH-1:0][   PORT_W-1:0] wq_port,
+    input logic          [WQ_DEPTH-1:0]                wq_scrub,
+    input logic          [WQ_DEPTH-1:0]                wq_need_rmw_rd,
+    input logic          [WQ_DEPTH-1:0]                wq_wr_ready,
+    input logic          [WQ_DEPTH-1:0][ WQ_DEPTH-1:0] wq_older,
+    input logic          [WQ_DEPTH-1:0][MAX_PORTS-1:0] wq_waiters,
 
     // Alert back-off blocks ACTs; slot commands it stops are no configuration error
     input logic [NUM_RANKS-1:0] abo_block,
@@ -63,10 +65,11 @@ module vt_sched_slot
     input vt_col_slot_t col_cmd,
     // verilator lint_on UNUSEDSIGNAL
 
-    output logic         active,
-    output logic         busy,
-    output vt_row_pick_t row_pick,
-    output vt_col_pick_t col_pick
+    output logic                active,
+    output logic                busy,
+    output vt_row_pick_t        row_pick,
+    output logic   [PORT_W-1:0] row_payer,
+    output vt_col_pick_t        col_pick
 );
 
   localparam int unsigned RECORDS = 16;
@@ -212,6 +215,7 @@ module vt_sched_slot
   logic [PORT_IDX_W-1:0] owner_q;
   logic [BANKS-1:0] owner_capped;
   logic owner_held;
+  logic [MAX_PORTS-1:0] owner_bit;
   logic [BANKS-1:0] row_open_q;
   logic [RQ_DEPTH-1:0] rq_open;
   logic [WQ_DEPTH-1:0] wq_open;
@@ -223,24 +227,32 @@ module vt_sched_slot
   // the slot ACT as well. A held owner leaves its slot idle.
   assign owner_capped = safe.capped[PORT_IDX_W'(entry_q.owner)];
   assign owner_held = act_hold[PORT_IDX_W'(entry_q.owner)];
+  assign owner_bit = MAX_PORTS'(1) << entry_q.owner;
+
+  // The owner also takes the head of any line chain that one of its entries
+  // waits on, whatever port the head belongs to, and pays for it. A head of a
+  // port without tokens would otherwise hold the owner's entries behind it for
+  // as long as the mode is on.
 
   always_comb begin
     automatic logic reading = entry_q.dir == SLOT_READ;
     automatic logic writing = entry_q.dir == SLOT_WRITE;
     for (int unsigned i = 0; i < RQ_DEPTH; i++) begin
       automatic logic just_won = winner_q.valid && !winner_q.from_wq && winner_q.idx == IDX_W'(i);
+      automatic logic for_owner = rq_port[i] == entry_q.owner || |(rq_waiters[i] & owner_bit);
       rq_cand[i] = reading && rq_valid[i] && !rq_blocked[i] && !rq_taken[i] && !just_won &&
-          rq_port[i] == entry_q.owner && rq_addr[i].rank == entry_q.rank &&
+          for_owner && rq_addr[i].rank == entry_q.rank &&
           rq_addr[i].bg == entry_q.bg && !owner_held && !owner_capped[BI_W'(bank_of(rq_addr[i]))];
       rq_open[i] = row_open_q[BI_W'(bank_of(rq_addr[i]))];
     end
     for (int unsigned j = 0; j < WQ_DEPTH; j++) begin
       automatic logic just_won = winner_q.valid && winner_q.from_wq && winner_q.idx == IDX_W'(j);
+      automatic logic for_owner = wq_port[j] == entry_q.owner || |(wq_waiters[j] & owner_bit);
       automatic
       logic
       kind_ok = reading ? wq_need_rmw_rd[j] : (writing && wq_wr_ready[j] && !wq_need_rmw_rd[j]);
       wq_cand[j] = kind_ok && wq_valid[j] && !wq_blocked[j] && !wq_scrub[j] && !wq_taken[j] &&
-          !just_won && wq_port[j] == entry_q.owner && wq_addr[j].rank == entry_q.rank &&
+          !just_won && for_owner && wq_addr[j].rank == entry_q.rank &&
           wq_addr[j].bg == entry_q.bg && !owner_held && !owner_capped[BI_W'(bank_of(wq_addr[j]))];
       wq_open[j] = row_open_q[BI_W'(bank_of(wq_addr[j]))];
     end
@@ -310,12 +322,16 @@ module vt_sched_slot
     winner_d.bank    = a.bank;
   end
 
+  logic [PORT_IDX_W-1:0] payer_q;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       winner_q   <= '0;
+      payer_q    <= '0;
       rmw_turn_q <= '0;
     end else begin
       winner_q <= winner_d;
+      payer_q  <= owner_q;
       if (winner_d.valid && read_slot_q && both_kinds) rmw_turn_q[owner_q] <= !pick_wq;
     end
   end
@@ -551,6 +567,7 @@ module vt_sched_slot
     end
   end
 
+  assign row_payer = PORT_W'(payer_q);
   assign col_pick = col_q;
 
   // Status

@@ -4,7 +4,8 @@ Slots start at tau = 8 and every L cycles after that, a slot that falls due
 inside a window starts when the window closes, and a slot that starts in cycle
 t drives ACT at t (phase 0), its RD or WR at t + C (phase 2) and its PRE at
 t + P (phase 0), or t + P + 1 when another slot starts in t + P. The owner's
-requests take part if they are queued three cycles before the slot starts.
+requests, and the heads of chains that one of them waits on, take part if
+they are queued three cycles before the slot starts.
 A slot drives nothing when an ACT block is up in the cycle before its ACT,
 and nothing but a configuration error when its request is to an open bank.
 """
@@ -69,12 +70,15 @@ class SlotModel:
         return out
 
     def choose(self, queue, entry, inflight):
-        """The owner's request for a slot, from the queue model as it is now."""
+        """The owner's request for a slot, from the queue model as it is now. A head of another port's
+        chain counts as the owner's when an entry of the owner waits on it."""
         if entry.dir not in (READ, WRITE) or entry.owner >= self.ports:
             return None
+        waiters = queue.waiters([(None, e) for e in queue.entries()])
 
         def fits(e):
-            return (e.port == entry.owner and e.rank == entry.rank and e.bg == entry.bg
+            owned = e.port == entry.owner or waiters.get(e.uid, 0) >> entry.owner & 1
+            return (owned and e.rank == entry.rank and e.bg == entry.bg
                     and not queue.blocked(e) and e.uid not in inflight and not e.scrub
                     and (entry.owner, e.rank, e.bg, e.bank) not in self.capped)
 
