@@ -44,6 +44,7 @@ class SafeBench(SchedBench):
         self.errors = []
         self.row_exp = {}
         self.col_exp = {}
+        self.payer_exp = {}
         self.inflight = {}
         self.served = []
         self.acts = []
@@ -52,6 +53,8 @@ class SafeBench(SchedBench):
         self.capped = set()
         self.token_holds = {}
         self.held_slots = 0
+        self.payers = []
+        self.foreign = 0
 
     async def start(self, state=SAFE_ON):
         inputs = dict(page_policy=self.page_policy, wm_high=24, wm_low=8, rank_switch=16, lat_en=0, lat_port=0, adapt_idle=32,
@@ -105,6 +108,9 @@ class SafeBench(SchedBench):
         if pre in self.starts:
             pre += 1
         self.row_exp[base] = ("ACT", e.rank, e.bg, e.bank, e.row)
+        self.payer_exp[base] = entry.owner
+        if e.port != entry.owner:
+            self.foreign += 1
         write = e.write and not (e.rmw and not e.rmw_read_done)
         self.col_exp[base + self.slots.col_delay] = ("WR" if write else "RD", e.uid)
         self.row_exp[self.start_at + pre] = ("PRE", e.rank, e.bg, e.bank, None)
@@ -148,8 +154,14 @@ class SafeBench(SchedBench):
             self.returns.append(k + CREDIT_DELAY)
 
         want_row = self.row_exp.pop(k, None)
+        want_payer = self.payer_exp.pop(k, None)
+        if row is not None and row[0] == "ACT":
+            self.acts.append((k, row))
+            payer = self.read("act_port") if self.read("act_valid") else None
+            self.payers.append(payer)
+            if want_payer is not None and payer != want_payer:
+                self.errors.append(f"cycle {k} (tau {self.tau}): ACT debited to port {payer}, expected {want_payer}")
         if row is not None:
-            self.acts.append((k, row)) if row[0] == "ACT" else None
             got = (row[0], row[1], row[2], row[3], row[4] if row[0] == "ACT" else None)
             if want_row is None or got != want_row or row[5] != ROW_PHASE:
                 self.errors.append(f"cycle {k} (tau {self.tau}): row {row}, expected {want_row}")
@@ -340,6 +352,92 @@ async def held_owner_leaves_slot_idle(dut):
         logs.append([(k, cmd) for k, cmd, port, _ in bench.served if port == 1])
     assert logs[0] == logs[1], "port 1 columns moved when port 0 was held"
     assert len(logs[0]) >= 40
+
+
+def insert_chain(bench, chain, bg, row):
+    """Queue a chain of (port, kind) entries, oldest first, on one line of bank 1: "R" a read, "W" a full
+    write and "P" a partial write."""
+    return [bench.model.insert(kind != "R", 0, bg, 1, row, 7, port=port, rmw=kind == "P") for port, kind in chain]
+
+
+# Chains whose head port 1 holds while port 1 has no ACT token, one line each
+HELD_HEADS = [
+    [(1, "R"), (0, "W"), (0, "R")],
+    [(1, "W"), (0, "R")],
+    [(1, "R"), (1, "W"), (0, "R")],
+    [(1, "P"), (0, "R")],
+    [(1, "W"), (0, "W")],
+    [(1, "R"), (0, "R"), (1, "W"), (0, "R")],
+]
+
+
+@cocotb.test()
+async def held_heads_go_in_waiting_slots(dut):
+    """Port 1 has no ACT token. Heads of port 1 on lines that port 0 also uses go in port 0's slots of their
+    kind, on port 0's token, and port 0's requests behind them are served. Port 1's requests that port 0
+    does not wait on stay queued until port 1 has tokens again, and then go in its own slots."""
+    bench = SafeBench(dut, example_table())
+    bench.token_holds = {1: [(0, 1 << 20)]}
+    await bench.start()
+    await bench.step(START_AT)
+
+    # Heads first, the waiting entries 200 and 300 cycles later, as the entries of a slow second master
+    heads, rest = [], []
+    for bg, chain in enumerate(HELD_HEADS):
+        split = next(n for n, (port, _) in enumerate(chain) if port == 0)
+        heads.append((chain[:split], bg))
+        rest.append((chain[split:], bg))
+    for chain, bg in heads:
+        insert_chain(bench, chain, bg, 0x50 + bg)
+    await bench.step(200)
+    for chain, bg in rest:
+        insert_chain(bench, chain[:1], bg, 0x50 + bg)
+    await bench.step(100)
+    for chain, bg in rest:
+        insert_chain(bench, chain[1:], bg, 0x50 + bg)
+    own = insert_chain(bench, [(0, "R")], 0, 0x60)
+    alone = insert_chain(bench, [(1, "R")], 6, 0x61) + insert_chain(bench, [(0, "R"), (1, "R")], 7, 0x62)[1:]
+
+    await bench.step(2500)
+    left = sorted(e.name() for e in bench.model.entries())
+    assert left == sorted(e.name() for e in alone), f"queued with port 1 held: {left}"
+    assert all(e.done for e in own), "port 0's own read not served"
+    assert bench.foreign >= 8, f"only {bench.foreign} heads of port 1 went in port 0's slots"
+    assert bench.payers and set(bench.payers) == {0}, f"ACTs debited to ports {sorted(set(bench.payers))}"
+
+    bench.token_holds = {1: [(0, bench.tau)]}
+    await bench.run_until_empty()
+    assert bench.slot_errors == 0
+
+
+@cocotb.test()
+async def shared_lines_with_held_ports(dut):
+    """Both ports on a few shared lines, each out of tokens in bursts: every slot against the model, each slot
+    ACT debited to the slot's owner, and every request served."""
+    rng = random.Random(43)
+    lines = [(rng.randrange(8), rng.randrange(4), rng.randrange(1 << 12), rng.randrange(64)) for _ in range(12)]
+    requests = []
+    for _ in range(160):
+        write = rng.random() < 0.45
+        requests.append((rng.randrange(2400), rng.choice([0, 1]), write, write and rng.random() < 0.3,
+                         *rng.choice(lines)))
+    holds = {}
+    for port in (0, 1):
+        windows = []
+        tau = 50 + 400 * port
+        while tau < 3000:
+            length = rng.randrange(100, 600)
+            windows.append((tau, length))
+            tau += length + rng.randrange(50, 300)
+        holds[port] = windows
+    bench = SafeBench(dut, example_table())
+    bench.token_holds = holds
+    await bench.start()
+    await bench.step(START_AT)
+    await play(bench, sorted(requests), extra=40)
+    assert bench.slot_errors == 0
+    assert bench.foreign >= 10, f"only {bench.foreign} heads went in another port's slots"
+    assert len(bench.served) >= 160
 
 
 async def run_free(bench, cycles, until=None):
