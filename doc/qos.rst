@@ -114,9 +114,14 @@ flagged as a scrub counts against no port. Scrubs always enter the WQ.
 
 The grant reaches the requester's ``ready`` in the cycle it is made, so the
 arbiter takes everything except the valid bits and the timing-safe turn from
-registers. It works from its own copies of ``CTRL.LAT_EN``, ``CTRL.LAT_PORT``,
-``LAT_RESERVE``, ``QOS_QUANTUM``, ``QOS_QCAP`` and ``SCRUB_INTERVAL``, which reset
-to the registers' reset values (Writes under traffic below). The queue's free
+registers. Each port's queue room, its room under the reserves, whether its turn
+or class lets it be granted and its place in the turn order are worked out one
+cycle ahead, from the arbiter's next state and the configuration being loaded,
+and held in flops, so the valid bits meet only flops on their way to
+``ready``. A write of ``CTRL.LAT_EN``, ``CTRL.LAT_PORT``, ``LAT_RESERVE``,
+``QOS_QUANTUM``, ``QOS_QCAP`` or ``SCRUB_INTERVAL`` reaches admission at the edge
+at which those flops load (Writes under traffic below), and after reset they
+hold the terms of the registers' reset values. The queue's free
 counts are rebuilt in the arbiter from the previous cycle's ``rq_free`` and
 ``wq_free``, insert and reported release. This relies on the counts being
 registered and counting every insert and every reported release before the

@@ -4,8 +4,8 @@
 // takes the cycles in which no port is eligible. A scrub left waiting for SCRUB_INTERVAL
 // cycles becomes overdue and then goes ahead of every port as soon as the write queue has
 // room for it. Every queue keeps one entry per other port free for ports that hold none of
-// it. The grant is the ports' ready in the same cycle, so apart from the valid bits and the
-// timing-safe turn it is formed from registered terms only.
+// it. The grant is the ports' ready in the same cycle, so every other term of it is worked
+// out a cycle ahead from the next state and held in flops.
 module vt_qos_arb
   import vt_pkg::*;
 #(
@@ -58,20 +58,20 @@ module vt_qos_arb
   localparam int unsigned QUANTUM_W = $bits(cfg.port[0].quantum);
   localparam int unsigned RQ_CAP_W = $bits(cfg.port[0].rq_cap);
   localparam int unsigned WQ_CAP_W = $bits(cfg.port[0].wq_cap);
-  localparam int unsigned RESERVE_W = $bits(cfg.lat_reserve);
   localparam int unsigned DEFICIT_W = QUANTUM_W + 1;
   localparam logic [DEFICIT_W-1:0] LINE_COST = DEFICIT_W'(LINE_BYTES);
 
-  // Configuration copies
+  // Configuration copies. The latency enable and the caps are read by the bound
+  // checker only, because admission works from the terms of the next cycle below.
+  // verilator lint_off UNUSEDSIGNAL
   logic                                lat_en;
+  // verilator lint_on UNUSEDSIGNAL
   logic [NUM_PORTS-1:0]                is_lat;
-  logic [RESERVE_W-1:0]                lat_reserve;
   logic [NUM_PORTS-1:0][QUANTUM_W-1:0] quantum;
   logic [NUM_PORTS-1:0][ RQ_CAP_W-1:0] rq_cap;
   logic [NUM_PORTS-1:0][ WQ_CAP_W-1:0] wq_cap;
 
-  // Register reset values (CTRL.LAT_EN clear, SCHED_CFG 0x410, QOS_QUANTUM 256, whole queues)
-  localparam logic [RESERVE_W-1:0] RESERVE_RESET = RESERVE_W'(4);
+  // Register reset values (CTRL.LAT_EN clear, QOS_QUANTUM 256, whole queues)
   localparam logic [QUANTUM_W-1:0] QUANTUM_RESET = QUANTUM_W'(256);
 
   // The scrub interval and the deficit caps are taken from cfg itself, so that a write
@@ -93,7 +93,6 @@ module vt_qos_arb
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       lat_en      <= 1'b0;
-      lat_reserve <= RESERVE_RESET;
       is_lat      <= '0;
       for (int n = 0; n < NUM_PORTS; n++) begin
         quantum[n] <= QUANTUM_RESET;
@@ -102,7 +101,6 @@ module vt_qos_arb
       end
     end else begin
       lat_en      <= cfg.lat_en;
-      lat_reserve <= cfg.lat_reserve;
       for (int n = 0; n < NUM_PORTS; n++) begin
         is_lat[n]  <= cfg.lat_en && cfg.lat_port == PORT_W'(n);
         quantum[n] <= cfg.port[n].quantum;
@@ -116,26 +114,32 @@ module vt_qos_arb
 
   assign safe_mode = safe_state != SAFE_OFF;
 
-  // Queue free counts of this cycle, rebuilt from the previous cycle's count, insert and
-  // release. We keep our own copy because the queue's count arrives too late to reach
-  // the ports' ready in the same cycle.
+  // Queue free counts, rebuilt from the previous cycle's count, insert and release. We
+  // keep our own copy because the queue's count arrives too late to reach the ports'
+  // ready in the same cycle. The read queue's count is registered for the bound checker.
+  // verilator lint_off UNUSEDSIGNAL
   logic [RQ_CNT_W:0] rq_free;
+  // verilator lint_on UNUSEDSIGNAL
   logic [WQ_CNT_W:0] wq_free;
+  logic [RQ_CNT_W:0] rq_free_d;
+  logic [WQ_CNT_W:0] wq_free_d;
   logic rq_insert;
   logic wq_insert;
 
   assign rq_insert = admit.valid && !(admit.req.write || admit.req.scrub);
   assign wq_insert = admit.valid && (admit.req.write || admit.req.scrub);
+  assign rq_free_d = (RQ_CNT_W + 1)'(admit.rq_free) - (RQ_CNT_W + 1)'(rq_insert) +
+      (RQ_CNT_W + 1)'(admit.rq_release);
+  assign wq_free_d = (WQ_CNT_W + 1)'(admit.wq_free) - (WQ_CNT_W + 1)'(wq_insert) +
+      (WQ_CNT_W + 1)'(admit.wq_release);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       rq_free <= (RQ_CNT_W + 1)'(RQ_DEPTH);
       wq_free <= (WQ_CNT_W + 1)'(WQ_DEPTH);
     end else begin
-      rq_free <= (RQ_CNT_W + 1)'(admit.rq_free) - (RQ_CNT_W + 1)'(rq_insert) +
-          (RQ_CNT_W + 1)'(admit.rq_release);
-      wq_free <= (WQ_CNT_W + 1)'(admit.wq_free) - (WQ_CNT_W + 1)'(wq_insert) +
-          (WQ_CNT_W + 1)'(admit.wq_release);
+      rq_free <= rq_free_d;
+      wq_free <= wq_free_d;
     end
   end
 
@@ -147,97 +151,93 @@ module vt_qos_arb
   logic [LONG_CYC_W:0] scrub_waited;
   logic scrub_waits;
   logic scrub_overdue;
+  logic scrub_overdue_d;
   logic scrub_halfway;
+  logic scrub_halfway_d;
   logic scrub_due;
 
-  assign scrub_waits  = scrub_valid && !scrub_ready;
+  assign scrub_waits = scrub_valid && !scrub_ready;
   assign scrub_waited = (LONG_CYC_W + 1)'(scrub_age) + 1'b1;
-  assign scrub_due    = scrub_waited >= (LONG_CYC_W + 1)'(scrub_interval);
+  assign scrub_due = scrub_waited >= (LONG_CYC_W + 1)'(scrub_interval);
+  assign scrub_overdue_d = scrub_waits && (scrub_overdue || scrub_due);
+
+  // Half the interval, for the ports' write reserve
+  assign scrub_halfway_d = scrub_waits &&
+      (scrub_halfway || {scrub_waited, 1'b0} >= (LONG_CYC_W + 2)'(scrub_interval));
 
   always_ff @(posedge clk) begin
     if (!rst_n || !scrub_waits) begin
-      scrub_age     <= '0;
-      scrub_overdue <= 1'b0;
-    end else if (scrub_overdue || scrub_due) begin
-      scrub_age     <= scrub_interval;
-      scrub_overdue <= 1'b1;
+      scrub_age <= '0;
+    end else if (scrub_overdue_d) begin
+      scrub_age <= scrub_interval;
     end else begin
       scrub_age <= scrub_age + 1'b1;
     end
   end
 
-  // A scrub that has waited half its interval, for the ports' write reserve
   always_ff @(posedge clk) begin
-    if (!rst_n || !scrub_waits) begin
+    if (!rst_n) begin
+      scrub_overdue <= 1'b0;
       scrub_halfway <= 1'b0;
-    end else if (!scrub_halfway) begin
-      scrub_halfway <= {scrub_waited, 1'b0} >= (LONG_CYC_W + 2)'(scrub_interval);
+    end else begin
+      scrub_overdue <= scrub_overdue_d;
+      scrub_halfway <= scrub_halfway_d;
     end
   end
 
-
-  // Queue space, less the insert of this cycle. The write queue may report
-  // zero free entries while an insert is under way, so compare, never subtract.
-  // A port that already holds entries of a queue leaves NUM_PORTS - 1 entries
-  // free for the ports that hold none. The scrubber leaves NUM_PORTS, because
-  // every port may hold none of the write queue while scrubs fill it. Once a
-  // scrub has waited half its interval, a port that holds write-queue entries
-  // also leaves the scrub's entry, so an overdue scrub needs only the next release.
+  // Room for a scrub, less the insert of this cycle. The write queue may report zero
+  // free entries while an insert is under way, so compare, never subtract. The scrubber
+  // leaves NUM_PORTS entries, because every port may hold none of the write queue while
+  // scrubs fill it.
   localparam int unsigned PORT_RESERVE = NUM_PORTS - 1;
 
-  logic [RQ_CNT_W:0] rq_need_lat;
-  logic [RQ_CNT_W:0] rq_need_other;
-  logic [RQ_CNT_W:0] rq_need_more;
-  logic [WQ_CNT_W:0] wq_need;
-  logic [WQ_CNT_W:0] wq_need_more;
   logic [WQ_CNT_W:0] wq_need_scrub;
-  logic rq_space_lat;
-  logic rq_space_other;
-  logic rq_space_more;
-  logic wq_space;
-  logic wq_space_more;
   logic wq_space_scrub;
 
-  assign rq_need_lat = (RQ_CNT_W + 1)'(rq_insert);
-  assign rq_need_other = rq_need_lat + (lat_en ? (RQ_CNT_W + 1)'(lat_reserve) : '0);
-  assign rq_need_more = rq_need_other + (RQ_CNT_W + 1)'(PORT_RESERVE);
-  assign rq_space_lat = rq_free > rq_need_lat;
-  assign rq_space_other = rq_free > rq_need_other;
-  assign rq_space_more = rq_free > rq_need_more;
-  assign wq_need = (WQ_CNT_W + 1)'(wq_insert);
-  assign wq_need_more = wq_need + (WQ_CNT_W + 1)'(PORT_RESERVE);
-  assign wq_space = wq_free > wq_need;
-  assign wq_space_more = wq_free > wq_need_more;
-  assign wq_need_scrub = wq_need_more + 1'b1;
+  assign wq_need_scrub = (WQ_CNT_W + 1)'(wq_insert) + (WQ_CNT_W + 1)'(PORT_RESERVE + 1);
   assign wq_space_scrub = wq_free > wq_need_scrub;
 
   // Per-port occupancy of this subchannel's queues
   logic [NUM_PORTS-1:0][RQ_CNT_W-1:0] rq_count;
   logic [NUM_PORTS-1:0][WQ_CNT_W-1:0] wq_count;
-  logic [NUM_PORTS-1:0] rq_room;
-  logic [NUM_PORTS-1:0] wq_room;
+  logic [NUM_PORTS-1:0][RQ_CNT_W-1:0] rq_count_d;
+  logic [NUM_PORTS-1:0][WQ_CNT_W-1:0] wq_count_d;
   logic [NUM_PORTS-1:0] rq_grant;
   logic [NUM_PORTS-1:0] wq_grant;
   logic [NUM_PORTS-1:0] rq_release;
   logic [NUM_PORTS-1:0] wq_release;
 
   for (genvar n = 0; n < NUM_PORTS; n++) begin : g_count
-    assign rq_room[n] = rq_count[n] < RQ_CNT_W'(rq_cap[n]);
-    assign wq_room[n] = wq_count[n] < WQ_CNT_W'(wq_cap[n]);
     assign rq_release[n] = admit.rq_release && admit.rq_release_port == PORT_W'(n);
     assign wq_release[n] = admit.wq_release && !admit.wq_release_scrub &&
         admit.wq_release_port == PORT_W'(n);
+    assign rq_count_d[n] = rq_count[n] + RQ_CNT_W'(rq_grant[n]) - RQ_CNT_W'(rq_release[n]);
+    assign wq_count_d[n] = wq_count[n] + WQ_CNT_W'(wq_grant[n]) - WQ_CNT_W'(wq_release[n]);
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         rq_count[n] <= '0;
         wq_count[n] <= '0;
       end else begin
-        rq_count[n] <= rq_count[n] + RQ_CNT_W'(rq_grant[n]) - RQ_CNT_W'(rq_release[n]);
-        wq_count[n] <= wq_count[n] + WQ_CNT_W'(wq_grant[n]) - WQ_CNT_W'(wq_release[n]);
+        rq_count[n] <= rq_count_d[n];
+        wq_count[n] <= wq_count_d[n];
       end
     end
   end
+
+  // Admission terms, loaded from the next cycle's terms at the end of the module.
+  // rd_open says that a read of the port has room in the queue and under its reserves,
+  // rd_lead that the port's turn or class also lets it be granted, rd_ahead[n][m] that
+  // port m's read, if eligible, goes before port n, and rq_share that the port has room
+  // in its timing-safe share.
+  logic [NUM_PORTS-1:0] rd_open;
+  logic [NUM_PORTS-1:0] wr_open;
+  logic [NUM_PORTS-1:0] rd_lead;
+  logic [NUM_PORTS-1:0] wr_lead;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] rd_ahead;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] wr_ahead;
+  logic [NUM_PORTS-1:0] rq_share;
+  logic [NUM_PORTS-1:0] wq_share;
 
   // Timing-safe admission: a port goes only in its own cycle and into its own
   // share of each queue, so nothing another port does can move it
@@ -254,33 +254,21 @@ module vt_qos_arb
   for (genvar n = 0; n < NUM_PORTS; n++) begin : g_safe
     logic turn;
     assign turn = safe_state == SAFE_ON && safe_port == PORT_IDX_W'(n);
-    assign safe_rd[n] = turn && rd_valid[n] && byte_ok[n] && rq_count[n] < RQ_CNT_W'(RQ_SHARE);
-    assign safe_wr[n] = turn && wr_valid[n] && byte_ok[n] && wq_count[n] < WQ_CNT_W'(WQ_SHARE);
+    assign safe_rd[n] = turn && rd_valid[n] && byte_ok[n] && rq_share[n];
+    assign safe_wr[n] = turn && wr_valid[n] && byte_ok[n] && wq_share[n];
     assign safe_pick_read[n] = safe_rd[n] && (!safe_wr[n] || !last_was_read[n]);
     assign safe_rq_grant[n] = safe_pick_read[n];
     assign safe_wq_grant[n] = safe_wr[n] && !safe_pick_read[n];
   end
 
-  // Eligibility outside timing-safe mode. Only the valid bits are late, so
-  // each one meets terms that are ready early in the cycle.
-  logic [NUM_PORTS-1:0] rd_open;
-  logic [NUM_PORTS-1:0] wr_open;
+  // Eligibility outside timing-safe mode
   logic [NUM_PORTS-1:0] rd_ok;
   logic [NUM_PORTS-1:0] wr_ok;
   logic [NUM_PORTS-1:0] drr_eligible;
 
-  logic [NUM_PORTS-1:0] rq_holds;
-  logic [NUM_PORTS-1:0] wq_holds;
-
   for (genvar n = 0; n < NUM_PORTS; n++) begin : g_eligible
-    assign rq_holds[n] = rq_count[n] != '0;
-    assign wq_holds[n] = wq_count[n] != '0;
-    assign rd_open[n] = rq_room[n] && byte_ok[n] &&
-        (is_lat[n] ? rq_space_lat : (rq_holds[n] ? rq_space_more : rq_space_other));
-    assign wr_open[n] = wq_room[n] && byte_ok[n] &&
-        (!wq_holds[n] ? wq_space : scrub_halfway ? wq_space_scrub : is_lat[n] ? wq_space : wq_space_more);
-    assign rd_ok[n] = rd_valid[n] && rd_open[n];
-    assign wr_ok[n] = wr_valid[n] && wr_open[n];
+    assign rd_ok[n] = rd_valid[n] && byte_ok[n] && rd_open[n];
+    assign wr_ok[n] = wr_valid[n] && byte_ok[n] && wr_open[n];
     assign drr_eligible[n] = (rd_ok[n] || wr_ok[n]) && !is_lat[n];
   end
 
@@ -298,18 +286,47 @@ module vt_qos_arb
   assign lat_pick  = (rd_ok | wr_ok) & is_lat;
   assign lat_grant = |lat_pick && !scrub_first;
 
+  // Grants. The latency-class port is placed ahead of the turn order of the
+  // round-robin below.
+  logic [NUM_PORTS-1:0] beaten;
+  logic [NUM_PORTS-1:0] normal_rq_grant;
+  logic [NUM_PORTS-1:0] normal_wq_grant;
+  logic scrub_pick;
+
+  for (genvar n = 0; n < NUM_PORTS; n++) begin : g_grant
+    assign beaten[n] = |(byte_ok & ((rd_valid & rd_ahead[n]) | (wr_valid & wr_ahead[n])));
+    assign normal_rq_grant[n] = rd_valid[n] && byte_ok[n] && rd_lead[n] &&
+        !(wr_ok[n] && last_was_read[n]) && !beaten[n];
+    assign normal_wq_grant[n] = wr_valid[n] && byte_ok[n] && wr_lead[n] &&
+        !(rd_ok[n] && !last_was_read[n]) && !beaten[n];
+  end
+
+  assign rq_grant = safe_mode ? safe_rq_grant : normal_rq_grant;
+  assign wq_grant = safe_mode ? safe_wq_grant : normal_wq_grant;
+  assign grant = rq_grant | wq_grant;
+
+  // Otherwise the scrubber goes only when no port is eligible. Waiting for the
+  // round-robin outcome as well, to also use the cycles in which the first eligible
+  // port lacks the deficit for a line, makes scrub_ready miss timing.
+  assign scrub_pick = (scrub_overdue || !(|(rd_ok | wr_ok))) && scrub_valid && wq_space_scrub &&
+      !safe_mode;
+  assign scrub_ready = scrub_pick;
+  assign rd_ready = rq_grant;
+  assign wr_ready = wq_grant;
+
   // Deficit round-robin over the other ports. The turn order starts at the
   // current port while its deficit covers another line, else at the port after
   // it, and the first eligible port in that order goes if its deficit and
-  // quantum cover a line.
+  // quantum cover a line. The round-robin state changes only in cycles without
+  // a latency-class grant, so no eligible port is then of the latency class,
+  // and a port that nobody beats is the first eligible one in the turn order.
   logic [PORT_IDX_W-1:0] current;
+  logic [PORT_IDX_W-1:0] current_d;
   logic [NUM_PORTS-1:0][DEFICIT_W-1:0] deficit;
+  logic [NUM_PORTS-1:0][DEFICIT_W-1:0] deficit_d;
   logic [NUM_PORTS-1:0][DEFICIT_W-1:0] refilled;
   logic [NUM_PORTS-1:0] refilled_ok;
   logic current_ok;
-  logic [PORT_IDX_W-1:0] first;
-  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] ahead;
-  logic [NUM_PORTS-1:0] blocked;
   logic [NUM_PORTS-1:0] next_onehot;
   logic next_found;
   logic [PORT_IDX_W-1:0] next_index;
@@ -344,24 +361,9 @@ module vt_qos_arb
   end
 
   assign current_ok = deficit[current] >= LINE_COST;
-  assign first = current_ok ? current : (32'(current) + 1 >= NUM_PORTS) ? '0 : current + 1'b1;
-
-  // Port m is ahead of port n when it comes earlier in the turn order
-  always_comb begin
-    for (int n = 0; n < NUM_PORTS; n++) begin
-      for (int m = 0; m < NUM_PORTS; m++) begin
-        int unsigned n_place;
-        int unsigned m_place;
-        n_place = (n >= int'(first)) ? n - int'(first) : n + NUM_PORTS - int'(first);
-        m_place = (m >= int'(first)) ? m - int'(first) : m + NUM_PORTS - int'(first);
-        ahead[n][m] = m_place < n_place;
-      end
-    end
-  end
 
   for (genvar n = 0; n < NUM_PORTS; n++) begin : g_order
-    assign blocked[n] = |(ahead[n] & drr_eligible);
-    assign next_onehot[n] = drr_eligible[n] && !blocked[n];
+    assign next_onehot[n] = drr_eligible[n] && !beaten[n];
   end
 
   assign next_found = |drr_eligible;
@@ -374,77 +376,51 @@ module vt_qos_arb
     end
   end
 
+  always_comb begin
+    current_d = current;
+    deficit_d = kept;
+    if (!lat_grant && !safe_mode && !scrub_first) begin
+      if (current_continues) begin
+        deficit_d[current] = spent[current];
+      end else if (next_found) begin
+        current_d = next_index;
+        if (!drr_eligible[current]) deficit_d[current] = '0;
+        deficit_d[next_index] = started[next_index];
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       current <= '0;
       deficit <= '0;
     end else begin
-      deficit <= kept;
-      if (!lat_grant && !safe_mode && !scrub_first) begin
-        if (current_continues) begin
-          deficit[current] <= spent[current];
-        end else if (next_found) begin
-          current <= next_index;
-          if (!drr_eligible[current]) deficit[current] <= '0;
-          deficit[next_index] <= started[next_index];
-        end
-      end
+      current <= current_d;
+      deficit <= deficit_d;
     end
   end
-
-  // Grants. For the ready outputs the latency-class port is placed ahead of the
-  // turn order, and each port's grant is a flat sum of products of the valid bits
-  // with terms taken from registers. The round-robin state above follows the
-  // same order.
-  logic [NUM_PORTS-1:0] port_ok;
-  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] rd_ahead;
-  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] wr_ahead;
-  logic [NUM_PORTS-1:0] beaten;
-  logic [NUM_PORTS-1:0] normal_rq_grant;
-  logic [NUM_PORTS-1:0] normal_wq_grant;
-  logic scrub_pick;
-
-  always_comb begin
-    for (int n = 0; n < NUM_PORTS; n++) begin
-      port_ok[n] = (is_lat[n] || refilled_ok[n]) && !scrub_first;
-      for (int m = 0; m < NUM_PORTS; m++) begin
-        rd_ahead[n][m] = !is_lat[n] && (is_lat[m] || ahead[n][m]) && rd_open[m];
-        wr_ahead[n][m] = !is_lat[n] && (is_lat[m] || ahead[n][m]) && wr_open[m];
-      end
-    end
-  end
-
-  for (genvar n = 0; n < NUM_PORTS; n++) begin : g_grant
-    assign beaten[n] = |(rd_valid & rd_ahead[n]) || |(wr_valid & wr_ahead[n]);
-    assign normal_rq_grant[n] = rd_ok[n] && !(wr_ok[n] && last_was_read[n]) && port_ok[n] &&
-        !beaten[n];
-    assign normal_wq_grant[n] = wr_ok[n] && !(rd_ok[n] && !last_was_read[n]) && port_ok[n] &&
-        !beaten[n];
-  end
-
-  assign rq_grant = safe_mode ? safe_rq_grant : normal_rq_grant;
-  assign wq_grant = safe_mode ? safe_wq_grant : normal_wq_grant;
-  assign grant = rq_grant | wq_grant;
-
-  // Otherwise the scrubber goes only when no port is eligible. Waiting for the
-  // round-robin outcome as well, to also use the cycles in which the first eligible
-  // port lacks the deficit for a line, makes scrub_ready miss timing.
-  assign scrub_pick = (scrub_overdue || !(|(rd_ok | wr_ok))) && scrub_valid && wq_space_scrub &&
-      !safe_mode;
-  assign scrub_ready = scrub_pick;
-  assign rd_ready = rq_grant;
-  assign wr_ready = wq_grant;
 
   // Eligibility in either mode, read by the bound checker
   // verilator lint_off UNUSEDSIGNAL
   logic [NUM_PORTS-1:0] rd_eligible;
   logic [NUM_PORTS-1:0] wr_eligible;
   logic [NUM_PORTS-1:0] eligible;
+  logic [NUM_PORTS-1:0] rq_room;
+  logic [NUM_PORTS-1:0] wq_room;
+  logic [NUM_PORTS-1:0] rq_holds;
+  logic [NUM_PORTS-1:0] wq_holds;
   // verilator lint_on UNUSEDSIGNAL
 
   assign rd_eligible = safe_mode ? safe_rd : rd_ok;
   assign wr_eligible = safe_mode ? safe_wr : wr_ok;
   assign eligible = rd_eligible | wr_eligible;
+
+  for (genvar n = 0; n < NUM_PORTS; n++) begin : g_room
+    assign rq_room[n] = rq_count[n] < RQ_CNT_W'(rq_cap[n]);
+    assign wq_room[n] = wq_count[n] < WQ_CNT_W'(wq_cap[n]);
+    assign rq_holds[n] = rq_count[n] != '0;
+    assign wq_holds[n] = wq_count[n] != '0;
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -465,6 +441,8 @@ module vt_qos_arb
   vt_req_t chosen_req;
   logic [LINE_W-1:0] chosen_data;
   logic [LINE_BYTES-1:0] chosen_strb;
+  logic insert_d;
+  logic insert_write_d;
 
   always_comb begin
     grant_index = '0;
@@ -491,11 +469,15 @@ module vt_qos_arb
     end
   end
 
+  // Insert of the next cycle and whether it goes to the write queue
+  assign insert_d = |grant || scrub_pick;
+  assign insert_write_d = grant_write || !(|grant);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       admit.valid <= 1'b0;
     end else begin
-      admit.valid <= |grant || scrub_pick;
+      admit.valid <= insert_d;
     end
   end
 
@@ -503,6 +485,135 @@ module vt_qos_arb
     admit.req  <= chosen_req;
     admit.data <= chosen_data;
     admit.strb <= chosen_strb;
+  end
+
+  // Next cycle's terms, from the next state and the configuration being loaded
+
+  // Queue space, less the next cycle's insert. A port that already holds entries
+  // of a queue leaves NUM_PORTS - 1 entries free for the ports that hold none.
+  // Once a scrub has waited half its interval, a port that holds write-queue
+  // entries also leaves the scrub's entry, so an overdue scrub needs only the
+  // next release.
+  logic rq_insert_d;
+  logic wq_insert_d;
+  logic [RQ_CNT_W:0] rq_need_lat_d;
+  logic [RQ_CNT_W:0] rq_need_other_d;
+  logic [RQ_CNT_W:0] rq_need_more_d;
+  logic [WQ_CNT_W:0] wq_need_d;
+  logic [WQ_CNT_W:0] wq_need_more_d;
+  logic [WQ_CNT_W:0] wq_need_scrub_d;
+  logic rq_space_lat_d;
+  logic rq_space_other_d;
+  logic rq_space_more_d;
+  logic wq_space_d;
+  logic wq_space_more_d;
+  logic wq_space_scrub_d;
+  logic scrub_first_d;
+
+  assign rq_insert_d = insert_d && !insert_write_d;
+  assign wq_insert_d = insert_d && insert_write_d;
+  assign rq_need_lat_d = (RQ_CNT_W + 1)'(rq_insert_d);
+  assign rq_need_other_d = rq_need_lat_d + (cfg.lat_en ? (RQ_CNT_W + 1)'(cfg.lat_reserve) : '0);
+  assign rq_need_more_d = rq_need_other_d + (RQ_CNT_W + 1)'(PORT_RESERVE);
+  assign rq_space_lat_d = rq_free_d > rq_need_lat_d;
+  assign rq_space_other_d = rq_free_d > rq_need_other_d;
+  assign rq_space_more_d = rq_free_d > rq_need_more_d;
+  assign wq_need_d = (WQ_CNT_W + 1)'(wq_insert_d);
+  assign wq_need_more_d = wq_need_d + (WQ_CNT_W + 1)'(PORT_RESERVE);
+  assign wq_need_scrub_d = wq_need_more_d + 1'b1;
+  assign wq_space_d = wq_free_d > wq_need_d;
+  assign wq_space_more_d = wq_free_d > wq_need_more_d;
+  assign wq_space_scrub_d = wq_free_d > wq_need_scrub_d;
+  assign scrub_first_d = scrub_overdue_d && wq_space_scrub_d;
+
+  // Per-port room and turn
+  logic [NUM_PORTS-1:0] is_lat_d;
+  logic [NUM_PORTS-1:0] rd_open_d;
+  logic [NUM_PORTS-1:0] wr_open_d;
+  logic [NUM_PORTS-1:0] rd_lead_d;
+  logic [NUM_PORTS-1:0] wr_lead_d;
+  logic [NUM_PORTS-1:0] rq_share_d;
+  logic [NUM_PORTS-1:0] wq_share_d;
+  logic [NUM_PORTS-1:0] deficit_ok_d;
+
+  for (genvar n = 0; n < NUM_PORTS; n++) begin : g_next
+    logic rq_holds_d;
+    logic wq_holds_d;
+    logic [DEFICIT_W-1:0] refilled_d;
+    logic port_ok_d;
+
+    assign is_lat_d[n] = cfg.lat_en && cfg.lat_port == PORT_W'(n);
+    assign rq_holds_d = rq_count_d[n] != '0;
+    assign wq_holds_d = wq_count_d[n] != '0;
+    assign rd_open_d[n] = rq_count_d[n] < RQ_CNT_W'(cfg.port[n].rq_cap) &&
+        (is_lat_d[n] ? rq_space_lat_d : (rq_holds_d ? rq_space_more_d : rq_space_other_d));
+    assign wr_open_d[n] = wq_count_d[n] < WQ_CNT_W'(cfg.port[n].wq_cap) &&
+        (!wq_holds_d ? wq_space_d : scrub_halfway_d ? wq_space_scrub_d :
+         is_lat_d[n] ? wq_space_d : wq_space_more_d);
+    assign refilled_d = deficit_d[n] + DEFICIT_W'(cfg.port[n].quantum);
+    assign port_ok_d = (is_lat_d[n] || refilled_d >= LINE_COST) && !scrub_first_d;
+    assign rd_lead_d[n] = rd_open_d[n] && port_ok_d;
+    assign wr_lead_d[n] = wr_open_d[n] && port_ok_d;
+    assign rq_share_d[n] = rq_count_d[n] < RQ_CNT_W'(RQ_SHARE);
+    assign wq_share_d[n] = wq_count_d[n] < WQ_CNT_W'(WQ_SHARE);
+    assign deficit_ok_d[n] = deficit_d[n] >= LINE_COST;
+  end
+
+  // Turn order, with the latency-class port ahead of it
+  function automatic logic [NUM_PORTS-1:0][NUM_PORTS-1:0] turn_order(
+      input logic [PORT_IDX_W-1:0] first, input logic [NUM_PORTS-1:0] lat);
+    logic [NUM_PORTS-1:0][NUM_PORTS-1:0] order;
+    for (int n = 0; n < NUM_PORTS; n++) begin
+      for (int m = 0; m < NUM_PORTS; m++) begin
+        int unsigned n_place;
+        int unsigned m_place;
+        n_place = (n >= int'(first)) ? n - int'(first) : n + NUM_PORTS - int'(first);
+        m_place = (m >= int'(first)) ? m - int'(first) : m + NUM_PORTS - int'(first);
+        order[n][m] = !lat[n] && (lat[m] || m_place < n_place);
+      end
+    end
+    return order;
+  endfunction
+
+  logic [PORT_IDX_W-1:0] first_d;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] order_d;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] rd_ahead_d;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] wr_ahead_d;
+
+  assign first_d = deficit_ok_d[current_d] ? current_d :
+      (32'(current_d) + 1 >= NUM_PORTS) ? '0 : current_d + 1'b1;
+  assign order_d = turn_order(first_d, is_lat_d);
+
+  for (genvar n = 0; n < NUM_PORTS; n++) begin : g_ahead
+    assign rd_ahead_d[n] = order_d[n] & rd_open_d;
+    assign wr_ahead_d[n] = order_d[n] & wr_open_d;
+  end
+
+  // Reset values are those of the reset state. Its queues are empty, no port is of the
+  // latency class and every deficit is zero with a quantum of 256 bytes, so every port
+  // is open and leads, and the turn order starts at port 1.
+  localparam logic [PORT_IDX_W-1:0] FIRST_RESET = PORT_IDX_W'(NUM_PORTS > 1 ? 1 : 0);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rd_open  <= '1;
+      wr_open  <= '1;
+      rd_lead  <= '1;
+      wr_lead  <= '1;
+      rd_ahead <= turn_order(FIRST_RESET, '0);
+      wr_ahead <= turn_order(FIRST_RESET, '0);
+      rq_share <= RQ_SHARE > 0 ? '1 : '0;
+      wq_share <= WQ_SHARE > 0 ? '1 : '0;
+    end else begin
+      rd_open  <= rd_open_d;
+      wr_open  <= wr_open_d;
+      rd_lead  <= rd_lead_d;
+      wr_lead  <= wr_lead_d;
+      rd_ahead <= rd_ahead_d;
+      wr_ahead <= wr_ahead_d;
+      rq_share <= rq_share_d;
+      wq_share <= wq_share_d;
+    end
   end
 
 endmodule
