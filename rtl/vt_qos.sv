@@ -158,40 +158,29 @@ module vt_qos
   for (genvar n = 0; n < NUM_PORTS; n++) begin : g_bucket
     logic [DEBIT_W-1:0] byte_debits;
     logic [DEBIT_W-1:0] act_debits;
-    logic [RESERVE_W-1:0] early;
     logic [LATE_MAX:0] late;
-    logic [UNITS_W-1:0] act_units;
-    logic signed [SPARE_W-1:0] head;
     logic [NUM_SUBCH-1:0][LATE_MAX:0] fits;
+    logic [NUM_SUBCH-1:0][LATE_MAX:0] fits_d;
+    logic [RESERVE_W-1:0] early_d;
+    logic [UNITS_W-1:0] act_units_d;
+    logic signed [SPARE_W-1:0] head_d;
     logic [SUBCH_IDX_W-1:0] turn;
+    logic [SUBCH_IDX_W-1:0] turn_d;
     logic turn_used;
     // verilator lint_off UNUSEDSIGNAL
     // Admission needs only the byte bucket's ok, the scheduler only the ACT bucket's units
     // and due
-    logic byte_units;
+    logic byte_units_d;
     logic byte_due;
     logic act_ok;
     // verilator lint_on UNUSEDSIGNAL
 
-    // Reservations split by arrival. The ones from the previous cycle's holds are
-    // known early, so we work out the hold for every possible count of the late ones
-    // (this cycle's ACTs and pick-register ACTs) and let that count pick the answer.
-    // The late count is kept as a thermometer code, which is quicker than a sum.
     always_comb begin
       byte_debits = '0;
       act_debits  = '0;
-      early       = '0;
       for (int k = 0; k < NUM_SUBCH; k++) begin
         byte_debits += DEBIT_W'(grant[k][n]);
         act_debits += DEBIT_W'(act_valid[k] && act_port[k] == PORT_W'(n));
-        early += RESERVE_W'(allowed_q[k][n]);
-      end
-      head = $signed(SPARE_W'(act_units)) - $signed(SPARE_W'(early));
-      for (int k = 0; k < NUM_SUBCH; k++) begin
-        for (int c = 0; c <= LATE_MAX; c++) begin
-          fits[k][c] = head - $signed(SPARE_W'(c)) >= SPARE_ALL ||
-              (head - $signed(SPARE_W'(c)) >= SPARE_ONE && turn == SUBCH_IDX_W'(k));
-        end
       end
     end
 
@@ -228,11 +217,40 @@ module vt_qos
       end
     end
 
+    assign turn_d = !turn_used ? turn : (32'(turn) + 1 >= NUM_SUBCH) ? '0 : turn + 1'b1;
+
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         turn <= '0;
-      end else if (turn_used) begin
-        turn <= (32'(turn) + 1 >= NUM_SUBCH) ? '0 : turn + 1'b1;
+      end else begin
+        turn <= turn_d;
+      end
+    end
+
+    // Reservations split by arrival. The ones from the previous cycle's holds are
+    // known early, so a cycle ahead we work out the hold for every possible count of
+    // the late ones (this cycle's ACTs and pick-register ACTs), and the count picks the
+    // answer. The late count is kept as a thermometer code, which is quicker than a sum.
+    always_comb begin
+      early_d = '0;
+      for (int k = 0; k < NUM_SUBCH; k++) begin
+        early_d += RESERVE_W'(allowed[k][n]);
+      end
+      head_d = $signed(SPARE_W'(act_units_d)) - $signed(SPARE_W'(early_d));
+      for (int k = 0; k < NUM_SUBCH; k++) begin
+        for (int c = 0; c <= LATE_MAX; c++) begin
+          fits_d[k][c] = head_d - $signed(SPARE_W'(c)) >= SPARE_ALL ||
+              (head_d - $signed(SPARE_W'(c)) >= SPARE_ONE && turn_d == SUBCH_IDX_W'(k));
+        end
+      end
+    end
+
+    // The bucket is empty after reset, so no hold fits
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        fits <= '0;
+      end else begin
+        fits <= fits_d;
       end
     end
 
@@ -244,14 +262,14 @@ module vt_qos
         .MAX_DEBITS(NUM_SUBCH),
         .UNITS_W   (1)
     ) u_byte_bucket (
-        .clk   (clk),
-        .rst_n (rst_n),
-        .rate  (cfg.port[n].byte_rate),
-        .burst (cfg.port[n].byte_burst),
-        .debits(byte_debits),
-        .ok    (byte_ok[n]),
-        .units (byte_units),
-        .due   (byte_due)
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .rate   (cfg.port[n].byte_rate),
+        .burst  (cfg.port[n].byte_burst),
+        .debits (byte_debits),
+        .ok     (byte_ok[n]),
+        .units_d(byte_units_d),
+        .due    (byte_due)
     );
 
     vt_qos_bucket #(
@@ -263,14 +281,14 @@ module vt_qos
         .UNITS_W   (UNITS_W),
         .LEAD      (TOKEN_LEAD)
     ) u_act_bucket (
-        .clk   (clk),
-        .rst_n (rst_n),
-        .rate  (act_rate[n]),
-        .burst (cfg.port[n].act_burst),
-        .debits(act_debits),
-        .ok    (act_ok),
-        .units (act_units),
-        .due   (token_due[n])
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .rate   (act_rate[n]),
+        .burst  (cfg.port[n].act_burst),
+        .debits (act_debits),
+        .ok     (act_ok),
+        .units_d(act_units_d),
+        .due    (token_due[n])
     );
 
     // Saturating ACT count

@@ -2,9 +2,10 @@
 // Every candidate next level is computed in parallel so the late debit count only drives
 // the final select. Debits may take the level below zero; it saturates at minus the largest
 // burst so a requester that keeps being debited while held cannot wrap it. UNIT must be a
-// power of two. Besides ok, the whole units in the bucket are given, clamped to 0 and to
-// 2^UNITS_W - 1, for a requester that reserves units ahead of its debits, and due, which
-// says that the bucket holds a unit or will hold one within LEAD cycles without debits.
+// power of two. Besides ok, the whole units that the bucket will hold in the next cycle are
+// given, clamped to 0 and to 2^UNITS_W - 1, for a requester that reserves units ahead of its
+// debits, and due, which says that the bucket holds a unit or will hold one within LEAD
+// cycles without debits.
 module vt_qos_bucket #(
     parameter  int unsigned RATE_W     = 16,
     parameter  int unsigned FRAC_W     = 8,
@@ -21,7 +22,7 @@ module vt_qos_bucket #(
     input  logic [BURST_W-1:0] burst,
     input  logic [DEBIT_W-1:0] debits,
     output logic               ok,
-    output logic [UNITS_W-1:0] units,
+    output logic [UNITS_W-1:0] units_d,
     output logic               due
 );
 
@@ -67,14 +68,14 @@ module vt_qos_bucket #(
     if (!rst_n) begin
       level <= '0;
       ok    <= 1'b0;
-      units <= '0;
       due   <= 1'b0;
     end else begin
       level <= candidate[debits];
       ok    <= candidate_ok[debits];
-      units <= candidate_units[debits];
       due   <= candidate_due[debits];
     end
   end
+
+  assign units_d = candidate_units[debits];
 
 endmodule

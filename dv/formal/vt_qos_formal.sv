@@ -122,13 +122,13 @@ module vt_qos_formal
         .MAX_DEBITS(1),
         .UNITS_W   (1)
     ) u_bucket (
-        .clk   (clk),
-        .rst_n (rst_n),
-        .rate  (cfg.port[p].byte_rate),
-        .burst (BURST_W'(cfg.port[p].byte_burst)),
-        .debits(grant[p]),
-        .ok    (bucket_ok[p]),
-        .units (whole_lines)
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .rate   (cfg.port[p].byte_rate),
+        .burst  (BURST_W'(cfg.port[p].byte_burst)),
+        .debits (grant[p]),
+        .ok     (bucket_ok[p]),
+        .units_d(whole_lines)
     );
 
     // The level of this cycle was made with the previous cycle's settings
