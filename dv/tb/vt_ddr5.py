@@ -320,6 +320,15 @@ class Rank:
         return None
 
 
+def rfm_counts_for_alert(rfm, alert_cycle, t_rfm):
+    """True when an RFMab counts for an alert the device drives in `alert_cycle`.
+
+    It counts unless its T_RFM ended before that cycle, so one still in
+    progress in the cycle counts, as does one that starts later.
+    """
+    return rfm.time + t_rfm > 8 * alert_cycle
+
+
 class Alert:
     """One ALERT_n assertion and the ABO recovery that answers it."""
 
@@ -918,15 +927,17 @@ class Ddr5Subchannel:
     # An RFMab running at the alert
 
     def _count_running_rfms(self, alert):
-        """Count an RFMab still in its tRFM when ALERT_n falls as its rank's first RFM.
+        """Count an RFMab still in its tRFM in the cycle ALERT_n falls as its rank's first RFM.
 
         The rank takes no command before that tRFM ends, so a recovery RFM could
         never start within the window. This holds in both modes, for a cadence
-        RFM as well as for the last RFMs of the previous recovery.
+        RFM as well as for the last RFMs of the previous recovery. An RFMab
+        issued after this call, from the cycle before the alert on, is counted
+        as it issues.
         """
         for index in alert.ranks:
             running = self.ranks[index].last.get("RFMab")
-            if running is None or running.time + self.t("T_RFM") <= 8 * alert.cycle:
+            if running is None or not rfm_counts_for_alert(running, alert.cycle, self.t("T_RFM")):
                 continue
             alert.running_rfm[index] = running
             alert.first_rfm[index] = running.time

@@ -448,6 +448,91 @@ def test_finished_rfm_is_not_counted():
     assert alert.release is None
 
 
+# Which RFMab counts, judged in the cycle the device drives ALERT_n
+
+ALERT_CYCLE = 40
+
+
+def alert_at(dev, cycle, raised):
+    """Step the device up to an alert driven in `cycle`, forced or injected between steps."""
+    for each in range(dev.cycle + 1, cycle - 1):
+        dev.step(each)
+    if raised == "forced":
+        dev.force_alert()
+        dev.step(cycle - 1)
+    else:
+        dev.inject_alert()
+    alert = dev.alerts[-1]
+    assert alert.cycle == cycle and dev.alert_n == 0
+    return alert
+
+
+@pytest.mark.parametrize("raised", ["forced", "injected"])
+@pytest.mark.parametrize("last_tck", [1, 8], ids=["first_tck", "last_tck"])
+@pytest.mark.parametrize("end,counted", [(-1, False), (0, True), (1, True)],
+                         ids=["ends_cycle_before", "ends_in_alert_cycle", "ends_cycle_after"])
+def test_rfm_counted_by_the_cycle_its_trfm_ends(end, counted, last_tck, raised):
+    dev = alert_device()
+    finish = 8 * (ALERT_CYCLE + end) + last_tck
+    rfm = finish - 200
+    run(dev, [cmd(rfm, "RFMab")])
+    alert = alert_at(dev, ALERT_CYCLE, raised)
+    assert (alert.first_rfm[0] == rfm) is counted
+    assert alert.rfms == {0: int(counted), 1: 0}
+    assert (0 in alert.running_rfm) is counted
+
+
+@pytest.mark.parametrize("start", [-1, 0, 1], ids=["cycle_before", "alert_cycle", "cycle_after"])
+def test_rfm_issued_around_the_alert_cycle_is_counted(start):
+    dev = alert_device()
+    for cycle in range(1, ALERT_CYCLE - 2):
+        dev.step(cycle)
+    dev.inject_alert()
+    alert = dev.alerts[0]
+    rfm = 8 * (ALERT_CYCLE + start) + 2
+    run(dev, [cmd(rfm, "RFMab")])
+    assert alert.first_rfm == {0: rfm, 1: None}
+    assert alert.rfms == {0: 1, 1: 0}
+
+
+def test_rfm_ending_before_the_alert_is_seen_leaves_one_more():
+    dev = alert_device()
+    rfm = 8 * ALERT_CYCLE + 4 - 200
+    run(dev, [cmd(rfm, "RFMab")])
+    alert = alert_at(dev, ALERT_CYCLE, "forced")
+    assert rfm + 200 < 8 * (alert.cycle + dev.alert_latency)
+    assert alert.rfms == {0: 1, 1: 0}
+
+    # ALERT_n stays low until the last of the three RFMs still owed issues
+    start = 8 * alert.cycle + 80
+    run(dev, [cmd(start, "RFMab", rank=1), cmd(start + 8, "RFMab")])
+    assert dev.alert_n == 0 and alert.release is None
+    run(dev, [cmd(start + 200, "RFMab", rank=1)])
+    assert dev.alert_n == 1
+    assert alert.rfms == {0: 2, 1: 2}
+    assert alert.high_cycle == (start + 200) // 8 + 1
+    assert alert.release == start + 400
+    assert dev.violations == []
+
+
+@pytest.mark.parametrize("gap", [1, 2, 3])
+def test_alert_after_the_release_is_new(gap):
+    dev = alert_device(rfms=1)
+    rfm = 8 * ALERT_CYCLE + 80
+    previous = alert_at(dev, ALERT_CYCLE, "forced")
+    run(dev, [cmd(rfm, "RFMab"), cmd(rfm + 8, "RFMab", rank=1)])
+    assert dev.alert_n == 1
+    last = (rfm + 8) // 8
+
+    # ALERT_n is high from the cycle after the last RFM, and the earliest new
+    # alert is driven one cycle later
+    alert = alert_at(dev, last + 1 + gap, "forced")
+    assert alert is not previous and len(dev.alerts) == 2
+    assert alert.previous is previous and previous.high_cycle == last + 1
+    assert alert.running_rfm == {rank: dev.ranks[rank].last["RFMab"] for rank in (0, 1)}
+    assert alert.release == rfm + 208
+
+
 # Refresh debt
 
 
