@@ -368,6 +368,41 @@ raised. A case marked large runs on the large build only (``only_on`` in
        power-down on both builds and with rank 1 in self-refresh on the large
        build
 
+``dv/tests/top/top_alert_sweep.py`` moves a forced alert over every device
+cycle from 8 before to 8 after the cycle in which a reference command's
+``T_RFM`` or ``T_RFC`` ends, in normal operation under random traffic on
+every port. Offsets go to the subchannels in turn. After each swept alert's
+RFMs, when the device lets ALERT_n go high, a follow-up alert comes 4 cycles
+later, while a controller that counted one RFMab less than the device would
+still owe an RFM. The cases judge every alert in the cycle the device drove
+ALERT_n, from the device model's command log. An RFMab counts when its
+``T_RFM`` had not ended before that cycle (``rfm_counts_for_alert`` in
+``dv/tb/vt_ddr5.py``), so at offset 0 the reference RFMab still counts and at
+offset 1 it does not.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus
+     - checks
+   * - ``alerts_around_recovery_rfm_end_one_rfm``,
+       ``alerts_around_recovery_rfm_end_two_rfms``,
+       ``alerts_around_recovery_rfm_end_four_rfms``
+     - for each rank, a first alert and then the swept alert around the end
+       of that rank's last RFMab of the first recovery, at ``RFM_COUNT`` 1,
+       2 and 4
+     - each rank's first counted RFMab runs at the alert or starts within
+       576 tCK of it and is the one the device model took, exactly
+       ``RFM_COUNT`` counted RFMabs per rank before the next alert, and
+       ``ABO_COUNT`` steps once for every alert the device raised
+   * - ``alerts_around_refab_end_one_rfm``,
+       ``alerts_around_refab_end_two_rfms``,
+       ``alerts_around_refab_end_four_rfms``
+     - the swept alert around the end of the next REFab the refresh timers
+       issue on the subchannel, at ``RFM_COUNT`` 1, 2 and 4
+     - as above
+
 ``outstanding_limits`` found the port taking a 17th write address with
 ``BREADY`` held low, because the response waiting in the B register was not
 counted. The port now holds ``AWREADY`` low at 16, and a checker assertion
@@ -1695,11 +1730,17 @@ do, and each top-level case runs the end checks before its own rule.
        ``top_safe_alerts::alert_block_drops_slots_without_config_error``,
        ``alert_at_cadence_rfm_end_counted``;
        ``top_safe_alert_sweep::alerts_around_window_rfm_end``,
-       ``alerts_around_window_rfm_end_large`` (large)
+       ``alerts_around_window_rfm_end_one_rfm``,
+       ``alerts_around_window_rfm_end_two_rfms``,
+       ``alerts_around_window_rfm_end_large``,
+       ``alerts_around_window_rfm_end_large_one_rfm``,
+       ``alerts_around_window_rfm_end_large_two_rfms`` (the last three large)
      - a slot that an alert blocked sets no ``CONFIG_ERR``, and every alert
-       after a recovery's RFMs counts in ``ABO_COUNT``, also when it is seen up
-       to 8 cycles before or after a window RFMab's end, with its first RFM
-       within 180 ns
+       after a recovery's RFMs counts in ``ABO_COUNT``, also when the device
+       drives it up to 8 cycles before or after the cycle in which a window
+       RFMab's ``T_RFM`` ends, at ``RFM_COUNT`` 1, 2 and 4. Every rank's
+       first counted RFMab, judged in the device's alert cycle as under
+       ``top_alert_sweep``, runs at the alert or starts within 180 ns.
    * - ``top_latency_refmode::worst_read_across_mode_change_in_recovery``,
        ``top_latency_refmode_seeds::worst_read_across_mode_change_in_recovery_seed_<n>``
        (both large, seeds of ``latency_refmode_seeds.txt``)
@@ -2142,9 +2183,11 @@ machine.
 
 ``dv/tests/top/top_refab_first.py`` runs the chain of alerts of the cases
 with both ranks critical at the reset values and moves the final alert
-around the end of the last tRFM. It reads each rank's state in the cycle
-the alert is seen from the device model's command log and checks every
-rank's first RFM against the 180 ns window from the PHY command stream.
+around the end of the last tRFM. From the device model's command log it
+takes each rank's RFMab as counted when its ``T_RFM`` had not ended before
+the cycle the device drove ALERT_n, and each rank's REFab as running in the
+cycle the alert is seen. Every rank's first counted RFMab must run at the
+alert or start within the 180 ns window.
 
 .. list-table::
    :header-rows: 1

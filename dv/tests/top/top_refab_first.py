@@ -3,16 +3,18 @@
 import cocotb
 from cocotb.triggers import ClockCycles
 
-from tb.vt_ddr5 import ABO_WINDOW_TCK
+from tb.vt_ddr5 import ABO_WINDOW_TCK, rfm_counts_for_alert
 from tb.vt_env import only_on
 from top_abo import wait_recovered
+from top_alert_sweep import alert_faults
 from top_refresh_load import POSTPONE_RESET, calibrated_chain, debt_faults
 from top_safe_abo import describe, recovery_faults
 
-# Device cycles of the final alert from the end of the last tRFM, around
-# the cycles in which both ranks have left their RFMab and neither has
-# started its critical REFab yet. The outer two go first, so that their
-# states are logged before a late first RFM at an inner one stops the run.
+# Device cycles of the final alert from the first cycle after the last
+# tRFM, around the cycles in which neither rank's RFMab counts for it any
+# more and neither has started its critical REFab yet. The outer two go
+# first, so that their states are logged before a late first RFM at an
+# inner one stops the run.
 OFFSETS = (-3, 0, -1, -2)
 
 # Cycles from the alert at the controller input to each REFab, the first
@@ -22,20 +24,25 @@ FIRST_REFAB = 5
 SECOND_REFAB = 6
 
 
-def rank_state(log, rank, seen, timing):
-    """What a rank runs in the cycle the alert is seen: 'RFMab', 'REFab', 'idle' or 'edge'.
+def rank_state(log, rank, alert, seen, timing):
+    """What a rank runs at the alert: 'RFMab', 'REFab', 'idle' or 'edge'.
 
-    A command whose time ends inside that cycle is an edge case that the
-    specification does not settle at tCK resolution, so it is not counted.
+    An RFMab is judged in the cycle the device drove ALERT_n, where it counts
+    as the rank's first RFM unless its T_RFM ended before that cycle. A REFab
+    is judged in the cycle the alert is seen, and one that ends inside that
+    cycle is an edge case that the specification does not settle at tCK
+    resolution.
     """
+    if any(rfm_counts_for_alert(command, alert.cycle, timing["T_RFM"])
+           for command in log.find("RFMab", rank, last=seen)):
+        return "RFMab"
     start, end = 8 * seen, 8 * seen + 7
-    for name, length in (("RFMab", timing["T_RFM"]), ("REFab", timing["T_RFC"])):
-        for command in log.find(name, rank, last=seen):
-            finish = command.time + length
-            if finish > end:
-                return name
-            if finish > start:
-                return "edge"
+    for command in log.find("REFab", rank, last=seen):
+        finish = command.time + timing["T_RFC"]
+        if finish > end:
+            return "REFab"
+        if finish > start:
+            return "edge"
     return "idle"
 
 
@@ -74,21 +81,6 @@ def side_by_side_faults(log, alert, seen, label):
     return faults, figures
 
 
-def window_faults(log, alert, states, label):
-    """First RFM within 180 ns of the alert at the device for every rank not inside an RFMab when it is seen."""
-    faults = []
-    for rank, state in zip(alert.ranks, states):
-        if state in ("RFMab", "edge"):
-            continue
-        found = [command for command in log.find("RFMab", rank) if command.time >= 8 * alert.cycle]
-        late = found[0].time - 8 * alert.cycle if found else None
-        if late is None or late > ABO_WINDOW_TCK:
-            faults.append(f"{label}: rank {rank} ({state} at the alert) got its first RFM "
-                          f"{'never' if late is None else f'{late} tCK'} after the alert at the device, "
-                          f"window {ABO_WINDOW_TCK}")
-    return faults
-
-
 async def refab_first_sweep(dut, name, offsets, side_by_side):
     """One final alert per offset as the last tRFM of an alert chain ends, with both ranks critical."""
     chain_bench = await calibrated_chain(dut, name, POSTPONE_RESET)
@@ -114,8 +106,8 @@ async def refab_first_sweep(dut, name, offsets, side_by_side):
 
         for number, alert in enumerate(alerts):
             faults += recovery_faults(log, alert, f"{label}, alert {number + 1} of {len(alerts)}")
-        states = [rank_state(log, rank, seen, device.timing) for rank in final.ranks]
-        faults += window_faults(log, final, states, label)
+        states = [rank_state(log, rank, final, seen, device.timing) for rank in final.ranks]
+        faults += alert_faults(log, final, device.t("T_RFM"), f"{label}, ranks at the alert {states}")
         critical = all(debt >= chain_bench.critical for debt in debts)
         row = f"{label}: debts {debts}, ranks at the alert {states}"
         if critical and states == ["idle"] * len(final.ranks):
@@ -140,9 +132,10 @@ async def refab_first_sweep(dut, name, offsets, side_by_side):
 
 # Reads keep both ranks of subchannel 0 busy at the reset values, and a chain
 # of alerts holds their refreshes until a tick in the last tRFM makes both
-# critical. Each final alert comes as that tRFM ends. Where the alert at the
-# controller input finds both ranks out of their RFMab and neither REFab
-# started, both must take their REFab first, side by side. Where the later
+# critical. Each final alert comes as that tRFM ends. Where neither rank's
+# RFMab counts for the alert at the device and neither REFab has started
+# when the alert is seen, both must take their REFab first, side by side.
+# A rank whose RFMab counts has its first RFM already. Where the later
 # rank's critical REFab issues in the cycle the alert is seen or before,
 # that rank counts as running a refresh and only the other one takes its
 # REFab first. The second case is that state on its own.

@@ -1,21 +1,24 @@
-"""Timing-safe mode: slots around an alert's ACT block, and alerts at the end of a cadence RFMab."""
+"""Timing-safe mode: slots around an alert's ACT block, and alerts driven as a cadence RFMab ends."""
 
 import cocotb
 from cocotb.triggers import ClockCycles, RisingEdge
 
 from tb.vt_env import only_on
 from tb.vt_traffic import RandomTraffic
+from top_alert_sweep import alert_at, alert_faults, last_cycle
 from top_safe import READ, RFM_WINDOW, SafeBench, lines_of, preload_zero
-from top_safe_entry import EXAMPLE_TABLE, RowLog
+from top_safe_abo import RowLog
+from top_safe_entry import EXAMPLE_TABLE
 
 # Alerts of the block case fall in this part of each cadence period, so the
 # recovery (two RFMs) ends well before the next REF window
 ALERT_TAU = (1000, 1200)
 BLOCK_ALERTS = 10
 
-# Alerts of the counting case are seen this many cycles from the end of the
-# first cadence RFMab's T_RFM, where the window's second RFMab goes
-SEEN_OFFSETS = (-8, -5, -2, 0, 2, 4)
+# Alerts of the counting case are driven this many cycles from the cycle in
+# which the first cadence RFMab's T_RFM ends, where the window's second RFMab
+# goes. The RFMab counts for the alert up to offset 0.
+ALERT_OFFSETS = (-8, -4, -1, 0, 1, 4)
 SECOND_AFTER_HIGH = (10, 45, 80, 120, 160, 200)
 
 
@@ -104,48 +107,49 @@ async def alert_block_drops_slots_without_config_error(dut):
 @cocotb.test()
 @only_on("small")
 async def alert_at_cadence_rfm_end_counted(dut):
-    """An alert seen around the end of a window's first RFMab's T_RFM, and a second one soon after."""
+    """An alert driven around the end of a window's first RFMab's T_RFM, and a second one soon after."""
     name = "safe-alert-rfm-end"
     bench = AlertBench(dut, name)
     env = bench.env
     await bench.start()
-    env.watchdog(len(SEEN_OFFSETS) * bench.cadence + 20_000)
+    env.watchdog(2 * len(ALERT_OFFSETS) * bench.cadence + 20_000)
     bench.device = device = env.dev[0]
     log = RowLog(device)
     bench.owner_reads()
     t_rfm = bench.timing["T_RFM"]
-    latency = device.alert_latency
 
     tau_zero = bench.on_cycle
-    period = (env.cycle - tau_zero) // bench.cadence + 1
-    for index, (offset, gap) in enumerate(zip(SEEN_OFFSETS, SECOND_AFTER_HIGH)):
-        opening = tau_zero + (period + index) * bench.cadence + RFM_WINDOW[0] - 32
+    for offset, gap in zip(ALERT_OFFSETS, SECOND_AFTER_HIGH):
+        period = (env.cycle - tau_zero) // bench.cadence + 1
+        opening = tau_zero + period * bench.cadence + RFM_WINDOW[0] - 32
         await bench.until(opening)
         for _ in range(RFM_WINDOW[1]):
-            if log.find("RFMab", opening):
+            if log.find("RFMab", first=opening):
                 break
             await RisingEdge(dut.clk)
-        cadence_rfm = log.find("RFMab", opening)
+        cadence_rfm = log.find("RFMab", first=opening)
         assert cadence_rfm, f"no RFMab in the RFM window from cycle {opening}"
-        end = -(-(cadence_rfm[0].time + t_rfm) // 8)
+        end = last_cycle(cadence_rfm[0], t_rfm)
 
-        # A forced alert is dated two cycles after the cycle it is raised in
-        await bench.until(end + offset - latency - 2)
-        device.inject_alert()
-        first = device.alerts[-1]
-        dut._log.info("cadence RFMab at cycle %d, T_RFM ends at %d, alert raised at %d and seen at %d (%+d)",
-                      cadence_rfm[0].cycle, end, first.cycle, first.cycle + latency, first.cycle + latency - end)
+        first = await alert_at(env, device, end + offset)
+        assert first is not None, f"no alert driven in cycle {end + offset}, {offset:+d} from the cadence RFMab"
+        dut._log.info("cadence RFMab at cycle %d, T_RFM ends in cycle %d, alert at %d (%+d), RFMab counted on "
+                      "ranks %s", cadence_rfm[0].cycle, end, first.cycle, offset, sorted(first.running_rfm))
         high = await bench.high_again(first)
         await ClockCycles(dut.clk, gap)
-        device.inject_alert()
-        second = device.alerts[-1]
+        second = await alert_at(env, device, env.cycle + 2)
         await bench.high_again(second)
         dut._log.info("ALERT_n high again at %d, second alert at %d", high, second.cycle)
 
     await ClockCycles(dut.clk, 200)
     await bench.stop_reads()
     log.stop()
-    await bench.finish()
+    alerts = device.alerts
+    faults = []
+    for alert, following in zip(alerts, alerts[1:] + [None]):
+        faults += alert_faults(log, alert, t_rfm, "subchannel 0", following=following)
+    assert not faults, f"{len(faults)} faults in the RFMs of the alerts:\n  " + "\n  ".join(faults)
     count = (await env.reg_read("ABO_COUNT")) & 0xFFFF
     assert count == len(device.alerts), (
         f"ABO_COUNT subchannel 0 is {count}, the device raised {len(device.alerts)} alerts")
+    await bench.finish()
