@@ -2196,24 +2196,26 @@ alert or start within the 180 ns window.
      - stimulus
      - checks
    * - ``two_ranks_refab_first_side_by_side``
-     - final alerts 3, 0, 1 and 2 cycles before the end of the last tRFM
-     - some alert finds both ranks critical, idle and with no REFab started,
-       and there the first REFab issues within 5 cycles and the second
+     - final alerts 3, 0, 1 and 2 cycles before the first cycle after the
+       last tRFM
+     - some alert finds both ranks critical, with no RFMab counted and no
+       REFab started, and there the first REFab issues within 5 cycles and the second
        within 6 of the alert at the controller input, with the first RFMs at
        least a cycle apart (Two ranks that both take such a REFab)
    * - ``refab_first_beside_refab_issued_at_alert``
-     - the final alert 2 cycles before the end of the last tRFM, where rank
-       1's critical REFab issues in the cycle the alert is seen and rank 0
-       is idle and critical
-     - rank 0 takes its REFab first, and each rank's first RFM starts within
+     - the final alert 2 cycles before the first cycle after the last tRFM,
+       where one rank's critical REFab issues by the cycle the alert is
+       seen
+     - each rank's first counted RFMab runs at the alert or starts within
        the window. Rank 1's REFab ends first, so its RFM must not wait for
        rank 0's ``T_RFC``, which it did before the first RFMs went in the
        order the ranks' refreshes end (16 tCK late)
 
-The first case fails on its precondition. At the top level the later
-rank's critical REFab issues in the very cycle its own tRFM ends, so an
-alert seen earlier finds it inside its RFMab and one seen then or later
-finds it running that REFab. The two REFabs taken first side by side are
+The first case fails on its precondition. At the top level each rank's
+critical REFab issues in the very cycle its own tRFM ends, so an alert
+driven before the later rank's tRFM ends counts that RFMab, and one driven
+after finds both ranks running their REFab when it is seen. The two REFabs
+taken first side by side are
 reached only in the ``vt_refm`` unit bench
 (``refab_both_critical_at_new_alert``).
 

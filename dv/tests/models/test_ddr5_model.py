@@ -482,6 +482,16 @@ def test_rfm_counted_by_the_cycle_its_trfm_ends(end, counted, last_tck, raised):
     assert (0 in alert.running_rfm) is counted
 
 
+@pytest.mark.parametrize("alert_cycle,counted", [(239, True), (240, False)])
+def test_window_rfm_example_of_the_specification(alert_cycle, counted):
+    dev = device(T_RFM=1120)
+    dev.rfm_per_alert = 2
+    dev.alert_latency = 2
+    run(dev, [cmd(8 * 100, "RFMab")])
+    alert = alert_at(dev, alert_cycle, "injected")
+    assert alert.rfms[0] == int(counted)
+
+
 @pytest.mark.parametrize("start", [-1, 0, 1], ids=["cycle_before", "alert_cycle", "cycle_after"])
 def test_rfm_issued_around_the_alert_cycle_is_counted(start):
     dev = alert_device()
