@@ -326,56 +326,65 @@ module vt_txq
   logic [RQ_DEPTH-1:0][MAX_PORTS-1:0] rq_waiters_d;
   logic [WQ_DEPTH-1:0][MAX_PORTS-1:0] wq_waiters_d;
 
-  // Ports each entry passes on to its predecessor, by port
-  logic [MAX_PORTS-1:0][RQ_DEPTH-1:0] rq_passed;
-  logic [MAX_PORTS-1:0][WQ_DEPTH-1:0] wq_passed;
+  // Successor fields, read successors first. The arrays are unpacked so that
+  // the simulator indexes them directly in the loop below, where a packed
+  // array costs a shift and a mask per access.
+  localparam int unsigned SUCCESSORS = RQ_DEPTH + WQ_DEPTH;
+
+  logic                 succ_linked  [SUCCESSORS];
+  logic                 succ_pred_wq [SUCCESSORS];
+  logic [    PTR_W-1:0] succ_pred_idx[SUCCESSORS];
+  logic [MAX_PORTS-1:0] succ_ports   [SUCCESSORS];
+
+  for (genvar j = 0; j < RQ_DEPTH; j++) begin : g_rq_succ
+    assign succ_linked[j]   = rq_valid_q[j] && rq_pred_valid_q[j];
+    assign succ_pred_wq[j]  = rq_pred_wq_q[j];
+    assign succ_pred_idx[j] = rq_pred_idx_q[j];
+    assign succ_ports[j]    = rq_waiters_q[j] | MAX_PORTS'(1) << rq_port_q[j];
+  end
+
+  for (genvar j = 0; j < WQ_DEPTH; j++) begin : g_wq_succ
+    assign succ_linked[RQ_DEPTH+j]   = wq_pending[j] && wq_pred_valid_q[j];
+    assign succ_pred_wq[RQ_DEPTH+j]  = wq_pred_wq_q[j];
+    assign succ_pred_idx[RQ_DEPTH+j] = wq_pred_idx_q[j];
+    assign succ_ports[RQ_DEPTH+j]    = wq_waiters_q[j]
+        | (wq_scrub_q[j] ? '0 : MAX_PORTS'(1) << wq_port_q[j]);
+  end
+
+  // Every entry has at most one successor. A successor ORs its ports in at
+  // the one-hot position of its predecessor, one row per port, and each bit
+  // is a wide AND-OR over the successors. We decode rather than index
+  // because synthesis builds an indexed accumulate as a chain through every
+  // entry.
+  logic [RQ_DEPTH-1:0] rq_waiters_by_port[MAX_PORTS];
+  logic [WQ_DEPTH-1:0] wq_waiters_by_port[MAX_PORTS];
 
   always_comb begin
-    for (int unsigned j = 0; j < RQ_DEPTH; j++) begin
-      automatic logic [MAX_PORTS-1:0] ports = rq_waiters_q[j] | MAX_PORTS'(1) << rq_port_q[j];
-      for (int unsigned p = 0; p < MAX_PORTS; p++) rq_passed[p][j] = ports[p];
+    for (int unsigned p = 0; p < MAX_PORTS; p++) begin
+      rq_waiters_by_port[p] = '0;
+      wq_waiters_by_port[p] = '0;
     end
-    for (int unsigned j = 0; j < WQ_DEPTH; j++) begin
-      automatic logic [MAX_PORTS-1:0] ports = wq_waiters_q[j]
-          | (wq_scrub_q[j] ? '0 : MAX_PORTS'(1) << wq_port_q[j]);
-      for (int unsigned p = 0; p < MAX_PORTS; p++) wq_passed[p][j] = ports[p];
+    for (int unsigned s = 0; s < SUCCESSORS; s++) begin
+      automatic logic [RQ_DEPTH-1:0] to_rq = succ_linked[s] && !succ_pred_wq[s]
+          ? RQ_DEPTH'(1) << RQ_W'(succ_pred_idx[s]) : '0;
+      automatic logic [WQ_DEPTH-1:0] to_wq = succ_linked[s] && succ_pred_wq[s]
+          ? WQ_DEPTH'(1) << WQ_W'(succ_pred_idx[s]) : '0;
+      for (int unsigned p = 0; p < MAX_PORTS; p++) begin
+        rq_waiters_by_port[p] |= succ_ports[s][p] ? to_rq : '0;
+        wq_waiters_by_port[p] |= succ_ports[s][p] ? to_wq : '0;
+      end
     end
   end
 
-  // Every entry has at most one successor, found by matching the successors'
-  // predecessor pointers. Each bit is a wide AND-OR rather than an indexed
-  // accumulate, which synthesis would build as a chain through every entry.
   for (genvar k = 0; k < RQ_DEPTH; k++) begin : g_rq_waiters
-    logic [RQ_DEPTH-1:0] from_rq;
-    logic [WQ_DEPTH-1:0] from_wq;
-
-    for (genvar j = 0; j < RQ_DEPTH; j++) begin : g_rq
-      assign from_rq[j] = rq_valid_q[j] && rq_pred_valid_q[j] && !rq_pred_wq_q[j]
-          && RQ_W'(rq_pred_idx_q[j]) == RQ_W'(k);
-    end
-    for (genvar j = 0; j < WQ_DEPTH; j++) begin : g_wq
-      assign from_wq[j] = wq_pending[j] && wq_pred_valid_q[j] && !wq_pred_wq_q[j]
-          && RQ_W'(wq_pred_idx_q[j]) == RQ_W'(k);
-    end
     for (genvar p = 0; p < MAX_PORTS; p++) begin : g_port
-      assign rq_waiters_d[k][p] = |(from_rq & rq_passed[p]) || |(from_wq & wq_passed[p]);
+      assign rq_waiters_d[k][p] = rq_waiters_by_port[p][k];
     end
   end
 
   for (genvar k = 0; k < WQ_DEPTH; k++) begin : g_wq_waiters
-    logic [RQ_DEPTH-1:0] from_rq;
-    logic [WQ_DEPTH-1:0] from_wq;
-
-    for (genvar j = 0; j < RQ_DEPTH; j++) begin : g_rq
-      assign from_rq[j] = rq_valid_q[j] && rq_pred_valid_q[j] && rq_pred_wq_q[j]
-          && WQ_W'(rq_pred_idx_q[j]) == WQ_W'(k);
-    end
-    for (genvar j = 0; j < WQ_DEPTH; j++) begin : g_wq
-      assign from_wq[j] = wq_pending[j] && wq_pred_valid_q[j] && wq_pred_wq_q[j]
-          && WQ_W'(wq_pred_idx_q[j]) == WQ_W'(k);
-    end
     for (genvar p = 0; p < MAX_PORTS; p++) begin : g_port
-      assign wq_waiters_d[k][p] = |(from_rq & rq_passed[p]) || |(from_wq & wq_passed[p]);
+      assign wq_waiters_d[k][p] = wq_waiters_by_port[p][k];
     end
   end
 
