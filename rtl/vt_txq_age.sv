@@ -10,28 +10,25 @@ module vt_txq_age #(
     output logic [DEPTH-1:0][DEPTH-1:0] older
 );
 
+  logic [DEPTH-1:0][DEPTH-1:0] older_q;
+
   // A new entry is younger than every other, live or not; freed entries need
-  // no update because the scheduler masks them with their valid bit.
+  // no update because the scheduler masks them with their valid bit. Each row
+  // is one vector so that Verilator updates it a word at a time rather than
+  // in a block per cell.
   for (genvar i = 0; i < DEPTH; i++) begin : g_row
-    for (genvar j = 0; j < DEPTH; j++) begin : g_col
-      if (i == j) begin : g_diag
-        assign older[i][j] = 1'b0;
-      end else begin : g_cell
-        logic older_q;
-
-        always_ff @(posedge clk) begin
-          if (!rst_n) begin
-            older_q <= 1'b0;
-          end else if (insert && insert_idx == IDX_W'(j)) begin
-            older_q <= 1'b1;
-          end else if (insert && insert_idx == IDX_W'(i)) begin
-            older_q <= 1'b0;
-          end
-        end
-
-        assign older[i][j] = older_q;
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        older_q[i] <= '0;
+      end else if (insert && insert_idx == IDX_W'(i)) begin
+        older_q[i] <= '0;
+      end else if (insert) begin
+        older_q[i] <= older_q[i] | DEPTH'(1) << insert_idx;
       end
     end
+
+    // The diagonal flop is never set, and masking it lets synthesis drop it
+    assign older[i] = older_q[i] & ~(DEPTH'(1) << i);
   end
 
 endmodule
