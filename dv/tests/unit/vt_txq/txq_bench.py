@@ -146,7 +146,8 @@ class TxqBench:
                  "wq_wr_ready", "wq_waits_on_read", "wq_promote", "wq_waiters", "wq_tag",
                  "wq_addr", "wq_scrub", "rq_free", "wq_free", "commit_valid", "commit_port",
                  "commit_tag", "commit_err", "wdb_valid", "wdb_data", "wq_aged", "rq_release",
-                 "rq_release_port", "wq_release", "wq_release_port", "wq_release_scrub")
+                 "rq_release_port", "wq_release", "wq_release_port", "wq_release_scrub", "rq_older",
+                 "wq_older")
         self.sample = {n: unsigned(getattr(dut, n).value) for n in names}
         s = self.sample
         self.entries = {}
@@ -254,6 +255,19 @@ class TxqBench:
             if e.queue == "wq" and self.model.waits_on_read(op):
                 self.check(e.waits_read == 1, f"{op} waits on a read but is not flagged")
             self.check_waiters(op, e)
+
+        # age matrices: of two queued entries, the one admitted first is older
+        for queue, depth in (("rq", self.rq_depth), ("wq", self.wq_depth)):
+            older = s[f"{queue}_older"]
+            queued = [e for e in self.entries.values() if e.queue == queue]
+            for first in queued:
+                for second in queued:
+                    if first is second:
+                        continue
+                    expected = int(first.op.admit_cycle < second.op.admit_cycle)
+                    self.check(older >> (first.idx * depth + second.idx) & 1 == expected,
+                               f"{queue}_older[{first.idx}][{second.idx}] is not {expected} "
+                               f"for {first.op} and {second.op}")
 
         # the DUT holds nothing the model has finished
         for e in self.entries.values():
