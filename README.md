@@ -410,13 +410,6 @@ tFAW 32 and tRC 167 tCK) that is min(7, 8) = 7 ACTs per rank and 1 per bank.
   layouts of `vt_qos`, `vt_txq`, `vt_refm` and `vt_pwr` were not run. The
   scheduler's logic of this release has been timed in no synthesis. There
   are no ECO or metal-change scripts in the tree.
-- `vt_qos` at the large build's sizes misses setup by 5.7 ps at the slow
-  corner with 50 ps of uncertainty, on the combinational path from a
-  port's request valid to another port's ready (14 cells). The unit's
-  budgets give each input and output 40% of the period, so the path has
-  20% for its own logic. It met by 44.1 ps before the uncertainty was
-  added, and the whole build's timing, which times the path through the
-  ports' flops, was not run on this release.
 - The small build's synthesis fails hold by 22.3 ps at the fast corner
   before clock tree synthesis (2.3 ps without the 20 ps hold uncertainty),
   on flop-to-RAM paths between units: `vt_qos`'s admission data into the
@@ -508,9 +501,11 @@ tFAW 32 and tRC 167 tCK) that is min(7, 8) = 7 ACTs per rank and 1 per bank.
   overdue scrub can find no room, because the scrub bound of the
   specification takes every queued write to be written within the issue
   bound, which such a port's writes are not. In timing-safe mode a slot
-  serves only entries that wait on nothing, so an entry that waits on a
-  same-line entry of a port without a token also waits for that port's
-  token.
+  also serves the head of a line chain on which an entry of its owner
+  waits, on the owner's token, but when the owner has no slot of the
+  head's direction (read or write) at that rank and bank group, its
+  entries behind a token-less port's head still wait for that port's
+  tokens.
 - A ZQ run keeps the claim of a rank taken for an earlier table entry while
   a later entry wakes its resting ranks.
 - The admission starvation bound covers every port whose own quantum is at
