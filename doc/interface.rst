@@ -1660,14 +1660,26 @@ partial write or scrub whose read-modify-write read has not issued is not
 counted either, but it starts and sustains a drain when it is older than
 ``WR_AGE_CAP`` or promoted, so that its read goes ahead of read hits.
 
+A write miss that is neither promoted nor older than ``WR_AGE_CAP`` is also
+left out while the row rules below hold it back for a read that cannot issue
+in a drain. That is the case while ordinary reads (neither latency-class nor
+promoted) hit the open row of its bank, no RQ entry is older than
+``AGE_CAP`` and the bank is not being closed for a bank turn. It is also the
+case while its bank is closed and owned by an aged read and the bank's last
+row command was not a WQ entry's PRE. For example, in the small build 14
+write misses to banks whose open rows are hit by queued reads start no
+drain. The reads issue in read mode, and the writes are counted once no
+queued read hits those rows.
+
 A drain started at ``HIGH`` issues exactly ``HIGH - LOW`` writes and then
 returns to read mode, unless another of the drain rules above keeps it
 going. Writes admitted during the drain do not lengthen it. It ends earlier
 when no more than ``LOW`` counted writes are left, for example because the
-port of the remaining writes has run out of ACT tokens. With no new write
-arriving, ``LOW`` writes stay queued. For example, the large build at reset
-drains from 24 queued writes to 8 with 16 WRs, and it also returns to read
-mode after 16 WRs while ports keep the write queue full.
+port of the remaining writes has run out of ACT tokens or because new reads
+hit the open rows of their banks. With no new write arriving, ``LOW`` writes
+stay queued. For example, the large build at reset drains from 24 queued
+writes to 8 with 16 WRs, and it also returns to read mode after 16 WRs while
+ports keep the write queue full.
 
 Writes admitted as fast as a drain issues them would start each drain right
 after the last, before the first RD after a drain has passed ``T_WTR_L``.

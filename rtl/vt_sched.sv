@@ -295,6 +295,8 @@ module vt_sched
   logic [BANKS-1:0] wq_hit_pending;
   logic aged_wait_q;
   logic [BANKS-1:0] wq_closed_q;
+  logic [BANKS-1:0] ordinary_hit_d, ordinary_hit_q;
+  logic [BANKS-1:0] drain_barred;
   logic [BANKS-1:0] first_hit_d, first_hit_q;
   logic [BANKS-1:0] want_close_d, want_close_q;
   logic [BANKS-1:0] lat_hit_d;
@@ -510,6 +512,22 @@ module vt_sched
   // their row, so a drain does not turn them into misses.
   assign wq_hit_pending = (mode_q == MODE_DRAIN && aged_wait_q) ? drain_hit_q : hit_pending_q;
 
+  // Banks where a drain cannot serve a write miss that is not urgent. The
+  // miss may not close a row that ordinary reads hit while no aged read
+  // waits, nor open a bank that an aged read owns unless a WQ entry closed
+  // it. Those reads cannot issue before the drain ends, so we leave such
+  // misses out of the drain count.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ordinary_hit_q <= '0;
+    end else begin
+      ordinary_hit_q <= ordinary_hit_d;
+    end
+  end
+
+  assign drain_barred = (bank_open & ordinary_hit_q & ~turn_close & {BANKS{!aged_wait_q}})
+      | (~bank_open & owned_q & ~wq_closed_q);
+
   // The hold arrives late from admission, so it is applied to each entry's
   // ACT and PRE eligibility with a single gate. The wide per-bank close
   // request, the drain count and read readiness take act_token instead. At
@@ -520,6 +538,7 @@ module vt_sched
     hit_pending_d = '0;
     aged_hit_d = '0;
     drain_hit_d = '0;
+    ordinary_hit_d = '0;
     first_hit_d = '0;
     want_close_d = '0;
     lat_wait_hit_d = '0;
@@ -554,6 +573,7 @@ module vt_sched
       if (q.rq_valid[i]) rank_demand_d[a.rank] = 1'b1;
       if (q.rq_valid[i] && q.rq_row_hit[i]) hit_pending_d[b] = 1'b1;
       if (q.rq_valid[i] && q.rq_row_hit[i] && first) drain_hit_d[b] = 1'b1;
+      if (q.rq_valid[i] && q.rq_row_hit[i] && !first) ordinary_hit_d[b] = 1'b1;
       if (ready && q.rq_row_hit[i] && first && mode_ok) first_hit_d[b] = 1'b1;
       // A latency-class hit keeps its row while it waits on a same-line
       // predecessor. Otherwise the row is free for an urgent miss between the
@@ -607,6 +627,14 @@ module vt_sched
       logic
       miss = ready && !q.wq_row_hit[j] && mode_ok && !bank_busy[b] && !block_any[a.rank]
           && !reserved_q[b];
+      // A miss without an ACT token, on a claimed rank, behind a pending
+      // same-line write or at a bank the drain cannot serve is no work for a
+      // drain. An entry past stage 2 is a hit, so it stays counted until it
+      // leaves the queue.
+      automatic
+      logic
+      counted = q.wq_valid[j] && !q.wq_waits_on_read[j] && (q.wq_row_hit[j]
+          || !(tokenless || block_any[a.rank] || q.wq_blocked[j] || (drain_barred[b] && !urgent)));
 
       if (q.wq_valid[j]) rank_demand_d[a.rank] = 1'b1;
       if (q.wq_valid[j] && q.wq_row_hit[j]) begin
@@ -639,13 +667,8 @@ module vt_sched
 
       if (ready && q.wq_row_hit[j] && q.wq_aged[j] && mode_ok) aged_hit_d[b] = 1'b1;
 
-      // A miss that cannot take its ACT (no token, a claimed rank or a
-      // pending same-line write ahead of it) is no work for a drain. An entry
-      // past stage 2 is a hit, so it stays counted until it leaves the queue.
-      wq_writable[j] = q.wq_valid[j] && !q.wq_waits_on_read[j] && write
-          && (q.wq_row_hit[j] || !(tokenless || block_any[a.rank] || q.wq_blocked[j]));
-      wq_drainable[j] = q.wq_valid[j] && !q.wq_waits_on_read[j] && (write || rmw)
-          && (q.wq_row_hit[j] || !(tokenless || block_any[a.rank] || q.wq_blocked[j]));
+      wq_writable[j] = counted && write;
+      wq_drainable[j] = counted && (write || rmw);
     end
 
     lat_hit_d = '0;
