@@ -180,6 +180,123 @@ async def writes_waiting_on_merge_start_no_drain(dut):
         queue_model.MERGE_CYCLES = merge
 
 
+# A drain's first WR after a miss needs tRTW, PRE, ACT and their picks, well inside this
+DRAIN_IDLE = 64
+
+
+def idle_drains(bench, since, limit=DRAIN_IDLE):
+    """Drains that went `limit` cycles without a WR on the slot, as (drain start, idle from, idle cycles)."""
+    out = []
+    for start, end, _ in bench.drains():
+        end = bench.model.cycle if end is None else end
+        if end < since:
+            continue
+        marks = [start] + [c for c, col, _ in bench.cols if col[0] == "WR" and start + 2 <= c <= end + 1] + [end]
+        out += [(start, a, b - a) for a, b in zip(marks, marks[1:]) if b - a > limit]
+    return out
+
+
+async def read_hits_everywhere(bench, banks, cycles, writes=(), row=OPEN_ROW):
+    """Port 1 keeps a read hit queued at each bank, and port 0 inserts `writes` beside them, one per cycle."""
+    m = bench.model
+    writes = list(writes)
+    out = []
+    for n, bank in enumerate(banks):
+        m.insert(False, *bank, row, n, port=VICTIM)
+    for cycle in range(cycles):
+        queued = {(e.rank, e.bg, e.bank) for e in m.rq if e is not None and e.port == VICTIM}
+        missing = [b for b in banks if b not in queued]
+        if missing:
+            m.insert(False, *missing[cycle % len(missing)], row, cycle % 60, port=VICTIM)
+        if writes:
+            out.append(m.insert(True, *writes.pop(0), port=0))
+        await bench.step()
+    return out
+
+
+@cocotb.test()
+async def writes_behind_read_hits_start_no_drain(dut):
+    """Write misses at banks whose open rows ordinary reads keep hitting, with no read older than AGE_CAP: the
+    writes are not counted, so no drain holds the bus for them and the reads go on in read mode."""
+    age_cap = 512
+    bench = DrainBench(dut, age_cap=age_cap, wr_age_cap=1024)
+    await bench.start()
+    await open_rows(bench, BANKS, row=OPEN_ROW)
+    m = bench.model
+    begin = m.cycle
+    pending = [(*BANKS[n % len(BANKS)], MISS_ROW, n) for n in range(HIGH + 2)]
+    writes = await read_hits_everywhere(bench, BANKS, 600, pending)
+    assert len(writes) == len(pending)
+    idle = idle_drains(bench, begin)
+    dut._log.info("drains (start, end, WRs): %s", bench.drains()[:8])
+    assert not idle, f"drains without a WR (start, from, cycles): {idle[:4]}"
+    worst = max(w for _, w in bench.reads_waited(VICTIM))
+    assert worst < age_cap, f"a read hit waited {worst} cycles, past AGE_CAP"
+    await bench.run_until_empty()
+    assert all(w.done for w in writes)
+
+
+@cocotb.test()
+async def writes_at_owned_banks_start_no_drain(dut):
+    """Write misses at closed banks that aged read misses own, none closed by a WQ entry's PRE: the writes are
+    not counted, so the owners open their banks in read mode instead of waiting for WR_AGE_CAP."""
+    bench = DrainBench(dut, wr_age_cap=1000)
+    await bench.start()
+    m = bench.model
+    bench.act_block = 1
+    begin = m.cycle
+    reads = [m.insert(False, *bank, OPEN_ROW, n, port=VICTIM) for n, bank in enumerate(BANKS)]
+    await bench.step(20)
+    writes = []
+    for n in range(HIGH + 2):
+        writes.append(m.insert(True, *BANKS[n % len(BANKS)], MISS_ROW, n, port=0))
+        await bench.step()
+    await bench.step(AGE_CAP)
+    assert all(r is not None and not r.done for r in reads)
+    bench.act_block = 0
+    while not all(r.done for r in reads) and m.cycle - begin < 1200:
+        await bench.step()
+    idle = idle_drains(bench, begin)
+    dut._log.info("drains (start, end, WRs): %s", bench.drains()[:8])
+    assert not idle, f"drains without a WR (start, from, cycles): {idle[:4]}"
+    check_bound(bench)
+    await bench.run_until_empty()
+    assert all(w.done for w in writes)
+
+
+@cocotb.test()
+async def mixed_traffic_drains_keep_writing(dut):
+    """Port 0 keeps 40 reads and writes in flight to three rows over random bank groups, port 1 sends one read
+    or write at a time: no drain goes DRAIN_IDLE cycles without a WR, and everything issues."""
+    rows = [0x0123, 0x0456, 0x0789]
+    for seed in range(4):
+        rng = random.Random(900 + seed)
+        bench = DrainBench(dut, age_cap=512, wr_age_cap=1024, seed=seed)
+        await bench.start()
+        m = bench.model
+        stream = []
+        single = None
+        for _ in range(3000):
+            stream = [e for e in stream if not e.done]
+            if len(stream) < 40:
+                write = rng.random() < 0.5
+                if m.free_slots(write):
+                    stream.append(m.insert(write, rng.randrange(RANKS), rng.randrange(8), 0,
+                                           rng.choice(rows), rng.randrange(64), port=0))
+            if single is None or single.done:
+                write = single is not None and not single.write
+                if m.free_slots(write):
+                    single = m.insert(write, rng.randrange(RANKS), rng.randrange(8), rng.randrange(4),
+                                      rng.choice(rows), rng.randrange(64), port=VICTIM)
+            await bench.step()
+        idle = idle_drains(bench, 0)
+        waited = max(w for _, w in bench.reads_waited(VICTIM))
+        dut._log.info("seed %d: %d drains, %d columns, longest read wait of port 1 %d cycles", seed,
+                      len(bench.drains()), len(bench.cols), waited)
+        assert not idle, f"seed {seed}: drains without a WR (start, from, cycles): {idle[:4]}"
+        await bench.run_until_empty()
+
+
 def act_without_column(bench, since):
     """Queue ACTs whose bank was closed again by a PRE before any column command went to it."""
     events = sorted([(c, 0, row[0], row[1:4]) for c, row in bench.rows if row[0] in ("ACT", "PRE") and c >= since]
