@@ -420,41 +420,33 @@ tFAW 32 and tRC 167 tCK) that is min(7, 8) = 7 ACTs per rank and 1 per bank.
   on their ends of these paths after clock tree synthesis (`vt_txq`'s admit
   inputs by 9.4 ps at the fast corner, every path of `vt_rdret` by 14.0 ps),
   which is less than the 20 ps now kept for skew.
-- `top_scrub::scrub_progress_under_full_queues` on the large build passed
-  before drains counted only the writes they can issue and fails now. A
-  drain from `HIGH` ends after `HIGH - LOW` of its own picks and the next
-  waits for a read's RD while an aged read is eligible, so with scrub
-  write-backs queued the ports' writes wait 300 to 600 cycles on average,
-  write admission goes mostly to ports holding no WQ entry, and the shares
-  move toward an even split: port 7 (weight 512) falls from 16.8% to 14.2%
-  against 21.1%, 2.55 points further than with the scrubber off, against a
-  limit of 2. With the old drain count it passes. It is a known failure.
-- `top_latency::worst_read_under_mixed_load_refab` passed before the ABO
-  drain window was counted at the slots (column picks ending three cycles
-  earlier, late columns dropped at the issue stage) and takes 485 cycles
-  against 475 on the large build, a known failure. Its slowest read waits
-  behind four partial writes of another port to its line, whose
-  read-modify-write pairs take 142 cycles after the recovery, because the
-  bus drains writes to other bank groups of the rank and each pushes the
-  next RMW read's tWTR out. Holding the rank's writes for such an RMW read,
-  as for a latency-class read, brought the case to 446, but in each of
-  three forms another seed that passes now went over its bound (483, 478
-  and 532 cycles), so no form was taken. The 120-cycle budget does not
-  cover several same-line partial writes of other ports ahead of a
-  latency-class read that meets an alert.
 - The latency-class reservation misses its progress bound in one of the 24
   drawn runs of `top_resv_random` (large build, seed 167899,
   `a_resv_progress` on subchannel 1, a known failure). A holder's chain can
   wait behind promoted writes of other lines of its open row, which hold
   the younger reads, other banks' holders among them, through
   `behind_chain`, and a chain that starts with a partial write gets no
-  priority for its read-modify-write read. Finding a chain's next step by
-  bank, row and column, giving it first place among WQ entries and
-  registering `behind_chain` kept the bound in every random run, but the
-  latency-class bound then failed in two cases that pass without it
-  (`top_latency::worst_read_under_mixed_load_refab` on the small build, 486
-  cycles against 474, and its large seed 3, 481 against 475, each after an
-  alert recovery followed by REFabs), so it was not taken.
+  priority for its read-modify-write read. Two mends were built and
+  neither was taken, because each kept the progress bound but moved
+  latency-class cases that pass over 120 cycles plus one recovery. The
+  first (a chain's next step found by bank, row and column, first place
+  among WQ entries, a registered `behind_chain`) gave 486 cycles against
+  474 on the small build's `top_latency::worst_read_under_mixed_load_refab`
+  and 481 against 475 on its large seed 3. The second, on this release's
+  RTL before the drain count below, took as the chain's next step the WQ
+  entry at the holder's bank, open row and column that waits on no
+  predecessor, put that step ahead of every other entry in the column pick
+  in place of `behind_chain`, and let read steps (read-modify-write reads
+  among them) hold their rank's writes as a latency-class hit does. Both
+  seed 167899 cases passed and the large REFab base case took 465, but the
+  large seeds 3 and 7 took 500 and 504 against 475 and the small base case
+  486 against 474. In each of the three the read waits behind three or four
+  same-line partial writes of other ports, whose read-modify-write pairs
+  run at the device's rate (about 27 cycles a pair), an alert comes while
+  the last pair runs, and in two of them an urgent REFab follows the
+  recovery. The budget counts one refresh claimed when the read was
+  queued, and in REFab mode every refresh under traffic is urgent and does
+  not wait for the holder, so a REFab after a recovery comes on top of R.
   `behind_chain` stays a combinational AND-OR over the read queue's age
   matrix into the column pick.
 - While an aged read is eligible but cannot get its RD (no read data queue
@@ -462,6 +454,13 @@ tFAW 32 and tRC 167 tCK) that is min(7, 8) = 7 ACTs per rank and 1 per bank.
   drain only by `WR_AGE_CAP`, promotion or the rule for no eligible read. A
   miss that waits on a same-line write is left out of the drain count even
   when that write can issue, so chain tails count late toward `HIGH`.
+- In read mode a read miss stays eligible while a queued write hits its
+  bank's open row, so with fewer than `HIGH` writes queued the miss may not
+  precharge the bank, the write is not written and no drain starts. In
+  `top_drain_stall` on the small build, seed 485969 left the subchannel
+  without a command for up to 474 cycles in read mode, until the read
+  passed `AGE_CAP`. The issue bound held (543 cycles against 845), and the
+  case does not check for such a gap, because the specification allows it.
 - With `T_RAS` below `T_RCD` every request is answered, but a row opened for
   an entry can still be closed before its column command when a read's ACT
   lands as a drain starts, a write's ACT lands as its drain ends, or a
