@@ -1098,13 +1098,36 @@ ALERT_n and ABO
    and ``T_RP`` 120, ``n`` is 38, and with ``ABO_DRAIN`` 0xFFFF the last
    column command is driven by ``a + 37``.
 
-   An RFMab that is still running when the alert is seen counts as the
-   rank's first RFM, by the rule given under Alerts in the timing-safe
-   section, which holds in both modes. Every other rank takes its first RFM
-   before such a rank takes its next one, because that RFM cannot start
-   until the running ``T_RFM`` ends. For example, an alert that comes
-   between an RFM window's RFMab to rank 0 and its RFMab to rank 1 sends
-   the recovery's first RFM to rank 1. When such RFMs make up the whole
+   The device decides which RFMabs answer its alert, and it can use an RFM
+   that is still running when it drives ALERT_n low. An RFMab driven in
+   cycle ``c`` at phase ``p`` counts toward the alert that the device drives
+   in cycle ``d`` when ``8 * c + p + T_RFM > 8 * d``, that is when its
+   ``T_RFM`` has not ended before cycle ``d`` starts. Every RFMab driven in
+   cycle ``d`` or later meets this too. The slot outputs carry each command
+   in the cycle and phase in which it reaches the device, with no further
+   output latency, so the controller times ``T_RFM`` exactly as the device
+   does. Seeing the alert in cycle ``a = d + ALERT_LAT``, it counts an RFMab
+   driven in cycle ``c <= a`` when ``c + ceil((p + T_RFM) / 8) > a -
+   ALERT_LAT``, which is the same set. The rule holds in both modes and for
+   every RFMab, whether a recovery, a timing-safe window or a cadence RFM
+   sent it. A rank receives ``RFM_COUNT`` less its counted RFMabs as further
+   RFMab (none when as many count), and ACTs stay blocked until every
+   counted ``T_RFM`` has elapsed. ``T_RFM`` must be at least
+   ``8 * ALERT_LAT`` tCK, so that at most two RFMabs of a rank driven before
+   cycle ``a`` can count.
+
+   For example, take ``ALERT_LAT`` 2, ``T_RFM`` 1120 and two RFMs per alert,
+   with a window RFMab driven to rank 0 in cycle 100 at phase 0. Its
+   ``T_RFM`` ends with cycle 239. An alert seen in cycle 241 was driven in
+   cycle 239, so the RFMab counts and rank 0 gets one more RFMab, although
+   it has been free for two cycles. An alert seen in cycle 242 was driven in
+   cycle 240, after the ``T_RFM``, and rank 0 gets two.
+
+   A rank with a counted RFMab has its first RFM. Ranks still owed their
+   first RFM go ahead of its next one, which could not start anyway while
+   the counted ``T_RFM`` runs. For example, an alert that comes between an
+   RFM window's RFMab to rank 0 and its RFMab to rank 1 sends the
+   recovery's first RFM to rank 1. When counted RFMabs make up the whole
    recovery, nothing is drained, ACTs wait for ``alert_n`` to be seen high
    after the alert, and ``ABO_STUCK`` is counted from the alert. An RFMab
    that a timing-safe RFM window issues to a rank after the alert, in the
@@ -1123,17 +1146,17 @@ ALERT_n and ABO
 
    Alerts that follow each other closely need one more rule. When a new
    alert is seen after the RFMs of the previous one and before ACTs resume,
-   a critical rank that is running neither a refresh nor an RFMab takes one
-   REFab before its first RFM. That REFab goes ahead of every other rank's
+   a critical rank that is running no refresh and has no counted RFMab
+   takes one REFab before its first RFM. That REFab goes ahead of every other rank's
    refresh. A refresh issued in the cycle the alert is seen counts as
    running.
    If the rank is idle, its banks are already closed and the RFM starts
    inside the window as long as ``ALERT_LAT + 6 + ceil(T_RFC / 8)`` is at
    most 72 cycles (72 with the reset values). Without this rule, alerts
    raised as each ``T_RFM`` ends would keep the rank in RFMs and its debt
-   would grow without limit. A rank still in the ``T_RFM`` of its last RFM
-   already has its first RFM for the new alert, so its critical REFab goes
-   ahead of its next RFM, or before ACTs resume when ``CTRL.RFM_COUNT``
+   would grow without limit. A rank whose last RFM counts for the new alert
+   already has its first RFM, so its critical REFab goes ahead of its next
+   RFM, or before ACTs resume when ``CTRL.RFM_COUNT``
    gives one RFM.
 
    Two ranks that both take such a REFab are served side by side. Both
@@ -2381,15 +2404,10 @@ Alerts
 ~~~~~~
 
 ALERT_n is honored in the mode exactly as in normal operation, and the
-recovery stalls every port. One rule applies in both modes. An RFMab whose
-``T_RFM`` has not elapsed in the cycle ``alert_n`` is first seen low counts as
-that rank's first RFM for the alert. The rank then receives ``RFM_COUNT - 1``
-more RFMab (none when the count is one), and ACTs stay blocked until that
-RFM's ``T_RFM`` has also elapsed. The device model counts an RFMab that is in
-progress when it asserts ALERT_n, or that starts after it, as an RFM for
-that alert. Without this rule an alert raised during a cadence RFM could not
-get its first RFM within 180 ns, because the rank takes no command until the
-running RFM ends.
+recovery stalls every port. A window RFMab counts toward an alert by the
+rule under ALERT_n and ABO, like any other RFMab. Without it an alert raised
+during a cadence RFM could not get its first RFM within 180 ns, because the
+rank takes no command until the running RFM ends.
 
 The cap is sized so that the mode raises no alert. A port that spreads its
 capped ACTs over the rows not yet mitigated drives the highest row count to
