@@ -517,6 +517,7 @@ module vt_refm
       .drain_len     (drain_len),
       .drive_len     (drive_len),
       .stuck_cyc     (cfg.abo_stuck_cyc),
+      .alert_lat     (cfg.alert_lat),
       .t_rfm         (cfg.timing.t_rfm),
       .t_rfc         (cfg.timing.t_rfc),
       .t_rfcsb       (cfg.timing.t_rfcsb),

@@ -3,7 +3,8 @@
 // which every rank that was not in self-refresh is closed and gets the configured
 // RFMab count, ranks interleaved. ACTs stay blocked until the last RFM's tRFM has
 // passed, alert_n has been high since that RFM and refresh_due is low. An RFMab
-// still in its tRFM when the alert is seen counts as that rank's first RFM. A rank
+// whose tRFM had not ended when the device drove ALERT_n, alert_lat cycles before
+// we see it, counts as one of that rank's RFMs, and so does one issued since. A rank
 // whose refresh is critical takes it ahead of its next RFM, so that back-to-back
 // alerts cannot hold its refreshes off for longer than one RFM. When a new alert
 // makes several ranks take a REFab first, we request all but one of them here and
@@ -20,6 +21,7 @@ module vt_refm_abo
     input  logic          [    CYC_W-1:0] drain_len,
     input  logic          [    CYC_W-1:0] drive_len,
     input  logic          [    CYC_W-1:0] stuck_cyc,
+    input  logic          [          3:0] alert_lat,
     input  logic          [    TCK_W-1:0] t_rfm,
     input  logic          [          1:0] rfm_count,
     input  logic          [NUM_RANKS-1:0] power_down,
@@ -87,7 +89,14 @@ module vt_refm_abo
   logic          [ NUM_RANKS-1:0][RFM_WAIT_W-1:0] busy_left;
   logic          [ NUM_RANKS-1:0]                 busy_rfm;
   logic          [ NUM_RANKS-1:0]                 refreshing;
-  logic          [ NUM_RANKS-1:0]                 rfm_running;
+  logic          [ NUM_RANKS-1:0][           3:0] credit_tail;
+  logic          [ NUM_RANKS-1:0][           3:0] credit_prev;
+  logic          [ NUM_RANKS-1:0]                 rfm_now;
+  logic          [ NUM_RANKS-1:0]                 rfm_busy;
+  logic          [ NUM_RANKS-1:0]                 credit_last;
+  logic          [ NUM_RANKS-1:0][           1:0] credits;
+  logic          [ NUM_RANKS-1:0]                 credited;
+  logic          [ NUM_RANKS-1:0]                 credit_now;
   logic          [RFM_WAIT_W-1:0]                 run_left;
   logic          [ NUM_RANKS-1:0]                 first_pending;
   logic          [ NUM_RANKS-1:0]                 ref_first;
@@ -99,7 +108,6 @@ module vt_refm_abo
   logic          [ NUM_RANKS-1:0]                 sooner;
   logic          [ NUM_RANKS-1:0]                 ref_first_now;
   logic          [ NUM_RANKS-1:0]                 ref_first_free;
-  logic          [ NUM_RANKS-1:0]                 rfm_busy;
   logic          [ NUM_RANKS-1:0]                 ref_issued_rank;
   logic                                           new_alert_wait;
   logic                                           col_open;
@@ -117,11 +125,12 @@ module vt_refm_abo
   assign alert_seen = enable && !alert_n;
   assign high_now   = high_since_rfm || alert_n;
 
-  // RFMs a new alert owes the given ranks. A running RFMab is already the first.
+  // RFMs a new alert owes the given ranks, less the RFMabs credited to it
   function automatic logic [NUM_RANKS-1:0][RFM_LEFT_W-1:0] rfm_owed(
-      logic [NUM_RANKS-1:0] ranks, logic [RFM_LEFT_W-1:0] count, logic [NUM_RANKS-1:0] running);
+      logic [NUM_RANKS-1:0] ranks, logic [RFM_LEFT_W-1:0] count, logic [NUM_RANKS-1:0][1:0] done);
     for (int r = 0; r < NUM_RANKS; r++) begin
-      rfm_owed[r] = ranks[r] ? count - RFM_LEFT_W'(running[r]) : '0;
+      rfm_owed[r] = '0;
+      if (ranks[r] && count > RFM_LEFT_W'(done[r])) rfm_owed[r] = count - RFM_LEFT_W'(done[r]);
     end
   endfunction
 
@@ -129,7 +138,7 @@ module vt_refm_abo
   // serves every rank not in self-refresh, like one from idle, so a rank whose
   // SRX was already picked when the first alert came is served too.
   assign served_now  = ~self_refresh;
-  assign rfm_fresh   = rfm_owed(served_now, rfm_num, rfm_running);
+  assign rfm_fresh   = rfm_owed(served_now, rfm_num, credits);
   assign rfm_reload  = rfm_owed(served, rfm_num, '0);
 
   // RFM issue bookkeeping
@@ -176,10 +185,49 @@ module vt_refm_abo
     end
 
     assign refreshing[r] = busy_left[r] != '0 && !busy_rfm[r];
+  end
 
-    // An RFMab issued in this very cycle is running too
-    assign rfm_busy[r]    = busy_left[r] != '0 && busy_rfm[r];
-    assign rfm_running[r] = rfm_busy[r] || (rfm_issued && issued_rank == RANK_W'(r));
+  // RFMab credits for a new alert
+  // The device counts an RFMab whose tRFM had not ended when it drove ALERT_n,
+  // alert_lat cycles before we see the alert, so a credit lasts for the tRFM
+  // and alert_lat cycles after it. busy_left times the tRFM, and credit_tail
+  // the cycles after it, which go on when a refresh reloads busy_left.
+  // credit_prev keeps the tail of the RFMab before. With T_RFM at least
+  // 8 * ALERT_LAT tCK that one has run out by the time a third RFMab issues.
+  for (genvar r = 0; r < NUM_RANKS; r++) begin : g_credit
+    assign rfm_now[r]  = rfm_issued && issued_rank == RANK_W'(r);
+    assign rfm_busy[r] = busy_rfm[r] && busy_left[r] != '0;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || !enable) begin
+        credit_tail[r] <= '0;
+        credit_prev[r] <= '0;
+      end else begin
+        if (rfm_now[r]) begin
+          credit_tail[r] <= (rfm_wait_load <= RFM_WAIT_W'(1)) ? alert_lat : '0;
+        end else if (rfm_busy[r] && busy_left[r] == RFM_WAIT_W'(1)) begin
+          credit_tail[r] <= alert_lat;
+        end else if (credit_tail[r] != '0) begin
+          credit_tail[r] <= credit_tail[r] - 1'b1;
+        end
+
+        // The scheduler times tRFM in tCK, so the next RFMab can issue in the
+        // last cycle of the one before, whose credit then runs alert_lat more
+        if (rfm_now[r] && rfm_busy[r]) begin
+          credit_prev[r] <= alert_lat;
+        end else if (rfm_now[r]) begin
+          credit_prev[r] <= (credit_tail[r] > 4'd1) ? credit_tail[r] - 1'b1 : '0;
+        end else if (credit_prev[r] != '0) begin
+          credit_prev[r] <= credit_prev[r] - 1'b1;
+        end
+      end
+    end
+
+    // An RFMab issued in the alert cycle counts too
+    assign credit_last[r] = rfm_busy[r] || credit_tail[r] != '0;
+    assign credited[r]    = credit_last[r] || credit_prev[r] != '0;
+    assign credit_now[r]  = credited[r] || rfm_now[r];
+    assign credits[r]     = 2'(credit_last[r]) + 2'(credit_prev[r] != '0) + 2'(rfm_now[r]);
   end
 
   // Rank whose RFM or refresh ends strictly first, for the order of first RFMs
@@ -208,11 +256,12 @@ module vt_refm_abo
     end
   end
 
-  // New alert after the last RFM. A rank whose refresh is critical and that is not
-  // refreshing takes one refresh before its first RFM. An idle rank is closed, so
-  // its RFM still starts inside the window, and a rank still in its last tRFM
-  // cannot meet the window in any case. Without this, alerts that follow each
-  // other this closely would never let the rank refresh.
+  // New alert after the last RFM. A rank whose refresh is critical, that is not
+  // refreshing and has no RFMab credited takes one refresh before its first RFM.
+  // An idle rank is closed, so its RFM still starts inside the window, and a
+  // rank still in its last tRFM cannot meet the window in any case. Without
+  // this, alerts that follow each other this closely would never let the rank
+  // refresh.
   assign new_alert_wait = state == ABO_WAIT && high_since_rfm && !alert_n;
 
   // ref_first_free leaves out an RFMab issued in the alert cycle and a timing
@@ -220,11 +269,12 @@ module vt_refm_abo
   // the commit, and both stay off the request path. A refresh issued in the
   // alert cycle is the one taken first, so it sets no ref_first, which would
   // otherwise wait for a refresh that no longer comes and hold the RFMs for ever.
+  // A credited rank already has its first RFM, even once its tRFM is over.
   always_comb begin
     for (int r = 0; r < NUM_RANKS; r++) begin
       ref_first_free[r] = !self_refresh[r] && !power_down[r] && !refreshing[r] &&
-          !rfm_busy[r] && critical[r];
-      ref_first_now[r] = ref_first_free[r] && !rfm_running[r] && ref_critical[r];
+          !credited[r] && critical[r];
+      ref_first_now[r] = ref_first_free[r] && !rfm_now[r] && ref_critical[r];
     end
   end
 
@@ -277,7 +327,7 @@ module vt_refm_abo
             served         <= served_now;
             high_since_rfm <= 1'b0;
             stuck_count    <= '0;
-            first_pending  <= served_now & ~rfm_running;
+            first_pending  <= served_now & ~credit_now;
             ref_first      <= '0;
             ref_own        <= '0;
             rfm_left       <= rfm_fresh;
@@ -324,7 +374,7 @@ module vt_refm_abo
             stuck_count    <= '0;
             served         <= served_now;
             rfm_left       <= rfm_fresh;
-            first_pending  <= served_now & ~rfm_running;
+            first_pending  <= served_now & ~credit_now;
             ref_first      <= ref_first_next;
             ref_own        <= ref_own_next;
             if (run_left > rfm_wait) rfm_wait <= run_left;

@@ -28,6 +28,8 @@ module vt_refm_chk
     input logic                             abo_high_since,
     input logic [NUM_RANKS-1:0][ RUN_W-1:0] abo_busy_left,
     input logic [NUM_RANKS-1:0]             abo_busy_rfm,
+    input logic [NUM_RANKS-1:0][       3:0] abo_credit_tail,
+    input logic [NUM_RANKS-1:0][       3:0] abo_credit_prev,
     input logic [NUM_RANKS-1:0]             abo_first_pending,
     input logic                             window_active
 );
@@ -58,6 +60,12 @@ module vt_refm_chk
   logic                                  gate_ok;
   logic                                  low_ok;
   logic [ NUM_RANKS-1:0][     RUN_W-1:0] run_left;
+  logic [ NUM_RANKS-1:0][           3:0] credit_tail;
+  logic [ NUM_RANKS-1:0][           3:0] credit_prev;
+  logic [ NUM_RANKS-1:0][    LEFT_W-1:0] credits;
+  logic [     RUN_W-1:0]                 run_load;
+  logic                                  credit_ok;
+  logic                                  credit_two_ok;
   logic                                  power_ok;
   logic [ NUM_RANKS-1:0]                 first_left;
   logic [ NUM_RANKS-1:0]                 first_open;
@@ -86,8 +94,11 @@ module vt_refm_chk
 
   // Gate model: from an alert seen with alert_n high since the last RFM of the
   // last recovery, until every rank not in self-refresh has had its RFMs. An
-  // RFMab still in its tRFM at the alert is the first of them. While a stuck
-  // alert repeats the RFMs (STATUS.ALERT_STUCK) no new recovery is modelled,
+  // RFMab whose tRFM had not ended when the device drove ALERT_n, ALERT_LAT
+  // cycles before the alert is seen, is one of them, and so is every RFMab
+  // issued since. With T_RFM at least 8 * ALERT_LAT tCK only a rank's last
+  // two RFMabs can count, so the model times those two. While a stuck alert
+  // repeats the RFMs (STATUS.ALERT_STUCK) no new recovery is modelled,
   // because a low between the repeated RFMs is no new alert.
   always_comb begin
     unique case (cfg.rfm_count)
@@ -103,9 +114,43 @@ module vt_refm_chk
   always_comb begin
     for (int r = 0; r < NUM_RANKS; r++) begin
       rfm_rank[r]      = rfm_issued && row_issued.rank == RANK_W'(r);
-      rfm_seen_next[r] = start ? LEFT_W'(run_left[r] != '0) : rfm_seen[r];
+      rfm_seen_next[r] = start ? credits[r] : rfm_seen[r];
       if (rfm_rank[r] && rfm_seen_next[r] != '1) rfm_seen_next[r] = rfm_seen_next[r] + 1'b1;
       rank_done[r] = rfm_seen_next[r] >= rfm_num || sr_state[r] || (start ? 1'b0 : !served[r]);
+    end
+  end
+
+  // RFMabs that count for an alert seen now, less one issued in this cycle.
+  // The last one counts while its tRFM runs and for credit_tail cycles after,
+  // and the one before for credit_prev cycles. An RFMab may issue in the last
+  // cycle of the tRFM before, which then counts ALERT_LAT cycles more.
+  assign run_load = RUN_W'(({1'b0, cfg.timing.t_rfm} + TCK_W'(row_issued.phase) +
+                            TCK_W'(PHASES - 1)) >> PHASE_W);
+
+  always_comb begin
+    credit_two_ok = 1'b1;
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      credits[r] = LEFT_W'(run_left[r] != '0 || credit_tail[r] != '0) + LEFT_W'(credit_prev[r] != '0);
+      if (rfm_rank[r] && (credit_prev[r] > 4'd1 || run_left[r] > RUN_W'(1))) credit_two_ok = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !enable) begin
+      credit_tail <= '0;
+      credit_prev <= '0;
+    end else begin
+      for (int r = 0; r < NUM_RANKS; r++) begin
+        if (rfm_rank[r]) begin
+          credit_tail[r] <= (run_load <= RUN_W'(1)) ? cfg.alert_lat : '0;
+          if (run_left[r] != '0) credit_prev[r] <= cfg.alert_lat;
+          else credit_prev[r] <= (credit_tail[r] > 4'd1) ? credit_tail[r] - 1'b1 : '0;
+        end else begin
+          if (run_left[r] == RUN_W'(1)) credit_tail[r] <= cfg.alert_lat;
+          else if (credit_tail[r] != '0) credit_tail[r] <= credit_tail[r] - 1'b1;
+          if (credit_prev[r] != '0) credit_prev[r] <= credit_prev[r] - 1'b1;
+        end
+      end
     end
   end
 
@@ -122,8 +167,7 @@ module vt_refm_chk
     end else begin
       for (int r = 0; r < NUM_RANKS; r++) begin
         if (rfm_rank[r]) begin
-          run_left[r] <= RUN_W'(({1'b0, cfg.timing.t_rfm} + TCK_W'(row_issued.phase) + TCK_W'(PHASES - 1)) >>
-                                PHASE_W) - 1'b1;
+          run_left[r] <= run_load - 1'b1;
         end else if (run_left[r] != '0) begin
           run_left[r] <= run_left[r] - 1'b1;
         end
@@ -145,7 +189,7 @@ module vt_refm_chk
 
   always_comb begin
     for (int r = 0; r < NUM_RANKS; r++) begin
-      first_open[r] = (start ? run_left[r] == '0 : first_left[r]) && !sr_state[r];
+      first_open[r] = (start ? credits[r] == '0 : first_left[r]) && !sr_state[r];
       if (rfm_rank[r]) begin
         rank_late[r] = first_open[r] &&
             WINDOW_W'(since) * WINDOW_W'(PHASES) + WINDOW_W'(row_issued.phase) > deadline;
@@ -183,9 +227,11 @@ module vt_refm_chk
   // whose SRE was already picked leaves the model's count before the
   // sequencer's). The cadence RFMs of timing-safe mode fall outside the count.
   // An RFMab beyond the count, which only a window can issue, leaves nothing owed.
+  // Both time the same RFMab credits.
   always_comb begin
     owed_ok    = 1'b1;
     running_ok = 1'b1;
+    credit_ok  = credit_tail == abo_credit_tail && credit_prev == abo_credit_prev;
     for (int r = 0; r < NUM_RANKS; r++) begin
       rfm_owed[r] = (rfm_seen[r] >= rfm_num) ? '0 : rfm_num - rfm_seen[r];
       if (pending && served[r] && !sr_state[r] && !window_active &&
@@ -236,6 +282,8 @@ module vt_refm_chk
   assert property (@(posedge clk) !rst_n || owed_ok);
   f_rfm_running :
   assert property (@(posedge clk) !rst_n || running_ok);
+  f_rfm_credit :
+  assert property (@(posedge clk) !rst_n || credit_ok);
   f_wait_armed :
   assert property (@(posedge clk) !rst_n || wait_ok);
   f_idle_armed :
@@ -279,6 +327,17 @@ module vt_refm_chk
   a_rfm_running :
   assert property (@(posedge clk) disable iff (!rst_n) running_ok)
   else $error("running RFMab time differs from the gate model");
+
+  a_rfm_credit :
+  assert property (@(posedge clk) disable iff (!rst_n) credit_ok)
+  else $error("RFMab credits differ from the gate model");
+
+  // An RFMab that still counts is dropped only with T_RFM below 8 * ALERT_LAT
+  // tCK, or with an RFMab issued before the last cycle of another's tRFM
+  a_rfm_credit_two :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      enable |-> credit_two_ok)
+  else $error("an RFMab that still counts leaves the gate model's two credits");
 
   a_wait_armed :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -328,6 +387,8 @@ bind vt_refm vt_refm_chk #(
     .abo_high_since(u_abo.high_since_rfm),
     .abo_busy_left (u_abo.busy_left),
     .abo_busy_rfm  (u_abo.busy_rfm),
+    .abo_credit_tail(u_abo.credit_tail),
+    .abo_credit_prev(u_abo.credit_prev),
     .abo_first_pending(u_abo.first_pending),
     .window_active (window_active)
 );

@@ -311,6 +311,24 @@ module vt_refm_formal
   f_busy_copy :
   assert property (@(posedge clk) !rst_n || busy_left == u_refm.u_abo.busy_left);
 
+  // RFMab credits. A credit's tail after the tRFM is at most ALERT_LAT cycles,
+  // and with the device's timing the older tail has fewer than ALERT_LAT
+  // cycles left and none when a third RFMab issues, so the two credits count
+  // exactly the RFMabs that count for an alert.
+  logic credit_ok;
+
+  always_comb begin
+    credit_ok = u_refm.u_vt_refm_chk.credit_two_ok || !DEVICE_TIMING;
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      if (32'(u_refm.u_abo.credit_tail[r]) > ALERT_LAT) credit_ok = 1'b0;
+      if (32'(u_refm.u_abo.credit_prev[r]) > ALERT_LAT) credit_ok = 1'b0;
+      if (DEVICE_TIMING && 32'(u_refm.u_abo.credit_prev[r]) + 1 > ALERT_LAT) credit_ok = 1'b0;
+    end
+  end
+
+  f_rfm_credit_two :
+  assert property (@(posedge clk) !rst_n || credit_ok);
+
   // Without timing-safe mode the windows never start. Stated for the
   // induction, which may otherwise start from a running window.
   f_safe_off :
