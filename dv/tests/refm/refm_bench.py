@@ -49,6 +49,8 @@ class Bench:
         self.seen = {}
         self.prev = None
         self.issued = []
+        # RFMabs of each rank: (issue cycle, first cycle after their tRFM, tCK their tRFM ends)
+        self.rfms = [[] for _ in range(self.n)]
         # REFsb issued, with their bank index: (cycle, rank, index)
         self.refsb_banks = []
         self.hold_row = None
@@ -261,6 +263,7 @@ class Bench:
             self.busy_until[r] = now + cycles(cfg.t_rfcsb)
         elif cmd == ROW["RFMAB"]:
             self.busy_until[r] = now + cycles(cfg.t_rfm, phase)
+            self.rfms[r].append((now, self.busy_until[r], 8 * now + phase + cfg.t_rfm))
         elif cmd == ROW["PDE"]:
             self.pd[r] = True
             self.busy_until[r] = now + cycles(cfg.t_pd)
@@ -318,6 +321,11 @@ class Bench:
     def force_row(self, cmd, rank, bank=0, phase=0):
         """Issue a command next cycle, as the scheduler would for another owner."""
         self.hold_row = (cmd, rank, bank, phase)
+
+    def counted_rfms(self, r, k):
+        """RFMabs of rank r issued before cycle k that count toward an alert seen in cycle k,
+        because their tRFM had not ended when the device drove ALERT_n, ALERT_LAT cycles earlier."""
+        return [rfm for rfm in self.rfms[r] if rfm[0] < k and rfm[1] > k - self.cfg.alert_lat]
 
     def count(self, cmd, rank=None, since=0):
         return sum(1 for c, x, r in self.issued

@@ -18,8 +18,10 @@ In REFsb mode a soft REFsb claims no rank, and the ranks an alert served owe
 catch-up REFsb from the alert until their debt is paid; those are urgent and
 claim no rank.
 Inside a recovery only a critical refresh goes (a REFab in both modes), ahead of
-the rank's next RFM or before ACTs resume. An RFMab still in its tRFM when an
-alert is seen is the rank's first RFM for that alert.
+the rank's next RFM or before ACTs resume. An RFMab counts toward an alert when
+its tRFM had not ended as the device drove ALERT_n, ALERT_LAT cycles before the
+unit sees it, so one that has just ended still counts. Every RFMab that counts
+is one of the rank's RFMs for that alert.
 Each rank has its own refresh mode. When REFSB_MODE changes, a rank that owes
 refreshes pays them in its old mode, each from a debt of one as at the soft
 level, and switches in the first cycle its debt is at or below zero: its timer restarts and its credit is restated
@@ -163,7 +165,7 @@ class Abo:
     ready_since: int = -1
     drain_end: int = -1
     drive_end: int = -1
-    # Every served rank was inside an RFMab at the alert, so nothing is drained
+    # RFMabs that count make up every served rank's RFMs, so nothing is drained
     no_drain: bool = False
     # Ranks that take a critical refresh before their first RFM, and those that took it
     ref_first: list = None
@@ -217,8 +219,10 @@ class RefmModel:
         self.idle = [0] * nranks
         self.alert_high = [0] * nranks
         self.abo = None
-        # Last RFM and last refresh or RFM of each rank: (issue cycle, end cycle)
+        # Last RFM and last refresh or RFM of each rank: (issue cycle, end cycle),
+        # and the last eight RFMs of each rank
         self.rfm_at = [(-1, -1)] * nranks
+        self.rfm_all = [[] for _ in range(nranks)]
         self.busy_end = [-1] * nranks
         self.commit = 0
         self.catch_up = [False] * nranks
@@ -309,6 +313,12 @@ class RefmModel:
     def rfm_running(self, r, k):
         at, end = self.rfm_at[r]
         return at < k < end
+
+    def counted_rfms(self, r, k):
+        """RFMabs issued before cycle k that count toward an alert seen in cycle k:
+        their tRFM had not ended when the device drove ALERT_n, ALERT_LAT cycles earlier."""
+        driven = k - self.cfg.alert_lat
+        return [(at, end) for at, end in self.rfm_all[r] if at < k and end > driven]
 
     def rfms_done(self):
         a = self.abo
@@ -402,15 +412,16 @@ class RefmModel:
                 served = [not self.sr[r] for r in range(n)]
             else:
                 served = a.served
-            # An RFMab whose tRFM has not elapsed is the rank's first RFM for the alert
-            running = [served[r] and self.rfm_at[r][1] > k for r in range(n)]
-            self.abo = a = Abo(seen=k, served=served, rfm_done=[int(x) for x in running],
+            # RFMabs that count are the rank's first RFMs for the alert
+            counted = [self.counted_rfms(r, k) if served[r] else [] for r in range(n)]
+            running = [bool(counted[r]) for r in range(n)]
+            self.abo = a = Abo(seen=k, served=served, rfm_done=[len(x) for x in counted],
                                first_rfm=list(running), ref_first=[False] * n,
                                ref_first_done=[False] * n, chained=old is not None,
-                               no_drain=all(running[r] for r in range(n) if served[r]))
+                               no_drain=all(len(counted[r]) >= cfg.rfm_num for r in range(n) if served[r]))
             if any(running):
-                a.last_issue = max(self.rfm_at[r][0] for r in range(n) if running[r])
-                a.rfm_end = max(self.rfm_at[r][1] for r in range(n) if running[r])
+                a.last_issue = max(at for x in counted for at, _ in x)
+                a.rfm_end = max(end for x in counted for _, end in x)
             if old is not None:
                 # After the last RFM: a rank with a critical refresh that is not
                 # refreshing takes it before its first RFM
@@ -726,6 +737,7 @@ class RefmModel:
         elif cmd == ROW["RFMAB"]:
             self.stats.rfms[r] += 1
             self.rfm_at[r] = (k, k + cycles(cfg.t_rfm, phase))
+            self.rfm_all[r] = self.rfm_all[r][-7:] + [self.rfm_at[r]]
             if a is None:
                 self.error(k, f"RFM on rank {r} outside an ABO")
                 return

@@ -1214,12 +1214,13 @@ async def refab_alerts_at_rfm_end(dut):
     await alerts_back_to_back(dut, 0, 46, 1)
 
 
-async def alert_during_last_rfm(dut, seed, mode, rfm_count, at_end):
+async def alert_during_last_rfm(dut, seed, mode, rfm_count, offset=None, alert_lat=2):
     """A second alert while the last RFMs of the first recovery may still run. With
-    `at_end` it is seen in the cycle the earliest of those RFMs ends, otherwise three
-    cycles after alert_n went high. A rank whose RFMab is still in its tRFM counts it
-    as its first RFM and gets RFM_COUNT - 1 more."""
-    bench = await started(dut, seed=seed, refsb_mode=mode, rfm_count=rfm_count)
+    `offset` it is seen that many cycles after the earliest of those RFMs ends, otherwise
+    three cycles after alert_n went high. A rank whose last RFMab had not ended when the
+    device drove ALERT_n, ALERT_LAT cycles before, counts it as its first RFM and gets
+    RFM_COUNT - 1 more."""
+    bench = await started(dut, seed=seed, refsb_mode=mode, rfm_count=rfm_count, alert_lat=alert_lat)
     model = bench.model
     set_demand(bench, 1)
     await bench.run(40)
@@ -1228,10 +1229,11 @@ async def alert_during_last_rfm(dut, seed, mode, rfm_count, at_end):
     bench.alert_n = 1
     await bench.step()
     ends = [model.rfm_at[r][1] for r in range(bench.n)]
-    seen = min(ends) if at_end else bench.cycle + 2
+    seen = bench.cycle + 2 if offset is None else min(ends) + offset
+    assert seen >= bench.cycle + 2, (seen, bench.cycle)
     while bench.cycle < seen:
         await bench.step()
-    running = [end > seen for end in ends]
+    running = [end > seen - alert_lat for end in ends]
     bench.alert_n = 0
     await bench.step()
     await wait_for(bench, lambda: model.rfms_done(), 3000, "RFMs of the second alert")
@@ -1254,25 +1256,125 @@ async def alert_during_last_rfm(dut, seed, mode, rfm_count, at_end):
 @cocotb.test()
 async def refab_alert_during_last_rfm(dut):
     """REFab mode, two RFMs per alert: a rank with its last RFM running gets one more."""
-    await alert_during_last_rfm(dut, 51, 0, 1, False)
+    await alert_during_last_rfm(dut, 51, 0, 1)
 
 
 @cocotb.test()
 async def refsb_alert_during_last_rfm(dut):
     """REFsb mode, four RFMs per alert: a rank with its last RFM running gets three more."""
-    await alert_during_last_rfm(dut, 52, 1, 2, False)
+    await alert_during_last_rfm(dut, 52, 1, 2)
 
 
 @cocotb.test()
 async def abo_running_rfm_is_whole_recovery(dut):
     """One RFM per alert: the running RFMs are the whole recovery, and ACTs wait for them."""
-    await alert_during_last_rfm(dut, 53, 0, 0, False)
+    await alert_during_last_rfm(dut, 53, 0, 0)
 
 
 @cocotb.test()
 async def abo_alert_as_rfm_ends(dut):
-    """An alert seen in the cycle the earliest last RFM's tRFM ends: that rank is not running."""
-    await alert_during_last_rfm(dut, 54, 0, 1, True)
+    """An alert seen in the cycle the earliest last RFM's tRFM ends was driven while it ran,
+    so that RFM counts."""
+    await alert_during_last_rfm(dut, 54, 0, 1, 0)
+
+
+@cocotb.test()
+async def abo_alert_last_cycle_rfm_counts(dut):
+    """An alert seen ALERT_LAT - 1 cycles after the earliest last RFM's tRFM ends, the last
+    cycle in which that RFM still counts."""
+    await alert_during_last_rfm(dut, 55, 0, 1, 1)
+
+
+@cocotb.test()
+async def abo_alert_last_cycle_rfm_counts_lat_6(dut):
+    """The same at ALERT_LAT 6 in REFsb mode."""
+    await alert_during_last_rfm(dut, 56, 1, 1, 5, alert_lat=6)
+
+
+@cocotb.test()
+async def abo_alert_first_cycle_rfm_done(dut):
+    """An alert seen ALERT_LAT cycles after the earliest last RFM's tRFM ends was driven
+    after it, so that rank gets every RFM again."""
+    await alert_during_last_rfm(dut, 57, 0, 1, 2)
+
+
+@cocotb.test()
+async def abo_alert_first_cycle_rfm_done_lat_6(dut):
+    """The same at ALERT_LAT 6 in REFsb mode."""
+    await alert_during_last_rfm(dut, 58, 1, 1, 6, alert_lat=6)
+
+
+@cocotb.test()
+async def abo_alert_counts_two_rfms(dut):
+    """At ALERT_LAT 6 and four RFMs per alert, a new alert seen one cycle after alert_n went
+    high again following the last RFM of a recovery still counts a rank's RFM before its last,
+    which ended as the last one was issued. That rank gets two more RFMs, and every rank gets
+    four less its counted RFMs."""
+    bench = Bench(dut, Cfg(rfm_count=2, alert_lat=6), seed=59, max_delay=0)
+    await bench.start()
+    model = bench.model
+    set_demand(bench, 1)
+    await bench.run(40)
+    bench.alert_n = 0
+    await wait_for(bench, lambda: model.abo is not None and model.rfms_done(), 3000, "RFMs")
+    bench.alert_n = 1
+    await bench.step()
+    seen = bench.cycle
+    counted = [len(bench.counted_rfms(r, seen)) for r in range(bench.n)]
+    assert max(counted) == 2, counted
+    bench.alert_n = 0
+    await bench.step()
+    await wait_for(bench, lambda: model.rfms_done(), 3000, "RFMs of the second alert")
+    await bench.run(4)
+    bench.alert_n = 1
+    await wait_for(bench, lambda: model.abo is None, 3000, "release")
+    await bench.run(200)
+    bench.check()
+    assert model.stats.alerts == 2, model.stats.alerts
+    for r in range(bench.n):
+        issued = bench.count(ROW["RFMAB"], r, since=seen)
+        assert issued == 4 - counted[r], (r, issued, counted, seen)
+
+
+@cocotb.test()
+async def abo_alert_counts_rfm_overlapped_by_next(dut):
+    """The scheduler times tRFM in tCK, so a rank's last RFM of a recovery can issue in the
+    last cycle of the tRFM before, at a later phase. At ALERT_LAT 8 a new alert seen one
+    cycle after alert_n went high again still counts that earlier RFM as well, and the rank
+    gets two more RFMs of four."""
+    bench = Bench(dut, Cfg(rfm_count=2, alert_lat=8, t_rfm=1123), seed=60, max_delay=0)
+    await bench.start()
+    model = bench.model
+    set_demand(bench, 1)
+    await bench.run(40)
+    bench.alert_n = 0
+
+    # Rank 0's last RFM in the cycle in which its third one's tRFM ends
+    def last_rfm_due():
+        return (model.abo is not None and model.abo.rfm_done[0] == 3
+                and bench.cycle == bench.busy_until[0] - 1)
+    await wait_for(bench, last_rfm_due, 3000, "rank 0's last RFM")
+    end = bench.rfms[0][-1][2]
+    assert end % 8, f"rank 0's third RFM ends at tCK {end}, on a cycle boundary"
+    bench.force_row(ROW["RFMAB"], 0, 0, end % 8)
+    await bench.step()
+    await wait_for(bench, lambda: model.rfms_done(), 3000, "RFMs")
+    bench.alert_n = 1
+    await bench.step()
+    seen = bench.cycle
+    counted = [len(bench.counted_rfms(r, seen)) for r in range(bench.n)]
+    assert counted[0] == 2, counted
+    bench.alert_n = 0
+    await bench.step()
+    await wait_for(bench, lambda: model.rfms_done(), 3000, "RFMs of the second alert")
+    await bench.run(4)
+    bench.alert_n = 1
+    await wait_for(bench, lambda: model.abo is None, 3000, "release")
+    await bench.run(200)
+    bench.check()
+    for r in range(bench.n):
+        issued = bench.count(ROW["RFMAB"], r, since=seen)
+        assert issued == 4 - counted[r], (r, issued, counted, seen)
 
 
 async def alert_stuck_long(dut, mode, seed):
@@ -1524,22 +1626,21 @@ async def safe_alert_during_window_rfm(dut):
 @cocotb.test()
 async def safe_alert_at_window_rfm_end(dut):
     """An alert seen from 8 cycles before to 4 after the end of an RFM window's first RFMab,
-    where the window's next RFMab goes, starts one recovery. A window RFMab issued during the
+    where the window's next RFMab goes, starts one recovery. Up to ALERT_LAT - 1 cycles after
+    the end that RFMab counts for the alert. A window RFMab issued during the
     drain is one of its RFMs, so a low seen 10 cycles after the recovery's last RFM is a new
     alert and counts again."""
     bench = await started(dut, seed=73, rfm_count=1, t_refi_cyc=600, cadence_cyc=1200, safe_lead=40,
                           ref_offset=40, ref_len=128, rfm_offset=180, rfm_len=360)
     await bench.run(50)
     rfm_num = bench.cfg.rfm_num
-    for offset in (-8, -3, 0, 4):
+    for offset in (-8, -3, 0, 1, 2, 4):
         start, _ = await safe_run(bench, 0)
         await wait_for(bench, lambda: bench.count(ROW["RFMAB"], 0, since=start) > 0, 400,
                        "the window's RFMab")
         await bench.run(offset + bench.busy_until[0] - bench.cycle)
         alert = bench.cycle
-        running = [bench.cycle < bench.busy_until[r] and
-                   max((c, x) for c, x, rr in bench.issued if rr == r)[1] == ROW["RFMAB"]
-                   for r in range(bench.n)]
+        running = [len(bench.counted_rfms(r, alert)) for r in range(bench.n)]
         bench.alert_n = 0
         events = 0
         for _ in range(4):
@@ -1579,14 +1680,15 @@ RFM_WAIT_W = 10
 
 
 def abo_view(bench):
-    """Sequencer state, and per rank: free of RFM and refresh timers, inside an RFMab, critical."""
+    """Sequencer state, and per rank: free of RFM and refresh timers with no RFMab that counts
+    for an alert seen now, inside an RFMab, critical."""
     abo = bench.dut.u_refm.u_abo
     busy = int(abo.busy_left.value)
     rfm = int(abo.busy_rfm.value)
     critical = int(bench.dut.u_refm.critical.value)
     left = [(busy >> (RFM_WAIT_W * r)) & ((1 << RFM_WAIT_W) - 1) for r in range(bench.n)]
     return dict(state=int(abo.state.value), high=int(abo.high_since_rfm.value),
-                free=[left[r] == 0 for r in range(bench.n)],
+                free=[left[r] == 0 and not bench.counted_rfms(r, bench.cycle) for r in range(bench.n)],
                 in_rfm=[left[r] != 0 and bool((rfm >> r) & 1) for r in range(bench.n)],
                 critical=[bool((critical >> r) & 1) for r in range(bench.n)])
 
@@ -1597,7 +1699,7 @@ async def second_alert_on_critical_rank(bench, attempts, want_order):
     alert, so a critical rank is still owed its refresh. With `want_order` the alert is
     raised only while another critical rank is still inside its RFMab. Returns the hits,
     each with the alert cycle, the ranks that took a refresh first and the ranks inside
-    an RFMab at the alert."""
+    an RFMab at the alert or with an RFMab that counts for it."""
     hits = []
     ref_first = bench.dut.u_refm.u_abo.ref_first
     for _ in range(attempts):
@@ -1618,7 +1720,7 @@ async def second_alert_on_critical_rank(bench, attempts, want_order):
             if view["high"] and any(ready) and (any(busy_critical) or not want_order):
                 bench.alert_n = 0
                 alert = bench.cycle
-                running = view["in_rfm"]
+                running = [bool(bench.counted_rfms(r, alert)) for r in range(bench.n)]
             await bench.step()
         bench.ref_stall = False
         if alert is None:
@@ -1644,8 +1746,8 @@ async def second_alert_on_critical_rank(bench, attempts, want_order):
 
 
 def check_first_rfms(bench, hits):
-    """Every rank not inside an RFMab at the alert starts its first RFM within 180 ns of the
-    alert at the device, and a rank that took a refresh first took it before that RFM and
+    """Every rank without an RFMab that counts for the alert starts its first RFM within 180 ns
+    of the alert at the device, and a rank that took a refresh first took it before that RFM and
     ahead of the refresh of every rank that did not."""
     deadline_after = ABO_WINDOW_CYC - bench.cfg.alert_lat
     for alert, first, running in hits:
@@ -1858,11 +1960,13 @@ async def window_rfm_at_new_alert(dut, postpone, seed, window_rank):
     await bench.run(4)
     bench.alert_n = 1
 
-    # The new alert once every rank is free, the window's RFMab issued in the next cycle
+    # The new alert once every rank is free and no RFMab counts for it, the window's
+    # RFMab issued in the next cycle
     def window_rfm_ready():
         p = bench.prev
         return (p["ref_req_valid"] and p["ref_req_cmd"] == ROW["RFMAB"] and p["ref_req_rank"] == window_rank
-                and all(bench.cycle >= bench.busy_until[r] for r in range(n)))
+                and all(bench.cycle >= bench.busy_until[r] and not bench.counted_rfms(r, bench.cycle)
+                        for r in range(n)))
     await wait_for(bench, window_rfm_ready, 600, f"the RFM window's RFMab to rank {window_rank}")
     assert all(bench.prev["abo_block_act"]), "ACTs resumed before the window's RFMab"
     bench.alert_n = 0
