@@ -385,10 +385,14 @@ review and read once more against these cases.
        no command until its ``T_RFM`` ends (350 ns), so its first recovery
        RFM cannot start within 180 ns.
      - high
-     - An RFMab running on a rank when the alert is seen counts as that rank's
-       first RFM for the alert, in both modes. The device model applies the
-       same rule, and so does the refresh unit's model in its unit bench.
+     - An RFMab whose ``T_RFM`` had not ended when the device drove ALERT_n
+       counts as that rank's first RFM for the alert, in both modes. The
+       controller counts the same RFMabs from the cycle it sees the alert,
+       and the device model and the refresh unit's bench model apply the
+       same rule.
      - ``top_safe::alert_during_cadence_rfm``,
+       ``top_safe_alerts::alert_at_cadence_rfm_end_counted``,
+       ``top_safe_alert_sweep::*``, ``top_alert_sweep::*``,
        ``top_safe::alert_during_recovery_rfms``, the refm unit cases
        ``refab_alert_during_last_rfm``, ``refsb_alert_during_last_rfm`` and
        ``abo_running_rfm_is_whole_recovery``, and the device model cases

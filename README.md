@@ -471,26 +471,6 @@ tFAW 32 and tRC 167 tCK) that is min(7, 8) = 7 ACTs per rank and 1 per bank.
   claim's PREab for it was built, but it made a drain from `HIGH` write past
   `HIGH - LOW` for its openers and broke `top_queue::drain_bursts_*`, so it
   was not taken.
-- In timing-safe mode an alert seen as a window RFMab ends is counted
-  differently by the device and the controller: the device counts an RFMab
-  that was running when it drove `ALERT_n`, `ALERT_LAT` cycles earlier, and
-  the controller only the RFMabs still running when it sees the alert. The
-  controller then owes one RFM more, the device releases `ALERT_n` early, and
-  a second alert before that RFM is not taken as new
-  (`top_safe_alerts::alert_at_cadence_rfm_end_counted`, `ABO_COUNT` 11
-  against 12 alerts, and `top_safe_alert_sweep::alerts_around_window_rfm_end`,
-  which loses the second alert at an alert seen 0 or 1 cycles after the
-  RFMab's end on the small build and 1 cycle after on the large build, known
-  failures). Counting as the device does (an RFMab still in its `T_RFM` when
-  `ALERT_n` was driven) was built and passed these cases and every `vt_refm`
-  proof, but it gave a rank that ran a REFab at the alert its first RFM
-  592 tCK after the alert at the device, past the 576 tCK window
-  (`top_refab_first::refab_first_beside_refab_issued_at_alert`), as that
-  case judges which RFMab counts at the cycle the alert is seen. With the
-  case judging it at the device's alert cycle, as the rule asks, it and the
-  ABO, window, refresh-first and latency-class cases passed in a run
-  outside the full suite, but that came too late for a full run, so the
-  rule was not taken.
 - Leaving timing-safe mode hands the requests still queued to normal
   scheduling once a whole frame of slots has started without a pick, so a
   request that a slot could serve but that its port's ACT cap or a missing
