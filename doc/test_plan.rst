@@ -1626,7 +1626,10 @@ do, and each top-level case runs the end checks before its own rule.
    * - ``test_drain`` (``dv/tests/sched/drain_tests.py``):
        ``high_drain_counts_its_writes``, ``held_writes_start_no_drain``,
        ``claimed_rank_writes_start_no_drain``,
-       ``writes_waiting_on_merge_start_no_drain``; ``top_drain``:
+       ``writes_waiting_on_merge_start_no_drain``,
+       ``writes_behind_read_hits_start_no_drain``,
+       ``writes_at_owned_banks_start_no_drain``,
+       ``mixed_traffic_drains_keep_writing``; ``top_drain``:
        ``reads_keep_bound_under_write_streams`` (large),
        ``drain_passes_writes_without_act_tokens``,
        ``drain_passes_writes_at_throttle_floor``,
@@ -1707,6 +1710,12 @@ do, and each top-level case runs the end checks before its own rule.
        another port's entry waits on takes its ACT on that port's token,
        every other port keeps being admitted and answered, and no ACT is
        debited to the empty bucket
+   * - ``test_safe``: ``held_heads_go_in_waiting_slots``,
+       ``shared_lines_with_held_ports``
+     - a slot serves the head of a line chain on which an entry of its owner
+       waits, in a slot of the head's direction, and every slot ACT is
+       debited to the slot's owner; chains made only of a held port's
+       entries stay queued until its tokens return
    * - ``top_safe_token_line``: ``held_read_ahead_of_shared_write``,
        ``chain_of_three_on_shared_line``,
        ``held_write_ahead_of_shared_read`` (all on both builds)
