@@ -364,8 +364,10 @@ tFAW 32 and tRC 167 tCK) that is min(7, 8) = 7 ACTs per rank and 1 per bank.
   check the 2-point figure fail as listed in `dv/tests/known_failures.txt`.
   Both builds miss the rule: in `top_qos_full::shares_under_full_queues`
   (four-line row-hit bursts, half writes, 48 outstanding per port) the large
-  build is 1.7 points off at quanta 384, 128, 256, 128, 384, 256, 128, 256
-  and the small build 3.7 points at 128 and 320, and in runs outside the
+  build is 5.5 points off at quanta 384, 128, 256, 128, 384, 256, 128, 256
+  (1.7 points, within the rule, before drains left out the write misses
+  they cannot issue, a known failure now) and the small build 3.7 points at
+  128 and 320, and in runs outside the
   suite with one- to four-line reads and writes, half of each, over six
   seeds the large build was 2.1 to 5.7 points off at random multiples of 64
   and the small build 6.0 to 10.5 points off at 128 and 320. The top-level
