@@ -86,7 +86,9 @@ synth-large-<unit>`` (the unit's name without the prefix), all from one
 ``make synth-large`` on commit 637a4a4 of the release RTL except the
 ``vt_refm`` row, which is from ``make synth-large-refm`` on commit 9f01850,
 whose ABO sequencer orders the first RFMs by the end of each rank's running
-refresh. The other units are the same RTL in both commits:
+refresh. The other units are the same RTL in both commits. These runs
+kept no clock uncertainty. The figures of the current RTL with the
+uncertainty of the constraints are in the README, under Measured results:
 
 .. list-table::
    :header-rows: 1
