@@ -1074,8 +1074,10 @@ ALERT_n and ABO
    needs ``T_RFC`` plus ``ALERT_LAT``, one cycle for a refresh picked as the
    alert is registered and the command output latency to fit in 180 ns.
    ACTs stay blocked until the last RFM's ``T_RFM`` has elapsed and
-   ``alert_n`` has been seen high since the last RFM. A low seen after that
-   is a new alert, and a low between the RFMs of one recovery is not. If
+   ``alert_n`` has been seen high since the last RFM. A low seen once
+   ``alert_n`` has been seen high after the last RFM is a new alert, even
+   while that RFM's ``T_RFM`` still runs, and a low between the RFMs of one
+   recovery is not. If
    ``alert_n`` stays low ``ABO_STUCK`` cycles after the last RFM, every RFM
    is repeated and ``STATUS.ALERT_STUCK`` is set until the ACT block lifts.
 
