@@ -219,17 +219,17 @@ their rows.
 | refresh debt across self-refresh and across changes of `CTRL.REFSB_MODE`, counted by the device model | never above `REF_CFG.POSTPONE` | within the limit on every rank of both builds | `make test` (`top_power::no_refresh_debt_lost_across_self_refresh`, `top_refmode::*`) |
 | timing commit with every rank in self-refresh | the commit bound (161 cycles) | 82 (large), 81 (small) | `make test` (`top_power::timing_commit_in_self_refresh`) |
 | timing violations seen by the device model | zero | zero in every passing test | `make test` |
-| code coverage of `rtl/` over every simulation of `make test` | at least 90% of lines and of branches | 98.8% of lines (1,054 of 1,067), 99.2% of branches (1,364 of 1,375), 24 exclusions, in the final `bash .ci/run` (commit eb2ac4d) | `make coverage` |
+| code coverage of `rtl/` over every simulation of `make test` | at least 90% of lines and of branches | 98.8% of lines (1,054 of 1,067), 99.2% of branches (1,364 of 1,375), 24 exclusions, in the final `bash .ci/run` (commit 8793c75) | `make coverage` |
 | functional cover points of the test plan | every point hit | 50 of 50 points, 374 of 452 bins, in the final `bash .ci/run` | `make coverage` |
-| formal proofs | every property proved or held to its stated depth | every property of the 17 tasks passed in the final `bash .ci/run` (commit eb2ac4d, 775 results), the `vt_qos` tasks with quanta of 0, 32, 64 and 128 bytes free in every cycle (`dv/formal/README.rst`) | `make formal` |
+| formal proofs | every property proved or held to its stated depth | every property of the 17 tasks passed in the final `bash .ci/run` (commit 8793c75, 775 results), the `vt_qos` tasks with quanta of 0, 32, 64 and 128 bytes free in every cycle (`dv/formal/README.rst`) | `make formal` |
 | controller clock, small build, setup slack at the ASAP7 slow corner after synthesis | 400 MHz (2.5 ns) | not measured on this release's RTL: `make synth-small` on it was stopped when abc was killed for memory beside other runs. On commit 8598983 (earlier RTL): +425.2 ps setup (+957.8 ps at the fast corner) with 50 ps of setup uncertainty, 339,864 cells, and hold -22.3 ps at the fast corner before clock tree synthesis with 20 ps of hold uncertainty, on the flop-to-RAM paths between units, a miss (known issues) | `make synth-small` |
 | controller clock, large build by unit | 400 MHz (2.5 ns) | with the stated uncertainty, on this release's RTL: `vt_ecc` +326.1 ps (7,300 cells), `vt_rdret` +426.9 ps (179,833), `vt_port` +349.3 ps (27,636), `vt_init` +102.0 ps (35,816), `vt_actgov` +473.2 ps (104,127), `vt_ecc_log` +1,135.4 ps (2,614), `vt_pwr` +96.4 ps (766), `vt_qos` +61.3 ps (61,512; -5.7 ps before its grant terms were registered), `vt_txq` +215.0 ps (166,118). Hold before clock tree synthesis at the fast corner: -12.8 ps (`vt_rdret`, `vt_txq`) and -18.6 ps (`vt_actgov`) on RAM and input paths, met in each unit's layout that was run. `vt_sched` was not synthesized on this release's RTL (stopped, known issues) and `vt_refm` misses setup by 128.1 ps (5,928 cells) on the input-to-output path from the issued row command (`maint.row_issued`) to the refresh request (`maint.ref_req`, 14 cells), against +7.7 ps on the RTL before this release's RFMab credit, a miss (known issues) | `make synth-large-<unit>` |
 | controller clock, whole large build from the unit netlists | 400 MHz (2.5 ns) | not run on this release's RTL or constraints. On the unit netlists of commit 637a4a4 without uncertainty: setup +146.8 ps (slow corner), +847.4 ps (fast), 1,569,959 cells; hold -2.3 ps at the fast corner before clock tree synthesis on 2,036 flop-to-RAM endpoints between units, a miss (known issues) | `make synth-large-top` |
 | layout of each unit at reduced sizes | routed, no DRC, no negative slack at WC and BC | with the stated uncertainty, on this release's RTL of each unit (WC / BC): `vt_ecc` 11,087 cells, setup +209.4 / +339.6 ps, hold +24.1 / +5.0 ps; `vt_port` 28,941 cells, setup +206.0 / +340.0 ps, hold +27.9 / +5.9 ps; `vt_actgov` 18,961 cells, setup +176.7 / +840.1 ps, hold +52.5 / +8.4 ps; `vt_init` 34,897 cells, setup +122.4 / +302.2 ps, hold +72.1 / +2.6 ps (these four on commit 850ed7e); `vt_qos` 38,203 cells, setup +17.4 / +246.1 ps, hold +66.4 / +8.1 ps; `vt_tcheck` 27,905 cells, setup +47.1 / +292.9 ps, hold +47.4 / +9.1 ps; `vt_pwr` 785 cells, setup +29.4 / +255.2 ps, hold +77.8 / +13.2 ps; each 0 DRC and 0 unrouted nets. `vt_rdret` was stopped in detailed routing, and `vt_txq`, `vt_refm` and `vt_sched` were not laid out on this release, a miss (known issues) | `make pnr-<unit>`, `make pnr-report` |
 | gate-level small build | reset from X leaves every control output known; one top-level test passes | all three items pass on Icarus with the ASAP7 cell models on the small build's netlist of commit 8598983 (every mend of this release but the issue-stage drop of late ABO drain columns): the reset case from X (212 s) and the smoke case on two seeds of random start values for the flops without reset (766 s and 530 s), whose X the cell models would otherwise keep (`doc/synthesis.rst`). The Verilator route of the smoke case (`GLS_SIM=verilator`) was not run | `make gls` |
-| `bash .ci/run` on 8 cores | at most 30 minutes and 150 CPU minutes, lint, elab and test near ten minutes | 23.8 minutes wall and 179.3 CPU minutes on commit eb2ac4d (752 passed, 20 expected failures, no failure; 31 of 32 planted faults killed and 1 waived; every proof passed), within the wall-time aim and over the CPU aim (known issues) | `bash .ci/run` |
+| `bash .ci/run` on 8 cores | at most 30 minutes and 150 CPU minutes, lint, elab and test near ten minutes | 23.8 minutes wall and 179.3 CPU minutes on commit 8793c75 (752 passed, 20 expected failures, no failure; 31 of 32 planted faults killed and 1 waived; every proof passed), within the wall-time aim and over the CPU aim (known issues) | `bash .ci/run` |
 | `bash .ci/run` on 2 cores | within CI's 120 minutes | not measured; 179.3 CPU minutes on 8 cores put it at about 90 to 100 minutes on 2 | `bash .ci/run` |
-| planted faults killed | 30, at most two waived | 31 of 32 killed (the 30 drawn and two written for the bank-turn and reservation rules), 1 waived as equivalent (m30), in the final `bash .ci/run` (commit eb2ac4d) | `make mutants` |
+| planted faults killed | 30, at most two waived | 31 of 32 killed (the 30 drawn and two written for the bank-turn and reservation rules), 1 waived as equivalent (m30), in the final `bash .ci/run` (commit 8793c75) | `make mutants` |
 | Murphi line-protocol model | no error, under 5 minutes | 3,639,815 states, no error, 381 s on the loaded machine (49 s on an idle one before) | `make model` |
 | Murphi queue-pipeline model, with the scheduler's write count a cycle late | no error, under 5 minutes | 418,262 states, no error, 536 s on the loaded machine (154 s of CPU) | `make model` |
 
