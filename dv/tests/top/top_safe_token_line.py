@@ -272,6 +272,12 @@ async def refill(bench, held, since):
                                    f"tokens coming back: {described(held, since)} cycles after the first request")
 
 
+async def check_no_held_acts(bench, acts, prefix=""):
+    """No ACT debited to the held port since its ACT count read `acts`."""
+    held_acts = await bench.act_count(HELD) - acts
+    assert held_acts == 0, f"{prefix}{held_acts} ACTs debited to port {HELD}, whose bucket is empty"
+
+
 async def shared_read_then_write(bench, name, extra_held):
     """Port 1 reads X, port 0 writes X 200 cycles later, and 100 cycles after that port 0 reads X
     and a line of its own in bank group 0. With `extra_held` port 1 also reads a line of its own
@@ -318,8 +324,7 @@ async def shared_read_then_write(bench, name, extra_held):
         f"{described(requests, start)} cycles after it; port {HELD}'s read of X "
         f"{'answered' if shared.done.is_set() else 'unanswered'}")
 
-    held_acts = await bench.act_count(HELD) - acts
-    assert held_acts == 0, f"{name}: {held_acts} ACTs debited to port {HELD}, whose bucket is empty"
+    await check_no_held_acts(bench, acts, f"{name}: ")
     early = [label for label, request in own_held.items() if request.kind == "read" and request.done.is_set()]
     assert not early, f"{name}: {early} answered while port {HELD} has no ACT token"
 
@@ -389,8 +394,7 @@ async def chain_of_three_on_shared_line(dut):
         f"port {SERVED}'s read of X behind its write of X and port {HELD}'s read of X while port {HELD} has no ACT "
         f"token: {described({'write': write, 'read': read}, sent)} cycles after the write was sent, bound "
         f"{bound - sent}")
-    held_acts = await bench.act_count(HELD) - acts
-    assert held_acts == 0, f"{held_acts} ACTs debited to port {HELD}, whose bucket is empty"
+    await check_no_held_acts(bench, acts)
     await refill(bench, {"read of X": shared}, start)
     await bench.finish()
 
@@ -429,7 +433,6 @@ async def held_write_ahead_of_shared_read(dut):
         f"port {SERVED}'s read of X behind port {HELD}'s write of it, answered with B at cycle {write.answered}, "
         f"unanswered {env.cycle - sent} cycles after it was sent while port {HELD} has no ACT token "
         f"(bound {bound - sent})")
-    held_acts = await bench.act_count(HELD) - acts
-    assert held_acts == 0, f"{held_acts} ACTs debited to port {HELD}, whose bucket is empty"
+    await check_no_held_acts(bench, acts)
     await refill(bench, {}, start)
     await bench.finish()
